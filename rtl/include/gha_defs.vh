@@ -1,0 +1,151 @@
+// Galago-HA shared opcodes, flit fields and internal op codes
+`ifndef GHA_DEFS_VH
+`define GHA_DEFS_VH
+
+// flit field widths, fixed by the protocol in both builds
+`define GHA_ADDR_W 48
+`define GHA_LINE_W 42
+`define GHA_OFFSET_W 6
+`define GHA_NODE_W 4
+`define GHA_TXN_W 8
+`define GHA_HTID_W 7
+`define GHA_QOS_W 2
+`define GHA_REQ_OP_W 4
+`define GHA_SNP_OP_W 3
+`define GHA_RSP_OP_W 3
+`define GHA_DAT_OP_W 2
+`define GHA_STATE_W 3
+`define GHA_ACKCNT_W 4
+`define GHA_ERR_W 2
+`define GHA_DATA_W 256
+`define GHA_BE_W 32
+`define GHA_LINE_BYTES 64
+`define GHA_LINE_BE_W 64
+
+// credits
+`define GHA_REQ_CREDITS 4
+`define GHA_RSP_IN_CREDITS 8
+`define GHA_DAT_IN_CREDITS 8
+`define GHA_CRD_CNT_W 4
+`define GHA_APB_ADDR_W 12
+
+// request opcodes
+`define GHA_REQ_READ_SHARED 4'h0
+`define GHA_REQ_READ_UNIQUE 4'h1
+`define GHA_REQ_UPGRADE 4'h2
+`define GHA_REQ_WRITE_BACK 4'h3
+`define GHA_REQ_EVICT 4'h4
+`define GHA_REQ_WRITE_UNIQUE_FULL 4'h5
+`define GHA_REQ_WRITE_UNIQUE_PTL 4'h6
+`define GHA_REQ_CLEAN_SHARED 4'h7
+`define GHA_REQ_CLEAN_INVALID 4'h8
+`define GHA_REQ_DOMAIN_EXIT 4'h9
+
+// snoop opcodes
+`define GHA_SNP_FWD_SHARED 3'h0
+`define GHA_SNP_FWD_UNIQUE 3'h1
+`define GHA_SNP_INV 3'h2
+`define GHA_SNP_CLEAN_INV 3'h3
+`define GHA_SNP_CLEAN_SHARED 3'h4
+
+// response opcodes; InvAck travels between requesters only
+`define GHA_RSP_COMP 3'h0
+`define GHA_RSP_DBID 3'h1
+`define GHA_RSP_COMP_STALE 3'h2
+`define GHA_RSP_SNP_RESP 3'h3
+`define GHA_RSP_COMP_ACK 3'h4
+`define GHA_RSP_INV_ACK 3'h5
+
+// data opcodes; FwdData travels between requesters only
+`define GHA_DAT_COMP_DATA 2'h0
+`define GHA_DAT_WR_DATA 2'h1
+`define GHA_DAT_SNP_RESP_DATA 2'h2
+`define GHA_DAT_FWD_DATA 2'h3
+
+// cache line states
+`define GHA_ST_I 3'h0
+`define GHA_ST_S 3'h1
+`define GHA_ST_E 3'h2
+`define GHA_ST_O 3'h3
+`define GHA_ST_M 3'h4
+
+// error field of Comp and CompData
+`define GHA_ERR_OK 2'h0
+`define GHA_ERR_DATA 2'h1
+`define GHA_ERR_PROTOCOL 2'h2
+
+// AXI
+`define GHA_AXI_LEN_LINE 8'd1
+`define GHA_AXI_SIZE_32B 3'd5
+`define GHA_AXI_BURST_INCR 2'b01
+`define GHA_AXI_RESP_OKAY 2'b00
+`define GHA_AXI_RESP_EXOKAY 2'b01
+`define GHA_AXI_RESP_SLVERR 2'b10
+`define GHA_AXI_RESP_DECERR 2'b11
+
+// snoop filter banks
+`define GHA_SF_BANKS 4
+`define GHA_SF_BANK_W 2
+`define GHA_ECC_W 7
+
+// pipeline op types
+`define GHA_OP_TYPE_W 3
+`define GHA_OP_NEW 3'h0
+`define GHA_OP_WAKE 3'h1
+`define GHA_OP_HANDOFF 3'h2
+`define GHA_OP_FINAL 3'h3
+`define GHA_OP_RECALL 3'h4
+`define GHA_OP_FILL 3'h5
+`define GHA_OP_RETRY 3'h6
+`define GHA_OP_WALK 3'h7
+
+// egress jobs
+`define GHA_EGR_KIND_W 2
+`define GHA_EGR_COMP 2'h0
+`define GHA_EGR_DBID 2'h1
+`define GHA_EGR_COMP_STALE 2'h2
+`define GHA_EGR_COMP_DATA 2'h3
+
+// error log classes
+`define GHA_ERRC_W 4
+`define GHA_ERRC_NONE 4'h0
+`define GHA_ERRC_SF_CORRECTED 4'h1
+`define GHA_ERRC_SF_UNCORRECTABLE 4'h2
+`define GHA_ERRC_AXI_READ 4'h3
+`define GHA_ERRC_AXI_WRITE 4'h4
+`define GHA_ERRC_REQ_OFFLINE 4'h5
+`define GHA_ERRC_REQ_CREDIT 4'h6
+`define GHA_ERRC_ILLEGAL_OPCODE 4'h7
+`define GHA_ERRC_READ_FROM_OWNER 4'h8
+`define GHA_ERRC_UNEXPECTED_RSP 4'h9
+`define GHA_ERRC_UNEXPECTED_DAT 4'hA
+
+// event numbers for the event counters
+`define GHA_EVT_W 5
+`define GHA_EVT_NUM 24
+`define GHA_EVT_CYCLE 5'd0
+`define GHA_EVT_REQ_ACCEPT 5'd1
+`define GHA_EVT_OP_ISSUE 5'd2
+`define GHA_EVT_SF_HIT 5'd3
+`define GHA_EVT_SF_MISS 5'd4
+`define GHA_EVT_SF_VICTIM 5'd5
+`define GHA_EVT_RECALL 5'd6
+`define GHA_EVT_CHAIN_APPEND 5'd7
+`define GHA_EVT_HANDOFF 5'd8
+`define GHA_EVT_SNP_SENT 5'd9
+`define GHA_EVT_SNP_RESP 5'd10
+`define GHA_EVT_FWD 5'd11
+`define GHA_EVT_AXI_AR 5'd12
+`define GHA_EVT_AXI_R_BEAT 5'd13
+`define GHA_EVT_AXI_AW 5'd14
+`define GHA_EVT_AXI_B 5'd15
+`define GHA_EVT_RSP_SENT 5'd16
+`define GHA_EVT_DAT_SENT 5'd17
+`define GHA_EVT_COMP_STALE 5'd18
+`define GHA_EVT_ECC_CORRECTED 5'd19
+`define GHA_EVT_ECC_UNCORRECTABLE 5'd20
+`define GHA_EVT_ERROR 5'd21
+`define GHA_EVT_BANK_BLOCK 5'd22
+`define GHA_EVT_TRK_FULL 5'd23
+
+`endif
