@@ -1,0 +1,21 @@
+# Tool commands of the flow; the rest of the build names only these variables.
+
+# simulator: compile and run in one step; exits non-zero on $error or a failed assertion
+SIM ?= poppy sim
+SIM_INCDIR = -I
+SIM_DEFINE = +define+
+SIM_TOP = --top
+SIM_SEED = --seed
+SIM_FILELIST = -f
+SIM_RANDOM_INIT = --two-state=random:$(1) --two-state-module $(2)
+SIM_ELAB ?= poppy elab
+
+# synthesis read-in check: no latch, loop, undriven or multiply driven net
+ELAB_CHECK ?= gatesyn lint --rules chip --no-latches
+ELAB_TOP = --top
+ELAB_FILELIST = -f
+
+# synthesis, layout and equivalence
+SYNTH ?= gatesyn
+PNR ?= laypnr
+EQUIV ?= eqcheck
