@@ -19,3 +19,10 @@ ELAB_FILELIST = -f
 SYNTH ?= gatesyn
 PNR ?= laypnr
 EQUIV ?= eqcheck
+
+# the tools above are part of the machine image; fail early when one is missing
+.PHONY: tools-check
+tools-check:
+	@for tool in poppy gatesyn; do \
+		command -v $$tool >/dev/null || { echo "missing tool: $$tool" >&2; exit 1; }; \
+	done
