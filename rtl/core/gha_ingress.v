@@ -1,0 +1,425 @@
+// Request ingress and QoS arbiter
+//
+// Each requester has its own buffer of request-credit entries, filled from the single request
+// port and drained in order from its head. An arriving request records every buffered request of
+// the same line as a dependency and stays ineligible until all of them have issued, so one line's
+// requests reach the pipeline in port order. Among the eligible heads that pass their bank, set
+// and tracker checks we offer the highest QoS class first and the oldest request within it.
+`include "gha_defs.vh"
+
+module gha_ingress #(
+    parameter N_REQ   = 16,
+    parameter SF_SETS = 4096
+) (
+    input wire clk,
+    input wire rst_n,
+
+    // request port
+    input wire s_req_valid,
+    input wire [`GHA_REQ_OP_W-1:0] s_req_opcode,
+    input wire [`GHA_NODE_W-1:0] s_req_src,
+    input wire [`GHA_TXN_W-1:0] s_req_txn_id,
+    input wire [`GHA_QOS_W-1:0] s_req_qos,
+    // verilator lint_off UNUSEDSIGNAL
+    // The byte offset within the line is not used by the home.
+    input wire [`GHA_ADDR_W-1:0] s_req_addr,
+    // verilator lint_on UNUSEDSIGNAL
+    output wire [N_REQ-1:0] s_req_crd_rtn,
+
+    // membership and overrides
+    input wire sweep_done,
+    input wire [N_REQ-1:0] online,
+    input wire [N_REQ-1:0] credit_grant,
+    input wire throttle_en,
+    input wire [$clog2(N_REQ)-1:0] throttle_req,
+    input wire [2:0] throttle_limit,
+    input wire [7:0] age_limit,
+
+    // issue checks
+    input wire [`GHA_SF_BANKS-1:0] issue_bank_ok,
+    input wire [`GHA_SF_BANKS-1:0] pipe_set_valid,
+    input wire [`GHA_SF_BANKS*$clog2(SF_SETS)-1:0] pipe_set,
+    input wire [N_REQ-1:0] trk_can_alloc,
+
+    // candidate to the issue pick
+    output wire new_valid,
+    output reg [`GHA_REQ_OP_W-1:0] new_opcode,
+    output reg [$clog2(N_REQ)-1:0] new_src,
+    output reg [`GHA_TXN_W-1:0] new_txn_id,
+    output reg [`GHA_QOS_W-1:0] new_qos,
+    output reg [`GHA_LINE_W-1:0] new_line,
+    output reg [$clog2(SF_SETS)-1:0] new_set,
+    input wire new_grant,
+
+    // error log and event
+    output wire err_valid,
+    output wire [`GHA_ERRC_W-1:0] err_class,
+    output wire [$clog2(N_REQ)-1:0] err_src,
+    output wire [`GHA_LINE_W-1:0] err_line,
+    output wire evt_req_accept
+);
+
+  localparam REQ_W = $clog2(N_REQ);
+  localparam SET_W = $clog2(SF_SETS);
+  localparam TAG_W = `GHA_LINE_W - SET_W;
+  localparam DEPTH = `GHA_REQ_CREDITS;
+  localparam SLOT_W = $clog2(DEPTH);
+  localparam COUNT_W = $clog2(DEPTH + 1);
+  localparam N_ENTRY = N_REQ * DEPTH;
+  localparam ENTRY_W = $clog2(N_ENTRY);
+  localparam WAIT_W = 8;
+  localparam [`GHA_QOS_W-1:0] TOP_CLASS = {`GHA_QOS_W{1'b1}};
+  localparam [COUNT_W-1:0] FULL_COUNT = DEPTH[COUNT_W-1:0];
+  localparam [WAIT_W-1:0] WAIT_MAX = {WAIT_W{1'b1}};
+
+  // buffer contents, not reset
+  reg [`GHA_REQ_OP_W-1:0] entry_opcode_reg[0:N_ENTRY-1];
+  reg [`GHA_TXN_W-1:0] entry_txn_id_reg[0:N_ENTRY-1];
+  reg [`GHA_QOS_W-1:0] entry_qos_reg[0:N_ENTRY-1];
+  reg [`GHA_LINE_W-1:0] entry_line_reg[0:N_ENTRY-1];
+  reg [SET_W-1:0] entry_set_reg[0:N_ENTRY-1];
+
+  // buffer control
+  reg [N_ENTRY-1:0] entry_valid_reg;
+  reg [N_ENTRY-1:0] entry_valid_next;
+  reg [N_ENTRY-1:0] entry_blocked_reg;
+  reg [N_ENTRY-1:0] entry_blocked_next;
+  reg [N_ENTRY*N_ENTRY-1:0] depend_reg;
+  reg [N_ENTRY*N_ENTRY-1:0] depend_next;
+  reg [N_ENTRY*WAIT_W-1:0] wait_reg;
+  reg [N_ENTRY*WAIT_W-1:0] wait_next;
+  reg [N_ENTRY-1:0] promoted_reg;
+  reg [N_ENTRY-1:0] promoted_next;
+  reg issued_valid_reg;
+  reg [ENTRY_W-1:0] issued_entry_reg;
+
+  // per-requester state
+  reg [N_REQ*SLOT_W-1:0] read_ptr_reg;
+  reg [N_REQ*SLOT_W-1:0] read_ptr_next;
+  reg [N_REQ*SLOT_W-1:0] write_ptr_reg;
+  reg [N_REQ*SLOT_W-1:0] write_ptr_next;
+  reg [N_REQ*COUNT_W-1:0] count_reg;
+  reg [N_REQ*COUNT_W-1:0] count_next;
+  reg [N_REQ*COUNT_W-1:0] credit_out_reg;
+  reg [N_REQ*COUNT_W-1:0] credit_out_next;
+  reg [N_REQ-1:0] member_reg;
+  reg [N_REQ-1:0] member_next;
+  reg [N_REQ-1:0] credit_return_reg;
+  reg [N_REQ-1:0] credit_return_next;
+
+  // logged drop and event
+  reg err_valid_reg;
+  reg [`GHA_ERRC_W-1:0] err_class_reg;
+  reg [REQ_W-1:0] err_src_reg;
+  reg [`GHA_LINE_W-1:0] err_line_reg;
+  reg evt_req_accept_reg;
+
+  integer req;
+  integer other;
+  integer entry;
+
+  // arrival decode
+  wire [`GHA_LINE_W-1:0] arrival_line = s_req_addr[`GHA_ADDR_W-1:`GHA_OFFSET_W];
+  wire [REQ_W-1:0] arrival_src = s_req_src[REQ_W-1:0];
+  wire arrival_src_ok;
+
+  generate
+    if (`GHA_NODE_W > REQ_W) begin : g_src_high
+      assign arrival_src_ok = (s_req_src[`GHA_NODE_W-1:REQ_W] == {(`GHA_NODE_W - REQ_W) {1'b0}});
+    end else begin : g_src_full
+      assign arrival_src_ok = 1'b1;
+    end
+  endgenerate
+
+  wire arrival_online = arrival_src_ok && online[arrival_src];
+  // state of the arriving requester
+  reg [COUNT_W-1:0] arrival_credit;
+  reg [SLOT_W-1:0] arrival_write_ptr;
+  always @(*) begin
+    arrival_credit = {COUNT_W{1'b0}};
+    arrival_write_ptr = {SLOT_W{1'b0}};
+    for (req = 0; req < N_REQ; req = req + 1) begin
+      if (arrival_src == req[REQ_W-1:0]) begin
+        arrival_credit = credit_out_reg[req*COUNT_W+:COUNT_W];
+        arrival_write_ptr = write_ptr_reg[req*SLOT_W+:SLOT_W];
+      end
+    end
+  end
+
+  // Credits left over from before a domain entry are forfeit, also in the cycle of the entry
+  // itself.
+  wire arrival_has_credit = (arrival_credit != {COUNT_W{1'b0}}) && !credit_grant[arrival_src];
+  wire accept = s_req_valid && arrival_online && arrival_has_credit;
+  wire drop_offline = s_req_valid && !arrival_online;
+  wire drop_credit = s_req_valid && arrival_online && !arrival_has_credit;
+  wire accept_exit = accept && (s_req_opcode == `GHA_REQ_DOMAIN_EXIT);
+  wire [ENTRY_W-1:0] accept_entry = {arrival_src, arrival_write_ptr};
+
+  wire [SET_W-1:0] arrival_set;
+  wire [TAG_W-1:0] arrival_tag_unused;
+  wire [`GHA_LINE_W-1:0] rebuild_unused;
+
+  gha_set_index #(
+      .SF_SETS(SF_SETS)
+  ) u_set_index (
+      .line(arrival_line),
+      .set(arrival_set),
+      .tag(arrival_tag_unused),
+      .rebuild_set({SET_W{1'b0}}),
+      .rebuild_tag({TAG_W{1'b0}}),
+      .rebuild_line(rebuild_unused)
+  );
+
+  // same-line compare against every buffered request
+  reg [N_ENTRY-1:0] arrival_match;
+  always @(*) begin
+    for (entry = 0; entry < N_ENTRY; entry = entry + 1) begin
+      arrival_match[entry] = entry_valid_reg[entry] && (entry_line_reg[entry] == arrival_line);
+    end
+  end
+
+  // arrival order of every entry
+  wire [N_ENTRY-1:0] arrive_onehot = accept ? ({{(N_ENTRY - 1) {1'b0}}, 1'b1} << accept_entry) : {N_ENTRY{1'b0}};
+  wire [N_ENTRY*N_ENTRY-1:0] entry_older;
+  wire [N_ENTRY-1:0] entry_oldest_unused;
+
+  // QoS class ranks ahead of age here, so only the order bits of the matrix are used.
+  gha_age_matrix #(
+      .N(N_ENTRY)
+  ) u_age (
+      .clk(clk),
+      .rst_n(rst_n),
+      .arrive(arrive_onehot),
+      .request({N_ENTRY{1'b0}}),
+      .grant(entry_oldest_unused),
+      .older(entry_older)
+  );
+
+  // head of each buffer
+  reg [ENTRY_W-1:0] head_entry[0:N_REQ-1];
+  reg [N_REQ-1:0] head_valid;
+  reg [N_REQ-1:0] head_ready;
+  reg [N_REQ*`GHA_QOS_W-1:0] head_class;
+  reg [N_REQ*SET_W-1:0] head_set;
+  reg [N_REQ-1:0] head_bank_ok;
+  reg [N_REQ-1:0] head_set_busy;
+  reg [N_REQ-1:0] candidate;
+  reg [`GHA_QOS_W-1:0] class_req;
+  reg [`GHA_QOS_W-1:0] class_other;
+  reg head_older;
+  reg [N_REQ-1:0] beats;
+  reg [N_REQ-1:0] pick;
+
+  always @(*) begin
+    for (req = 0; req < N_REQ; req = req + 1) begin
+      head_entry[req] = {req[REQ_W-1:0], read_ptr_reg[req*SLOT_W+:SLOT_W]};
+      head_valid[req] = (count_reg[req*COUNT_W+:COUNT_W] != {COUNT_W{1'b0}});
+      head_ready[req] = head_valid[req] && !entry_blocked_reg[head_entry[req]];
+      head_class[req*`GHA_QOS_W+:`GHA_QOS_W] = promoted_reg[head_entry[req]] ? TOP_CLASS : entry_qos_reg[head_entry[req]];
+      head_set[req*SET_W+:SET_W] = entry_set_reg[head_entry[req]];
+    end
+  end
+
+  // bank slot, set interlock and tracker checks
+  integer stage;
+  always @(*) begin
+    for (req = 0; req < N_REQ; req = req + 1) begin
+      head_bank_ok[req]  = issue_bank_ok[head_set[req*SET_W+:`GHA_SF_BANK_W]];
+      head_set_busy[req] = 1'b0;
+      for (stage = 0; stage < `GHA_SF_BANKS; stage = stage + 1) begin
+        if (pipe_set_valid[stage] && (pipe_set[stage*SET_W+:SET_W] == head_set[req*SET_W+:SET_W])) begin
+          head_set_busy[req] = 1'b1;
+        end
+      end
+      candidate[req] = head_ready[req] && head_bank_ok[req] && !head_set_busy[req] && trk_can_alloc[req];
+    end
+  end
+
+  // highest class first, oldest within the class
+  always @(*) begin
+    for (req = 0; req < N_REQ; req = req + 1) begin
+      class_req = head_class[req*`GHA_QOS_W+:`GHA_QOS_W];
+      for (other = 0; other < N_REQ; other = other + 1) begin
+        class_other = head_class[other*`GHA_QOS_W+:`GHA_QOS_W];
+        head_older  = entry_older[{head_entry[req], head_entry[other]}];
+        if (other == req) begin
+          beats[other] = 1'b1;
+        end else begin
+          beats[other] = !candidate[other] || (class_req > class_other) ||
+              ((class_req == class_other) && head_older);
+        end
+      end
+      pick[req] = candidate[req] && (&beats);
+    end
+  end
+
+  assign new_valid = |candidate;
+
+  always @(*) begin
+    new_opcode = {`GHA_REQ_OP_W{1'b0}};
+    new_src = {REQ_W{1'b0}};
+    new_txn_id = {`GHA_TXN_W{1'b0}};
+    new_qos = {`GHA_QOS_W{1'b0}};
+    new_line = {`GHA_LINE_W{1'b0}};
+    new_set = {SET_W{1'b0}};
+    for (req = 0; req < N_REQ; req = req + 1) begin
+      if (pick[req]) begin
+        new_opcode = new_opcode | entry_opcode_reg[head_entry[req]];
+        new_src = new_src | req[REQ_W-1:0];
+        new_txn_id = new_txn_id | entry_txn_id_reg[head_entry[req]];
+        new_qos = new_qos | entry_qos_reg[head_entry[req]];
+        new_line = new_line | entry_line_reg[head_entry[req]];
+        new_set = new_set | head_set[req*SET_W+:SET_W];
+      end
+    end
+  end
+
+  wire issue = new_valid && new_grant;
+  wire [ENTRY_W-1:0] issue_entry = head_entry[new_src];
+
+  // buffer pointers and credits
+  reg push;
+  reg pop;
+  reg throttled;
+  reg [COUNT_W-1:0] credit_limit;
+  reg [COUNT_W-1:0] outstanding;
+  reg [COUNT_W-1:0] count_now;
+  reg [COUNT_W-1:0] credit_now;
+
+  always @(*) begin
+    for (req = 0; req < N_REQ; req = req + 1) begin
+      push = accept && (arrival_src == req[REQ_W-1:0]);
+      pop = issue && pick[req];
+      count_now = count_reg[req*COUNT_W+:COUNT_W];
+      credit_now = credit_out_reg[req*COUNT_W+:COUNT_W];
+
+      read_ptr_next[req*SLOT_W+:SLOT_W] = read_ptr_reg[req*SLOT_W+:SLOT_W] + {{(SLOT_W - 1) {1'b0}}, pop};
+      write_ptr_next[req*SLOT_W+:SLOT_W] = write_ptr_reg[req*SLOT_W+:SLOT_W] + {{(SLOT_W - 1) {1'b0}}, push};
+      count_next[req*COUNT_W+:COUNT_W] = count_now + {{(COUNT_W - 1) {1'b0}}, push} -
+          {{(COUNT_W - 1) {1'b0}}, pop};
+
+      // An entry that is not with the requester and not buffered is owed back to it.
+      throttled = throttle_en && (throttle_req == req[REQ_W-1:0]) && (throttle_limit < FULL_COUNT);
+      credit_limit = throttled ? throttle_limit[COUNT_W-1:0] : FULL_COUNT;
+      outstanding = credit_now + count_now;
+      credit_return_next[req] = sweep_done && member_reg[req] && online[req] && !credit_grant[req] &&
+          !(push && accept_exit) && (outstanding < credit_limit);
+
+      // A requester rejoining the domain starts with no credits and gets a full set back.
+      if (credit_grant[req]) begin
+        credit_out_next[req*COUNT_W+:COUNT_W] = {COUNT_W{1'b0}};
+      end else begin
+        credit_out_next[req*COUNT_W+:COUNT_W] = credit_now + {{(COUNT_W - 1) {1'b0}}, credit_return_next[req]} -
+            {{(COUNT_W - 1) {1'b0}}, push};
+      end
+      if (credit_grant[req]) begin
+        member_next[req] = 1'b1;
+      end else if (push && accept_exit) begin
+        member_next[req] = 1'b0;
+      end else begin
+        member_next[req] = member_reg[req];
+      end
+    end
+  end
+
+  // Age promotion counts the cycles since the request was on the port, saturating.
+  reg [WAIT_W-1:0] wait_now;
+  always @(*) begin
+    for (entry = 0; entry < N_ENTRY; entry = entry + 1) begin
+      wait_now = wait_reg[entry*WAIT_W+:WAIT_W];
+      if (accept && (accept_entry == entry[ENTRY_W-1:0])) begin
+        wait_now = {{(WAIT_W - 1) {1'b0}}, 1'b1};
+      end else if (wait_now != WAIT_MAX) begin
+        wait_now = wait_now + 1'b1;
+      end
+      wait_next[entry*WAIT_W+:WAIT_W] = wait_now;
+      promoted_next[entry] = (age_limit != 8'd0) && (wait_now >= age_limit);
+    end
+  end
+
+  // Dependencies on an issued entry are cleared one cycle late to keep the grant off this path. That
+  // costs nothing because a same-line successor is held by the set interlock for longer anyway.
+  reg [N_ENTRY-1:0] clear_column;
+  always @(*) begin
+    clear_column = issued_valid_reg ? ({{(N_ENTRY - 1) {1'b0}}, 1'b1} << issued_entry_reg) : {N_ENTRY{1'b0}};
+    entry_valid_next = entry_valid_reg;
+    if (issue) begin
+      entry_valid_next[issue_entry] = 1'b0;
+    end
+    if (accept) begin
+      entry_valid_next[accept_entry] = 1'b1;
+    end
+    for (entry = 0; entry < N_ENTRY; entry = entry + 1) begin
+      if (accept && (accept_entry == entry[ENTRY_W-1:0])) begin
+        depend_next[entry*N_ENTRY+:N_ENTRY] = arrival_match;
+      end else begin
+        depend_next[entry*N_ENTRY+:N_ENTRY] = depend_reg[entry*N_ENTRY+:N_ENTRY] & ~clear_column;
+      end
+      entry_blocked_next[entry] = |depend_next[entry*N_ENTRY+:N_ENTRY];
+    end
+  end
+
+  // control registers
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      entry_valid_reg <= {N_ENTRY{1'b0}};
+      entry_blocked_reg <= {N_ENTRY{1'b0}};
+      depend_reg <= {(N_ENTRY * N_ENTRY) {1'b0}};
+      issued_valid_reg <= 1'b0;
+      issued_entry_reg <= {ENTRY_W{1'b0}};
+      read_ptr_reg <= {(N_REQ * SLOT_W) {1'b0}};
+      write_ptr_reg <= {(N_REQ * SLOT_W) {1'b0}};
+      count_reg <= {(N_REQ * COUNT_W) {1'b0}};
+      credit_out_reg <= {(N_REQ * COUNT_W) {1'b0}};
+      member_reg <= {N_REQ{1'b0}};
+      credit_return_reg <= {N_REQ{1'b0}};
+      wait_reg <= {(N_ENTRY * WAIT_W) {1'b0}};
+      promoted_reg <= {N_ENTRY{1'b0}};
+      err_valid_reg <= 1'b0;
+      err_class_reg <= `GHA_ERRC_NONE;
+      err_src_reg <= {REQ_W{1'b0}};
+      err_line_reg <= {`GHA_LINE_W{1'b0}};
+      evt_req_accept_reg <= 1'b0;
+    end else begin
+      entry_valid_reg <= entry_valid_next;
+      entry_blocked_reg <= entry_blocked_next;
+      depend_reg <= depend_next;
+      issued_valid_reg <= issue;
+      issued_entry_reg <= issue_entry;
+      read_ptr_reg <= read_ptr_next;
+      write_ptr_reg <= write_ptr_next;
+      count_reg <= count_next;
+      credit_out_reg <= credit_out_next;
+      member_reg <= member_next;
+      credit_return_reg <= credit_return_next;
+      wait_reg <= wait_next;
+      promoted_reg <= promoted_next;
+      err_valid_reg <= drop_offline || drop_credit;
+      if (drop_offline || drop_credit) begin
+        err_class_reg <= drop_offline ? `GHA_ERRC_REQ_OFFLINE : `GHA_ERRC_REQ_CREDIT;
+        err_src_reg   <= arrival_src;
+        err_line_reg  <= arrival_line;
+      end
+      evt_req_accept_reg <= accept;
+    end
+  end
+
+  // request capture
+  always @(posedge clk) begin
+    if (accept) begin
+      entry_opcode_reg[accept_entry] <= s_req_opcode;
+      entry_txn_id_reg[accept_entry] <= s_req_txn_id;
+      entry_qos_reg[accept_entry] <= s_req_qos;
+      entry_line_reg[accept_entry] <= arrival_line;
+      entry_set_reg[accept_entry] <= arrival_set;
+    end
+  end
+
+  assign s_req_crd_rtn = credit_return_reg;
+  assign err_valid = err_valid_reg;
+  assign err_class = err_class_reg;
+  assign err_src = err_src_reg;
+  assign err_line = err_line_reg;
+  assign evt_req_accept = evt_req_accept_reg;
+
+endmodule
