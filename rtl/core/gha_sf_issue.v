@@ -1,0 +1,193 @@
+// Snoop filter op issue: bank slots, set interlock and source priority
+`include "gha_defs.vh"
+`include "gha_sf.vh"
+
+// One op issues a cycle, from the first source in the order handoff/finalize,
+// wake, back-invalidation, new request whose bank and set are both free. An
+// op reads its bank in S2 and writes it four cycles later in S6, so each bank
+// keeps a shift register of the write slots it has promised. A bank is free
+// for a new op unless the op now in S5 will write it next cycle. The set check
+// compares against the sets of the ops in S2 to S5.
+module gha_sf_issue #(
+    parameter N_REQ   = 16,
+    parameter N_TRK   = 128,
+    parameter SF_SETS = 4096
+) (
+    input wire clk,
+    input wire rst_n,
+
+    input wire sweep_done,
+
+    // handoff and finalize
+    input  wire                       hf_valid,
+    input  wire [ `GHA_OP_TYPE_W-1:0] hf_type,
+    input  wire [  $clog2(N_TRK)-1:0] hf_trk,
+    input  wire [  $clog2(N_TRK)-1:0] hf_trk2,
+    input  wire [    `GHA_LINE_W-1:0] hf_line,
+    input  wire [$clog2(SF_SETS)-1:0] hf_set,
+    output wire                       hf_grant,
+
+    // wake
+    input  wire                       wake_valid,
+    input  wire [  $clog2(N_TRK)-1:0] wake_trk,
+    input  wire [    `GHA_LINE_W-1:0] wake_line,
+    input  wire [$clog2(SF_SETS)-1:0] wake_set,
+    output wire                       wake_grant,
+
+    // back-invalidation
+    input  wire                       bi_valid,
+    input  wire [ `GHA_OP_TYPE_W-1:0] bi_type,
+    input  wire [  $clog2(N_TRK)-1:0] bi_trk,
+    input  wire [  $clog2(N_TRK)-1:0] bi_trk2,
+    input  wire [    `GHA_LINE_W-1:0] bi_line,
+    input  wire [$clog2(SF_SETS)-1:0] bi_set,
+    output wire                       bi_grant,
+
+    // new requests
+    input  wire                       new_valid,
+    input  wire [  `GHA_REQ_OP_W-1:0] new_opcode,
+    input  wire [  $clog2(N_REQ)-1:0] new_src,
+    input  wire [     `GHA_TXN_W-1:0] new_txn_id,
+    input  wire [     `GHA_QOS_W-1:0] new_qos,
+    input  wire [    `GHA_LINE_W-1:0] new_line,
+    input  wire [$clog2(SF_SETS)-1:0] new_set,
+    output wire                       new_grant,
+
+    // pipeline occupancy
+    input  wire [                `GHA_SF_LOCK_STAGES-1:0] pipe_set_valid,
+    input  wire [`GHA_SF_LOCK_STAGES*$clog2(SF_SETS)-1:0] pipe_set,
+    input  wire                                           s3_drop,
+    output wire [                      `GHA_SF_BANKS-1:0] issue_bank_ok,
+
+    // picked op
+    output wire                       issue_valid,
+    output reg  [ `GHA_OP_TYPE_W-1:0] issue_type,
+    output reg  [  $clog2(N_TRK)-1:0] issue_trk,
+    output reg  [  $clog2(N_TRK)-1:0] issue_trk2,
+    output reg  [    `GHA_LINE_W-1:0] issue_line,
+    output reg  [$clog2(SF_SETS)-1:0] issue_set,
+    output wire [  `GHA_REQ_OP_W-1:0] issue_opcode,
+    output wire [  $clog2(N_REQ)-1:0] issue_src,
+    output wire [     `GHA_TXN_W-1:0] issue_txn_id,
+    output wire [     `GHA_QOS_W-1:0] issue_qos,
+
+    output wire bank_block
+);
+
+  localparam TRK_W = $clog2(N_TRK);
+  localparam SET_W = $clog2(SF_SETS);
+  localparam BANKS = `GHA_SF_BANKS;
+  localparam BANK_W = `GHA_SF_BANK_W;
+  localparam STAGES = `GHA_SF_LOCK_STAGES;
+  localparam SLOTS = 4;
+  localparam SLOT_S3 = 1;
+  localparam SLOT_S5 = 3;
+
+  localparam SRC_HF = 0;
+  localparam SRC_WAKE = 1;
+  localparam SRC_BI = 2;
+  localparam SRC_NEW = 3;
+  localparam SOURCES = 4;
+
+  // write slot shift registers, one a bank, S2 first
+  reg  [SLOTS-1:0] slot_reg  [0:BANKS-1];
+
+  wire [BANKS-1:0] bank_free;
+
+  genvar bank;
+  generate
+    for (bank = 0; bank < BANKS; bank = bank + 1) begin : g_bank
+      assign bank_free[bank] = sweep_done && !slot_reg[bank][SLOT_S5];
+    end
+  endgenerate
+
+  assign issue_bank_ok = bank_free;
+
+  // candidate checks
+  wire [SOURCES-1:0] source_valid = {new_valid, bi_valid, wake_valid, hf_valid};
+  wire [SOURCES*SET_W-1:0] source_set = {new_set, bi_set, wake_set, hf_set};
+  wire [SOURCES-1:0] source_bank_ok;
+  wire [SOURCES-1:0] source_set_ok;
+  wire [SOURCES-1:0] candidate;
+
+  genvar source;
+  genvar stage;
+  generate
+    for (source = 0; source < SOURCES; source = source + 1) begin : g_source
+      wire [ SET_W-1:0] set = source_set[source*SET_W+:SET_W];
+      wire [STAGES-1:0] set_clash;
+      for (stage = 0; stage < STAGES; stage = stage + 1) begin : g_stage
+        assign set_clash[stage] = pipe_set_valid[stage] && (pipe_set[stage*SET_W+:SET_W] == set);
+      end
+      assign source_bank_ok[source] = bank_free[set[BANK_W-1:0]];
+      assign source_set_ok[source] = ~|set_clash;
+      assign candidate[source] = source_valid[source] && source_bank_ok[source] &&
+          source_set_ok[source];
+    end
+  endgenerate
+
+  // fixed priority pick
+  wire [SOURCES-1:0] grant;
+  assign grant[SRC_HF] = candidate[SRC_HF];
+  assign grant[SRC_WAKE] = candidate[SRC_WAKE] && !candidate[SRC_HF];
+  assign grant[SRC_BI] = candidate[SRC_BI] && !candidate[SRC_HF] && !candidate[SRC_WAKE];
+  assign grant[SRC_NEW] = candidate[SRC_NEW] && !candidate[SRC_HF] && !candidate[SRC_WAKE] &&
+      !candidate[SRC_BI];
+
+  assign hf_grant = grant[SRC_HF];
+  assign wake_grant = grant[SRC_WAKE];
+  assign bi_grant = grant[SRC_BI];
+  assign new_grant = grant[SRC_NEW];
+  assign issue_valid = |grant;
+  assign bank_block = sweep_done && |(source_valid & ~source_bank_ok);
+
+  always @(*) begin
+    issue_type = `GHA_OP_NEW;
+    issue_trk  = {TRK_W{1'b0}};
+    issue_trk2 = {TRK_W{1'b0}};
+    issue_line = new_line;
+    issue_set  = new_set;
+    if (grant[SRC_HF]) begin
+      issue_type = hf_type;
+      issue_trk  = hf_trk;
+      issue_trk2 = hf_trk2;
+      issue_line = hf_line;
+      issue_set  = hf_set;
+    end else if (grant[SRC_WAKE]) begin
+      issue_type = `GHA_OP_WAKE;
+      issue_trk  = wake_trk;
+      issue_line = wake_line;
+      issue_set  = wake_set;
+    end else if (grant[SRC_BI]) begin
+      issue_type = bi_type;
+      issue_trk  = bi_trk;
+      issue_trk2 = bi_trk2;
+      issue_line = bi_line;
+      issue_set  = bi_set;
+    end
+  end
+
+  // request fields travel with NEW ops only
+  assign issue_opcode = grant[SRC_NEW] ? new_opcode : {`GHA_REQ_OP_W{1'b0}};
+  assign issue_src = grant[SRC_NEW] ? new_src : {$clog2(N_REQ) {1'b0}};
+  assign issue_txn_id = grant[SRC_NEW] ? new_txn_id : {`GHA_TXN_W{1'b0}};
+  assign issue_qos = grant[SRC_NEW] ? new_qos : {`GHA_QOS_W{1'b0}};
+
+  // write slot bookkeeping
+  generate
+    for (bank = 0; bank < BANKS; bank = bank + 1) begin : g_slot
+      localparam [BANK_W-1:0] BANK_ID = bank;
+      always @(posedge clk) begin
+        if (!rst_n) begin
+          slot_reg[bank] <= {SLOTS{1'b0}};
+        end else begin
+          slot_reg[bank][0] <= issue_valid && (issue_set[BANK_W-1:0] == BANK_ID);
+          slot_reg[bank][SLOT_S3] <= slot_reg[bank][0];
+          slot_reg[bank][SLOT_S3+1] <= slot_reg[bank][SLOT_S3] && !s3_drop;
+          slot_reg[bank][SLOT_S5] <= slot_reg[bank][SLOT_S3+1];
+        end
+      end
+    end
+  endgenerate
+
+endmodule

@@ -1,0 +1,134 @@
+// Snoop filter S4 victim choice
+`include "gha_defs.vh"
+
+// Candidates are the good, enabled ways that no waiting miss has reserved.
+// We take a free way first, then a line with no live tracker and no owner,
+// then one with no live tracker, and only then a line whose tracker is still
+// live. Pseudo-LRU picks inside the first class that has a candidate. The
+// disable mask is dropped for a set whose every good way is disabled.
+module gha_sf_victim #(
+    parameter N_REQ   = 16,
+    parameter SF_WAYS = 16,
+    parameter SF_SETS = 4096
+) (
+    input wire [SF_WAYS*(`GHA_LINE_W-$clog2(
+SF_SETS
+)+N_REQ+$clog2(
+N_REQ
+)+2+`GHA_ECC_W)+SF_WAYS-2:0] fixed_row,
+    input wire [SF_WAYS-1:0] way_valid,
+    input wire [SF_WAYS-1:0] way_owner_valid,
+    input wire [SF_WAYS-1:0] way_uncorr,
+    input wire [SF_WAYS-1:0] busy_ways,
+    input wire [SF_WAYS-1:0] reserved_ways,
+    input wire [SF_WAYS-1:0] way_disable,
+    input wire [$clog2(SF_SETS)-1:0] set,
+
+    output wire                       victim_valid,
+    output reg  [$clog2(SF_WAYS)-1:0] victim_way,
+    output wire                       victim_free,
+    output wire                       victim_busy,
+    output wire [    `GHA_LINE_W-1:0] victim_line,
+    output wire [          N_REQ-1:0] victim_presence,
+    output wire                       victim_owner_valid,
+    output wire [  $clog2(N_REQ)-1:0] victim_owner
+);
+
+  localparam REQ_W = $clog2(N_REQ);
+  localparam SET_W = $clog2(SF_SETS);
+  localparam WAY_W = $clog2(SF_WAYS);
+  localparam TAG_W = `GHA_LINE_W - SET_W;
+  localparam ECC_W = `GHA_ECC_W;
+
+  localparam F_TAG = 1;
+  localparam F_PRESENCE = F_TAG + TAG_W;
+  localparam F_OWNER_VALID = F_PRESENCE + N_REQ;
+  localparam F_OWNER = F_OWNER_VALID + 1;
+  localparam EN_W = F_OWNER + REQ_W;
+  localparam CW = EN_W + ECC_W;
+
+  // candidate classes
+  wire [SF_WAYS-1:0] good = ~way_uncorr;
+  wire [SF_WAYS-1:0] enabled = (|(good & ~way_disable)) ? ~way_disable : {SF_WAYS{1'b1}};
+  wire [SF_WAYS-1:0] candidate = good & enabled & ~reserved_ways;
+  wire [SF_WAYS-1:0] free_ways = candidate & ~way_valid;
+  wire [SF_WAYS-1:0] idle_ways = candidate & way_valid & ~busy_ways;
+  wire [SF_WAYS-1:0] clean_ways = idle_ways & ~way_owner_valid;
+  wire [SF_WAYS-1:0] live_ways = candidate & way_valid & busy_ways;
+
+  wire any_free = |free_ways;
+  wire any_clean = |clean_ways;
+  wire any_idle = |idle_ways;
+
+  wire [SF_WAYS-1:0] class_ways = any_free ? free_ways :
+                                  any_clean ? clean_ways :
+                                  any_idle ? idle_ways : live_ways;
+
+  wire [SF_WAYS-1:0] victim;
+  wire [SF_WAYS-2:0] touch_unused;
+
+  gha_plru #(
+      .WAYS(SF_WAYS)
+  ) u_plru (
+      .tree        (fixed_row[SF_WAYS*CW+:SF_WAYS-1]),
+      .candidates  (class_ways),
+      .victim      (victim),
+      .victim_valid(victim_valid),
+      .touch_way   ({WAY_W{1'b0}}),
+      .touch_tree  (touch_unused)
+  );
+
+  assign victim_free = any_free;
+  assign victim_busy = victim_valid && !any_free && !any_idle;
+
+  // victim fields
+  reg     [TAG_W-1:0] victim_tag;
+  reg     [N_REQ-1:0] presence;
+  reg                 owner_valid;
+  reg     [REQ_W-1:0] owner;
+  integer             index;
+  always @(*) begin
+    victim_way = {WAY_W{1'b0}};
+    victim_tag = {TAG_W{1'b0}};
+    presence = {N_REQ{1'b0}};
+    owner_valid = 1'b0;
+    owner = {REQ_W{1'b0}};
+    for (index = 0; index < SF_WAYS; index = index + 1) begin
+      if (victim[index]) begin
+        victim_way = victim_way | index[WAY_W-1:0];
+        victim_tag = victim_tag | fixed_row[index*CW+F_TAG+:TAG_W];
+        presence = presence | fixed_row[index*CW+F_PRESENCE+:N_REQ];
+        owner_valid = owner_valid | fixed_row[index*CW+F_OWNER_VALID];
+        owner = owner | fixed_row[index*CW+F_OWNER+:REQ_W];
+      end
+    end
+  end
+
+  // A free way carries no line, so its fields read as zero.
+  wire                   victim_held = victim_valid && !any_free;
+  wire [      SET_W-1:0] set_unused;
+  wire [      TAG_W-1:0] tag_unused;
+  wire [`GHA_LINE_W-1:0] line;
+
+  gha_set_index #(
+      .SF_SETS(SF_SETS)
+  ) u_rebuild (
+      .line        ({`GHA_LINE_W{1'b0}}),
+      .set         (set_unused),
+      .tag         (tag_unused),
+      .rebuild_set (set),
+      .rebuild_tag (victim_tag),
+      .rebuild_line(line)
+  );
+
+  assign victim_line = victim_held ? line : {`GHA_LINE_W{1'b0}};
+  assign victim_presence = victim_held ? presence : {N_REQ{1'b0}};
+  assign victim_owner_valid = victim_held && owner_valid;
+  assign victim_owner = victim_held ? owner : {REQ_W{1'b0}};
+
+  // verilator lint_off UNUSEDSIGNAL
+  // The touch half of the PLRU and the forward half of the index are not used here.
+  wire unused_ok = &{1'b0, touch_unused, set_unused, tag_unused};
+  // verilator lint_on UNUSEDSIGNAL
+
+endmodule
