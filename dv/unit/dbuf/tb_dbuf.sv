@@ -1,0 +1,728 @@
+// Unit testbench of the data buffer and its partial-write merge
+`include "gha_defs.vh"
+
+module tb_dbuf;
+
+`ifdef GHA_LARGE
+  parameter N_REQ = 16;
+  parameter N_TRK = 128;
+`else
+  parameter N_REQ = 4;
+  parameter N_TRK = 32;
+`endif
+  parameter RANDOM_ROUNDS = 12;
+  parameter TIMEOUT_CYCLES = 400000;
+
+  localparam REQ_W = $clog2(N_REQ);
+  localparam TRK_W = $clog2(N_TRK);
+  localparam BEAT_BYTES = `GHA_BE_W;
+  localparam CREDITS = `GHA_DAT_IN_CREDITS;
+  localparam A_REREADS = 3;
+
+  typedef logic [`GHA_DATA_W-1:0] beat_data_t;
+  typedef logic [`GHA_BE_W-1:0] beat_be_t;
+
+  // mesh beat with the idle cycles to leave before it
+  typedef struct {
+    logic [`GHA_DAT_OP_W-1:0] opcode;
+    logic [`GHA_NODE_W-1:0] src;
+    logic [`GHA_HTID_W-1:0] htid;
+    logic beat;
+    beat_data_t data;
+    beat_be_t be;
+    logic poison;
+    int gap;
+  } flit_t;
+
+  typedef struct {
+    int slot;
+    logic beat;
+    beat_data_t data;
+    logic poison;
+  } r_beat_t;
+
+  typedef struct {
+    int   slot;
+    logic beat;
+  } read_t;
+
+  typedef enum int {
+    SLOT_IDLE,
+    SLOT_MESH,
+    SLOT_R
+  } slot_kind_e;
+
+  logic clk = 1'b0;
+  logic rst_n = 1'b0;
+  always #5 clk = ~clk;
+
+  // DUT ports
+  logic s_dat_valid;
+  logic [`GHA_DAT_OP_W-1:0] s_dat_opcode;
+  logic [`GHA_NODE_W-1:0] s_dat_src;
+  logic [`GHA_HTID_W-1:0] s_dat_htid;
+  logic s_dat_beat;
+  beat_data_t s_dat_data;
+  beat_be_t s_dat_be;
+  logic s_dat_poison;
+  logic s_dat_crd_rtn;
+  logic sweep_done;
+  logic r_wr_valid;
+  logic [TRK_W-1:0] r_wr_trk;
+  logic r_wr_beat;
+  beat_data_t r_wr_data;
+  logic r_wr_poison;
+  logic r_wr_ready;
+  logic slot_clear_valid;
+  logic [TRK_W-1:0] slot_clear_trk;
+  logic [N_TRK-1:0] expect_wrdata;
+  logic [N_TRK-1:0] expect_snpdata;
+  logic wrdata_done_valid;
+  logic [TRK_W-1:0] wrdata_done_trk;
+  logic snpdata_done_valid;
+  logic [TRK_W-1:0] snpdata_done_trk;
+  logic dat_poison;
+  logic rda_valid;
+  logic [TRK_W-1:0] rda_trk;
+  logic rda_beat;
+  logic rda_ready;
+  beat_data_t rda_data;
+  logic rda_poison;
+  logic rda_data_valid;
+  logic rdb_valid;
+  logic [TRK_W-1:0] rdb_trk;
+  logic rdb_beat;
+  logic rdb_ready;
+  beat_data_t rdb_data;
+  beat_be_t rdb_strb;
+  logic rdb_data_valid;
+  logic err_valid;
+  logic [`GHA_ERRC_W-1:0] err_class;
+  logic [REQ_W-1:0] err_src;
+  logic [`GHA_LINE_W-1:0] err_line;
+
+  gha_dbuf #(
+      .N_REQ(N_REQ),
+      .N_TRK(N_TRK)
+  ) u_dut (
+      .clk               (clk),
+      .rst_n             (rst_n),
+      .s_dat_valid       (s_dat_valid),
+      .s_dat_opcode      (s_dat_opcode),
+      .s_dat_src         (s_dat_src),
+      .s_dat_htid        (s_dat_htid),
+      .s_dat_beat        (s_dat_beat),
+      .s_dat_data        (s_dat_data),
+      .s_dat_be          (s_dat_be),
+      .s_dat_poison      (s_dat_poison),
+      .s_dat_crd_rtn     (s_dat_crd_rtn),
+      .sweep_done        (sweep_done),
+      .r_wr_valid        (r_wr_valid),
+      .r_wr_trk          (r_wr_trk),
+      .r_wr_beat         (r_wr_beat),
+      .r_wr_data         (r_wr_data),
+      .r_wr_poison       (r_wr_poison),
+      .r_wr_ready        (r_wr_ready),
+      .slot_clear_valid  (slot_clear_valid),
+      .slot_clear_trk    (slot_clear_trk),
+      .expect_wrdata     (expect_wrdata),
+      .expect_snpdata    (expect_snpdata),
+      .wrdata_done_valid (wrdata_done_valid),
+      .wrdata_done_trk   (wrdata_done_trk),
+      .snpdata_done_valid(snpdata_done_valid),
+      .snpdata_done_trk  (snpdata_done_trk),
+      .dat_poison        (dat_poison),
+      .rda_valid         (rda_valid),
+      .rda_trk           (rda_trk),
+      .rda_beat          (rda_beat),
+      .rda_ready         (rda_ready),
+      .rda_data          (rda_data),
+      .rda_poison        (rda_poison),
+      .rda_data_valid    (rda_data_valid),
+      .rdb_valid         (rdb_valid),
+      .rdb_trk           (rdb_trk),
+      .rdb_beat          (rdb_beat),
+      .rdb_ready         (rdb_ready),
+      .rdb_data          (rdb_data),
+      .rdb_strb          (rdb_strb),
+      .rdb_data_valid    (rdb_data_valid),
+      .err_valid         (err_valid),
+      .err_class         (err_class),
+      .err_src           (err_src),
+      .err_line          (err_line)
+  );
+
+  // byte-level model of every slot
+  slot_kind_e kind[N_TRK];
+  bit want_wr[N_TRK];
+  bit want_snp[N_TRK];
+  beat_data_t wr_data[N_TRK][2];
+  beat_be_t wr_be[N_TRK][2];
+  bit wr_poison[N_TRK][2];
+  beat_data_t snp_data[N_TRK][2];
+  bit snp_poison[N_TRK][2];
+  beat_data_t r_data[N_TRK][2];
+  bit r_poison[N_TRK][2];
+  bit wr_taken[N_TRK][2];
+  bit snp_taken[N_TRK][2];
+  bit wr_reported[N_TRK];
+  bit snp_reported[N_TRK];
+  int r_written[N_TRK];
+  int reads_left[N_TRK];
+  int slots_open;
+
+  // queues of the drivers
+  flit_t mesh_queue[$];
+  r_beat_t r_queue[$];
+  read_t a_queue[$];
+  read_t b_queue[$];
+  int expected_src[$];
+  int clear_queue[$];
+
+  int passed;
+  int failed;
+  int errors_expected;
+  int credits;
+  int cycle;
+  int r_refused;
+  int r_with_mesh;
+  int merged_orders;
+
+  function automatic void check(input bit ok, input string what);
+    if (ok) begin
+      passed++;
+    end else begin
+      failed++;
+      $error("cycle %0d: %s", cycle, what);
+    end
+  endfunction
+
+  function automatic beat_data_t random_beat();
+    beat_data_t value;
+    for (int word = 0; word < `GHA_DATA_W / 32; word++) value[word*32+:32] = $urandom;
+    return value;
+  endfunction
+
+  function automatic beat_be_t random_be();
+    case ($urandom_range(
+        5
+    ))
+      0: return '1;
+      1: return '0;
+      2: return beat_be_t'(1) << $urandom_range(BEAT_BYTES - 1);
+      3: return ~(beat_be_t'(1) << $urandom_range(BEAT_BYTES - 1));
+      default: return $urandom;
+    endcase
+  endfunction
+
+  // expected beat, the requester's bytes over the owner's line
+  function automatic beat_be_t model_strb(input int slot, input int beat);
+    if (want_snp[slot]) return '1;
+    return wr_be[slot][beat];
+  endfunction
+
+  function automatic beat_data_t model_data(input int slot, input int beat);
+    beat_data_t value = 'x;
+    for (int index = 0; index < BEAT_BYTES; index++) begin
+      if (want_wr[slot] && wr_be[slot][beat][index]) begin
+        value[index*8+:8] = wr_data[slot][beat][index*8+:8];
+      end else if (want_snp[slot]) begin
+        value[index*8+:8] = snp_data[slot][beat][index*8+:8];
+      end
+    end
+    return value;
+  endfunction
+
+  function automatic bit slot_complete(input int slot);
+    return (!want_wr[slot] || wr_reported[slot]) && (!want_snp[slot] || snp_reported[slot]);
+  endfunction
+
+  // reset, sweep and the credit grant
+  initial begin
+    s_dat_valid = 1'b0;
+    sweep_done = 1'b0;
+    r_wr_valid = 1'b0;
+    slot_clear_valid = 1'b0;
+    expect_wrdata = '0;
+    expect_snpdata = '0;
+    rda_valid = 1'b0;
+    rdb_valid = 1'b0;
+  end
+
+  always @(posedge clk) cycle <= cycle + 1;
+
+  // mesh side, credits and one beat a cycle
+  int gap_left;
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      credits  = 0;
+      gap_left = 0;
+      s_dat_valid <= 1'b0;
+    end else begin
+      if (s_dat_crd_rtn) credits++;
+      s_dat_valid <= 1'b0;
+      if (mesh_queue.size() > 0) begin
+        if (gap_left == 0 && mesh_queue[0].gap > 0) begin
+          gap_left = mesh_queue[0].gap;
+          mesh_queue[0].gap = 0;
+        end
+        if (gap_left > 0) begin
+          gap_left--;
+        end else if (credits > 0) begin
+          flit_t flit;
+          flit = mesh_queue.pop_front();
+          credits--;
+          s_dat_valid <= 1'b1;
+          s_dat_opcode <= flit.opcode;
+          s_dat_src <= flit.src;
+          s_dat_htid <= flit.htid;
+          s_dat_beat <= flit.beat;
+          s_dat_data <= flit.data;
+          s_dat_be <= flit.be;
+          s_dat_poison <= flit.poison;
+        end
+      end
+    end
+  end
+
+  // AXI R side, valid held until taken
+  logic [2:0] mesh_history;
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      r_wr_valid   <= 1'b0;
+      mesh_history <= '0;
+    end else begin
+      mesh_history <= {mesh_history[1:0], s_dat_valid};
+      if (r_wr_valid && !r_wr_ready) r_refused++;
+      if (r_wr_valid && r_wr_ready) begin
+        int slot;
+        slot = r_wr_trk;
+        if (mesh_history[1]) r_with_mesh++;
+        r_written[slot]++;
+        if (r_written[slot] == 2) begin
+          for (int repeat_index = 0; repeat_index < A_REREADS; repeat_index++) begin
+            a_queue.push_back('{slot: slot, beat: 1'b0});
+            a_queue.push_back('{slot: slot, beat: 1'b1});
+          end
+        end
+        void'(r_queue.pop_front());
+      end
+      if (r_queue.size() > 0 && (!r_wr_valid || r_wr_ready) && ($urandom_range(
+              3
+          ) != 0 || r_wr_valid)) begin
+        r_wr_valid <= 1'b1;
+        r_wr_trk <= TRK_W'(r_queue[0].slot);
+        r_wr_beat <= r_queue[0].beat;
+        r_wr_data <= r_queue[0].data;
+        r_wr_poison <= r_queue[0].poison;
+      end else if (r_wr_valid && r_wr_ready) begin
+        r_wr_valid <= 1'b0;
+      end
+    end
+  end
+
+  // Slots are cleared as their trackers end, one a cycle. After reset they
+  // start clean without a clear.
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      slot_clear_valid <= 1'b0;
+    end else begin
+      slot_clear_valid <= 1'b0;
+      if (clear_queue.size() > 0) begin
+        slot_clear_valid <= 1'b1;
+        slot_clear_trk   <= TRK_W'(clear_queue.pop_front());
+      end
+    end
+  end
+
+  // done reports
+  always @(posedge clk) begin
+    if (rst_n) begin
+      check(!(wrdata_done_valid && snpdata_done_valid), "two done reports in one cycle");
+      if (wrdata_done_valid) begin
+        int slot;
+        slot = wrdata_done_trk;
+        check(kind[slot] == SLOT_MESH && want_wr[slot], $sformatf("WrData done for slot %0d", slot
+              ));
+        check(!wr_reported[slot], $sformatf("WrData done twice for slot %0d", slot));
+        check(wr_taken[slot][0] && wr_taken[slot][1], $sformatf("WrData done early, slot %0d", slot
+              ));
+        check(dat_poison == (wr_poison[slot][0] | wr_poison[slot][1]), $sformatf(
+              "WrData poison of slot %0d", slot));
+        wr_reported[slot] = 1'b1;
+        expect_wrdata[slot] <= 1'b0;
+        if (slot_complete(slot)) begin
+          b_queue.push_back('{slot: slot, beat: 1'b0});
+          b_queue.push_back('{slot: slot, beat: 1'b1});
+        end
+      end
+      if (snpdata_done_valid) begin
+        int slot;
+        slot = snpdata_done_trk;
+        check(kind[slot] == SLOT_MESH && want_snp[slot], $sformatf(
+              "SnpRespData done for slot %0d", slot));
+        check(!snp_reported[slot], $sformatf("SnpRespData done twice for slot %0d", slot));
+        check(snp_taken[slot][0] && snp_taken[slot][1], $sformatf(
+              "SnpRespData done early, slot %0d", slot));
+        check(dat_poison == (snp_poison[slot][0] | snp_poison[slot][1]), $sformatf(
+              "SnpRespData poison of slot %0d", slot));
+        snp_reported[slot] = 1'b1;
+        expect_snpdata[slot] <= 1'b0;
+        if (slot_complete(slot)) begin
+          b_queue.push_back('{slot: slot, beat: 1'b0});
+          b_queue.push_back('{slot: slot, beat: 1'b1});
+        end
+      end
+      if (err_valid) begin
+        check(err_class == `GHA_ERRC_UNEXPECTED_DAT, "error class");
+        check(expected_src.size() > 0, "error report without a dropped beat");
+        if (expected_src.size() > 0) begin
+          check(int'(err_src) == expected_src.pop_front(), "error source");
+        end
+      end
+    end
+  end
+
+  // read client B with the merged line and strobes
+  read_t b_current;
+  bit b_pending;
+  read_t b_granted;
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      rdb_valid <= 1'b0;
+      b_pending = 1'b0;
+    end else begin
+      if (rdb_data_valid) begin
+        int slot;
+        int beat;
+        beat_be_t strb;
+        beat_data_t expected;
+        bit same;
+        slot = b_granted.slot;
+        beat = b_granted.beat;
+        strb = model_strb(slot, beat);
+        expected = model_data(slot, beat);
+        same = 1'b1;
+        check(b_pending, "client B data without a grant");
+        for (int index = 0; index < BEAT_BYTES; index++) begin
+          if (strb[index] && rdb_data[index*8+:8] !== expected[index*8+:8]) same = 1'b0;
+        end
+        check(rdb_strb === strb, $sformatf(
+              "slot %0d beat %0d strobes %h, expected %h", slot, beat, rdb_strb, strb));
+        check(same, $sformatf("slot %0d beat %0d merged data", slot, beat));
+        reads_left[slot]--;
+        if (reads_left[slot] == 0) begin
+          kind[slot] = SLOT_IDLE;
+          clear_queue.push_back(slot);
+          slots_open--;
+        end
+      end
+      b_pending = 1'b0;
+      if (rdb_valid && rdb_ready) begin
+        b_granted = b_current;
+        b_pending = 1'b1;
+        void'(b_queue.pop_front());
+      end
+      rdb_valid <= 1'b0;
+      if (b_queue.size() > 0 && $urandom_range(3) != 0) begin
+        b_current = b_queue[0];
+        rdb_valid <= 1'b1;
+        rdb_trk   <= TRK_W'(b_current.slot);
+        rdb_beat  <= b_current.beat;
+      end
+    end
+  end
+
+  // read client A, R data read back several times while the mesh runs
+  read_t a_current;
+  bit a_pending;
+  read_t a_granted;
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      rda_valid <= 1'b0;
+      a_pending = 1'b0;
+    end else begin
+      if (rda_data_valid) begin
+        int slot;
+        int beat;
+        slot = a_granted.slot;
+        beat = a_granted.beat;
+        check(a_pending, "client A data without a grant");
+        check(rda_data === r_data[slot][beat], $sformatf("slot %0d beat %0d R data", slot, beat));
+        check(rda_poison === r_poison[slot][beat], $sformatf(
+              "slot %0d beat %0d R poison", slot, beat));
+        reads_left[slot]--;
+        if (reads_left[slot] == 0) begin
+          kind[slot] = SLOT_IDLE;
+          clear_queue.push_back(slot);
+          slots_open--;
+        end
+      end
+      a_pending = 1'b0;
+      if (rda_valid && rda_ready) begin
+        a_granted = a_current;
+        a_pending = 1'b1;
+        void'(a_queue.pop_front());
+      end
+      rda_valid <= 1'b0;
+      if (a_queue.size() > 0 && $urandom_range(3) != 0) begin
+        a_current = a_queue[0];
+        rda_valid <= 1'b1;
+        rda_trk   <= TRK_W'(a_current.slot);
+        rda_beat  <= a_current.beat;
+      end
+    end
+  end
+
+  // open a slot as the trackers would at allocation
+  task automatic open_slot(input int slot, input slot_kind_e slot_kind, input bit with_wr,
+                           input bit with_snp);
+    kind[slot] = slot_kind;
+    want_wr[slot] = with_wr;
+    want_snp[slot] = with_snp;
+    wr_taken[slot] = '{0, 0};
+    snp_taken[slot] = '{0, 0};
+    wr_reported[slot] = 1'b0;
+    snp_reported[slot] = 1'b0;
+    r_written[slot] = 0;
+    reads_left[slot] = (slot_kind == SLOT_R) ? 2 * A_REREADS : 2;
+    slots_open++;
+    for (int beat = 0; beat < 2; beat++) begin
+      wr_data[slot][beat] = random_beat();
+      wr_be[slot][beat] = random_be();
+      wr_poison[slot][beat] = ($urandom_range(7) == 0);
+      snp_data[slot][beat] = random_beat();
+      snp_poison[slot][beat] = ($urandom_range(7) == 0);
+      r_data[slot][beat] = random_beat();
+      r_poison[slot][beat] = ($urandom_range(5) == 0);
+    end
+    expect_wrdata[slot]  <= with_wr;
+    expect_snpdata[slot] <= with_snp;
+    @(posedge clk);
+  endtask
+
+  function automatic flit_t message_beat(input int slot, input bit snoop, input int beat,
+                                         input int gap);
+    flit_t flit;
+    flit.opcode = snoop ? `GHA_DAT_SNP_RESP_DATA : `GHA_DAT_WR_DATA;
+    flit.src = `GHA_NODE_W'($urandom_range(N_REQ - 1));
+    flit.htid = `GHA_HTID_W'(slot);
+    flit.beat = beat[0];
+    flit.data = snoop ? snp_data[slot][beat] : wr_data[slot][beat];
+    flit.be = snoop ? beat_be_t'($urandom) : wr_be[slot][beat];
+    flit.poison = snoop ? snp_poison[slot][beat] : wr_poison[slot][beat];
+    flit.gap = gap;
+    return flit;
+  endfunction
+
+  // We walk the beats in send order. The first copy of each expected beat is
+  // taken and anything else is dropped and logged.
+  task automatic send_flits(input flit_t flits[$]);
+    foreach (flits[index]) begin
+      flit_t flit = flits[index];
+      int slot = flit.htid;
+      bit take = 1'b0;
+      if (slot < N_TRK && kind[slot] == SLOT_MESH) begin
+        if (flit.opcode == `GHA_DAT_WR_DATA && want_wr[slot] && !wr_taken[slot][flit.beat]) begin
+          take = 1'b1;
+          wr_taken[slot][flit.beat] = 1'b1;
+          wr_data[slot][flit.beat] = flit.data;
+          wr_be[slot][flit.beat] = flit.be;
+          wr_poison[slot][flit.beat] = flit.poison;
+        end
+        if (flit.opcode == `GHA_DAT_SNP_RESP_DATA && want_snp[slot] &&
+            !snp_taken[slot][flit.beat]) begin
+          take = 1'b1;
+          snp_taken[slot][flit.beat] = 1'b1;
+          snp_data[slot][flit.beat] = flit.data;
+          snp_poison[slot][flit.beat] = flit.poison;
+        end
+      end
+      if (!take) begin
+        errors_expected++;
+        expected_src.push_back(int'(flit.src) % N_REQ);
+      end
+      mesh_queue.push_back(flit);
+    end
+  endtask
+
+  task automatic wait_idle(input string phase);
+    int start = cycle;
+    while (slots_open > 0 || mesh_queue.size() > 0 || r_queue.size() > 0 ||
+           clear_queue.size() > 0) begin
+      @(posedge clk);
+      if (cycle - start > TIMEOUT_CYCLES) begin
+        $error("%s: timeout with %0d slots open", phase, slots_open);
+        $finish;
+      end
+    end
+    repeat (8) @(posedge clk);
+  endtask
+
+  // one slot with its beats in a fixed order such as "W0S1S0W1"
+  task automatic directed_order(input int slot, input string order, input bit with_wr,
+                                input bit with_snp, input int max_gap, input bit r_traffic);
+    flit_t flits[$];
+    open_slot(slot, SLOT_MESH, with_wr, with_snp);
+    for (int index = 0; index + 1 < order.len(); index += 2) begin
+      bit snoop = (order[index] == "S");
+      int beat = order[index+1] - "0";
+      flits.push_back(message_beat(slot, snoop, beat, $urandom_range(max_gap)));
+    end
+    if (r_traffic) begin
+      int other = (slot + 1) % N_TRK;
+      open_slot(other, SLOT_R, 1'b0, 1'b0);
+      r_queue.push_back('{slot: other, beat: 1'b0, data: r_data[other][0],
+                        poison: r_poison[other][0]});
+      r_queue.push_back('{slot: other, beat: 1'b1, data: r_data[other][1],
+                        poison: r_poison[other][1]});
+    end
+    send_flits(flits);
+    if (with_wr && with_snp) merged_orders++;
+    wait_idle(order);
+  endtask
+
+  // many slots at once, beats of every message shuffled together, junk beats
+  // among them, R beats alongside
+  task automatic random_round(input int round);
+    int slots[$];
+    flit_t flits[$];
+    int mesh_slots[$];
+    int r_slots[$];
+    int pending_r[$];
+    int next_beat[N_TRK];
+    for (int slot = 0; slot < N_TRK; slot++) slots.push_back(slot);
+    slots.shuffle();
+    foreach (slots[index]) begin
+      int slot = slots[index];
+      if (index < N_TRK / 2) begin
+        int shape = $urandom_range(5);
+        bit with_wr = (shape != 0);
+        bit with_snp = (shape != 1);
+        open_slot(slot, SLOT_MESH, with_wr, with_snp);
+        mesh_slots.push_back(slot);
+        for (int beat = 0; beat < 2; beat++) begin
+          if (with_wr) flits.push_back(message_beat(slot, 1'b0, beat, 0));
+          if (with_snp) flits.push_back(message_beat(slot, 1'b1, beat, 0));
+        end
+      end else if (index < N_TRK / 2 + N_TRK / 4) begin
+        open_slot(slot, SLOT_R, 1'b0, 1'b0);
+        r_slots.push_back(slot);
+        pending_r.push_back(slot);
+        next_beat[slot] = 0;
+      end
+    end
+
+    // junk beats, as repeats, beats for slots that expect nothing and wrong opcodes
+    for (int junk = 0; junk < N_TRK / 4; junk++) begin
+      int slot = mesh_slots[$urandom_range(mesh_slots.size()-1)];
+      flit_t flit = message_beat(slot, $urandom_range(1), $urandom_range(1), 0);
+      case ($urandom_range(
+          2
+      ))
+        0: flit.data = random_beat();
+        1: flit.htid = `GHA_HTID_W'(r_slots[$urandom_range(r_slots.size()-1)]);
+        default: flit.opcode = $urandom_range(1) ? `GHA_DAT_COMP_DATA : `GHA_DAT_FWD_DATA;
+      endcase
+      flits.push_back(flit);
+    end
+    flits.shuffle();
+    foreach (flits[index]) flits[index].gap = ($urandom_range(4) == 0) ? $urandom_range(3) : 0;
+
+    // R beats interleaved, beat 0 before beat 1 of each read
+    while (pending_r.size() > 0) begin
+      int pick = $urandom_range(pending_r.size() - 1);
+      int slot = pending_r[pick];
+      int beat = next_beat[slot];
+      r_queue.push_back('{slot: slot, beat: beat[0], data: r_data[slot][beat],
+                        poison: r_poison[slot][beat]});
+      next_beat[slot]++;
+      if (next_beat[slot] == 2) pending_r.delete(pick);
+    end
+
+    send_flits(flits);
+    wait_idle($sformatf("random round %0d", round));
+  endtask
+
+  initial begin
+    int slot;
+    string orders[$];
+    int seen_credits;
+    int start;
+
+    slot = 0;
+    seen_credits = 0;
+    orders = '{
+        "W0W1S0S1",
+        "S0S1W0W1",
+        "W0S0W1S1",
+        "S0W0S1W1",
+        "W1S0S1W0",
+        "S1W1W0S0",
+        "W0S1S0W1",
+        "S0W1W0S1",
+        "W1W0S1S0",
+        "S1S0W1W0"
+    };
+
+    for (int index = 0; index < N_TRK; index++) kind[index] = SLOT_IDLE;
+    slots_open = 0;
+    passed = 0;
+    failed = 0;
+    errors_expected = 0;
+    cycle = 0;
+    r_refused = 0;
+    r_with_mesh = 0;
+    merged_orders = 0;
+
+    // no credit before the sweep ends
+    repeat (5) @(posedge clk);
+    rst_n <= 1'b1;
+    repeat (20) begin
+      @(posedge clk);
+      if (s_dat_crd_rtn) seen_credits++;
+    end
+    check(seen_credits == 0, "credit returned before the sweep ended");
+    sweep_done <= 1'b1;
+    start = cycle;
+    while (cycle - start < 20) begin
+      @(posedge clk);
+      if (s_dat_crd_rtn) seen_credits++;
+    end
+    check(seen_credits == CREDITS, $sformatf("%0d credits granted after the sweep", seen_credits));
+
+    // every order of the four beats, back to back and spread out, with and
+    // without R beats alongside
+    foreach (orders[index]) begin
+      for (int spread = 0; spread < 2; spread++) begin
+        for (int with_r = 0; with_r < 2; with_r++) begin
+          directed_order(slot, orders[index], 1'b1, 1'b1, spread * 3, with_r[0]);
+          slot = (slot + 2) % N_TRK;
+        end
+      end
+    end
+
+    // one message alone, the requester's bytes with strobes or the owner's full line
+    directed_order(slot, "W0W1", 1'b1, 1'b0, 0, 1'b1);
+    slot = (slot + 2) % N_TRK;
+    directed_order(slot, "W1W0", 1'b1, 1'b0, 2, 1'b0);
+    slot = (slot + 2) % N_TRK;
+    directed_order(slot, "S0S1", 1'b0, 1'b1, 0, 1'b1);
+    slot = (slot + 2) % N_TRK;
+    directed_order(slot, "S1S0", 1'b0, 1'b1, 2, 1'b0);
+    slot = (slot + 2) % N_TRK;
+
+    for (int round = 0; round < RANDOM_ROUNDS; round++) random_round(round);
+
+    repeat (20) @(posedge clk);
+    check(expected_src.size() == 0, $sformatf("%0d dropped beats not logged", expected_src.size()));
+    check(credits == CREDITS, $sformatf("mesh holds %0d credits at the end", credits));
+    check(r_refused > 0, "no R beat waited for a mesh write");
+    check(r_with_mesh > 0, "no R beat was written beside a mesh beat");
+    $display("dbuf: %0d merge orders, %0d dropped beats, %0d R beats refused", merged_orders,
+             errors_expected, r_refused);
+    $display("dbuf: %0d passed, %0d failed", passed, failed);
+    $finish;
+  end
+
+endmodule

@@ -1,0 +1,569 @@
+// Data buffer with one line slot a tracker and the partial-write merge
+`include "gha_defs.vh"
+
+// Each slot is split over two 1R1W banks, beat 0 and beat 1. A mesh beat is
+// decoded in the cycle after the port and written in the next, ahead of any
+// AXI R beat for that bank. A beat that must be combined with bytes already in
+// its slot (the requester's WrData and an owner's SnpRespData, in either order)
+// goes to a small merge queue instead, which reads the stored beat, overlays it
+// byte by byte and writes it back, and holds that beat's credit until then.
+module gha_dbuf #(
+    parameter N_REQ = 16,
+    parameter N_TRK = 128
+) (
+    input wire clk,
+    input wire rst_n,
+
+    // mesh data port
+    input wire s_dat_valid,
+    input wire [`GHA_DAT_OP_W-1:0] s_dat_opcode,
+    input wire [`GHA_NODE_W-1:0] s_dat_src,
+    input wire [`GHA_HTID_W-1:0] s_dat_htid,
+    input wire s_dat_beat,
+    input wire [`GHA_DATA_W-1:0] s_dat_data,
+    input wire [`GHA_BE_W-1:0] s_dat_be,
+    input wire s_dat_poison,
+    output wire s_dat_crd_rtn,
+    input wire sweep_done,
+
+    // AXI R beats
+    input wire r_wr_valid,
+    input wire [$clog2(N_TRK)-1:0] r_wr_trk,
+    input wire r_wr_beat,
+    input wire [`GHA_DATA_W-1:0] r_wr_data,
+    input wire r_wr_poison,
+    output wire r_wr_ready,
+
+    // slot state from the trackers
+    input wire slot_clear_valid,
+    input wire [$clog2(N_TRK)-1:0] slot_clear_trk,
+    input wire [N_TRK-1:0] expect_wrdata,
+    input wire [N_TRK-1:0] expect_snpdata,
+
+    // both beats of a message written
+    output wire wrdata_done_valid,
+    output wire [$clog2(N_TRK)-1:0] wrdata_done_trk,
+    output wire snpdata_done_valid,
+    output wire [$clog2(N_TRK)-1:0] snpdata_done_trk,
+    output wire dat_poison,
+
+    // read client A, CompData
+    input wire rda_valid,
+    input wire [$clog2(N_TRK)-1:0] rda_trk,
+    input wire rda_beat,
+    output wire rda_ready,
+    output wire [`GHA_DATA_W-1:0] rda_data,
+    output wire rda_poison,
+    output wire rda_data_valid,
+
+    // read client B, AXI W
+    input wire rdb_valid,
+    input wire [$clog2(N_TRK)-1:0] rdb_trk,
+    input wire rdb_beat,
+    output wire rdb_ready,
+    output wire [`GHA_DATA_W-1:0] rdb_data,
+    output wire [`GHA_BE_W-1:0] rdb_strb,
+    output wire rdb_data_valid,
+
+    // error log
+    output wire err_valid,
+    output wire [`GHA_ERRC_W-1:0] err_class,
+    output wire [$clog2(N_REQ)-1:0] err_src,
+    output wire [`GHA_LINE_W-1:0] err_line
+);
+
+  localparam REQ_W = $clog2(N_REQ);
+  localparam TRK_W = $clog2(N_TRK);
+  localparam HTID_W = `GHA_HTID_W;
+  localparam DATA_W = `GHA_DATA_W;
+  localparam BE_W = `GHA_BE_W;
+  localparam BEATS = 2;
+  localparam IDX_W = TRK_W + 1;
+  localparam CRD_W = `GHA_CRD_CNT_W;
+  localparam [CRD_W-1:0] DAT_CREDITS = `GHA_DAT_IN_CREDITS;
+  localparam [HTID_W:0] HTID_LIMIT = N_TRK[HTID_W:0];
+  localparam MERGE_DEPTH = `GHA_DAT_IN_CREDITS;
+
+  // message kinds
+  localparam KIND_WR = 1'b0;
+  localparam KIND_SNP = 1'b1;
+
+  // merge queue entry
+  localparam M_DATA_LSB = 0;
+  localparam M_KEEP_LSB = M_DATA_LSB + DATA_W;
+  localparam M_POISON_BIT = M_KEEP_LSB + BE_W;
+  localparam M_KIND_BIT = M_POISON_BIT + 1;
+  localparam M_BEAT_BIT = M_KIND_BIT + 1;
+  localparam M_SLOT_LSB = M_BEAT_BIT + 1;
+  localparam M_ENTRY_W = M_SLOT_LSB + TRK_W;
+
+  // merge states
+  localparam [1:0] MERGE_IDLE = 2'd0;
+  localparam [1:0] MERGE_READ = 2'd1;
+  localparam [1:0] MERGE_WRITE = 2'd2;
+
+  // input register
+  reg in_valid_reg;
+  reg [`GHA_DAT_OP_W-1:0] in_opcode_reg;
+  reg [`GHA_NODE_W-1:0] in_src_reg;
+  reg [HTID_W-1:0] in_htid_reg;
+  reg in_beat_reg;
+  reg [DATA_W-1:0] in_data_reg;
+  reg [BE_W-1:0] in_be_reg;
+  reg in_poison_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      in_valid_reg <= 1'b0;
+    end else begin
+      in_valid_reg <= s_dat_valid;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (s_dat_valid) begin
+      in_opcode_reg <= s_dat_opcode;
+      in_src_reg <= s_dat_src;
+      in_htid_reg <= s_dat_htid;
+      in_beat_reg <= s_dat_beat;
+      in_data_reg <= s_dat_data;
+      in_be_reg <= s_dat_be;
+      in_poison_reg <= s_dat_poison;
+    end
+  end
+
+  // slot state, in flops
+  reg [N_TRK*BEATS-1:0] seen_wr_reg;
+  reg [N_TRK*BEATS-1:0] seen_snp_reg;
+  reg [N_TRK*BEATS-1:0] written_wr_reg;
+  reg [N_TRK*BEATS-1:0] written_snp_reg;
+  reg [N_TRK*BEATS-1:0] full_reg;
+  reg [N_TRK*BEATS-1:0] beat_poison_reg;
+  reg [N_TRK-1:0] msg_poison_wr_reg;
+  reg [N_TRK-1:0] msg_poison_snp_reg;
+  reg [N_TRK*BEATS*BE_W-1:0] mask_reg;
+
+  // decode
+  wire [TRK_W-1:0] dec_slot = in_htid_reg[TRK_W-1:0];
+  wire [IDX_W-1:0] dec_idx = {dec_slot, in_beat_reg};
+  wire dec_in_range = ({1'b0, in_htid_reg} < HTID_LIMIT);
+  wire dec_is_wr = (in_opcode_reg == `GHA_DAT_WR_DATA);
+  wire dec_is_snp = (in_opcode_reg == `GHA_DAT_SNP_RESP_DATA);
+  wire [BE_W-1:0] dec_mask = mask_reg[{dec_idx, {$clog2(BE_W) {1'b0}}}+:BE_W];
+  wire dec_expect = dec_is_wr ? expect_wrdata[dec_slot] : expect_snpdata[dec_slot];
+  wire dec_seen = dec_is_wr ? seen_wr_reg[dec_idx] : seen_snp_reg[dec_idx];
+  wire dec_take = in_valid_reg && dec_in_range && (dec_is_wr || dec_is_snp) && dec_expect && !dec_seen;
+  wire dec_drop = in_valid_reg && !dec_take;
+  wire dec_merge = dec_take && (dec_is_wr ? full_reg[dec_idx] : (dec_mask != {BE_W{1'b0}}));
+  wire dec_direct = dec_take && !dec_merge;
+  wire dec_kind = dec_is_snp ? KIND_SNP : KIND_WR;
+  wire [BE_W-1:0] dec_keep = dec_is_wr ? in_be_reg : ~dec_mask;
+
+  // direct write stage
+  reg c_valid_reg;
+  reg [TRK_W-1:0] c_slot_reg;
+  reg c_beat_reg;
+  reg c_kind_reg;
+  reg c_poison_reg;
+  reg [DATA_W-1:0] c_data_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      c_valid_reg <= 1'b0;
+    end else begin
+      c_valid_reg <= dec_direct;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (dec_direct) begin
+      c_slot_reg   <= dec_slot;
+      c_beat_reg   <= in_beat_reg;
+      c_kind_reg   <= dec_kind;
+      c_poison_reg <= in_poison_reg;
+      c_data_reg   <= in_data_reg;
+    end
+  end
+
+  wire [IDX_W-1:0] c_idx = {c_slot_reg, c_beat_reg};
+  wire [IDX_W-1:0] c_other_idx = {c_slot_reg, ~c_beat_reg};
+  wire c_done = c_kind_reg ? written_snp_reg[c_other_idx] : written_wr_reg[c_other_idx];
+
+  // merge queue
+  wire [M_ENTRY_W-1:0] merge_push_data = {
+    dec_slot, in_beat_reg, dec_kind, in_poison_reg, dec_keep, in_data_reg
+  };
+  wire [M_ENTRY_W-1:0] merge_head;
+  wire merge_empty;
+  wire merge_full;
+  wire [$clog2(MERGE_DEPTH+1)-1:0] merge_count;
+  wire merge_wr_fire;
+
+  gha_fifo #(
+      .WIDTH(M_ENTRY_W),
+      .DEPTH(MERGE_DEPTH)
+  ) u_merge_queue (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .push     (dec_merge),
+      .push_data(merge_push_data),
+      .pop      (merge_wr_fire),
+      .pop_data (merge_head),
+      .empty    (merge_empty),
+      .full     (merge_full),
+      .count    (merge_count)
+  );
+
+  wire [TRK_W-1:0] m_slot = merge_head[M_SLOT_LSB+:TRK_W];
+  wire m_beat = merge_head[M_BEAT_BIT];
+  wire m_kind = merge_head[M_KIND_BIT];
+  wire m_poison = merge_head[M_POISON_BIT];
+  wire [BE_W-1:0] m_keep = merge_head[M_KEEP_LSB+:BE_W];
+  wire [DATA_W-1:0] m_data = merge_head[M_DATA_LSB+:DATA_W];
+  wire [IDX_W-1:0] m_idx = {m_slot, m_beat};
+  wire [IDX_W-1:0] m_other_idx = {m_slot, ~m_beat};
+  wire m_done = m_kind ? written_snp_reg[m_other_idx] : written_wr_reg[m_other_idx];
+
+  reg [1:0] merge_state_reg;
+  reg [DATA_W-1:0] merged_reg;
+  wire [DATA_W-1:0] bank_rd_data[0:BEATS-1];
+  wire [DATA_W-1:0] merge_stored = bank_rd_data[m_beat];
+  wire merge_rd = (merge_state_reg == MERGE_IDLE) && !merge_empty;
+
+  // The merge write gives way to a direct write of the same bank or slot, and
+  // to one that completes a message when the merge would too, so that at most
+  // one done report leaves a cycle and the written flags see one update a slot.
+  assign merge_wr_fire = (merge_state_reg == MERGE_WRITE) &&
+      !(c_valid_reg && ((c_beat_reg == m_beat) || (c_slot_reg == m_slot) || (c_done && m_done)));
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      merge_state_reg <= MERGE_IDLE;
+    end else begin
+      case (merge_state_reg)
+        MERGE_IDLE: begin
+          if (merge_rd) begin
+            merge_state_reg <= MERGE_READ;
+          end
+        end
+        MERGE_READ: begin
+          merge_state_reg <= MERGE_WRITE;
+        end
+        MERGE_WRITE: begin
+          if (merge_wr_fire) begin
+            merge_state_reg <= MERGE_IDLE;
+          end
+        end
+        default: begin
+          merge_state_reg <= MERGE_IDLE;
+        end
+      endcase
+    end
+  end
+
+  // byte overlay
+  integer byte_index;
+  reg [DATA_W-1:0] merged_next;
+  always @(*) begin
+    for (byte_index = 0; byte_index < BE_W; byte_index = byte_index + 1) begin
+      merged_next[byte_index*8+:8] = m_keep[byte_index] ?
+          m_data[byte_index*8+:8] : merge_stored[byte_index*8+:8];
+    end
+  end
+
+  always @(posedge clk) begin
+    if (merge_state_reg == MERGE_READ) begin
+      merged_reg <= merged_next;
+    end
+  end
+
+  // R beats wait for a mesh or merge write to their bank
+  wire r_blocked = (c_valid_reg && (c_beat_reg == r_wr_beat)) ||
+      (merge_wr_fire && (m_beat == r_wr_beat));
+  wire r_fire = r_wr_valid && !r_blocked;
+  wire [IDX_W-1:0] r_idx = {r_wr_trk, r_wr_beat};
+  assign r_wr_ready = !r_blocked;
+
+  // banks and read arbitration
+  reg  [BEATS-1:0] prio_b_reg;
+  wire [BEATS-1:0] a_grant;
+  wire [BEATS-1:0] b_grant;
+
+  genvar bank;
+  generate
+    for (bank = 0; bank < BEATS; bank = bank + 1) begin : g_bank
+      localparam [0:0] BANK_ID = bank;
+
+      wire c_hit = c_valid_reg && (c_beat_reg == BANK_ID);
+      wire m_hit = merge_wr_fire && (m_beat == BANK_ID);
+      wire r_hit = r_fire && (r_wr_beat == BANK_ID);
+      wire wr_en = c_hit || m_hit || r_hit;
+      wire [TRK_W-1:0] wr_addr = c_hit ? c_slot_reg : m_hit ? m_slot : r_wr_trk;
+      wire [DATA_W-1:0] wr_data = c_hit ? c_data_reg : m_hit ? merged_reg : r_wr_data;
+
+      wire m_rd = merge_rd && (m_beat == BANK_ID);
+      wire a_req = rda_valid && (rda_beat == BANK_ID);
+      wire b_req = rdb_valid && (rdb_beat == BANK_ID);
+      assign a_grant[bank] = a_req && !m_rd && (!b_req || !prio_b_reg[bank]);
+      assign b_grant[bank] = b_req && !m_rd && (!a_req || prio_b_reg[bank]);
+      wire rd_en = m_rd || a_grant[bank] || b_grant[bank];
+      wire [TRK_W-1:0] rd_addr = m_rd ? m_slot : a_grant[bank] ? rda_trk : rdb_trk;
+
+      // client A and B take turns on a conflict
+      always @(posedge clk) begin
+        if (!rst_n) begin
+          prio_b_reg[bank] <= 1'b0;
+        end else if (a_grant[bank] && b_req) begin
+          prio_b_reg[bank] <= 1'b1;
+        end else if (b_grant[bank] && a_req) begin
+          prio_b_reg[bank] <= 1'b0;
+        end
+      end
+
+      gha_ram_1r1w #(
+          .DEPTH(N_TRK),
+          .WIDTH(DATA_W)
+      ) u_ram (
+          .clk    (clk),
+          .wr_en  (wr_en),
+          .wr_addr(wr_addr),
+          .wr_data(wr_data),
+          .rd_en  (rd_en),
+          .rd_addr(rd_addr),
+          .rd_data(bank_rd_data[bank])
+      );
+    end
+  endgenerate
+
+  assign rda_ready = |a_grant;
+  assign rdb_ready = |b_grant;
+
+  // slot state update
+  reg [N_TRK*BEATS-1:0] seen_wr_next;
+  reg [N_TRK*BEATS-1:0] seen_snp_next;
+  reg [N_TRK*BEATS-1:0] written_wr_next;
+  reg [N_TRK*BEATS-1:0] written_snp_next;
+  reg [N_TRK*BEATS-1:0] full_next;
+  reg [N_TRK*BEATS-1:0] beat_poison_next;
+  reg [N_TRK-1:0] msg_poison_wr_next;
+  reg [N_TRK-1:0] msg_poison_snp_next;
+  reg [N_TRK*BEATS*BE_W-1:0] mask_next;
+  integer slot;
+
+  always @(*) begin
+    seen_wr_next = seen_wr_reg;
+    seen_snp_next = seen_snp_reg;
+    written_wr_next = written_wr_reg;
+    written_snp_next = written_snp_reg;
+    full_next = full_reg;
+    beat_poison_next = beat_poison_reg;
+    msg_poison_wr_next = msg_poison_wr_reg;
+    msg_poison_snp_next = msg_poison_snp_reg;
+    mask_next = mask_reg;
+
+    // beat accepted
+    if (dec_take && dec_is_wr) begin
+      seen_wr_next[dec_idx] = 1'b1;
+      mask_next[{dec_idx, {$clog2(BE_W) {1'b0}}}+:BE_W] = in_be_reg;
+      msg_poison_wr_next[dec_slot] = msg_poison_wr_reg[dec_slot] | in_poison_reg;
+    end
+    if (dec_take && dec_is_snp) begin
+      seen_snp_next[dec_idx] = 1'b1;
+      full_next[dec_idx] = 1'b1;
+      msg_poison_snp_next[dec_slot] = msg_poison_snp_reg[dec_slot] | in_poison_reg;
+    end
+
+    // beats written
+    if (c_valid_reg) begin
+      beat_poison_next[c_idx] = c_poison_reg;
+      if (c_kind_reg == KIND_SNP) begin
+        written_snp_next[c_idx] = 1'b1;
+      end else begin
+        written_wr_next[c_idx] = 1'b1;
+      end
+    end
+    if (merge_wr_fire) begin
+      beat_poison_next[m_idx] = beat_poison_reg[m_idx] | m_poison;
+      if (m_kind == KIND_SNP) begin
+        written_snp_next[m_idx] = 1'b1;
+      end else begin
+        written_wr_next[m_idx] = 1'b1;
+      end
+    end
+    if (r_fire) begin
+      full_next[r_idx] = 1'b1;
+      beat_poison_next[r_idx] = r_wr_poison;
+    end
+
+    // slot cleared between trackers
+    for (slot = 0; slot < N_TRK; slot = slot + 1) begin
+      if (slot_clear_valid && (slot_clear_trk == slot[TRK_W-1:0])) begin
+        seen_wr_next[slot*BEATS+:BEATS] = {BEATS{1'b0}};
+        seen_snp_next[slot*BEATS+:BEATS] = {BEATS{1'b0}};
+        written_wr_next[slot*BEATS+:BEATS] = {BEATS{1'b0}};
+        written_snp_next[slot*BEATS+:BEATS] = {BEATS{1'b0}};
+        full_next[slot*BEATS+:BEATS] = {BEATS{1'b0}};
+        beat_poison_next[slot*BEATS+:BEATS] = {BEATS{1'b0}};
+        msg_poison_wr_next[slot] = 1'b0;
+        msg_poison_snp_next[slot] = 1'b0;
+        mask_next[slot*BEATS*BE_W+:BEATS*BE_W] = {(BEATS * BE_W) {1'b0}};
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      seen_wr_reg <= {(N_TRK * BEATS) {1'b0}};
+      seen_snp_reg <= {(N_TRK * BEATS) {1'b0}};
+      written_wr_reg <= {(N_TRK * BEATS) {1'b0}};
+      written_snp_reg <= {(N_TRK * BEATS) {1'b0}};
+      full_reg <= {(N_TRK * BEATS) {1'b0}};
+      beat_poison_reg <= {(N_TRK * BEATS) {1'b0}};
+      msg_poison_wr_reg <= {N_TRK{1'b0}};
+      msg_poison_snp_reg <= {N_TRK{1'b0}};
+      mask_reg <= {(N_TRK * BEATS * BE_W) {1'b0}};
+    end else begin
+      seen_wr_reg <= seen_wr_next;
+      seen_snp_reg <= seen_snp_next;
+      written_wr_reg <= written_wr_next;
+      written_snp_reg <= written_snp_next;
+      full_reg <= full_next;
+      beat_poison_reg <= beat_poison_next;
+      msg_poison_wr_reg <= msg_poison_wr_next;
+      msg_poison_snp_reg <= msg_poison_snp_next;
+      mask_reg <= mask_next;
+    end
+  end
+
+  // done reports
+  reg wrdata_done_reg;
+  reg snpdata_done_reg;
+  reg [TRK_W-1:0] done_trk_reg;
+  reg done_poison_reg;
+  wire done_from_c = c_valid_reg && c_done;
+  wire done_from_merge = merge_wr_fire && m_done;
+  wire done_kind = done_from_c ? c_kind_reg : m_kind;
+  wire [TRK_W-1:0] done_slot = done_from_c ? c_slot_reg : m_slot;
+  wire done_poison = (done_kind == KIND_SNP) ?
+      msg_poison_snp_reg[done_slot] : msg_poison_wr_reg[done_slot];
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      wrdata_done_reg  <= 1'b0;
+      snpdata_done_reg <= 1'b0;
+    end else begin
+      wrdata_done_reg  <= (done_from_c || done_from_merge) && (done_kind == KIND_WR);
+      snpdata_done_reg <= (done_from_c || done_from_merge) && (done_kind == KIND_SNP);
+    end
+  end
+
+  always @(posedge clk) begin
+    if (done_from_c || done_from_merge) begin
+      done_trk_reg <= done_slot;
+      done_poison_reg <= done_poison;
+    end
+  end
+
+  assign wrdata_done_valid = wrdata_done_reg;
+  assign wrdata_done_trk = done_trk_reg;
+  assign snpdata_done_valid = snpdata_done_reg;
+  assign snpdata_done_trk = done_trk_reg;
+  assign dat_poison = done_poison_reg;
+
+  // read results
+  reg rda_data_valid_reg;
+  reg rda_bank_reg;
+  reg rda_poison_reg;
+  reg rdb_data_valid_reg;
+  reg rdb_bank_reg;
+  reg [BE_W-1:0] rdb_strb_reg;
+  wire [IDX_W-1:0] rda_idx = {rda_trk, rda_beat};
+  wire [IDX_W-1:0] rdb_idx = {rdb_trk, rdb_beat};
+  wire [BE_W-1:0] rdb_mask = mask_reg[{rdb_idx, {$clog2(BE_W) {1'b0}}}+:BE_W];
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      rda_data_valid_reg <= 1'b0;
+      rdb_data_valid_reg <= 1'b0;
+    end else begin
+      rda_data_valid_reg <= rda_valid && rda_ready;
+      rdb_data_valid_reg <= rdb_valid && rdb_ready;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (rda_valid && rda_ready) begin
+      rda_bank_reg   <= rda_beat;
+      rda_poison_reg <= beat_poison_reg[rda_idx];
+    end
+    if (rdb_valid && rdb_ready) begin
+      rdb_bank_reg <= rdb_beat;
+      rdb_strb_reg <= full_reg[rdb_idx] ? {BE_W{1'b1}} : rdb_mask;
+    end
+  end
+
+  assign rda_data_valid = rda_data_valid_reg;
+  assign rda_data = bank_rd_data[rda_bank_reg];
+  assign rda_poison = rda_poison_reg;
+  assign rdb_data_valid = rdb_data_valid_reg;
+  assign rdb_data = bank_rd_data[rdb_bank_reg];
+  assign rdb_strb = rdb_strb_reg;
+
+  // eight credits after the sweep, then one for every beat that leaves
+  reg crd_granted_reg;
+  reg [CRD_W-1:0] crd_owed_reg;
+  reg crd_rtn_reg;
+  wire crd_grant = sweep_done && !crd_granted_reg;
+  wire crd_pulse = (crd_owed_reg != {CRD_W{1'b0}});
+  wire crd_from_dec = in_valid_reg && !dec_merge;
+  wire [CRD_W-1:0] crd_owed_next = crd_owed_reg + (crd_grant ? DAT_CREDITS : {CRD_W{1'b0}}) +
+      {{(CRD_W - 1) {1'b0}}, crd_from_dec} + {{(CRD_W - 1) {1'b0}}, merge_wr_fire} -
+      {{(CRD_W - 1) {1'b0}}, crd_pulse};
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      crd_granted_reg <= 1'b0;
+      crd_owed_reg <= {CRD_W{1'b0}};
+      crd_rtn_reg <= 1'b0;
+    end else begin
+      if (crd_grant) begin
+        crd_granted_reg <= 1'b1;
+      end
+      crd_owed_reg <= crd_owed_next;
+      crd_rtn_reg  <= crd_pulse;
+    end
+  end
+
+  assign s_dat_crd_rtn = crd_rtn_reg;
+
+  // unexpected data
+  reg err_valid_reg;
+  reg [REQ_W-1:0] err_src_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      err_valid_reg <= 1'b0;
+    end else begin
+      err_valid_reg <= dec_drop;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (dec_drop) begin
+      err_src_reg <= in_src_reg[REQ_W-1:0];
+    end
+  end
+
+  // verilator lint_off UNUSEDSIGNAL
+  // The merge queue cannot fill while credits are kept, and only the bound
+  // checker reads its flags. Node ids above REQ_W bits are zero in the small
+  // build.
+  wire unused_ok = &{1'b0, merge_full, merge_count, in_src_reg};
+  // verilator lint_on UNUSEDSIGNAL
+
+  assign err_valid = err_valid_reg;
+  assign err_class = `GHA_ERRC_UNEXPECTED_DAT;
+  assign err_src   = err_src_reg;
+  assign err_line  = {`GHA_LINE_W{1'b0}};
+
+endmodule
