@@ -1,0 +1,219 @@
+Protocol models
+===============
+
+We model-check the coherence protocol with rumur before its RTL is written.
+The message-level model lives in ``model/gha_protocol.m``. ``make model``
+builds every model into ``$(BUILD_DIR)/model``, compiles the generated C with
+``-O2 -mcx16``, runs it with one thread a core and fails on any assertion,
+invariant, error statement, unreached cover, deadlock or missing rumur. It is
+not part of CI.
+
+Message-level model
+-------------------
+
+Three caches share two lines, and the snoop filter has a single way, so the two
+lines compete for it and every miss of one line must recall the other. Each
+line has its own arrival-ordered queue at the home. Only the queue head works
+on the line, and its transaction is followed message by message: snoops, the
+snoop responses (with their data), Comp and CompData with AckCnt, FwdData from
+the owner straight to the requester, InvAck from each sharer straight to the
+requester, and CompAck. Every channel is unordered, so any message can overtake
+any other. A message that the receiver does not expect in its current state
+stops the run with an error.
+
+The caches issue every request of the protocol: ReadShared, ReadUnique,
+Upgrade, WriteBack, Evict, WriteUniqueFull, WriteUniquePtl, CleanShared and
+CleanInvalid. They store in E or M, drop S lines silently, and keep an eviction
+buffer that answers snoops until the home answers the WriteBack or Evict. Once
+a buffer has answered a snoop, the line counts as invalid there.
+
+The home serves every flow of the protocol table, with the forward, invalidate, stale
+WriteBack and upgrade conversion cases, the partial-write merge, and the victim
+recall. A miss that finds the way taken reserves it, and the recall either
+starts at once (victim line idle) or is linked directly behind the head of the
+victim's queue. Its CompData waits until the recall has written the new entry.
+
+Data is one byte with two values, written by stores and by the WriteUnique
+requests. A partial write either covers the byte or not, so a merge that takes
+the byte from the wrong source shows up as a wrong value. A ghost copy of the
+last written value is kept for each line. A WriteUnique takes its place in
+the write order when the home completes it, because no cache can read the line
+between the memory write and that point.
+
+Checks
+~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - check
+     - how
+   * - single writer
+     - invariant: M or E excludes every other valid copy, and at most one O
+   * - data
+     - invariant: every valid copy holds the last written value, so every read
+       returns it
+   * - inclusion
+     - invariant: every valid copy has its presence bit set, and a recorded
+       owner has its bit
+   * - arrival order
+     - each queued request counts the older requests still waiting, and must
+       count none when it starts
+   * - no unexpected message
+     - error statements in every receive rule
+   * - deadlock
+     - rumur deadlock detection, and an invariant that some message is in
+       flight while any request is open (every message can always be taken,
+       so nothing else can move a transaction on)
+   * - reachability
+     - covers: recall behind a busy victim queue, recall that finds its victim
+       gone, stale WriteBack, WriteBack buffer answering SnpFwdShared, Evict
+       buffer answering SnpFwdUnique, Upgrade after invalidation, AckCnt of
+       zero, InvAck ahead of Comp, partial write over dirty owner data, three
+       requests waiting on one line
+
+Size and results
+~~~~~~~~~~~~~~~~
+
+Two configurations run from the same file. The one-line run is made by
+``make model`` from the same source with three open requests instead of two.
+
+.. list-table::
+   :header-rows: 1
+
+   * - run
+     - caches, lines, ways
+     - open requests
+     - states
+     - time
+   * - ``gha_protocol``
+     - 3, 2, 1
+     - 2
+     - 1,590,420
+     - 39 s
+   * - ``gha_protocol_one_line``
+     - 3, 1, 1
+     - 3
+     - 936,986
+     - 9 s
+
+The times were measured by ``make model`` on an 8-core machine, without the
+compile step (about a minute for both). "Open" counts the requests that
+caches have sent and not yet seen completed. A read that has sent its CompAck
+no longer counts, so a queue can still hold a head and two waiting requests in
+the two-line run.
+
+What the model leaves out
+~~~~~~~~~~~~~~~~~~~~~~~~~
+
+* Two lines with three open requests. This run did not finish within five
+  minutes (more than 19 million states), so three-way collisions are checked on
+  one line only, where no recall can occur.
+* SnpRespData travels with its SnpResp, WrData is folded into the DBIDResp, and
+  the Comp of an eviction, a clean or a write (and CompStale) reaches the cache
+  at once. The home has ordered the line before any of these, so no snoop can
+  meet them. The testbench must still drive SnpResp and SnpRespData in both
+  orders.
+* Memory is atomic, so AXI timing, read limits and the B response are not
+  modelled. Trackers, credits, QoS, ingress and the pipeline timing are not
+  modelled here (see the pipeline model).
+* Uncorrectable entries, domain exit, memory errors and poison, and the error
+  response to a read from the recorded owner.
+* WriteUnique and the clean requests are issued from I only.
+* A drain property (from every state, a state with no open request and empty
+  queues is reachable) was run once with rumur's ``liveness`` and passed in
+  both configurations (278 s and 60 s). ``make model`` leaves it out to stay
+  within five minutes.
+
+Decisions for the specification
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The model settles these points, and the RTL must follow them.
+
+1. The dataless Comp of an Upgrade grants M. The invalidated holders may
+   include the O owner, whose dirty data then lives only in the requester's
+   copy.
+2. The final op of a forwarded read (ReadShared or ReadUnique to an owner) is
+   issued on the last of CompAck and the owner's SnpResp with its data, in
+   either order. A handoff op issued on CompAck alone is wrong.
+3. The final entry of a forwarded ReadShared and of a CleanShared follows the
+   owner's SnpResp. Kept state I clears the owner's bit, and then the
+   passed-dirty flag makes the requester the owner (otherwise no owner). Kept
+   state O or S leaves the bit.
+4. An entry whose presence vector becomes empty is freed. A reservation on
+   its way is kept.
+5. A reserved way is never taken by another miss, even after the victim's own
+   queue head has freed it. The recall then sends no snoop and writes the
+   waiting miss's entry (presence the requester, owner the requester), clears
+   the reservation, and only then does the miss's CompData leave, granting E.
+6. An Upgrade whose requester has no presence bit (or whose line has no
+   entry) is served as ReadUnique with CompData.
+7. A requester with an Upgrade outstanding keeps its S or O copy until the
+   Comp, unless a snoop invalidates it. It never drops it silently.
+8. A transaction receives dirty data from at most one cache. A second
+   SnpRespData is a protocol error.
+9. A requester counts InvAcks that arrive before the Comp and compares them
+   with AckCnt when it arrives. More InvAcks than AckCnt is a protocol error.
+10. The partial-write merge puts the requester's strobed bytes over the
+    owner's SnpRespData when the owner sent data, and over memory otherwise.
+11. A forwarding snoop that finds neither a copy nor an unanswered eviction
+    buffer is a protocol error. The model never reaches it, and it never sends
+    a second snoop to a buffer that has answered one, because every flow that
+    takes an answer from a buffer clears that cache's bit.
+
+Faults and counterexamples
+~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+With the Upgrade grant changed from E to M (decision 1), the protocol passes
+both runs. Every point above was checked by changing one rule of the model and
+letting rumur find the failure. The scenarios below are those
+traces, shortened to the steps that matter, and each should become a directed
+test. C0, C1 and C2 are caches and L is the line.
+
+**Upgrade granting E loses a write (decision 1).**
+
+1. C1 reads L (E) and stores, so C1 holds L in M. C1 sends WriteBack.
+2. C0's ReadShared reaches the home first. SnpFwdShared to C1 is answered from
+   its WriteBack buffer, and C0 gets L in O with the dirty data.
+3. C0 sends Upgrade. No other holder is left, so the Comp has AckCnt 0.
+4. Had the Comp granted E, C0 could Evict L without data. The stale WriteBack
+   of C1 gets CompStale, and C2's ReadShared then reads the old value from
+   memory. With the grant M, C0 must write L back.
+
+**WriteBack buffer forwarding a clean copy (review finding 1).**
+
+1. C1 holds L in M and sends WriteBack. C0 and C2 send ReadShared.
+2. C0's ReadShared is served first. C1 answers SnpFwdShared from its buffer.
+3. Had FwdData granted S, the home would record no owner. C1's WriteBack gets
+   CompStale, C0 drops its S copy, and C2's ReadShared reads the old value from
+   memory. With the grant O, C0 becomes the owner and must write the line back.
+
+**Silent drop during an Upgrade (decision 7).**
+
+1. C1 reads L (E). C2's CleanShared turns it into S.
+2. C1 sends Upgrade and drops L silently.
+3. C1's bit is still set, so the home answers with a dataless Comp, and C1
+   has no data to complete with. The testbench cache must never do this, and
+   the home cannot detect it.
+
+**Final op issued on CompAck alone (decision 2).**
+
+1. C1 reads L (E). C2 sends ReadShared, and the home sends SnpFwdShared to C1
+   and Comp to C2.
+2. C1 sends FwdData to C2 and SnpResp to the home. The SnpResp is slow.
+3. C2 completes and sends CompAck, which reaches the home first.
+4. Had the home closed the transaction on CompAck, C1's SnpResp would find an
+   idle tracker (and an owner answering from a WriteBack buffer would keep its
+   bit). The home must wait for both.
+
+**Line queue depth (model sizing).** The first run stopped on a queue overflow
+with four entries a line. A line can hold a WriteBack head still waiting for
+its WrData, a new request from the same cache, requests from the two other
+caches and a recall, so five entries. The RTL links the queue through the
+trackers and has no such limit, but the case makes a good directed test: C0
+writes L back, sends a new ReadShared for L at once after DBIDResp, C1 and C2
+send requests for L, and a miss on another line of the set recalls L.
+
+Linking the recall at the tail of the victim's queue instead of behind its
+head also passes at this size. The placement behind the head is kept because it
+bounds the miss's wait by one transaction.
