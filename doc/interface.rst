@@ -1,0 +1,867 @@
+Galago-HA interface specification
+=================================
+
+Galago-HA is the home agent of one address slice of a coherent mesh. It keeps the directory state of every line of its slice in an inclusive snoop filter, orders the requests that meet on a line, sends the snoops that keep the requesters' caches coherent, and moves line data between the mesh and memory over AXI4.
+
+A line is 64 bytes, addresses are 48 bits, and a line address is byte address bits 47:6. Requesters hold lines in the MOESI states. The home runs one clock (``clk``) and one synchronous active-low reset (``rst_n``).
+
+Builds
+------
+
+One RTL serves two builds, chosen by the top-level parameters of ``gha_top``. No other combination is supported.
+
+=========  ======================  =================================  =================================
+Parameter  Meaning                 Large build                        Small build
+=========  ======================  =================================  =================================
+N_REQ      requesters              16                                 4
+SF_WAYS    snoop filter ways       16                                 8
+SF_SETS    snoop filter sets       4,096                              1,024
+(derived)  snoop filter banks      4                                  4
+(derived)  set index width SET_W   12                                 10
+N_TRK      trackers                128                                32
+(derived)  reserved trackers       one a requester, four for recalls  one a requester, four for recalls
+N_RD       memory reads in flight  96                                 24
+(derived)  reset sweep             1,024 cycles                       256 cycles
+=========  ======================  =================================  =================================
+
+Ports
+-----
+
+Every flit port is valid-only. A flit is transferred in each cycle in which its valid is high, and the sender must hold a credit for it. Node ids, transaction ids and the other flit fields have the same width in both builds. In the small build only node ids 0 to 3 are used and HTIDs stay below 32.
+
+=====  ===  =====  ===================================================
+Port   Dir  Width  Meaning
+=====  ===  =====  ===================================================
+clk    in   1      clock, all ports are synchronous to its rising edge
+rst_n  in   1      synchronous reset, active low
+=====  ===  =====  ===================================================
+
+Request class, requester to home:
+
+=============  ===  =====  =================================================================
+Port           Dir  Width  Meaning
+=============  ===  =====  =================================================================
+s_req_valid    in   1      a request flit is present
+s_req_opcode   in   4      request opcode
+s_req_src      in   4      requester id
+s_req_txn_id   in   8      requester's transaction id, returned in every answer to it
+s_req_qos      in   2      QoS class, 3 is the highest
+s_req_addr     in   48     byte address, bits 5:0 are ignored
+s_req_crd_rtn  out  N_REQ  bit r pulses once for each request credit returned to requester r
+=============  ===  =====  =================================================================
+
+Snoop class, home to requester:
+
+================  ===  =====  ===============================================================================
+Port              Dir  Width  Meaning
+================  ===  =====  ===============================================================================
+m_snp_valid       out  1      a snoop flit is present
+m_snp_opcode      out  3      snoop opcode
+m_snp_tgt         out  4      snooped requester
+m_snp_htid        out  7      home transaction id
+m_snp_addr        out  48     line address in bits 47:6, bits 5:0 are 0
+m_snp_fwd_id      out  4      the requester that receives FwdData or InvAck
+m_snp_fwd_txn_id  out  8      that requester's transaction id
+m_snp_ack_to_req  out  1      SnpInv only: answer with InvAck to the requester instead of SnpResp to the home
+m_snp_crd_rtn     in   1      one pulse for each snoop credit returned by the mesh
+================  ===  =====  ===============================================================================
+
+Response class, requester to home:
+
+================  ===  =====  =======================================================
+Port              Dir  Width  Meaning
+================  ===  =====  =======================================================
+s_rsp_valid       in   1      a response flit is present
+s_rsp_opcode      in   3      SnpResp or CompAck
+s_rsp_src         in   4      answering requester
+s_rsp_htid        in   7      home transaction id of the snoop or completion answered
+s_rsp_state       in   3      SnpResp: state the cache keeps (I, S or O)
+s_rsp_with_data   in   1      SnpResp: SnpRespData follows on the data class
+s_rsp_pass_dirty  in   1      SnpResp: the FwdData sent granted O or M
+s_rsp_from_buf    in   1      SnpResp: answered from an eviction buffer
+s_rsp_crd_rtn     out  1      one pulse for each response credit returned by the home
+================  ===  =====  =======================================================
+
+Response class, home to requester:
+
+=============  ===  =====  =======================================================
+Port           Dir  Width  Meaning
+=============  ===  =====  =======================================================
+m_rsp_valid    out  1      a response flit is present
+m_rsp_opcode   out  3      Comp, DBIDResp or CompStale
+m_rsp_tgt      out  4      requester
+m_rsp_txn_id   out  8      requester's transaction id
+m_rsp_htid     out  7      home transaction id
+m_rsp_state    out  3      Comp: state granted
+m_rsp_ack_cnt  out  4      Comp: number of InvAcks the requester must collect
+m_rsp_fwd      out  1      Comp: the data comes as FwdData from the owner
+m_rsp_err      out  2      Comp: error code
+m_rsp_crd_rtn  in   1      one pulse for each response credit returned by the mesh
+=============  ===  =====  =======================================================
+
+Data class, requester to home:
+
+=============  ===  =====  ==========================================================
+Port           Dir  Width  Meaning
+=============  ===  =====  ==========================================================
+s_dat_valid    in   1      a data beat is present
+s_dat_opcode   in   2      WrData or SnpRespData
+s_dat_src      in   4      sending requester
+s_dat_htid     in   7      home transaction id
+s_dat_beat     in   1      0 for bytes 0 to 31 of the line, 1 for bytes 32 to 63
+s_dat_data     in   256    data, byte i of the beat in bits 8i+7:8i
+s_dat_be       in   32     WrData of WriteUniquePtl: bit i set when byte i is written
+s_dat_poison   in   1      the beat is poisoned
+s_dat_crd_rtn  out  1      one pulse for each data credit returned by the home
+=============  ===  =====  ==========================================================
+
+Data class, home to requester:
+
+=============  ===  =====  ===================================================
+Port           Dir  Width  Meaning
+=============  ===  =====  ===================================================
+m_dat_valid    out  1      a data beat is present
+m_dat_opcode   out  2      CompData
+m_dat_tgt      out  4      requester
+m_dat_txn_id   out  8      requester's transaction id
+m_dat_htid     out  7      home transaction id
+m_dat_beat     out  1      beat number
+m_dat_data     out  256    data
+m_dat_poison   out  1      the beat is poisoned
+m_dat_state    out  3      state granted
+m_dat_ack_cnt  out  4      number of InvAcks the requester must collect
+m_dat_err      out  2      error code
+m_dat_crd_rtn  in   1      one pulse for each data credit returned by the mesh
+=============  ===  =====  ===================================================
+
+AXI4 memory master (all standard AXI4 signals, 256-bit data):
+
+============================  =======  =====  =============================================================
+Port                          Dir      Width  Value or meaning
+============================  =======  =====  =============================================================
+m_axi_awvalid, m_axi_awready  out, in  1      write address handshake
+m_axi_awid                    out      7      HTID of the writing transaction
+m_axi_awaddr                  out      48     line address in bits 47:6, bits 5:0 are 0
+m_axi_awlen, m_axi_arlen      out      8      1 (two beats)
+m_axi_awsize, m_axi_arsize    out      3      5 (32 bytes a beat)
+m_axi_awburst, m_axi_arburst  out      2      1 (INCR)
+m_axi_awlock, m_axi_arlock    out      1      0
+m_axi_awcache, m_axi_arcache  out      4      0011 (normal, bufferable, modifiable)
+m_axi_awprot, m_axi_arprot    out      3      0
+m_axi_awqos, m_axi_arqos      out      4      0
+m_axi_wvalid, m_axi_wready    out, in  1      write data handshake
+m_axi_wdata                   out      256    beat 0 holds bytes 0 to 31
+m_axi_wstrb                   out      32     all ones, except for a partial write (see the memory section)
+m_axi_wlast                   out      1      set on the second beat
+m_axi_bvalid, m_axi_bready    in, out  1      write response handshake
+m_axi_bid                     in       7      ID of the write
+m_axi_bresp                   in       2      OKAY, EXOKAY, SLVERR or DECERR
+m_axi_arvalid, m_axi_arready  out, in  1      read address handshake
+m_axi_arid                    out      7      HTID of the reading transaction
+m_axi_araddr                  out      48     line address in bits 47:6, bits 5:0 are 0
+m_axi_rvalid, m_axi_rready    in, out  1      read data handshake
+m_axi_rid                     in       7      ID of the read
+m_axi_rdata                   in       256    beat 0 holds bytes 0 to 31
+m_axi_rresp                   in       2      OKAY, EXOKAY, SLVERR or DECERR
+m_axi_rlast                   in       1      set on the second beat
+============================  =======  =====  =============================================================
+
+APB4 register slave, coherence domain and interrupt:
+
+=======================================  ===  =====  ========================================================
+Port                                     Dir  Width  Meaning
+=======================================  ===  =====  ========================================================
+s_apb_psel, s_apb_penable, s_apb_pwrite  in   1      APB4 control
+s_apb_paddr                              in   12     byte address within the 4 KiB window
+s_apb_pwdata                             in   32     write data
+s_apb_pstrb                              in   4      write byte strobes
+s_apb_pprot                              in   3      ignored
+s_apb_prdata                             out  32     read data
+s_apb_pready                             out  1      access complete
+s_apb_pslverr                            out  1      unmapped address
+dom_req                                  in   N_REQ  bit r: requester r asks to be in the coherence domain
+dom_ack                                  out  N_REQ  bit r: requester r is online
+irq                                      out  1      level interrupt, OR of the enabled interrupt status bits
+=======================================  ===  =====  ========================================================
+
+Reset
+-----
+
+The block has one clock domain and one reset, so a reset always covers the whole block. ``rst_n`` must be low for at least two rising edges of ``clk``. Reset clears every piece of control state: the trackers and their chains, the request buffers, every queue, the credit counters of every class, the AXI read and write state, the domain state (``dom_ack`` low), the registers (to the reset values of the register map), the error log, the event counters and the high-water marks. It does not clear RAM contents. The snoop filter rows are rewritten by the reset sweep, and the data buffer and trace buffer are never read before they are written.
+
+We count cycles from cycle 0, the first rising edge at which ``rst_n`` is sampled high. In cycles 0 to 1,023 (large build) or 0 to 255 (small build) the reset sweep writes every snoop filter row as empty with valid check bits. During reset and the sweep no port accepts a transfer. The home returns no credit of any class, holds ``dom_ack`` low and ``s_apb_pready`` low, and drives every valid output low. A transfer that the mesh or the APB master starts in that time waits for its credit or for PREADY. After the sweep the home pulses ``s_rsp_crd_rtn`` and ``s_dat_crd_rtn`` eight times each, one pulse a cycle, starting within 8 cycles of the end of the sweep, and grants request credits to each requester whose ``dom_req`` is high (see the domain section). An APB access that waited for the sweep completes in its first cycle allowed.
+
+A reset in mid-traffic loses every transaction in flight. The caches, the mesh and the memory must be reset together with the home, because after reset the home has granted no credit and knows of no line held. Credit pulses from the mesh while ``rst_n`` is low are ignored. From cycle 0 on, the mesh may return its outbound credits at any time.
+
+Flow control
+------------
+
+Request credits belong to each requester. When requester r enters the domain, the home returns four request credits to it by pulsing ``s_req_crd_rtn[r]`` once a cycle for four cycles. A requester spends one credit on each request, and the home returns it with one more pulse when that request leaves its buffer. A request from a requester that is not online is dropped and logged (class REQ_OFFLINE), and so is a request from an online requester that holds no credit (class REQ_CREDIT). Neither returns a credit. A source id at or above N_REQ is never online. The credit throttle (register WI_THROTTLE) can hold a requester below four credits.
+
+The home grants the mesh 8 response credits and 8 data credits after the reset sweep, and returns one credit of a class for each flit of that class it takes. It takes one response and one data flit every cycle whatever its internal state, so responses and data always sink. A flit sent without a credit is a protocol violation with an undefined result.
+
+The home's outbound credit counters (snoop, response and data) start at 0 after reset. The mesh returns as many credits of a class as it can buffer, at most 15, with one pulse for each. The home spends one credit on each outbound flit, and each of the two beats of a data message is a flit. It never sends a flit without a credit, and credits are the only flow control on these ports.
+
+Coherence domain
+~~~~~~~~~~~~~~~~
+
+A requester is online while its ``dom_ack`` bit is high. It enters the domain by raising ``dom_req[r]``. After the reset sweep, a rising ``dom_req[r]``, or one that is already high when the sweep ends, raises ``dom_ack[r]`` within 4 cycles and returns the four request credits. The first credit pulse comes no earlier than the cycle in which ``dom_ack[r]`` rises. The home snoops only online requesters. A requester leaves with DomainExit (see that section), and it may lower ``dom_req[r]`` only after ``dom_ack[r]`` has fallen. A ``dom_req`` that falls earlier is ignored, and ``dom_ack`` stays high.
+
+Messages
+--------
+
+Every message of one class uses the same flit fields. The home's ports carry the fields that the home sends or reads, and the two messages that pass between requesters (FwdData and InvAck) use the same formats, with fields that the home's ports lack. A sender's own id goes in ``src`` and the receiver's in ``tgt``. The home's inbound ports have no ``tgt`` and its outbound ports no ``src``, because every flit on them is to or from this home.
+
+Opcodes
+~~~~~~~
+
+========  ======  ===============  =====================  =========
+Class     Opcode  Message          From                   To
+========  ======  ===============  =====================  =========
+request   0x0     ReadShared       requester              home
+request   0x1     ReadUnique       requester              home
+request   0x2     Upgrade          requester              home
+request   0x3     WriteBack        requester              home
+request   0x4     Evict            requester              home
+request   0x5     WriteUniqueFull  requester              home
+request   0x6     WriteUniquePtl   requester              home
+request   0x7     CleanShared      requester              home
+request   0x8     CleanInvalid     requester              home
+request   0x9     DomainExit       requester              home
+snoop     0x0     SnpFwdShared     home                   owner
+snoop     0x1     SnpFwdUnique     home                   owner
+snoop     0x2     SnpInv           home                   holder
+snoop     0x3     SnpCleanInv      home                   holder
+snoop     0x4     SnpCleanShared   home                   owner
+response  0x0     Comp             home                   requester
+response  0x1     DBIDResp         home                   requester
+response  0x2     CompStale        home                   requester
+response  0x3     SnpResp          snooped requester      home
+response  0x4     CompAck          requester              home
+response  0x5     InvAck           invalidated requester  requester
+data      0x0     CompData         home                   requester
+data      0x1     WrData           requester              home
+data      0x2     SnpRespData      snooped requester      home
+data      0x3     FwdData          owner                  requester
+========  ======  ===============  =====================  =========
+
+Request opcodes 0xA to 0xF are illegal, and so are the unused snoop and response opcodes. The state encoding is I = 0, S = 1, E = 2, O = 3, M = 4. The error code is OK = 0, DATA = 1 (poisoned data or a failed memory write) and PROTOCOL = 2 (the request was not served).
+
+Identifiers
+~~~~~~~~~~~
+
+The requester's transaction id (``txn_id``) is chosen by the requester and returned unchanged in every Comp, DBIDResp, CompStale, CompData, FwdData and InvAck for that request. The home does not check it. The home transaction id (HTID) is the index of the tracker that serves the transaction, 0 to N_TRK - 1. Every snoop, Comp, DBIDResp, CompStale and CompData carries it, and every SnpResp, SnpRespData, CompAck and WrData sent for that transaction must return it. An HTID names one transaction from its first message to its last, and the home reuses it afterwards. HTIDs 0 to N_REQ - 1 are each requester's reserved tracker, N_REQ to N_REQ + 3 belong to victim recalls, and the rest form the shared pool.
+
+Fields of each message
+~~~~~~~~~~~~~~~~~~~~~~
+
+A field not listed for a message is 0, and a receiver ignores it.
+
+===========================  ==============================================================================================================================
+Message                      Fields
+===========================  ==============================================================================================================================
+request                      src, txn_id, qos, addr (ignored for DomainExit)
+SnpFwdShared, SnpFwdUnique   tgt (the owner), htid, addr, fwd_id (the requester), fwd_txn_id (its txn_id)
+SnpInv                       tgt, htid, addr, ack_to_req, and fwd_id and fwd_txn_id when ack_to_req is set
+SnpCleanInv, SnpCleanShared  tgt, htid, addr
+Comp                         tgt, txn_id, htid, state, ack_cnt, fwd, err
+DBIDResp, CompStale          tgt, txn_id, htid
+SnpResp                      src, htid, state, with_data, pass_dirty, from_buf
+CompAck                      src, htid
+InvAck                       src (the invalidated requester), tgt (the snoop's fwd_id), txn_id (the snoop's fwd_txn_id), htid (the snoop's htid)
+CompData                     tgt, txn_id, htid, beat, data, poison, state, ack_cnt, err
+WrData                       src, htid (from the DBIDResp), beat, data, be, poison
+SnpRespData                  src, htid (from the snoop), beat, data, poison
+FwdData                      src (the owner), tgt (the snoop's fwd_id), txn_id (the snoop's fwd_txn_id), htid (the snoop's htid), beat, data, poison, state
+===========================  ==============================================================================================================================
+
+Comp carries the granted state only for an Upgrade (M). When ``fwd`` is set the state comes with FwdData, and the requester ignores the state field of the Comp. ``ack_cnt`` is the number of SnpInv with ``ack_to_req`` that the home sent for the transaction, 0 to 15. CompData grants E or S. FwdData grants S or O for SnpFwdShared and E or M for SnpFwdUnique.
+
+A data message is two flits, beat 0 (bytes 0 to 31) and beat 1 (bytes 32 to 63), and byte i of a beat sits in data bits 8i+7:8i. The home sends beat 0 of a CompData first and beat 1 after it, and a testbench must accept beats of other CompData messages between them. Inbound beats may come in either order and mixed with beats of other messages, because the home places each by its HTID and beat number. ``be`` matters only for the WrData of a WriteUniquePtl. The home treats every other inbound data message as a full line.
+
+A transaction receives dirty data from at most one requester, so a second SnpRespData for one HTID is unexpected. The home sends Comp, DBIDResp, CompStale, CompData and snoops. It takes SnpResp, CompAck, WrData and SnpRespData. Any other opcode on an inbound port, and any SnpResp, CompAck or data beat that its HTID's tracker does not expect, is dropped and logged (class UNEXPECTED_RSP or UNEXPECTED_DAT) and still returns its credit.
+
+Requester rules
+---------------
+
+The home relies on the requesters to keep these rules, and the cache models of a testbench must keep them too.
+
+1. A requester accepts snoops, responses and data at all times, whatever its own requests are waiting for.
+2. E, M and O lines are never dropped silently. An E line leaves with Evict and an M or O line with WriteBack. An S line may be dropped silently or with Evict.
+3. A requester keeps the data of a line it evicts in an eviction buffer until the home answers the Evict (Comp) or the WriteBack (DBIDResp or CompStale), and it answers snoops from that buffer as the snoop table below says. Once the buffer has answered one snoop, the line counts as invalid at that requester, and any later snoop gets an answer without data.
+4. A requester sends no new request for a line while its own WriteBack or Evict of that line is outstanding.
+5. A read (ReadShared, ReadUnique or Upgrade) completes when the requester has its data, the home's completion and as many InvAcks as the completion's ``ack_cnt``. Only then does it send CompAck. InvAcks can arrive before the completion and are counted from the start. More InvAcks than ``ack_cnt`` is a protocol error, which the testbench reports. An Upgrade can complete with data (CompData, or Comp with ``fwd`` and then FwdData), and the requester must then take that data. A completion with ``err`` = PROTOCOL needs no CompAck.
+6. Before leaving, a requester writes back or evicts every E, M and O line it holds, then sends DomainExit as its last request. It comes back online with an empty cache.
+
+A requester with an Upgrade outstanding keeps its S or O copy until the Comp arrives, unless a snoop invalidates it, and never drops it silently. Its presence bit is still set, so the home answers with a Comp without data, and a requester that had dropped the line would have nothing to complete with. The home cannot detect this.
+
+The WrData of a WriteBack is sent after its DBIDResp, and a CompStale releases the buffer without data. A WriteUniqueFull or WriteUniquePtl sends its two WrData beats after its DBIDResp. A requester never has two snoops of one line outstanding from the home, because the home starts the next transaction of a line only after the previous one has all its answers.
+
+Snoop answers
+~~~~~~~~~~~~~
+
+The table gives the answer of a requester in each state, or with an eviction buffer for the line that has not answered yet. "WB buffer" and "Evict buffer" are the buffers of rule 3. A requester in I with no buffer, or with a buffer that has already answered, answers like I.
+
+==============  ==================  =========  =================  ==========================================================
+Snoop           Holder              Goes to    FwdData to fwd_id  SnpResp to home
+==============  ==================  =========  =================  ==========================================================
+SnpFwdShared    M                   O          grants S           state O
+SnpFwdShared    O                   O          grants S           state O
+SnpFwdShared    E                   O (clean)  grants S           state O
+SnpFwdShared    WB buffer           answered   grants O           state I, pass_dirty, from_buf
+SnpFwdShared    Evict buffer        answered   grants S           state I, from_buf
+SnpFwdUnique    M or O              I          grants M           state I, pass_dirty
+SnpFwdUnique    E                   I          grants E           state I
+SnpFwdUnique    WB buffer           answered   grants M           state I, pass_dirty, from_buf
+SnpFwdUnique    Evict buffer        answered   grants E           state I, from_buf
+SnpInv          M, O, E or S        I          none               state I, or InvAck to fwd_id when ack_to_req
+SnpInv          WB or Evict buffer  answered   none               state I with from_buf, or InvAck to fwd_id when ack_to_req
+SnpInv          I                   I          none               state I, or InvAck to fwd_id when ack_to_req
+SnpCleanInv     M or O              I          none               state I, with_data, then SnpRespData
+SnpCleanInv     E or S              I          none               state I
+SnpCleanInv     WB buffer           answered   none               state I, with_data, from_buf, then SnpRespData
+SnpCleanInv     Evict buffer        answered   none               state I, from_buf
+SnpCleanInv     I                   I          none               state I
+SnpCleanShared  M or O              S          none               state S, with_data, then SnpRespData
+SnpCleanShared  E or S              S          none               state S
+SnpCleanShared  WB buffer           answered   none               state I, with_data, from_buf, then SnpRespData
+SnpCleanShared  Evict buffer        answered   none               state I, from_buf
+SnpCleanShared  I                   I          none               state I
+==============  ==================  =========  =================  ==========================================================
+
+Every snoop without ``ack_to_req`` gets exactly one SnpResp, and SnpRespData comes in addition when ``with_data`` is set. SnpInv never carries data. The home sends forwarding snoops and SnpCleanShared only to the recorded owner, so the rows for a forward to S or I do not occur. A requester that meets one anyway answers SnpResp with state I and no data, and the transaction then hangs, which the testbench reports.
+
+Home behaviour
+--------------
+
+The directory entry of a line holds a presence vector P, with one bit a requester, and an optional owner that holds the line in E, M or O. The owner's bit is always set, and an entry whose presence vector becomes empty is removed. Every line held in any state by any requester has its bit set (a wildcard way counts as holding every bit), so the snoop filter is inclusive. The home cannot tell E from M, because E turns into M silently.
+
+The home serves the transactions of one line one at a time. When a transaction starts, the home reads the entry, sends its snoops, memory accesses and immediate answers, and writes the entry. When the transaction sends no snoop, that write is already the final entry. Otherwise the first write only adds the requester's bit where the flow gives it a copy, and the final entry is written after the caches have answered, because a bit may be cleared only once its cache has confirmed. The next transaction of the line starts after the previous one has received every answer it waits for (CompAck for a read, every SnpResp, SnpRespData and WrData, the memory read data and the B response of its memory write) and has sent every message it owes.
+
+Outcomes
+~~~~~~~~
+
+R is the requester, X the recorded owner and P the presence vector. P - R is P without R, and "size of" counts requesters. "Sharers" means an entry with no owner. All snoops go to online requesters only. "Acks to R" means SnpInv with ``ack_to_req`` set, whose InvAcks go to R and are counted in ``ack_cnt``. "Acks to home" means snoops answered by SnpResp to the home.
+
+===============  ========================  =================================================================================================================================================  =====================================================  =======
+Request          Directory                 Home sends                                                                                                                                         Final entry                                            R sends
+===============  ========================  =================================================================================================================================================  =====================================================  =======
+ReadShared       no entry                  AR, CompData grants E                                                                                                                              P = {R}, owner R                                       CompAck
+ReadShared       sharers, R in P or not    AR, CompData grants S                                                                                                                              P + R, no owner                                        CompAck
+ReadShared       owner X, X not R          SnpFwdShared to X, Comp with fwd                                                                                                                   P + R, owner X, or see the forward rules               CompAck
+ReadShared       owner R                   Comp with err PROTOCOL, logged                                                                                                                     unchanged                                              nothing
+ReadUnique       no entry                  AR, CompData grants E, ack_cnt 0                                                                                                                   P = {R}, owner R                                       CompAck
+ReadUnique       sharers                   AR, SnpInv to P - R with acks to R, CompData grants E with ack_cnt = size of P - R                                                                 P = {R}, owner R                                       CompAck
+ReadUnique       owner X, X not R          SnpFwdUnique to X, SnpInv to P - R - X with acks to R, Comp with fwd and ack_cnt = size of P - R - X                                               P = {R}, owner R                                       CompAck
+ReadUnique       owner R                   Comp with err PROTOCOL, logged                                                                                                                     unchanged                                              nothing
+Upgrade          R in P                    SnpInv to P - R with acks to R (an owner X included), Comp grants M with ack_cnt = size of P - R                                                   P = {R}, owner R                                       CompAck
+Upgrade          R not in P                served as ReadUnique in the same directory state                                                                                                   as ReadUnique                                          CompAck
+WriteBack        owner R                   DBIDResp, then after WrData a full-line memory write                                                                                               R removed, no owner                                    WrData
+WriteBack        owner not R, or no owner  CompStale, no memory write                                                                                                                         R removed if present                                   nothing
+Evict            any                       Comp                                                                                                                                               R removed, owner removed if R                          nothing
+WriteUniqueFull  no entry                  DBIDResp, full-line memory write, Comp after B                                                                                                     no entry                                               WrData
+WriteUniqueFull  entry                     SnpInv to every requester in P with acks to home, DBIDResp, full-line memory write, Comp after B and every SnpResp                                 no entry                                               WrData
+WriteUniquePtl   no entry or sharers       as WriteUniqueFull, memory write with R's byte strobes                                                                                             no entry                                               WrData
+WriteUniquePtl   owner X                   SnpCleanInv to X and SnpInv to P - X with acks to home, DBIDResp, memory write, Comp after B and every SnpResp                                     no entry                                               WrData
+CleanShared      no entry or sharers       Comp                                                                                                                                               unchanged                                              nothing
+CleanShared      owner X                   SnpCleanShared to X with ack to home, full-line memory write if X sends data, Comp after the SnpResp and B                                         P, no owner, X removed if it answered from its buffer  nothing
+CleanInvalid     no entry                  Comp                                                                                                                                               no entry                                               nothing
+CleanInvalid     entry                     SnpCleanInv to the owner, SnpInv to the other requesters in P, acks to home, full-line memory write if data comes, Comp after every SnpResp and B  no entry                                               nothing
+DomainExit       any                       see the domain exit section                                                                                                                        see that section                                       nothing
+illegal opcode   any                       Comp with err PROTOCOL, logged                                                                                                                     unchanged                                              nothing
+===============  ========================  =================================================================================================================================================  =====================================================  =======
+
+In the ReadUnique, Upgrade and sharer rows, when the set of SnpInv targets is empty the transaction sends no snoop, ``ack_cnt`` is 0, and the final entry is written at once. Otherwise the entry first holds P + R, and the final entry is written after CompAck. Note that the requester of a WriteUnique, CleanShared or CleanInvalid is snooped like any other holder when its own bit is set.
+
+An Upgrade grants M rather than E. An owner in O may be among the invalidated requesters, and its dirty data then lives on only in R's copy, which an E line could drop with a clean Evict.
+
+For a WriteUniquePtl whose owner sends dirty data, the home merges R's bytes over the owner's line and writes the full line with all strobes set. When the owner answers without data, the home writes R's bytes alone with R's strobes. The result is the same in either arrival order of WrData and SnpRespData.
+
+Forward rules
+~~~~~~~~~~~~~
+
+After a SnpFwdShared the home looks at the owner's SnpResp. When X kept the line (state O, ``from_buf`` clear), the entry stays P + R with owner X. When X kept state I (it answered from its eviction buffer and ``from_buf`` is set), X is removed. R then becomes the owner if ``pass_dirty`` is set (R got O from a WriteBack buffer), and otherwise the line has no owner (R got S from an Evict buffer). A CleanShared follows the same rule for X's bit and always leaves the line without an owner. After a SnpFwdUnique the final entry is P = {R} with owner R whatever X answered.
+
+A forwarded read ends on the last of R's CompAck and X's SnpResp (with its SnpRespData where flagged), which can arrive in either order. The final entry is written only then.
+
+Victim recall
+~~~~~~~~~~~~~
+
+A request that misses needs a way of its set. A free way is taken first. When the set is full the home chooses a victim line among the valid, enabled, correctable ways that no other waiting request has reserved. It prefers ways whose line has no transaction in progress, and among those lines with no owner, and it uses pseudo-LRU within the preferred class. The chosen way is reserved for the waiting request, and no other miss takes it, even when the victim leaves the way early. The victim stays in the snoop filter until its recall ends, so inclusion holds throughout.
+
+The recall is a transaction of its own with an HTID from the recall or shared pool. It sends SnpCleanInv to the victim's owner and SnpInv to its other holders, all with acks to home, writes any dirty data to memory, and removes the victim. Then the waiting request's entry is written into the way. The request's memory read leaves at once whatever happens to its way, and its CompData waits until its entry is written. When every candidate way holds a line with a transaction in progress, the oldest waiting request takes one of them anyway. Its recall is then ordered directly behind the transaction that the victim line is serving, ahead of any request waiting for that line, and it sends no snoop when the way no longer holds the victim by its turn. In every case the waiting request's entry (P = {R}, owner R) is written into the way before its CompData leaves, and the CompData grants E.
+
+Uncorrectable entry
+~~~~~~~~~~~~~~~~~~~
+
+A way with an uncorrectable error is a wildcard. It is never a victim, and it stays a wildcard until the next reset sweep. A request whose line misses every good way of a set that holds a wildcard treats the line as present everywhere. The home sends SnpCleanInv to every online requester, the requester included, with acks to home, writes any dirty data to memory, and then serves the request as a miss (memory read and a new entry in a good way). The error is logged once it is found (class SF_UNCORRECTABLE), and a line found in a good way is served normally.
+
+Errors
+~~~~~~
+
+==================================================  ===============================================================  ==============================
+Event                                               Seen at the ports                                                Log class
+==================================================  ===============================================================  ==============================
+read from the recorded owner                        Comp with err PROTOCOL                                           READ_FROM_OWNER
+illegal request opcode                              Comp with err PROTOCOL                                           ILLEGAL_OPCODE
+request from a requester that is not online         dropped, no credit returned                                      REQ_OFFLINE
+request beyond the requester's credits              dropped, no credit returned                                      REQ_CREDIT
+unexpected response or data                         dropped, credit returned                                         UNEXPECTED_RSP, UNEXPECTED_DAT
+AXI read error (SLVERR or DECERR on either R beat)  both CompData beats poisoned with err DATA                       AXI_READ
+AXI write error                                     Comp with err DATA when the request owes a Comp after its write  AXI_WRITE
+correctable snoop filter error                      none, corrected and written back                                 SF_CORRECTED
+uncorrectable snoop filter error                    wildcard broadcast as above                                      SF_UNCORRECTABLE
+==================================================  ===============================================================  ==============================
+
+A poisoned CompData is otherwise a normal completion, so the requester sends CompAck and the entry is updated as usual. The home keeps no poison for inbound data. A poisoned WrData or SnpRespData beat is written to memory as received, and its poison is lost.
+
+Domain exit
+~~~~~~~~~~~
+
+A requester leaves the domain in four steps.
+
+1. It writes back or evicts every E, M and O line it holds (rule 6) and then sends DomainExit as its last request. The home returns no more request credits to it and sets its bit in DOM_EXIT.
+2. The home walks every set of the snoop filter alongside normal traffic. Each line that still shows the requester's bit gets a recall that sends SnpCleanInv to that requester alone, with its answer to the home, writes any dirty data to memory and removes the bit (and the ownership if it was the owner).
+3. A write that sets the requester's bit while the exit runs starts another pass of the walk. The exit ends when a pass finds no such line and no transaction in progress names the requester as requester or snoop target.
+4. The home then sends Comp for the DomainExit, clears the DOM_EXIT bit and lowers ``dom_ack``. The requester lowers ``dom_req`` and is offline until it enters again with an empty cache.
+
+The exit walk is not built in this release. DomainExit is answered at once with Comp and err PROTOCOL and logged as class ILLEGAL_OPCODE, the requester receives no more request credits, and ``dom_ack`` stays high. Tests send DomainExit only to check that answer.
+
+Ordering
+--------
+
+Where two requests or messages meet on one line or one resource, the table gives the outcome. Anything not listed there is free in order.
+
+============================================================  ===================================================================================================================================
+Case                                                          Outcome
+============================================================  ===================================================================================================================================
+same line from several requesters                             served in the order of arrival on s_req, whatever the QoS, requester or free trackers
+different lines                                               order is free
+WriteBack or Evict crossing a snoop                           the buffer answers as in the snoop table, and the WriteBack or Evict is served afterwards as the outcome table says (details below)
+Upgrade crossing an invalidation                              the Upgrade is served after the invalidating transaction and finds R not in P, so it becomes a ReadUnique with data
+recall and a new request naming the victim in the same cycle  served in either order (below), and the victim's holders lose no data
+CompAck and a same-line request in the same cycle             the new request is served after the finished transaction, exactly once
+memory accesses of one line                                   at most one AXI read or write of a line is in flight, so no ordering across IDs is needed
+reads of different lines                                      may return in any order and with R beats of different IDs interleaved
+request arbitration                                           highest QoS class first, oldest first within a class, promotion after QOS_AGE cycles
+trackers                                                      a request takes a shared tracker, or its requester's reserved one when the shared pool is empty
+============================================================  ===================================================================================================================================
+
+Same-line order means that every message the home sends for the later request comes after every message the earlier one waits for has arrived. Requests dropped at the port take no place in the order.
+
+A WriteBack from X that crosses a snoop to X is answered from the WriteBack buffer, and by the time the WriteBack is served the home no longer records X as owner, so it answers CompStale and writes nothing. A SnpFwdShared or SnpFwdUnique passes the dirty line to R (O or M). A SnpCleanInv or SnpCleanShared brings the dirty line to the home, which writes it to memory. A SnpInv reaches an owner only where its data is not needed (an Upgrade from a sharer with the same data, or a full-line WriteUnique). An Evict crossing a snoop is answered clean from the Evict buffer and then completed with Comp. Under rule 3 a buffer that has answered once answers later snoops without data. So a second snoop, such as an uncorrectable-entry broadcast after a forward, never brings stale dirty data to the home.
+
+Requests for different lines are not ordered, so a request for a victim line and the miss that chooses that victim can be taken in either order, even when they arrive in the same cycle. If the request for the victim line is taken first, the line is busy when the miss looks for a way, so the miss picks another way or orders its recall behind that request. If it is taken later, it waits behind the recall and is served as a miss once the recall has ended. In both cases the holders of the victim lose no data and the snoop filter stays inclusive.
+
+A CompAck and a new request for the same line in the same cycle never lose the new request. It either follows the finished transaction as its successor or starts as the line's next transaction.
+
+The request port serves requesters through one buffer of four entries each. Among the oldest buffered requests of the requesters that may issue, the home picks the highest QoS class and the oldest request within it. A request that has waited QOS_AGE cycles counts as the highest class. A request becomes eligible only after every older buffered request for the same line has issued. Each requester owns one reserved tracker, and recalls own four, so a full shared pool can starve neither.
+
+Memory
+------
+
+The home reads and writes whole lines. A read is one AR with two R beats. A write is one AW with two W beats, and AW and W may come in either order. WSTRB is all ones except for a WriteUniquePtl written without owner data, where it carries R's byte enables (a beat without any written byte has WSTRB 0). Memory may reorder reads across IDs, and the home may hold RREADY low while its data buffer is busy. BREADY may stay high. At most N_RD reads are in flight, counted from the AR handshake to the last R beat. Writes are bounded only by the trackers. EXOKAY counts as OKAY.
+
+Set index
+---------
+
+The snoop filter set of a line is formed from the whole line address L (42 bits), so every set and every bank is reachable whatever address bits the mesh fixes for the slice. The tag is L shifted right by SET_W, and it is stored whole. The set index is the low SET_W bits of L XOR every SET_W-bit chunk of the tag, the last chunk padded with zeros.
+
+==================  ==========================================================
+Build               Set index
+==================  ==========================================================
+large (SET_W = 12)  L[11:0] ^ L[23:12] ^ L[35:24] ^ {6'b0, L[41:36]}
+small (SET_W = 10)  L[9:0] ^ L[19:10] ^ L[29:20] ^ L[39:30] ^ {8'b0, L[41:40]}
+==================  ==========================================================
+
+The bank is set bits 1:0 and the row within the bank is the rest of the set. For example, byte address 0x1234_5678_9AC0 has line address 0x48_D159_E26B and falls in set 0xF20 (bank 0) of the large build and set 0x025 (bank 1) of the small build. In the large build, line L and line L ^ (d << 12) ^ d share a set for any 12-bit d, which gives a test a simple way to fill one set.
+
+Latency
+-------
+
+With no contention, a request on ``s_req`` in cycle t drives ``m_snp_valid`` or ``m_axi_arvalid`` in cycle t + 6 at the latest. "No contention" means that no other op uses the pipeline or the request's bank in that time, the snoop or AR queue is empty, a snoop credit is available and fewer than N_RD reads are in flight.
+
+When the first transaction of a chain of same-line requests receives the last answer it waits for on ``s_rsp`` in cycle t (its CompAck, or the owner's SnpResp if that comes later), the next request's snoop or AR leaves by cycle t + 5 under the same conditions. This is the handoff latency that bounds a hot line.
+
+Register map
+------------
+
+The registers sit in a 4 KiB APB window with 32-bit registers at word-aligned offsets. The C header ``sw/gha_regs.h`` gives every offset, field position and mask under the same names with the ``GHA_`` prefix. The debug unit has the upper half of the window (0x800 to 0xFFF) to itself.
+
+Access types are RO (read only, writes ignored), RW, W1C (reads the bit, writing 1 clears it, writing 0 has no effect) and WO (write 1 to act, reads 0). Bits not listed read 0 and ignore writes. A field sized by a build parameter keeps only the bits that the build uses and the rest read 0, so the small build has a 3-bit way field, a 10-bit set field, an 8-bit way disable mask and a 2-bit requester field. Every register exists in both builds. Any offset not in the summary below is unmapped.
+
+Every access takes one wait state. PREADY is low in the first cycle of the access phase and high in the second, for reads and writes alike, and it stays low while the block is in reset or in its reset sweep. Writes honour PSTRB, so a byte whose strobe is low keeps its value (a W1C or WO bit in that byte is not acted on). PPROT is ignored. An access to an unmapped offset completes with PSLVERR high, reads 0 and changes nothing. A write to a read-only register or field is ignored without an error. A write takes effect in the cycle after its access completes, and a read returns the value of the cycle in which the access phase began.
+
+Summary
+~~~~~~~
+
+==============  ====================  ======  ==========  ====================================
+Offset          Name                  Access  Reset       Contents
+==============  ====================  ======  ==========  ====================================
+0x000           ID                    RO      0x47484100  block identifier
+0x004           VERSION               RO      0x00000100  major 1, minor 0
+0x008           BUILD0                RO      build       requesters, ways, sets
+0x00C           BUILD1                RO      build       trackers, reads in flight
+0x040           ERR_STATUS            mixed   0           first-error valid, overflow
+0x044           ERR_INFO              RO      0           class, requester, syndrome, way
+0x048           ERR_SET               RO      0           set of the first error
+0x04C           ERR_ADDR_LO           RO      0           line address bits 31:0
+0x050           ERR_ADDR_HI           RO      0           line address bits 41:32
+0x054           ERR_COUNT             RO      0           errors since the count was cleared
+0x080           INT_STATUS            W1C     0           raw AND enable
+0x084           INT_ENABLE            RW      0x00000005  interrupt enables
+0x088           INT_RAW               RO      0           sticky interrupt sources
+0x0C0           WI_WAY_DISABLE        RW      0           snoop filter way disable mask
+0x0C4           WI_SNOOP              RW      0           force broadcast of invalidations
+0x0C8           WI_THROTTLE           RW      0x00000400  request credit throttle
+0x0CC           QOS_AGE               RW      0x00000040  age promotion limit
+0x100           SF_INJECT             RW      0           ECC error injection
+0x140           DOM_ONLINE            RO      0           online requesters
+0x144           DOM_EXIT              RO      0           requesters with an exit running
+0x180           HWM_TRK               RO      0           tracker occupancy mark
+0x184           HWM_RD                RO      0           reads in flight mark
+0x188           HWM_SNPQ              RO      0           snoop queue mark
+0x18C           HWM_EGRQ              RO      0           egress queue mark
+0x190           HWM_CTRL              WO      0           clear the marks
+0x1C0           EVC_CTRL              mixed   0           freeze and clear of the counters
+0x200 + 16n     EVC_SEL(n)            RW      n           event of counter n (n = 0 to 15)
+0x204 + 16n     EVC_LO(n)             RO      0           counter n bits 31:0
+0x208 + 16n     EVC_HI(n)             RO      0           counter n bits 47:32
+0x800           DBG_INFO              RO      0x08064800  debug unit sizes and latency
+0x810 + 4k      DBG_LANE_SEL(k)       RW      0           probe group of lane k (k = 0 to 3)
+0x820           DBG_TRIG_CTRL         RW      0           trigger engine arm
+0x824           DBG_TRIG_STATUS       mixed   0           state, triggered, failed
+0x828           DBG_TRIG_EVT          RW      0           the two events seen by the engine
+0x840 + 16c     DBG_CNT_CFG(c)        RW      0           counter c mode and input (c = 0, 1)
+0x844 + 16c     DBG_CNT_CMP(c)        RW      0           counter c compare value
+0x848 + 16c     DBG_CNT_VAL(c)        RO      0           counter c value
+0x880 + 16s+4b  DBG_BRANCH(s,b)       RW      0           branch b of state s
+0x900 + 32m     DBG_CMP_ADDR_LO(m)    RW      0           comparator m line address 31:0
+0x904 + 32m     DBG_CMP_ADDR_HI(m)    RW      0           comparator m line address 41:32
+0x908 + 32m     DBG_CMP_MASK_LO(m)    RW      0           comparator m address mask 31:0
+0x90C + 32m     DBG_CMP_MASK_HI(m)    RW      0           comparator m address mask 41:32
+0x910 + 32m     DBG_CMP_CFG(m)        RW      0           comparator m opcode, requester, lane
+0x980           DBG_TRACE_CTRL        RW      0           trace mode, lane, qualifier
+0x984           DBG_TRACE_POST        RW      0           post-trigger count
+0x988           DBG_TRACE_CMD         WO      0           start and stop
+0x98C           DBG_TRACE_STATUS      RO      0           running, triggered, done, pointer
+0x990           DBG_TRACE_RD_PTR      RW      0           entry shown in the read window
+0x9A0 + 4w      DBG_TRACE_RD_DATA(w)  RO      0           entry bits 32w+31:32w (w = 0 to 3)
+==============  ====================  ======  ==========  ====================================
+
+Identification
+~~~~~~~~~~~~~~
+
+ID reads 0x47484100, which is ASCII ``GHA`` in bits 31:8. VERSION holds the major number in bits 15:8 and the minor number in bits 7:0.
+
+========  =====  =======  ============================================
+Register  Bits   Field    Value
+========  =====  =======  ============================================
+BUILD0    4:0    N_REQ    requesters (16 large, 4 small)
+BUILD0    12:8   SF_WAYS  snoop filter ways (16 large, 8 small)
+BUILD0    28:16  SF_SETS  snoop filter sets (4,096 large, 1,024 small)
+BUILD1    7:0    N_TRK    trackers (128 large, 32 small)
+BUILD1    15:8   N_RD     memory reads in flight (96 large, 24 small)
+========  =====  =======  ============================================
+
+Error log
+~~~~~~~~~
+
+Every error event increments ERR_COUNT, which saturates at 0xFFFFFFFF. The first event after the log is cleared is captured in ERR_INFO, ERR_SET and ERR_ADDR_LO/HI and sets VALID. Every event that is not captured sets OVERFLOW and changes no captured field. When several events arrive in one cycle, each of them is counted, one of them is captured if the log is open, and which one is not specified.
+
+===========  =====  =========  ======  ========================================================================================================
+Register     Bits   Field      Access  Meaning
+===========  =====  =========  ======  ========================================================================================================
+ERR_STATUS   0      VALID      W1C     a first error is captured, and clearing it zeroes ERR_INFO, ERR_SET and ERR_ADDR_LO/HI and opens the log
+ERR_STATUS   1      OVERFLOW   W1C     an error arrived after the captured one
+ERR_STATUS   8      COUNT_CLR  WO      zero ERR_COUNT
+ERR_INFO     3:0    CLASS      RO      error class (table below)
+ERR_INFO     7:4    REQ        RO      requester
+ERR_INFO     14:8   SYNDROME   RO      SECDED syndrome of the way in error
+ERR_INFO     19:16  WAY        RO      snoop filter way
+ERR_SET      11:0   SET        RO      snoop filter set
+ERR_ADDR_LO  31:0   LINE       RO      line address (byte address bits 47:6) bits 31:0
+ERR_ADDR_HI  9:0    LINE       RO      line address bits 41:32
+ERR_COUNT    31:0   COUNT      RO      error events counted
+===========  =====  =========  ======  ========================================================================================================
+
+A field that does not apply to a class is captured as 0. The requester of a memory access made for a victim recall is captured as 0.
+
+=====  ================  ========================================================  ====================================
+Class  Name              Event                                                     Fields captured
+=====  ================  ========================================================  ====================================
+0x1    SF_CORRECTED      single-bit error in a way read by an op                   SET, WAY, SYNDROME
+0x2    SF_UNCORRECTABLE  double-bit error in a way read by an op                   SET, WAY, SYNDROME
+0x3    AXI_READ          R beat with SLVERR or DECERR                              REQ, LINE
+0x4    AXI_WRITE         B with SLVERR or DECERR                                   REQ, LINE
+0x5    REQ_OFFLINE       request from a requester that is not online               REQ, LINE
+0x6    REQ_CREDIT        request from an online requester holding no credit        REQ, LINE
+0x7    ILLEGAL_OPCODE    request opcode 0xA to 0xF, or DomainExit in this release  REQ, LINE
+0x8    READ_FROM_OWNER   ReadShared or ReadUnique from the recorded owner          REQ, LINE
+0x9    UNEXPECTED_RSP    response that no tracker expects                          REQ (the source), LINE not specified
+0xA    UNEXPECTED_DAT    data beat that no tracker expects                         REQ (the source), LINE not specified
+=====  ================  ========================================================  ====================================
+
+An op that finds errors in two ways of one row reports one of them. A wildcard way can be reported again by later ops that read its set, so a test checks that at least one SF_UNCORRECTABLE event was counted rather than an exact number.
+
+Interrupts
+~~~~~~~~~~
+
+A source sets its INT_RAW bit whether or not it is enabled. INT_STATUS reads INT_RAW AND INT_ENABLE, and writing 1 to an INT_STATUS bit clears that INT_RAW bit, enabled or not. The ``irq`` output is the OR of the INT_STATUS bits. It rises within 4 cycles of the event and falls within 4 cycles after the APB write that clears the last enabled bit completes. All three registers use the bit layout below.
+
+===  ================  ==============================================
+Bit  Name              Set by
+===  ================  ==============================================
+0    SF_UNCORRECTABLE  an error event of class 0x2
+1    SF_CORRECTED      an error event of class 0x1
+2    AXI_ERROR         an error event of class 0x3 or 0x4
+3    PROTOCOL_ERROR    an error event of class 0x5 to 0xA
+4    TRIGGER           a taken trigger branch with the TRIGGER action
+5    CHECKER_FAIL      a taken trigger branch with the FAIL action
+6    TRACE_DONE        the trace buffer stopping, for any reason
+7    INJECT_DONE       an armed ECC injection being applied
+8    ERR_OVERFLOW      ERR_STATUS.OVERFLOW being set
+===  ================  ==============================================
+
+Bits 4 to 6 stay 0 in this release, because the debug unit is not built.
+
+What-if overrides
+~~~~~~~~~~~~~~~~~
+
+The overrides can change while traffic flows. A change applies to ops that issue after the APB write completes, and ops already in the pipeline finish with the old setting.
+
+==============  ====  ===========  =====  ===============================================================================================
+Register        Bits  Field        Reset  Meaning
+==============  ====  ===========  =====  ===============================================================================================
+WI_WAY_DISABLE  15:0  MASK         0      a set bit keeps new lines out of that way, and lines already there stay until they leave
+WI_SNOOP        0     FORCE_BCAST  0      broadcast every SnpInv (below)
+WI_THROTTLE     0     EN           0      throttle on
+WI_THROTTLE     7:4   REQ          0      requester to throttle
+WI_THROTTLE     10:8  LIMIT        4      at most LIMIT request credits outstanding (0 to 4, larger values act as 4)
+QOS_AGE         7:0   LIMIT        64     cycles a buffered request waits before it is raised to the top QoS class, 0 turns promotion off
+==============  ====  ===========  =====  ===============================================================================================
+
+A disabled way is still looked up, so a line in it is found and served as usual. When every good way of a set is disabled, the mask is ignored for that set. With FORCE_BCAST set, every transaction whose row of the outcome table sends SnpInv, and every victim recall, sends it to every online requester except the requester of a ReadUnique or Upgrade and the owner that gets a forwarding or cleaning snoop. A requester whose own bit is set is still snooped by a WriteUnique or CleanInvalid. ``ack_cnt`` counts every SnpInv sent with acks to the requester, and each online requester that does not hold the line answers from state I. The throttle counts the credits that the requester holds plus its buffered requests. It withholds credit returns while that count is at LIMIT and never takes back a credit already returned, so lowering LIMIT takes effect as the requester spends its credits. A throttled requester that enters the domain gets LIMIT credits rather than four.
+
+ECC error injection
+~~~~~~~~~~~~~~~~~~~
+
+=========  =====  ======  ======  ======================================================================
+Register   Bits   Field   Access  Meaning
+=========  =====  ======  ======  ======================================================================
+SF_INJECT  0      ARM     RW      inject at the next row write of SET, cleared by the hardware when done
+SF_INJECT  1      DOUBLE  RW      0 inverts one stored data bit of the way, 1 inverts two
+SF_INJECT  7:4    WAY     RW      way to corrupt
+SF_INJECT  27:16  SET     RW      set to corrupt
+=========  =====  ======  ======  ======================================================================
+
+The inversion is applied to the next write of row SET by an op (the reset sweep never injects). In the cycle after that write ARM reads 0 and INT_RAW.INJECT_DONE is set. Writing ARM as 0 cancels an armed injection. The next op that reads the set finds the error. A single-bit error is corrected and logged as class 0x1, and the corrected row goes back at that op's write. A double-bit error turns the way into a wildcard (see the section on the uncorrectable entry).
+
+Domain state
+~~~~~~~~~~~~
+
+DOM_ONLINE bits 15:0 mirror ``dom_ack``. DOM_EXIT bit r is set while requester r has a DomainExit in progress.
+
+High-water marks
+~~~~~~~~~~~~~~~~
+
+Each mark holds in bits 15:0 the highest level seen since reset or since the last clear. Writing 1 to HWM_CTRL bit 0 sets all four marks to 0, and they follow the level again from the next cycle.
+
+========  =========================================================================
+Register  Level
+========  =========================================================================
+HWM_TRK   allocated trackers, recall trackers included
+HWM_RD    AXI reads whose AR has been sent and whose last R beat has not been taken
+HWM_SNPQ  snoop flits waiting in the snoop fan-out for a credit or their turn
+HWM_EGRQ  response and data messages waiting in egress
+========  =========================================================================
+
+Event counters
+~~~~~~~~~~~~~~
+
+Counter n adds one in every cycle in which the event chosen by EVC_SEL(n) bits 4:0 occurs, and wraps to 0 after 2^48 - 1. EVC_SEL values 24 to 31 count nothing. EVC_CTRL bit 0 (FREEZE, RW) stops every counter, and bit 1 (CLEAR, WO) zeroes all sixteen in the cycle after the write, frozen or not. EVC_HI returns the live upper bits, so software freezes the counters, or reads high, low and high again, to get a consistent 48-bit value.
+
+=====  =================  ==================================================
+Event  Name               Counted in a cycle with
+=====  =================  ==================================================
+0      CYCLE              every cycle after reset, the reset sweep included
+1      REQ_ACCEPT         a request flit accepted on ``s_req`` (not dropped)
+2      OP_ISSUE           an op issued into the pipeline
+3      SF_HIT             a lookup that finds its line in a good way
+4      SF_MISS            a lookup that finds no good way holding its line
+5      SF_VICTIM          a victim way chosen for a miss
+6      RECALL             a victim recall started
+7      CHAIN_APPEND       a request appended to a same-line chain
+8      HANDOFF            a handoff op issued
+9      SNP_SENT           a flit on ``m_snp``
+10     SNP_RESP           a SnpResp taken on ``s_rsp``
+11     FWD                a SnpFwdShared or SnpFwdUnique flit on ``m_snp``
+12     AXI_AR             an AR handshake
+13     AXI_R_BEAT         an R handshake
+14     AXI_AW             an AW handshake
+15     AXI_B              a B handshake
+16     RSP_SENT           a flit on ``m_rsp``
+17     DAT_SENT           a beat on ``m_dat``
+18     COMP_STALE         a CompStale flit on ``m_rsp``
+19     ECC_CORRECTED      an op that finds a single-bit error
+20     ECC_UNCORRECTABLE  an op that finds a double-bit error
+21     ERROR              at least one error event
+22     BANK_BLOCK         an op held back by its bank slot or set interlock
+23     TRK_FULL           no free shared tracker
+=====  =================  ==================================================
+
+Events 2 to 8, 22 and 23 are internal and can only be bounded by a testbench, for example SF_HIT plus SF_MISS never exceeds OP_ISSUE.
+
+Debug unit
+~~~~~~~~~~
+
+The debug unit is not built in this release. Its range, 0x800 to 0xFFF, reads 0 and ignores writes without PSLVERR, and the registers below describe the unit as it will be built.
+
+The debug unit only observes. Arming the trigger engine or the trace buffer changes nothing on a functional port, so a run with both armed is cycle-identical on every port (APB aside) to the same run without.
+
+Probe lanes
+^^^^^^^^^^^
+
+Four lanes of 64 bits each carry one probe group, chosen by DBG_LANE_SEL(k) bits 3:0. Every group uses the same lane header, so a comparator or the trace reads any lane alike. A field that a group does not carry is 0.
+
+=====  ======  ===================================================================================
+Bits   Field   Contents
+=====  ======  ===================================================================================
+0      VALID   a message, handshake or op is present in this sample
+4:1    OPCODE  opcode of the message, zero-extended, or the op type
+8:5    NODE    requester of a request or op, target of an outbound flit, source of an inbound flit
+15:9   HTID    home transaction id (tracker index), or the AXI ID
+57:16  LINE    line address
+63:58  EXTRA   group-specific bits (table below)
+=====  ======  ===================================================================================
+
+=====  ===========  =================================  ====================================================================
+Group  Name         VALID when                         EXTRA and notes
+=====  ===========  =================================  ====================================================================
+0      OFF          never                              lane reads 0
+1      REQ_IN       ``s_req_valid``                    59:58 QoS, HTID 0
+2      SNP_OUT      ``m_snp_valid``                    58 ack_to_req, 62:59 forward target
+3      RSP_IN       ``s_rsp_valid``                    60:58 state, 61 with_data, 62 pass_dirty, 63 from_buf, LINE 0
+4      RSP_OUT      ``m_rsp_valid``                    60:58 state, 61 fwd, 63:62 err, LINE 0
+5      DAT_IN       ``s_dat_valid``                    58 beat, 59 poison, LINE 0
+6      DAT_OUT      ``m_dat_valid``                    58 beat, 59 poison, 62:60 state, LINE 0
+7      AXI_AR       AR handshake                       OPCODE and NODE 0
+8      AXI_R        R handshake                        59:58 RRESP, 60 RLAST, LINE 0
+9      AXI_AW       AW handshake                       OPCODE and NODE 0
+10     AXI_B        B handshake                        59:58 BRESP, LINE 0
+11     PIPE_ISSUE   an op issuing at S1                OPCODE is the op type, HTID 0 for a new request
+12     PIPE_DECIDE  an op at S5 that makes a decision  OPCODE is the request opcode, 58 hit, 59 snoops sent, 60 memory read
+13     TRK_ALLOC    a tracker allocated                OPCODE is the request opcode, 58 chained
+14     TRK_FREE     a tracker freed                    OPCODE is the request opcode
+15     SF_LOOKUP    an op at S4                        62:59 way, 58 hit, 63 ECC error found
+=====  ===========  =================================  ====================================================================
+
+The lanes are registered through a multiplexer tree, but every sample is tagged with the cycle in which its signals were at their source. For the port groups (1 to 10) that is the cycle in which the flit or handshake was on the port, and a testbench can match trace entries against its own port log by that cycle.
+
+Comparators
+^^^^^^^^^^^
+
+Comparator m looks at the lane chosen by DBG_CMP_CFG(m) bits 17:16. It matches a sample when the lane's VALID bit is set and the line address, opcode and node agree with the programmed values in every bit where the corresponding mask bit is 1. The reset masks are 0, so a comparator at reset matches every valid sample of lane 0.
+
+===============  =====  ========  =======================
+Register         Bits   Field     Meaning
+===============  =====  ========  =======================
+DBG_CMP_ADDR_LO  31:0   LINE      line address bits 31:0
+DBG_CMP_ADDR_HI  9:0    LINE      line address bits 41:32
+DBG_CMP_MASK_LO  31:0   MASK      address mask bits 31:0
+DBG_CMP_MASK_HI  9:0    MASK      address mask bits 41:32
+DBG_CMP_CFG      3:0    OPCODE    opcode to match
+DBG_CMP_CFG      7:4    OP_MASK   opcode mask
+DBG_CMP_CFG      11:8   REQ       node to match
+DBG_CMP_CFG      15:12  REQ_MASK  node mask
+DBG_CMP_CFG      17:16  LANE      lane compared
+===============  =====  ========  =======================
+
+Trigger engine
+^^^^^^^^^^^^^^
+
+The engine sees eight inputs in every sample: the four comparator matches (bits 0 to 3), the hits of counters 0 and 1 (bits 4 and 5), and the two events chosen by DBG_TRIG_EVT (bits 6 and 7, event numbers as for the event counters). The events are delayed to line up with the lanes, so an event and a port flit of the same cycle are seen in one sample.
+
+While DBG_TRIG_CTRL.ARM is 0 the engine stays in state 0 with both counters at 0 and takes no action. Once armed, it evaluates in each sample the four branches of its current state in order, branch 0 first, and takes the first one that is enabled and whose condition holds. The condition is the AND, over every input i whose MASK bit is 1, of input i XOR INVERT bit i, so a branch with MASK 0 always holds. A taken branch moves to NEXT and performs its actions. When no branch is taken, the state and the counters hold.
+
+===============  =====  =========  ====================================================
+Register         Bits   Field      Meaning
+===============  =====  =========  ====================================================
+DBG_TRIG_CTRL    0      ARM        run the engine
+DBG_TRIG_STATUS  2:0    STATE      current state (RO)
+DBG_TRIG_STATUS  8      TRIGGERED  a TRIGGER action was taken (W1C)
+DBG_TRIG_STATUS  9      FAILED     a FAIL action was taken (W1C)
+DBG_TRIG_EVT     4:0    EVT0       event seen as input 6
+DBG_TRIG_EVT     12:8   EVT1       event seen as input 7
+DBG_BRANCH       7:0    MASK       inputs that take part in the condition
+DBG_BRANCH       15:8   INVERT     inputs that must be 0 rather than 1
+DBG_BRANCH       18:16  NEXT       next state
+DBG_BRANCH       20:19  CNT_RST    reset counter 0 (bit 19) or 1 (bit 20)
+DBG_BRANCH       22:21  CNT_EN     let counter 0 (bit 21) or 1 (bit 22) count
+DBG_BRANCH       23     TRIGGER    trigger the trace and set TRIGGERED
+DBG_BRANCH       24     FAIL       checker fail, set FAILED
+DBG_BRANCH       31     EN         branch enabled
+DBG_CNT_CFG      0      MODE       0 counts cycles, 1 counts samples with INPUT set
+DBG_CNT_CFG      6:4    INPUT      input counted in mode 1
+DBG_CNT_CMP      31:0   COMPARE    the counter hits while its value is at least COMPARE
+DBG_CNT_VAL      31:0   VALUE      counter value (RO)
+===============  =====  =========  ====================================================
+
+A counter is reset to 0 when the taken branch has its CNT_RST bit. Otherwise it adds one when the taken branch has its CNT_EN bit and, in mode 1, its input is set. It saturates at 0xFFFFFFFF. The hit inputs are computed from the counter values before the sample's update.
+
+As an example, the following program finds an Event1 followed by the fifth Event2 within ten cycles. Counter 0 counts cycles with compare value 9 and counter 1 counts input 7 with compare value 4. EVT0 selects Event1 and EVT1 selects Event2.
+
+=====  ======  ===================  ====  ==============================
+State  Branch  Condition            Next  Actions
+=====  ======  ===================  ====  ==============================
+0      0       input 6              1     reset both counters
+1      0       input 7 and input 5  0     TRIGGER
+1      1       input 4              0     none (window missed)
+1      2       always               1     count enable for both counters
+=====  ======  ===================  ====  ==============================
+
+Event1 in cycle t enters state 1 at t + 1. In cycle t + k counter 0 holds k - 1, so branch 1 ends the window after cycle t + 10, and branch 0 fires on an Event2 in cycles t + 1 to t + 10 that follows four others in that window. Used as a checker, branch 0 of state 1 carries no action and branch 1 carries FAIL.
+
+Trace buffer
+^^^^^^^^^^^^
+
+The trace buffer holds 2,048 entries of 128 bits. Writing 1 to DBG_TRACE_CMD.START clears the write pointer, WRAPPED, TRIGGERED and DONE and starts capture with the next sample. While RUNNING, a sample is stored when DBG_TRACE_CTRL.QUAL is 0, or when some lane k with QUAL bit k set has its VALID bit set. The sample that fires the trigger is stored whatever the qualifier, and only the first trigger of a capture counts.
+
+=================  =====  =========  ======  ===========================================================
+Register           Bits   Field      Access  Meaning
+=================  =====  =========  ======  ===========================================================
+DBG_TRACE_CTRL     0      MODE       RW      0 stops when full, 1 runs circular
+DBG_TRACE_CTRL     2:1    LANE       RW      lane stored in entry bits 63:0
+DBG_TRACE_CTRL     7:4    QUAL       RW      lanes whose VALID qualifies a sample, 0 stores every sample
+DBG_TRACE_POST     10:0   COUNT      RW      samples stored after the trigger sample in circular mode
+DBG_TRACE_CMD      0      START      WO      start a capture
+DBG_TRACE_CMD      1      STOP       WO      stop at once
+DBG_TRACE_STATUS   0      RUNNING    RO      capture running
+DBG_TRACE_STATUS   1      TRIGGERED  RO      the trigger sample has been stored
+DBG_TRACE_STATUS   2      DONE       RO      capture stopped
+DBG_TRACE_STATUS   3      WRAPPED    RO      the write pointer has wrapped
+DBG_TRACE_STATUS   26:16  WR_PTR     RO      entry that the next sample will use
+DBG_TRACE_RD_PTR   10:0   PTR        RW      entry shown in the read window
+DBG_TRACE_RD_DATA  31:0   DATA       RO      entry PTR, word w holds bits 32w + 31 to 32w
+=================  =====  =========  ======  ===========================================================
+
+In stop-when-full mode the capture stops once 2,048 entries are stored (WR_PTR is then 0 and WRAPPED is set), and a trigger only marks its entry. In circular mode the capture stops after COUNT further qualified samples follow the trigger sample. With COUNT = 0 the trigger sample is the last entry. In both modes the oldest entry is WR_PTR when WRAPPED is set and entry 0 otherwise.
+
+The trigger-to-stop latency is fixed at 6 cycles and DBG_INFO bits 23:16 report it. RUNNING falls and DONE rises exactly 6 cycles after the cycle of the last stored sample, as given by its timestamp. With COUNT = 0 that is 6 cycles after the trigger sample.
+
+Reading the trace needs the capture stopped, because the buffer is a single-port RAM, and the window reads 0 while RUNNING is set. A write to DBG_TRACE_RD_PTR loads the window before the next APB access completes. A read of DBG_TRACE_RD_DATA(3) advances PTR by one, wrapping after 2,047, and loads the next entry, so software can read the buffer with four reads an entry.
+
+=======  =======  ==================================================
+Bits     Field    Contents
+=======  =======  ==================================================
+63:0     LANE     the lane chosen by DBG_TRACE_CTRL.LANE
+95:64    TIME     bits 31:0 of the sample's cycle number since reset
+98:96    STATE    trigger engine state before the sample
+99       TRIGGER  this sample fired the trigger
+103:100  CMP      comparator matches
+105:104  CNT_HIT  counter hits
+107:106  EVT      the two selected events
+127:108  ZERO     reads 0
+=======  =======  ==================================================
+
+DBG_INFO reads 2,048 in bits 11:0 (trace depth), 4 in bits 15:12 (lanes), the trigger-to-stop latency in bits 23:16 and 8 in bits 27:24 (trigger states).

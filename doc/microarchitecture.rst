@@ -1,0 +1,112 @@
+Galago-HA microarchitecture
+===========================
+
+Galago-HA is built around one in-order pipeline that owns the snoop filter and a tracker that holds every transaction in flight. Each access to the snoop filter is an op that goes through the pipeline exactly once and never stalls after issue. An op that cannot finish its work writes what it still waits for into its tracker entry and leaves, and a later op picks the work up. The tracker is the hub of the block. Every other unit names its work by tracker index, so the queues between units hold indices, are sized to N_TRK and cannot overflow.
+
+The ports, messages and registers are specified in the interface specification. This note explains how we build them.
+
+Pipeline
+--------
+
+=====  ==========================================================================================================
+Stage  Work
+=====  ==========================================================================================================
+P0     request captured in its requester's ingress buffer, compared with every buffered request for the same line
+S1     issue pick among the op sources that pass their bank slot and set interlock
+S2     tracker allocated for a new request, snoop filter set read, line address compared with every tracker
+S3     RAM data registered, SECDED syndromes, address match reduced, chain append
+S4     correction, tag match, victim choice
+S5     coherence decision, tracker update, snoop, memory and egress jobs queued, row write command
+S6     row written back, snoop or AR flit on the port
+=====  ==========================================================================================================
+
+A request accepted in cycle t reaches ``m_snp`` or AR in cycle t + 6 when nothing else is queued, because the snoop and AR output registers are loaded straight from S5 when their queues are empty. The RAM read, the ECC check and the decision each have their own stage so that none of them has to share a cycle.
+
+The op sources, highest priority first, are handoff and finalize ops from the tracker, wake ops from the tracker, recall, fill and retry ops from the back-invalidation engine, and new requests from ingress. Walk ops for the domain exit would sit below new requests with one issue slot in four, but they are not built yet. The pick masks every candidate that fails its bank slot or set interlock before it chooses, so a blocked source never holds up the others.
+
+=======  =============================================================================================================
+Op       What it does
+=======  =============================================================================================================
+NEW      a request from ingress, gets its tracker at S2, becomes a chain head or is appended to its line's chain at S3
+WAKE     a chain successor that became head decides afresh on the current entry
+HANDOFF  writes the finished head's final entry and decides for its successor in the same pass
+FINAL    writes a finished head's final entry when it has no successor
+RECALL   a recall of a busy victim line, ordered directly behind that line's current head
+FILL     writes a waiting miss's entry into its reserved way once the recall is done
+RETRY    a miss that waited for a recall tracker, or whose wildcard broadcast is done
+WALK     domain exit walk (not built)
+=======  =============================================================================================================
+
+The snoop filter RAMs are single-port and have no write mask, so every op reads its whole set at S2 and writes the whole row back at S6. Two rules keep that safe without any forwarding path.
+
+1. Bank slots. Each bank keeps a short reservation shift register, and an op issues only when its bank is free for the read at S2 and for the write at S6. A bank therefore carries at most one op every two cycles, and the four banks two ops a cycle.
+2. Set interlock. No op issues while an older op of the same set sits between S2 and S5. A line maps to one set, so no two ops of one line are ever in the pipeline together, and the address match is exact even though it spans S2 and S3.
+
+A new request always reads its set. If its address matches a live tracker at S3, it is appended to that line's chain, gives up its interlock and its write slot, and rides on as a bubble.
+
+Tracker and chains
+------------------
+
+A tracker entry holds one transaction: its line, set and way, opcode, requester, transaction id and QoS, whether it is a request or a recall, its chain link, and the flags of what it still waits for (snoop answers, CompAck, WrData, snoop data, memory read, memory write and its B, final write, fill, retry). It also keeps the gathered snoop results and the fields of any message it has yet to send.
+
+Entries 0 to N_REQ - 1 are the requesters' reserved entries, the next four belong to recalls, and the rest are shared. A request takes a shared entry when one is free and its requester's own entry otherwise, and ingress only offers a request when one of the two is free. A recall takes one of its four or a shared one.
+
+Requests for one line form a chain through the tracker, in arrival order, and only the head works on the line. A tracker ends when every home-directed snoop answer, the CompAck where one is due, its data, its memory read or its memory write with B, and its final snoop filter write are in, and every message it owes has left on the port. Waiting for B keeps same-line memory accesses ordered at AXI, and waiting for the last message keeps an HTID from being reused while a message naming it is still queued.
+
+Ending takes two steps. The entry first closes, which takes it out of the address match, and it is freed in the next cycle, when it wakes any successor appended up to and including the closing cycle. A new request that arrives as the head closes is therefore either woken as a successor or misses the match and starts as head with a fresh read of its set.
+
+The decision at S5 writes the final entry whenever the flow sends no snoop. Otherwise it only adds the requester's presence bit, and one later op writes the rest. When a head with a successor gets the last answer it waits for, the tracker raises a HANDOFF request in the same cycle, straight from the response port. For a forwarded read that is the later of the CompAck and the owner's SnpResp, which can come in either order, and the protocol model showed that a handoff on CompAck alone loses the owner's answer. The op writes the head's final entry and decides for the successor, so the successor's snoop leaves at most 5 cycles after that answer was on the port. A hot line therefore costs one op a handoff.
+
+Units
+-----
+
+``gha_top`` instantiates the units and nothing else.
+
+===============================  ===========  =================================================================================================================  ======================================================================================================================================================
+Unit                             Module       Takes                                                                                                              Gives
+===============================  ===========  =================================================================================================================  ======================================================================================================================================================
+request ingress and QoS arbiter  gha_ingress  request flits, online mask, credit grants, throttle and age limit, bank and interlock state, tracker availability  new request candidates, request credits, offline and credit errors
+snoop filter pipeline            gha_sf       op candidates from every source, busy and reserved ways, the S5 row write, way disable, injection                  issue grants, the S2 and S4 op records, the S5 record with entry, hit, victim and wildcard, ECC events, sweep done
+tracker and ordered queue        gha_trk      the S2 to S5 op records, decision updates, snoop, data, memory and egress completions                              allocation, chain append, busy and reserved ways, handoff, finalize and wake ops, memory write jobs, deferred messages, recall done and retry requests
+coherence decision               gha_dec      the S5 record and the tracker's fields                                                                             the row write, tracker updates, snoop jobs, AR requests, immediate messages, protocol errors
+snoop fan-out and gather         gha_snp      snoop jobs, response flits, online mask                                                                            snoop flits, response credits, snoop done with gathered flags, CompAck
+back-invalidation and domain     gha_bie      recall done, retry and chained-recall requests, dom_req                                                            recall, fill and retry ops, dom_ack, online mask, credit grants
+data buffer and merge            gha_dbuf     inbound data beats, R beats, slot clear and expect masks                                                           data done, CompData beats for egress, W beats with strobes for AXI
+AXI4 master                      gha_axi      AR requests, memory write jobs, W data                                                                             AXI4 traffic, R beats, read and write done with errors
+egress                           gha_egr      immediate and deferred messages, CompData beats                                                                    response and data flits, message sent
+APB registers and error log      gha_regs     APB, error records, ECC events, counter values and marks                                                           register values, overrides, injection, irq
+event counters                   gha_evc      event vector, queue levels                                                                                         counter values, high-water marks
+debug probe, trigger and trace   gha_dbg      probe groups                                                                                                       (not built)
+===============================  ===========  =================================================================================================================  ======================================================================================================================================================
+
+The common pieces sit in the library: the set index, SECDED encode and decode (split so that S3 computes syndromes and S4 corrects), pseudo-LRU, the age matrix, a round-robin arbiter, a FIFO and the two RAM wrappers.
+
+A read miss shows how they work together. Ingress buffers the request and offers it when its bank and set are free and a tracker is available. The snoop filter issues it at S1, the tracker allocates an entry at S2, and at S3 the tracker finds no live entry for the line, so the op carries on as head. At S4 the snoop filter misses and picks a free way. At S5 the decision sends the AR job to the AXI master, whose AR register loads directly, writes the new entry for S6, and tells the tracker to wait for the read. R beats land in the data buffer slot of the tracker. After the last beat the tracker hands a CompData job to egress, which reads the slot and sends both beats. The tracker ends on CompAck.
+
+RAMs
+----
+
+============  ======================================  ==============================  ======================================================================================
+Array         Size (large build)                      Size (small build)              Built from
+============  ======================================  ==============================  ======================================================================================
+snoop filter  4 banks of 1,024 rows x 959 bits        4 banks of 256 rows x 383 bits  single-port SRAM macros, 16 of 256 x 256 a bank (large), 3 of 256 x 128 a bank (small)
+data buffer   2 banks (one a beat) of 128 x 256 bits  2 banks of 32 x 256 bits        1R1W register-file macros, 128 x 64 (large) or 32 x 46 (small)
+trace buffer  2,048 x 128 bits                        same                            single-port SRAM (not built)
+============  ======================================  ==============================  ======================================================================================
+
+A snoop filter row holds every way and then the pseudo-LRU tree bits (SF_WAYS - 1), which carry no ECC because a flipped bit only changes a victim. A way holds, from bit 0 up, the valid bit, the tag, the presence vector, the owner valid bit and the owner id, followed by 7 SECDED check bits. That is 52 plus 7 bits in the large build and 40 plus 7 in the small one. The wrappers keep arrays of 4,096 bits or fewer in flops. For simulation we use our own models of the macros behind the same wrappers.
+
+The data buffer has one line slot a tracker, so inbound data always has a place to land. A mesh write takes a bank ahead of an AXI R beat, which waits with RREADY low. A beat that has to be combined with bytes already in its slot (the requester's WrData and an owner's SnpRespData, in either order) goes through a small merge queue. It reads the stored beat, overlays the new one byte by byte under the requester's byte mask, which is kept in flops, and writes the result back, so no RAM write mask is needed. The merge queue holds that beat's data credit until it is done.
+
+Budgets
+-------
+
+Cycle time. The target is 480 MHz on ASAP7 at the slow corner (2,083 ps), which holds about 12 logic levels or two 32-bit adds. The widest jobs are split across stages: the address compare against every tracker at S2 with its reduction at S3, the syndromes at S3 on the RAM outputs, and correction with tag match and victim choice at S4. The 48-bit event counters are built as two 24-bit halves with a registered carry.
+
+Ops. A read miss needs one op from a cold snoop filter. With full caches each miss also brings an Evict op, and with a full snoop filter a fill op, so three ops a miss. At 0.45 misses a cycle, which is 90% of the R channel, that is 1.35 ops a cycle. The four banks could carry two ops a cycle, but the single pipeline issues one, so the steady-state read rate with full caches falls short of the target. The cold-start target is met. This is a known limit of the design, and the measured figure is reported beside the target.
+
+Trackers and reads. A tracker lives from allocation to CompAck, some 180 cycles against a 150-cycle memory, so a full-rate read stream keeps about 90 trackers and 75 reads in flight against 124 trackers open to requests and the limit of 96 reads. A recall lives for a snoop round trip plus one op, so 10 to 20 are live in steady state, drawn from the shared pool beyond the four reserved ones.
+
+Hot line. A single handoff (a lone ReadUnique served by a forward) costs the request's trip, 6 cycles in the home, the snoop's trip, the owner's delay and the data's trip. A handoff inside a chain costs the CompAck's trip, at most 5 cycles in the home, and the same snoop, owner and data terms. Sixteen requesters waiting on one line are therefore all served within 16 single-handoff latencies, with about one cycle of margin a handoff.
+
+Data path. The data buffer takes one R beat and sends one mesh beat every cycle through its two 1R1W banks.
