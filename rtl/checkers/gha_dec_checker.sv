@@ -1,0 +1,168 @@
+// Assertions of the coherence decision
+`include "gha_defs.vh"
+
+module gha_dec_checker #(
+    parameter N_REQ = 16,
+    parameter N_TRK = 128
+) (
+    input logic clk,
+    input logic rst_n,
+    input logic s5_valid,
+    input logic [`GHA_OP_TYPE_W-1:0] s5_type,
+    input logic [N_REQ-1:0] online,
+
+    input logic wr_en,
+    input logic wr_valid,
+    input logic [N_REQ-1:0] wr_presence,
+    input logic wr_owner_valid,
+    input logic [$clog2(N_REQ)-1:0] wr_owner,
+
+    input logic upd_valid,
+    input logic upd_snp_pend,
+    input logic upd_rsp_now,
+    input logic upd_done_now,
+    input logic upd_fill_pend,
+    input logic upd_retry_pend,
+    input logic upd_way_valid,
+    input logic head_done_valid,
+    input logic rc_alloc,
+    input logic rc_snp_sent,
+    input logic rc_chain,
+    input logic fill_done_valid,
+
+    input logic sj_valid,
+    input logic [$clog2(N_TRK)-1:0] sj_trk,
+    input logic [$clog2(N_TRK)-1:0] rc_trk,
+    input logic sj_fwd_valid,
+    input logic [$clog2(N_REQ)-1:0] sj_fwd_tgt,
+    input logic [N_REQ-1:0] sj_inv_mask,
+    input logic sj_ack_to_req,
+    input logic [4:0] sj_home_cnt,
+
+    input logic ar_valid,
+    input logic egr1_valid,
+    input logic [`GHA_ACKCNT_W-1:0] egr1_ack_cnt,
+    input logic err_valid
+);
+
+  function automatic int unsigned ones(input logic [N_REQ-1:0] mask);
+    int unsigned total = 0;
+    for (int i = 0; i < N_REQ; i++) total += mask[i];
+    return total;
+  endfunction
+
+  wire decide_op = s5_valid && (s5_type == `GHA_OP_NEW || s5_type == `GHA_OP_WAKE ||
+                                s5_type == `GHA_OP_RETRY || s5_type == `GHA_OP_RECALL ||
+                                s5_type == `GHA_OP_HANDOFF);
+
+  // nothing without an op
+  a_quiet_without_op :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !s5_valid |-> !wr_en && !upd_valid && !sj_valid && !ar_valid && !egr1_valid && !rc_alloc
+          && !head_done_valid && !fill_done_valid);
+
+  // every decision updates its tracker, and only decisions do
+  a_update_with_decision :
+  assert property (@(posedge clk) disable iff (!rst_n) upd_valid == decide_op);
+  a_head_done_type :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      head_done_valid == (s5_valid && (s5_type == `GHA_OP_HANDOFF || s5_type == `GHA_OP_FINAL)));
+  a_fill_type :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      fill_done_valid == (s5_valid && s5_type == `GHA_OP_FILL));
+
+  // written entries hold their owner
+  a_owner_present :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (wr_en && wr_valid && wr_owner_valid) |-> wr_presence[wr_owner]);
+  a_valid_not_empty :
+  assert property (@(posedge clk) disable iff (!rst_n) (wr_en && wr_valid) |-> wr_presence != '0);
+
+  // snoop jobs
+  a_snoop_online :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      sj_valid |-> ((sj_inv_mask & ~online) == '0) && (!sj_fwd_valid || online[sj_fwd_tgt]));
+  a_snoop_not_empty :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      sj_valid |-> sj_fwd_valid || (sj_inv_mask != '0));
+  a_snoop_first_not_in_mask :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (sj_valid && sj_fwd_valid) |-> !sj_inv_mask[sj_fwd_tgt]);
+  a_home_count :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      sj_valid |-> 32'(sj_home_cnt) == 32'(sj_fwd_valid) + (sj_ack_to_req ? 0 : ones(
+      sj_inv_mask
+  )));
+  a_snoop_pending :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (sj_valid && sj_home_cnt != '0 && !(rc_alloc && sj_trk == rc_trk)) |-> upd_snp_pend);
+
+  // the AckCnt of a Comp sent with invalidations counts them
+  a_ack_count :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (egr1_valid && sj_valid && sj_ack_to_req) |-> 32'(egr1_ack_cnt) == ones(
+      sj_inv_mask
+  ));
+
+  // recall start
+  a_recall_needs_miss :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      rc_alloc |-> upd_valid && upd_fill_pend && upd_way_valid && !upd_retry_pend);
+  a_recall_chain_no_snoop :
+  assert property (@(posedge clk) disable iff (!rst_n) (rc_alloc && rc_chain) |-> !rc_snp_sent);
+  a_recall_snoop_sent :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (rc_alloc && rc_snp_sent) |-> sj_valid && sj_trk == rc_trk);
+
+  // a message left now is not a reason to stay
+  a_done_consistent :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (upd_valid && upd_done_now) |-> !upd_snp_pend && !upd_fill_pend && !upd_retry_pend);
+  a_rsp_now :
+  assert property (@(posedge clk) disable iff (!rst_n) (upd_valid && upd_rsp_now) |-> egr1_valid);
+
+  // the error log follows a Comp with the protocol error
+  a_error_logged :
+  assert property (@(posedge clk) disable iff (!rst_n) err_valid |-> $past(egr1_valid));
+
+endmodule
+
+bind gha_dec gha_dec_checker #(
+    .N_REQ(N_REQ),
+    .N_TRK(N_TRK)
+) u_checker (
+    .clk(clk),
+    .rst_n(rst_n),
+    .s5_valid(s5_valid),
+    .s5_type(s5_type),
+    .online(online),
+    .wr_en(wr_en),
+    .wr_valid(wr_valid),
+    .wr_presence(wr_presence),
+    .wr_owner_valid(wr_owner_valid),
+    .wr_owner(wr_owner),
+    .upd_valid(upd_valid),
+    .upd_snp_pend(upd_snp_pend),
+    .upd_rsp_now(upd_rsp_now),
+    .upd_done_now(upd_done_now),
+    .upd_fill_pend(upd_fill_pend),
+    .upd_retry_pend(upd_retry_pend),
+    .upd_way_valid(upd_way_valid),
+    .head_done_valid(head_done_valid),
+    .rc_alloc(rc_alloc),
+    .rc_snp_sent(rc_snp_sent),
+    .rc_chain(rc_chain),
+    .fill_done_valid(fill_done_valid),
+    .sj_valid(sj_valid),
+    .sj_trk(sj_trk),
+    .rc_trk(rc_trk),
+    .sj_fwd_valid(sj_fwd_valid),
+    .sj_fwd_tgt(sj_fwd_tgt),
+    .sj_inv_mask(sj_inv_mask),
+    .sj_ack_to_req(sj_ack_to_req),
+    .sj_home_cnt(sj_home_cnt),
+    .ar_valid(ar_valid),
+    .egr1_valid(egr1_valid),
+    .egr1_ack_cnt(egr1_ack_cnt),
+    .err_valid(err_valid)
+);

@@ -1,0 +1,372 @@
+// Coherence decision table for one tracker
+//
+// Given the request (or recall) of one tracker and the directory entry it is to see, the table
+// picks the flow and produces the S5 row write, the tracker update, the snoop job, the memory read
+// and the immediate message. Every flow term is a flat AND of opcode and entry terms, the snoop
+// targets of all flows come from one mask expression, and their counts come from entry sizes that
+// are ready early, so no popcount follows the flow logic.
+`include "gha_defs.vh"
+
+module gha_dec_table #(
+    parameter N_REQ   = 16,
+    parameter N_TRK   = 128,
+    parameter SF_WAYS = 16,
+    parameter SF_SETS = 4096
+) (
+    input wire [N_REQ-1:0] online,
+    input wire force_bcast,
+
+    // tracker to decide for
+    input wire [$clog2(N_TRK)-1:0] dec_trk,
+    input wire dec_recall,
+    input wire [`GHA_REQ_OP_W-1:0] dec_opcode,
+    input wire [$clog2(N_REQ)-1:0] dec_req,
+    input wire [`GHA_TXN_W-1:0] dec_txn,
+    input wire dec_rd_issued,
+    input wire dec_wildcard_done,
+    input wire dec_way_valid,
+    input wire [$clog2(SF_WAYS)-1:0] dec_way,
+
+    // entry it sees, offline requesters already removed
+    input wire ent_valid,
+    input wire [N_REQ-1:0] ent_presence,
+    input wire ent_owner_valid,
+    input wire [$clog2(N_REQ)-1:0] ent_owner,
+    input wire [4:0] ent_count,
+
+    // the line and its set
+    input wire [`GHA_LINE_W-1:0] line,
+    input wire [$clog2(SF_SETS)-1:0] set,
+    input wire in_way,
+    input wire [$clog2(SF_WAYS)-1:0] hit_way,
+    input wire uncorrectable,
+    input wire way_valid,
+    input wire [$clog2(SF_WAYS)-1:0] way,
+    input wire way_free,
+    input wire [`GHA_LINE_W-1:0] victim_line,
+    input wire [N_REQ-1:0] victim_presence,
+    input wire victim_owner_valid,
+    input wire [$clog2(N_REQ)-1:0] victim_owner,
+    input wire victim_busy,
+    input wire rc_avail,
+    input wire [$clog2(N_TRK)-1:0] rc_trk,
+
+    // row write
+    output wire wr_en,
+    output wire [$clog2(SF_WAYS)-1:0] wr_way,
+    output wire wr_valid,
+    output wire [N_REQ-1:0] wr_presence,
+    output wire wr_owner_valid,
+    output wire [$clog2(N_REQ)-1:0] wr_owner,
+
+    // tracker update
+    output wire upd_way_valid,
+    output wire [$clog2(SF_WAYS)-1:0] upd_way,
+    output wire upd_ack_pend,
+    output wire upd_wrdata_pend,
+    output wire upd_rd_issued,
+    output wire upd_snp_pend,
+    output wire upd_final_pend,
+    output wire upd_fill_pend,
+    output wire upd_retry_pend,
+    output wire upd_wildcard,
+    output wire upd_comp_deferred,
+    output wire upd_compdata,
+    output wire [`GHA_STATE_W-1:0] upd_dat_state,
+    output wire [`GHA_ACKCNT_W-1:0] upd_ack_cnt,
+    output wire [`GHA_ERR_W-1:0] upd_err,
+    output wire upd_fwd,
+    output wire upd_rsp_now,
+    output wire upd_done_now,
+
+    // recall start
+    output wire rc_alloc,
+    output wire [`GHA_LINE_W-1:0] rc_line,
+    output wire [$clog2(SF_SETS)-1:0] rc_set,
+    output wire [$clog2(SF_WAYS)-1:0] rc_way,
+    output wire [$clog2(N_TRK)-1:0] rc_miss_trk,
+    output wire rc_snp_sent,
+    output wire rc_chain,
+
+    // snoop job
+    output wire sj_valid,
+    output wire [$clog2(N_TRK)-1:0] sj_trk,
+    output wire [`GHA_LINE_W-1:0] sj_line,
+    output wire [$clog2(N_REQ)-1:0] sj_req,
+    output wire [`GHA_TXN_W-1:0] sj_req_txn,
+    output wire sj_fwd_valid,
+    output wire [`GHA_SNP_OP_W-1:0] sj_fwd_opcode,
+    output wire [$clog2(N_REQ)-1:0] sj_fwd_tgt,
+    output wire [N_REQ-1:0] sj_inv_mask,
+    output wire [`GHA_SNP_OP_W-1:0] sj_inv_opcode,
+    output wire sj_ack_to_req,
+    output wire [4:0] sj_home_cnt,
+
+    // memory read
+    output wire ar_valid,
+    output wire [$clog2(N_TRK)-1:0] ar_trk,
+    output wire [`GHA_LINE_W-1:0] ar_line,
+
+    // immediate message
+    output wire egr1_valid,
+    output wire [`GHA_EGR_KIND_W-1:0] egr1_kind,
+    output wire [$clog2(N_TRK)-1:0] egr1_trk,
+    output wire [$clog2(N_REQ)-1:0] egr1_tgt,
+    output wire [`GHA_TXN_W-1:0] egr1_txn_id,
+    output wire [`GHA_STATE_W-1:0] egr1_state,
+    output wire [`GHA_ACKCNT_W-1:0] egr1_ack_cnt,
+    output wire egr1_fwd,
+    output wire [`GHA_ERR_W-1:0] egr1_err,
+
+    // protocol error for the log
+    output wire err_valid,
+    output wire [`GHA_ERRC_W-1:0] err_class
+);
+
+  localparam REQ_W = $clog2(N_REQ);
+  localparam HOME_CNT_W = 5;
+
+  // requester and owner terms
+  wire [N_REQ-1:0] req_bit = {{(N_REQ - 1) {1'b0}}, 1'b1} << dec_req;
+  wire present = ent_presence[dec_req];
+  wire owner_is_req = ent_owner_valid && (ent_owner == dec_req);
+  wire owner_other = ent_owner_valid && (ent_owner != dec_req);
+  wire [N_REQ-1:0] without_req = ent_presence & ~req_bit;
+
+  // opcode terms
+  wire op_rs = (dec_opcode == `GHA_REQ_READ_SHARED);
+  wire op_ru = (dec_opcode == `GHA_REQ_READ_UNIQUE);
+  wire op_upg = (dec_opcode == `GHA_REQ_UPGRADE);
+  wire op_wb = (dec_opcode == `GHA_REQ_WRITE_BACK);
+  wire op_ev = (dec_opcode == `GHA_REQ_EVICT);
+  wire op_wuf = (dec_opcode == `GHA_REQ_WRITE_UNIQUE_FULL);
+  wire op_wup = (dec_opcode == `GHA_REQ_WRITE_UNIQUE_PTL);
+  wire op_cs = (dec_opcode == `GHA_REQ_CLEAN_SHARED);
+  wire op_ci = (dec_opcode == `GHA_REQ_CLEAN_INVALID);
+
+  // DomainExit is answered with a protocol error because the exit walk is not built in this release.
+  wire op_bad = (dec_opcode > `GHA_REQ_CLEAN_INVALID);
+
+  // an Upgrade that lost its copy is served as ReadUnique
+  wire read_unique = op_ru || (op_upg && !present);
+  wire read_any = op_rs || read_unique;
+
+  // flows
+  wire recall_flow = dec_recall;
+  wire bad_flow = !dec_recall && op_bad;
+  wire wild_flow = !dec_recall && !op_bad && !in_way && uncorrectable && !dec_wildcard_done
+      && (|online);
+  wire request = !dec_recall && !op_bad && !wild_flow;
+
+  wire f_err_owner = request && read_any && owner_is_req;
+  wire f_miss = request && read_any && !ent_valid;
+  wire f_fwd = request && read_any && owner_other;
+  wire f_rs_mem = request && op_rs && ent_valid && !ent_owner_valid;
+  wire f_ru_mem = request && read_unique && ent_valid && !ent_owner_valid;
+  wire f_upg = request && op_upg && present;
+  wire f_wb_own = request && op_wb && owner_is_req;
+  wire f_wb_stale = request && op_wb && !owner_is_req;
+  wire f_ev = request && op_ev;
+  wire f_wu = request && (op_wuf || op_wup);
+  wire f_cs_snp = request && op_cs && ent_owner_valid;
+  wire f_cs_now = request && op_cs && !ent_owner_valid;
+  wire f_ci_snp = request && op_ci && ent_valid;
+  wire f_ci_now = request && op_ci && !ent_valid;
+  wire recall_holds = recall_flow && in_way && (hit_way == dec_way) && ent_valid;
+
+  // victim recall from a miss
+  wire miss_way_here = in_way || (way_valid && way_free);
+  wire miss_recall = f_miss && !miss_way_here && way_valid && rc_avail;
+  wire miss_retry = f_miss && !miss_way_here && !(way_valid && rc_avail);
+  wire [N_REQ-1:0] victim_seen = victim_presence & online;
+  wire victim_owner_seen = victim_owner_valid && victim_seen[victim_owner];
+  wire victim_snoop = miss_recall && !victim_busy && (|victim_seen);
+
+  // entry whose holders are snooped: the victim's for a recall started here, else the line's
+  wire [N_REQ-1:0] snoop_presence = victim_snoop ? victim_seen : ent_presence;
+  wire snoop_owner_valid = victim_snoop ? victim_owner_seen : ent_owner_valid;
+  wire [REQ_W-1:0] snoop_owner = victim_snoop ? victim_owner : ent_owner;
+  wire [N_REQ-1:0] snoop_owner_bit = {{(N_REQ - 1) {1'b0}}, 1'b1} << snoop_owner;
+
+  // First snoop: a forward to the owner, or the owner's clean snoop. Rows that invalidate with
+  // SnpInv take the holders less the requester of a read and less the owner of the first snoop,
+  // or, under the forced broadcast, every online requester less the same two.
+  wire rs_fwd = f_fwd && op_rs;
+  wire ru_fwd = f_fwd && read_unique;
+  wire ack_to_req = f_fwd || f_ru_mem || f_upg;
+  wire first_valid = (f_fwd || f_cs_snp
+      || ((f_wu && op_wup) || f_ci_snp || recall_holds || victim_snoop) && snoop_owner_valid);
+  wire inv_row = ru_fwd || f_ru_mem || f_upg || (f_wu && ent_valid) || f_ci_snp || recall_holds
+      || victim_snoop;
+  wire [N_REQ-1:0] exclude = (ack_to_req ? req_bit : {N_REQ{1'b0}})
+      | (first_valid ? snoop_owner_bit : {N_REQ{1'b0}});
+  wire [N_REQ-1:0] target_pool = force_bcast ? online : snoop_presence;
+  wire [N_REQ-1:0] inv_mask = wild_flow ? online
+      : (inv_row ? (target_pool & ~exclude) : {N_REQ{1'b0}});
+  wire inv_any = |inv_mask;
+
+  // Counts. The owner of a first snoop is always in the pool, so a row answered at home expects
+  // exactly the pool's size, and the AckCnt of a read is the pool less the requester and less the
+  // forwarding owner. Pool sizes come from counts made beside the entry logic, not from inv_mask.
+  reg [HOME_CNT_W-1:0] online_count;
+  reg [HOME_CNT_W-1:0] victim_count;
+  integer req;
+  always @(*) begin
+    online_count = {HOME_CNT_W{1'b0}};
+    victim_count = {HOME_CNT_W{1'b0}};
+    for (req = 0; req < N_REQ; req = req + 1) begin
+      online_count = online_count + {{(HOME_CNT_W - 1) {1'b0}}, online[req]};
+      victim_count = victim_count + {{(HOME_CNT_W - 1) {1'b0}}, victim_seen[req]};
+    end
+  end
+
+  wire [HOME_CNT_W-1:0] pool_count = force_bcast ? online_count
+      : (victim_snoop ? victim_count : ent_count);
+  wire pool_has_req = force_bcast ? online[dec_req] : present;
+  wire read_inv = ru_fwd || f_ru_mem || f_upg;
+  // verilator lint_off UNUSEDSIGNAL
+  // at most 15: the pool holds the requester, or it has at most N_REQ - 1 others
+  wire [HOME_CNT_W-1:0] read_inv_count = pool_count
+      - {{(HOME_CNT_W - 1) {1'b0}}, pool_has_req}
+      - {{(HOME_CNT_W - 1) {1'b0}}, ru_fwd};
+  // verilator lint_on UNUSEDSIGNAL
+  wire [`GHA_ACKCNT_W-1:0] ack_count = read_inv ? read_inv_count[`GHA_ACKCNT_W-1:0]
+      : {`GHA_ACKCNT_W{1'b0}};
+
+  reg [HOME_CNT_W-1:0] home_count;
+  always @(*) begin
+    if (wild_flow) begin
+      home_count = online_count;
+    end else if (ack_to_req || f_cs_snp) begin
+      home_count = {{(HOME_CNT_W - 1) {1'b0}}, first_valid};
+    end else if (inv_row) begin
+      home_count = pool_count;
+    end else begin
+      home_count = {HOME_CNT_W{1'b0}};
+    end
+  end
+
+  reg [`GHA_SNP_OP_W-1:0] first_opcode;
+  always @(*) begin
+    if (rs_fwd) begin
+      first_opcode = `GHA_SNP_FWD_SHARED;
+    end else if (f_fwd) begin
+      first_opcode = `GHA_SNP_FWD_UNIQUE;
+    end else if (f_cs_snp) begin
+      first_opcode = `GHA_SNP_CLEAN_SHARED;
+    end else begin
+      first_opcode = `GHA_SNP_CLEAN_INV;
+    end
+  end
+
+  assign sj_valid = first_valid || inv_any;
+  assign sj_trk = victim_snoop ? rc_trk : dec_trk;
+  assign sj_line = victim_snoop ? victim_line : line;
+  assign sj_req = dec_req;
+  assign sj_req_txn = dec_txn;
+  assign sj_fwd_valid = first_valid;
+  assign sj_fwd_opcode = first_opcode;
+  assign sj_fwd_tgt = snoop_owner;
+  assign sj_inv_mask = inv_mask;
+  assign sj_inv_opcode = wild_flow ? `GHA_SNP_CLEAN_INV : `GHA_SNP_INV;
+  assign sj_ack_to_req = ack_to_req;
+  assign sj_home_cnt = home_count;
+
+  // Row write. Snooping flows only add the requester's bit; flows with no snoop write the final
+  // entry. A miss writes its new entry into a free way, or into the line's own way when the entry
+  // there holds nobody.
+  wire unique_final = (f_ru_mem || f_upg) && !inv_any;
+  wire add_req = f_fwd || f_rs_mem || ((f_ru_mem || f_upg) && inv_any);
+  wire own_req = unique_final || (f_miss && miss_way_here);
+  wire drop_req = f_wb_own || ((f_wb_stale || f_ev) && present);
+  wire free_way = ((f_wu && !ent_valid) || f_ci_now) && in_way;
+
+  reg [N_REQ-1:0] write_presence;
+  reg write_owner_valid;
+  reg [REQ_W-1:0] write_owner;
+  always @(*) begin
+    if (own_req) begin
+      write_presence = req_bit;
+      write_owner_valid = 1'b1;
+      write_owner = dec_req;
+    end else if (drop_req) begin
+      write_presence = without_req;
+      write_owner_valid = ent_owner_valid && !owner_is_req;
+      write_owner = ent_owner;
+    end else if (add_req) begin
+      write_presence = ent_presence | req_bit;
+      write_owner_valid = ent_owner_valid;
+      write_owner = ent_owner;
+    end else begin
+      write_presence = {N_REQ{1'b0}};
+      write_owner_valid = 1'b0;
+      write_owner = ent_owner;
+    end
+  end
+
+  assign wr_en = own_req || drop_req || add_req || free_way;
+  assign wr_way = (f_miss && !in_way) ? way : hit_way;
+  assign wr_valid = |write_presence;
+  assign wr_presence = write_presence;
+  assign wr_owner_valid = write_owner_valid;
+  assign wr_owner = write_owner;
+
+  // recall start
+  assign rc_alloc = miss_recall;
+  assign rc_line = victim_line;
+  assign rc_set = set;
+  assign rc_way = way;
+  assign rc_miss_trk = dec_trk;
+  assign rc_snp_sent = victim_snoop;
+  assign rc_chain = victim_busy;
+
+  // memory read
+  wire read_flow = f_miss || f_rs_mem || f_ru_mem;
+  assign ar_valid = read_flow && !dec_rd_issued;
+  assign ar_trk   = dec_trk;
+  assign ar_line  = line;
+
+  // immediate message
+  wire error_flow = bad_flow || f_err_owner;
+  wire dbid = f_wb_own || f_wu;
+  assign egr1_valid = error_flow || f_fwd || f_upg || f_wb_own || f_wb_stale || f_ev || f_wu
+      || f_cs_now || f_ci_now;
+  assign egr1_kind = dbid ? `GHA_EGR_DBID : (f_wb_stale ? `GHA_EGR_COMP_STALE : `GHA_EGR_COMP);
+  assign egr1_trk = dec_trk;
+  assign egr1_tgt = dec_req;
+  assign egr1_txn_id = dec_txn;
+
+  // the dataless Comp of an Upgrade grants M: an invalidated O owner's data may live on only there
+  assign egr1_state = f_upg ? `GHA_ST_M : `GHA_ST_I;
+  assign egr1_ack_cnt = (f_fwd || f_upg) ? ack_count : {`GHA_ACKCNT_W{1'b0}};
+  assign egr1_fwd = f_fwd;
+  assign egr1_err = error_flow ? `GHA_ERR_PROTOCOL : `GHA_ERR_OK;
+
+  assign err_valid = error_flow;
+  assign err_class = bad_flow ? `GHA_ERRC_ILLEGAL_OPCODE : `GHA_ERRC_READ_FROM_OWNER;
+
+  // tracker update
+  wire miss_way_kept = f_miss && (miss_way_here || miss_recall);
+  assign upd_way_valid = recall_flow ? dec_way_valid : miss_way_kept;
+  assign upd_way = recall_flow ? dec_way : (in_way ? hit_way : way);
+  assign upd_ack_pend = f_miss || f_fwd || f_rs_mem || f_ru_mem || f_upg;
+  assign upd_wrdata_pend = dbid;
+  assign upd_rd_issued = read_flow;
+  assign upd_snp_pend = f_fwd || (f_wu && ent_valid) || f_cs_snp || f_ci_snp || wild_flow
+      || recall_holds;
+  assign upd_final_pend = f_fwd || ((f_ru_mem || f_upg) && inv_any) || (f_wu && ent_valid)
+      || f_cs_snp || f_ci_snp;
+  assign upd_fill_pend = miss_recall;
+  assign upd_retry_pend = miss_retry;
+  assign upd_wildcard = wild_flow;
+  assign upd_comp_deferred = f_wu || f_cs_snp || f_ci_snp;
+  assign upd_compdata = read_flow;
+  assign upd_dat_state = f_rs_mem ? `GHA_ST_S : `GHA_ST_E;
+  assign upd_ack_cnt = f_ru_mem ? ack_count : {`GHA_ACKCNT_W{1'b0}};
+  assign upd_err = egr1_err;
+  assign upd_fwd = f_fwd;
+  assign upd_rsp_now = egr1_valid;
+  assign upd_done_now = !(upd_ack_pend || upd_wrdata_pend || upd_rd_issued || upd_snp_pend
+      || upd_final_pend || upd_fill_pend || upd_retry_pend || upd_wildcard || upd_comp_deferred);
+
+endmodule
