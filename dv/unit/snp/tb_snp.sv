@@ -369,6 +369,7 @@ module tb_snp;
   // checks, sampled just before each rising edge
   logic bypass_pending = 1'b0;
   logic done_pending = 1'b0;
+  logic resp_event_expected = 1'b0;
   logic [TRK_W-1:0] done_trk_expected;
   logic [2:0] done_flags_expected;
   logic err_pending = 1'b0;
@@ -377,6 +378,10 @@ module tb_snp;
     if (rst_n) begin
       cycle <= cycle + 1;
 
+      // event pulses: a sent flit in its own cycle, a SnpResp one cycle after the port
+      if (evt_snp_sent !== m_snp_valid) fail("evt_snp_sent does not follow m_snp_valid");
+      if (evt_snp_resp !== resp_event_expected) fail("evt_snp_resp does not follow the SnpResp flits");
+      resp_event_expected <= s_rsp_valid && s_rsp_opcode == `GHA_RSP_SNP_RESP;
       if (evt_fwd) fwd_events++;
       if (queue_depth > max_depth) max_depth = queue_depth;
       if (queue_depth > flits_expected.size() + 1)
