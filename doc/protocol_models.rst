@@ -2,7 +2,8 @@ Protocol models
 ===============
 
 We model-check the coherence protocol with rumur before its RTL is written.
-The message-level model lives in ``model/gha_protocol.m``. ``make model``
+The message-level model lives in ``model/gha_protocol.m`` and the cycle-level
+model of the home pipeline in ``model/gha_pipeline.m``. ``make model``
 builds every model into ``$(BUILD_DIR)/model``, compiles the generated C with
 ``-O2 -mcx16``, runs it with one thread a core and fails on any assertion,
 invariant, error statement, unreached cover, deadlock or missing rumur. It is
@@ -98,7 +99,8 @@ Two configurations run from the same file. The one-line run is made by
      - 9 s
 
 The times were measured by ``make model`` on an 8-core machine, without the
-compile step (about a minute for both). "Open" counts the requests that
+compile step (about a minute for both). The whole ``make model``, with the
+pipeline run and every compile, took 4 min 27 s. "Open" counts the requests that
 caches have sent and not yet seen completed. A read that has sent its CompAck
 no longer counts, so a queue can still hold a head and two waiting requests in
 the two-line run.
@@ -142,8 +144,10 @@ The model settles these points, and the RTL must follow them.
    state O or S leaves the bit.
 4. An entry whose presence vector becomes empty is freed. A reservation on
    its way is kept.
-5. A reserved way is never taken by another miss, even after the victim's own
-   queue head has freed it. The recall then sends no snoop and writes the
+5. The recall of a busy victim is linked into the victim's queue by the
+   miss's own decision, in the cycle that reserves the way (pipeline decision
+   1 below). A reserved way is never taken by another miss, even after the
+   victim's own queue head has freed it. The recall then sends no snoop and writes the
    waiting miss's entry (presence the requester, owner the requester), clears
    the reservation, and only then does the miss's CompData leave, granting E.
 6. An Upgrade whose requester has no presence bit (or whose line has no
@@ -161,8 +165,8 @@ The model settles these points, and the RTL must follow them.
     a second snoop to a buffer that has answered one, because every flow that
     takes an answer from a buffer clears that cache's bit.
 
-Faults and counterexamples
-~~~~~~~~~~~~~~~~~~~~~~~~~~
+Counterexamples
+~~~~~~~~~~~~~~~
 
 With the Upgrade grant changed from E to M (decision 1), the protocol passes
 both runs. Every point above was checked by changing one rule of the model and
@@ -217,3 +221,161 @@ send requests for L, and a miss on another line of the set recalls L.
 Linking the recall at the tail of the victim's queue instead of behind its
 head also passes at this size. The placement behind the head is kept because it
 bounds the miss's wait by one transaction.
+
+Pipeline model
+--------------
+
+The second model follows the home pipeline cycle by cycle. One rule is the
+clock edge, and the other rules choose what arrives at the ports before it:
+requests, CompAck of a waiting read, and the snoop responses of a recall or a
+CleanInvalid. Snoops and data are not modelled, only the presence bits that
+they change.
+
+Three requesters share two sets in one bank. Set 0 holds lines 0 and 1 in a
+single way, and set 1 holds line 2, so set 0 sees victim recalls while set 1
+only competes for the bank. Each requester has one credit and its own
+reserved tracker (trackers 0 to 2), and tracker 3 recalls the victims of set
+0. A requester reads, sends CleanInvalid for a line it does not hold, or
+evicts a line it holds.
+
+The model contains the stage table (S1 pick, S2 allocation with the RAM read
+and address compare, S3 reduction and chain append, S5 decision, S6 row
+write) and the op sources in priority order (handoff and finalize, wake,
+back-invalidation, new requests, oldest first among eligible ingress heads).
+The pick judges every candidate on the registers of its cycle against two
+stalls only: the bank slots (read at S2, write four cycles later) and the set
+interlock (no issue while a non-bubble op of the set sits in S2 to S6). A new
+request that matches a live tracker at S3 is linked behind the tail of that
+line's chain, gives back its write slot and leaves the interlock from the next
+cycle. CompAck can issue its handoff or finalize op in the cycle it arrives. A
+tracker closes after the S6 write of the op that ended it (or on a CompAck
+with nothing left to write and no successor), which takes it out of the
+compare, and is freed one cycle later, when it wakes its successor.
+
+Checks
+~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - check
+     - how
+   * - no stale entry
+     - every row write marks the in-flight ops of its set that have already
+       read it, and an op that decides with a marked row stops the run
+   * - bank
+     - a RAM read and a row write never fall in one cycle
+   * - woken exactly once
+     - a chain member starts once, a free never wakes a started member, and no
+       tracker is freed without having started
+   * - one head per chain
+     - invariant over started, live trackers, plus one tail, and one
+       predecessor for every chain member
+   * - arrival order
+     - each request counts the older same-line requests that have not started
+       and must count none when it starts
+   * - inclusion
+     - invariant: a line a requester holds has its presence bit in the RAM on
+       every cycle (grants leave after the S6 write that sets the bit)
+   * - nothing lost or duplicated
+     - invariant: an open request sits in exactly one of its ingress buffer and
+       its tracker
+   * - deadlock
+     - rumur deadlock detection, and a ``liveness`` property that from every
+       state a state with every request finished is reachable
+   * - reachability
+     - covers: append in the tail's closing cycle, compare skipping a closing
+       tracker, third member of one chain, handoff to a recall, handoff that
+       also ends its successor, wake op, recall started by the miss, recall
+       linked ahead of a waiting request, recall that finds its victim gone,
+       ops of both sets in flight
+
+Size and results
+~~~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - run
+     - requesters, sets, banks, trackers
+     - states
+     - time
+   * - ``gha_pipeline``
+     - 3, 2, 1, 4
+     - 4,889,827
+     - 202 s
+
+The time was measured by ``make model`` on an 8-core machine. The search takes
+about 47 s and the single-threaded liveness pass the rest.
+
+What the pipeline model leaves out
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+* Retry and walk ops. A miss never waits for a recall tracker or a way here,
+  because set 0 has its own recall tracker and only one way to reserve.
+* The shared tracker pool and multiple credits a requester.
+* S4 as a separate step. The busy check of the victim is made at S5, which is
+  the same here because no op of the set can change the chain in between.
+* Four banks, sixteen ways, ECC and wildcard ways, domain exit, and the
+  message content of the flows (see the message-level model).
+* The five-cycle handoff budget is not checked.
+
+Pipeline decisions for the specification
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+1. The recall of a busy victim is linked directly behind the first live member
+   of the victim's chain by the miss's own S5, in the cycle that reserves the
+   way, and the recall tracker joins the address match then. It is not linked
+   by a later back-invalidation op through S2 and S3 (see the first
+   counterexample below).
+2. The first live member of a chain is the live tracker of the line that no
+   live tracker points to. A closing predecessor does not count.
+3. Close is registered. A tracker closed in cycle c is out of the S2 compare
+   from cycle c+1, is freed in cycle c+2, and wakes the successor linked by
+   S3 up to and including cycle c+1.
+4. A handoff op chooses between handoff and finalize at its S5, from the
+   successor link at that time. A CompAck that finds neither a successor nor a
+   write left closes the tracker without an op, and its free wakes any
+   successor linked by then.
+5. One handoff op can end two trackers, the head and a successor whose own
+   decision completes it (an Evict, or a recall that finds its victim gone).
+   Both close after the op's S6 write.
+6. A CompData or FwdData grant leaves after the S6 write that sets the
+   requester's presence bit.
+7. An appended request stops blocking its set from the cycle after its S3 and
+   gives its S6 bank slot back at S3.
+
+Pipeline counterexamples
+~~~~~~~~~~~~~~~~~~~~~~~~
+
+**Recall linked by a back-invalidation op (fault, fixed by decision 1).** The
+first version of the model linked a busy victim's recall into its chain with a
+separate back-invalidation op through S2 and S3. rumur found this deadlock.
+
+1. R0 reads line 0 (a miss that takes the free way of set 0). R1 sends
+   CleanInvalid for line 0 and R2 a read of line 0, and both are linked
+   behind R0.
+2. R0's CompAck hands the line to R1's CleanInvalid, which snoops R0.
+3. R0 reads line 1. The way holds line 0, whose chain is busy, so the miss
+   reserves the way and queues the back-invalidation op.
+4. The snoop responses of the CleanInvalid arrive, and its finalize op wins
+   the pick over the back-invalidation op. It frees the entry of line 0 and
+   hands off to R2's read, because the recall is not linked yet.
+5. R2's read misses and finds the only way reserved. It can only wait for the
+   reservation, whose recall would be linked behind R2 itself, so neither
+   moves.
+
+A directed test should reproduce steps 1 to 4 with the back-invalidation op
+held off by a busy bank and check that the recall is served before R2.
+
+**Single-step close (review finding 3).** Freeing a tracker in the cycle it
+closes, as a single step, fails in ten cycles.
+
+1. R0 reads line 0 and becomes the head with nothing left to write.
+2. R1's read of line 0 issues, and its S2 compare sees R0 live.
+3. R0's CompAck arrives in that cycle. R0 has no successor, so it closes and
+   is freed at once.
+4. R1's S3 links itself behind a freed tracker, and nothing ever wakes it.
+
+The directed test sweeps the CompAck against the new request over every
+offset from S1 to S6.

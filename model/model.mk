@@ -5,7 +5,7 @@ RUMUR ?= rumur
 MODEL_CC ?= cc
 MODEL_CFLAGS ?= -O2 -mcx16
 MODEL_BUILD := $(BUILD_DIR)/model
-MODEL_RUNS := gha_protocol gha_protocol_one_line
+MODEL_RUNS := gha_protocol gha_protocol_one_line gha_pipeline
 
 define model_verifier
 	@command -v $(RUMUR) >/dev/null 2>&1 || { echo "model: rumur not found (Debian package rumur)" >&2; exit 1; }
