@@ -16,7 +16,7 @@ COLUMNS = ["id", "file", "line", "old", "new", "operator", "class", "unit", "tes
 FIRST_DRAW_CONTROL = 15
 FIRST_DRAW_DATA = 15
 
-# test target of each unit; "top:NAME" rows wait for the top-level tests
+# test target of each unit, where "top:NAME" names a top-level test
 UNIT_TESTS = {
     "gha_sf": "test-unit-sf",
     "gha_dbuf": "test-unit-dbuf",
@@ -108,7 +108,7 @@ def tokens(text):
 
 
 def split_comment(line, in_block):
-    """Split a line into code and comment; returns code, comment, still in a block comment."""
+    """Code, comment and whether a block comment is still open after the line."""
     code = []
     index = 0
     in_string = False
