@@ -1,0 +1,99 @@
+# Top-level tests of the home agent, included by the top Makefile
+
+DV_TB_DIR = dv/tb
+DV_CASE_DIR = dv/tests/cases
+DV_OUT = $(BUILD_DIR)/dv
+DV_BUILDS = large small
+DV_KNOWN_ISSUES = dv/known_issues.txt
+
+DV_TB_FILES = $(addprefix $(DV_TB_DIR)/, \
+	gha_tb_pkg.sv \
+	gha_tb_ram_shadow.sv \
+	gha_tb_bind.sv \
+	gha_tb_inclusion_check.sv \
+	gha_tb_mesh_port.sv \
+	gha_tb_axi_mem.sv \
+	gha_tb_apb_master.sv \
+	gha_tb.sv)
+
+DV_TESTS = $(sort $(basename $(notdir $(wildcard $(DV_CASE_DIR)/*.sv))))
+DV_FIGURE_TESTS = latency_figure throughput_cold throughput_full hot_line
+DV_RANDOM_INIT_TESTS = random_init
+
+# fixed seed of each test; tests not listed run with seed 1
+DV_SEED_random_traffic = 11
+DV_SEED_random_contention = 23
+DV_SEED_random_recall = 37
+DV_SEED_random_init = 41
+DV_SEED_reset_mid_traffic = 53
+dv_seed = $(or $(DV_SEED_$(1)),1)
+
+TEST ?= smoke
+BUILD ?= large
+SEED ?= $(call dv_seed,$(TEST))
+
+# simulator command line: $(1) build, $(2) test, $(3) seed
+dv_sim = $(SIM) $(SIM_INCDIR) rtl/include $(SIM_INCDIR) $(DV_TB_DIR) \
+	$(SIM_FILELIST) rtl/gha_$(1).f $(DV_TB_FILES) $(DV_CASE_DIR)/$(2).sv \
+	$(if $(filter $(2),$(DV_RANDOM_INIT_TESTS)),$(call SIM_RANDOM_INIT,$(3),gha_top)) \
+	$(SIM_TOP) gha_tb $(SIM_SEED) $(3)
+
+DV_RESULTS = $(foreach b,$(DV_BUILDS),$(foreach t,$(DV_TESTS),$(DV_OUT)/$(b)/$(t).result))
+
+.PHONY: test-top test-top-one figures dv-force tb-verilator
+
+dv-force:
+
+# One run writes PASS or FAIL into its result file and never stops make,
+# so that every test runs and the summary sees them all.
+$(DV_OUT)/%.result: dv-force
+	@mkdir -p $(dir $@)
+	@build=$(word 1,$(subst /, ,$*)); test=$(notdir $*); \
+	if $(call dv_sim,$(word 1,$(subst /, ,$*)),$(notdir $*),$(call dv_seed,$(notdir $*))) \
+		> $(DV_OUT)/$*.log 2>&1 && grep -q "^TEST PASSED" $(DV_OUT)/$*.log; then \
+		echo PASS > $@; echo "PASS $$build $$test"; \
+	else \
+		echo FAIL > $@; echo "FAIL $$build $$test (log $(DV_OUT)/$*.log)"; \
+	fi
+
+# Known issues are listed as "test build reason", build being large, small or both.
+test-top: $(DV_RESULTS)
+	@passed=0; failed=0; known=0; \
+	for result in $(DV_RESULTS); do \
+		test=$$(basename $$result .result); \
+		build=$$(basename $$(dirname $$result)); \
+		if grep -q PASS $$result; then \
+			passed=$$((passed + 1)); \
+		elif [ -f $(DV_KNOWN_ISSUES) ] && grep -Eq "^$$test +($$build|both) " $(DV_KNOWN_ISSUES); then \
+			known=$$((known + 1)); echo "known issue: $$build $$test"; \
+		else \
+			failed=$$((failed + 1)); echo "failed: $$build $$test"; \
+		fi; \
+	done; \
+	echo "$$known known issues"; \
+	echo "$$passed passed, $$failed failed"; \
+	[ $$failed -eq 0 ]
+
+test-top-one:
+	@mkdir -p $(DV_OUT)/$(BUILD)
+	$(call dv_sim,$(BUILD),$(TEST),$(SEED)) 2>&1 | tee $(DV_OUT)/$(BUILD)/$(TEST).log
+	@grep -q "^TEST PASSED" $(DV_OUT)/$(BUILD)/$(TEST).log
+
+figures: $(foreach b,$(DV_BUILDS),$(foreach t,$(DV_FIGURE_TESTS),$(DV_OUT)/$(b)/$(t).result))
+	@for b in $(DV_BUILDS); do \
+		for t in $(DV_FIGURE_TESTS); do \
+			grep -h "^FIGURE" $(DV_OUT)/$$b/$$t.log | sed "s/^/$$b: /"; \
+		done; \
+	done
+
+# The testbench must also build under Verilator, where coverage is measured.
+VERILATOR ?= verilator
+DV_VERILATOR_FLAGS = --binary --timing -Wno-fatal -Wno-lint -Wno-style --top-module gha_tb \
+	-Irtl/include -I$(DV_TB_DIR)
+
+tb-verilator:
+	@mkdir -p $(DV_OUT)/verilator-$(BUILD)
+	$(VERILATOR) $(DV_VERILATOR_FLAGS) -Mdir $(DV_OUT)/verilator-$(BUILD) \
+		-f rtl/gha_$(BUILD).f $(DV_TB_FILES) $(DV_CASE_DIR)/$(TEST).sv -o gha_tb
+	$(DV_OUT)/verilator-$(BUILD)/gha_tb +verilator+seed+$(SEED) | tee $(DV_OUT)/verilator-$(BUILD)/$(TEST).log
+	@grep -q "^TEST PASSED" $(DV_OUT)/verilator-$(BUILD)/$(TEST).log

@@ -1,0 +1,252 @@
+// AXI4 memory with latency, reordering across IDs, backpressure and error lines
+`include "gha_defs.vh"
+
+module gha_tb_axi_mem #(
+    parameter N_RD = 96
+) (
+    input logic clk,
+    input logic rst_n,
+
+    input logic m_axi_awvalid,
+    output logic m_axi_awready,
+    input logic [`GHA_HTID_W-1:0] m_axi_awid,
+    input logic [`GHA_ADDR_W-1:0] m_axi_awaddr,
+    input logic [7:0] m_axi_awlen,
+    input logic [2:0] m_axi_awsize,
+    input logic [1:0] m_axi_awburst,
+    input logic m_axi_wvalid,
+    output logic m_axi_wready,
+    input logic [`GHA_DATA_W-1:0] m_axi_wdata,
+    input logic [`GHA_BE_W-1:0] m_axi_wstrb,
+    input logic m_axi_wlast,
+    output logic m_axi_bvalid,
+    input logic m_axi_bready,
+    output logic [`GHA_HTID_W-1:0] m_axi_bid,
+    output logic [1:0] m_axi_bresp,
+    input logic m_axi_arvalid,
+    output logic m_axi_arready,
+    input logic [`GHA_HTID_W-1:0] m_axi_arid,
+    input logic [`GHA_ADDR_W-1:0] m_axi_araddr,
+    input logic [7:0] m_axi_arlen,
+    input logic [2:0] m_axi_arsize,
+    input logic [1:0] m_axi_arburst,
+    output logic m_axi_rvalid,
+    input logic m_axi_rready,
+    output logic [`GHA_HTID_W-1:0] m_axi_rid,
+    output logic [`GHA_DATA_W-1:0] m_axi_rdata,
+    output logic [1:0] m_axi_rresp,
+    output logic m_axi_rlast
+);
+  import gha_tb_pkg::*;
+
+  typedef struct {
+    logic [`GHA_HTID_W-1:0] id;
+    logic [`GHA_ADDR_W-1:0] addr;
+    longint ready;
+    int beat;
+  } job_t;
+
+  // knobs
+  int read_latency = 20;
+  int write_latency = 20;
+  int latency_jitter = 4;
+  int ready_stall_pct = 0;
+  bit reorder = 1;
+
+  // figures
+  longint r_busy_cycles;
+  longint r_beats;
+  longint reads_done;
+  int reads_in_flight;
+  int max_reads_in_flight;
+
+  job_t reads[$];
+  job_t writes_addr[$];
+  job_t writes_done[$];
+  beat_t wbeats[$];
+  logic [`GHA_BE_W-1:0] wstrobes[$];
+  bit wlasts[$];
+  // lines with a memory access in flight
+  int line_busy[line_t];
+  int read_current;
+
+  function automatic void line_take(line_t line, string what);
+    if (line_busy.exists(line)) begin
+      tb_error($sformatf("AXI %s of line %h while another access of that line is in flight", what, line));
+      line_busy[line]++;
+    end else begin
+      line_busy[line] = 1;
+    end
+  endfunction
+
+  function automatic void line_give(line_t line);
+    if (!line_busy.exists(line)) return;
+    line_busy[line]--;
+    if (line_busy[line] == 0) line_busy.delete(line);
+  endfunction
+
+  function automatic void check_burst(string channel, logic [`GHA_ADDR_W-1:0] addr, logic [7:0] len,
+                                      logic [2:0] size, logic [1:0] burst);
+    if (len != `GHA_AXI_LEN_LINE || size != `GHA_AXI_SIZE_32B || burst != `GHA_AXI_BURST_INCR
+        || addr[`GHA_OFFSET_W-1:0] != '0) begin
+      tb_error($sformatf("AXI %s burst addr %h len %0d size %0d burst %0d is no line burst", channel, addr, len,
+                         size, burst));
+    end
+  endfunction
+
+  // Pick the next read to return: the oldest of its ID, any ID once ready.
+  function automatic int pick_read();
+    int candidates[$];
+    foreach (reads[i]) begin
+      bit older_same_id;
+      if (reads[i].ready > cycle) continue;
+      older_same_id = 0;
+      for (int j = 0; j < i; j++) if (reads[j].id == reads[i].id) older_same_id = 1;
+      if (!older_same_id) candidates.push_back(i);
+      if (!reorder) break;
+    end
+    if (candidates.size() == 0) return -1;
+    return candidates[reorder ? $urandom % candidates.size() : 0];
+  endfunction
+
+  function automatic void reset_state();
+    reads.delete();
+    writes_addr.delete();
+    writes_done.delete();
+    wbeats.delete();
+    wstrobes.delete();
+    wlasts.delete();
+    line_busy.delete();
+    read_current = -1;
+    reads_in_flight = 0;
+  endfunction
+
+  initial reset_state();
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      m_axi_awready <= 1'b0;
+      m_axi_wready <= 1'b0;
+      m_axi_arready <= 1'b0;
+      m_axi_bvalid <= 1'b0;
+      m_axi_rvalid <= 1'b0;
+      m_axi_rlast <= 1'b0;
+      reset_state();
+    end else begin
+      // read address
+      if (m_axi_arvalid && m_axi_arready) begin
+        job_t job;
+        check_burst("read", m_axi_araddr, m_axi_arlen, m_axi_arsize, m_axi_arburst);
+        job.id = m_axi_arid;
+        job.addr = {m_axi_araddr[`GHA_ADDR_W-1:`GHA_OFFSET_W], 6'h0};
+        job.ready = cycle + read_latency + rand_range(0, latency_jitter);
+        job.beat = 0;
+        reads.push_back(job);
+        line_take(job.addr[`GHA_ADDR_W-1:`GHA_OFFSET_W], "read");
+        axi_reads[job.addr[`GHA_ADDR_W-1:`GHA_OFFSET_W]]++;
+        port_check.on_ar(m_axi_arid, cycle);
+        reads_in_flight++;
+        if (reads_in_flight > max_reads_in_flight) max_reads_in_flight = reads_in_flight;
+        if (reads_in_flight > N_RD) tb_error($sformatf("%0d AXI reads in flight, limit %0d", reads_in_flight, N_RD));
+      end
+      m_axi_arready <= !chance(ready_stall_pct);
+
+      // read data
+      if (m_axi_rvalid && m_axi_rready) begin
+        r_busy_cycles++;
+        r_beats++;
+        reads[read_current].beat++;
+        if (reads[read_current].beat == 2) begin
+          line_give(reads[read_current].addr[`GHA_ADDR_W-1:`GHA_OFFSET_W]);
+          reads.delete(read_current);
+          read_current = -1;
+          reads_in_flight--;
+          reads_done++;
+        end
+      end
+      if (read_current < 0 || (m_axi_rvalid && m_axi_rready)) begin
+        if (read_current < 0) read_current = pick_read();
+        if (read_current >= 0) begin
+          job_t job;
+          line_t line;
+          job = reads[read_current];
+          line = job.addr[`GHA_ADDR_W-1:`GHA_OFFSET_W];
+          m_axi_rvalid <= 1'b1;
+          m_axi_rid <= job.id;
+          m_axi_rdata <= mem_read_beat(job.addr + job.beat * 32);
+          m_axi_rresp <= mem_read_err.exists(line) ? mem_read_err[line] : `GHA_AXI_RESP_OKAY;
+          m_axi_rlast <= (job.beat == 1);
+        end else begin
+          m_axi_rvalid <= 1'b0;
+          m_axi_rlast <= 1'b0;
+        end
+      end
+
+      // write address and data
+      if (m_axi_awvalid && m_axi_awready) begin
+        job_t job;
+        check_burst("write", m_axi_awaddr, m_axi_awlen, m_axi_awsize, m_axi_awburst);
+        job.id = m_axi_awid;
+        job.addr = {m_axi_awaddr[`GHA_ADDR_W-1:`GHA_OFFSET_W], 6'h0};
+        job.beat = 0;
+        job.ready = 0;
+        writes_addr.push_back(job);
+        line_take(job.addr[`GHA_ADDR_W-1:`GHA_OFFSET_W], "write");
+        axi_writes[job.addr[`GHA_ADDR_W-1:`GHA_OFFSET_W]]++;
+      end
+      if (m_axi_wvalid && m_axi_wready) begin
+        wbeats.push_back(m_axi_wdata);
+        wstrobes.push_back(m_axi_wstrb);
+        wlasts.push_back(m_axi_wlast);
+      end
+      m_axi_awready <= !chance(ready_stall_pct);
+      m_axi_wready <= !chance(ready_stall_pct);
+
+      // a write lands once its address and both beats are in
+      if (writes_addr.size() > 0 && wbeats.size() >= 2) begin
+        job_t job;
+        line_t line;
+        job = writes_addr.pop_front();
+        line = job.addr[`GHA_ADDR_W-1:`GHA_OFFSET_W];
+        if (wlasts[0] || !wlasts[1]) tb_error("AXI write burst has WLAST on the wrong beat");
+        if (!mem_write_err.exists(line)) begin
+          mem_write_beat(job.addr, wbeats[0], wstrobes[0]);
+          mem_write_beat(job.addr + 32, wbeats[1], wstrobes[1]);
+        end
+        repeat (2) begin
+          void'(wbeats.pop_front());
+          void'(wstrobes.pop_front());
+          void'(wlasts.pop_front());
+        end
+        job.ready = cycle + write_latency + rand_range(0, latency_jitter);
+        writes_done.push_back(job);
+      end
+
+      // write response
+      if (m_axi_bvalid && m_axi_bready) m_axi_bvalid <= 1'b0;
+      axi_outstanding = reads.size() + writes_addr.size() + writes_done.size() + wbeats.size()
+                        + (m_axi_bvalid && !m_axi_bready);
+      if (!m_axi_bvalid || m_axi_bready) begin
+        int pick;
+        pick = -1;
+        foreach (writes_done[i]) begin
+          if (writes_done[i].ready <= cycle) begin
+            pick = i;
+            if (!reorder || chance(50)) break;
+          end
+        end
+        for (int j = 0; j < pick; j++) if (writes_done[j].id == writes_done[pick].id) pick = j;
+        if (pick >= 0) begin
+          line_t line;
+          line = writes_done[pick].addr[`GHA_ADDR_W-1:`GHA_OFFSET_W];
+          m_axi_bvalid <= 1'b1;
+          m_axi_bid <= writes_done[pick].id;
+          m_axi_bresp <= mem_write_err.exists(line) ? mem_write_err[line] : `GHA_AXI_RESP_OKAY;
+          line_give(line);
+          writes_done.delete(pick);
+        end
+      end
+    end
+  end
+
+endmodule

@@ -1,0 +1,771 @@
+// Private cache model of one requester
+
+  typedef class gha_tb_mesh;
+  gha_tb_mesh mesh;
+
+  typedef struct {
+    bit is_write_back;
+    bit has_data;
+    bit answered;
+    line_data_t data;
+  } evict_buffer_t;
+
+  typedef struct {
+    logic [3:0] op;
+    line_t line;
+    logic [`GHA_TXN_W-1:0] txn;
+    longint issued;
+    bit is_store;
+    bit got_comp;
+    bit fwd;
+    bit needs_data;
+    logic [1:0] beats;
+    line_data_t data;
+    logic [2:0] grant;
+    int ack_cnt;
+    int acks;
+    logic [`GHA_HTID_W-1:0] htid;
+    logic [1:0] err;
+    bit poison;
+    bit got_dbid;
+    line_data_t write_data;
+    logic [63:0] write_strobe;
+  } pending_t;
+
+  // figures of finished requests, for the target tests
+  typedef struct {
+    int cache;
+    logic [3:0] op;
+    line_t line;
+    longint issued;
+    longint done;
+    bit fwd;
+    bit had_data;
+    logic [1:0] err;
+    bit poison;
+    logic [2:0] grant;
+    int ack_cnt;
+    bit stale;
+  } done_record_t;
+
+  done_record_t done_log[$];
+  bit keep_done_log;
+
+  class gha_tb_cache;
+
+    int id;
+    logic [2:0] state[line_t];
+    line_data_t data[line_t];
+    evict_buffer_t buffers[line_t];
+    pending_t pending[line_t];
+    line_t by_txn[int];
+    int next_txn;
+    int pending_reads;
+
+    // snoops wait here for their answer delay
+    flit_t snoop_queue[$];
+    longint snoop_ready[$];
+
+    // flits toward the home, taken by the mesh
+    flit_t out_req[$];
+    flit_t out_rsp[$];
+    flit_t out_dat[$];
+
+    // counters
+    int upgrades_converted;
+    int stale_write_backs;
+    int buffer_answers;
+    int error_completions;
+    int poisoned_fills;
+
+    function new(int index);
+      id = index;
+      reset();
+    endfunction
+
+    function void reset();
+      state.delete();
+      data.delete();
+      buffers.delete();
+      pending.delete();
+      by_txn.delete();
+      snoop_queue.delete();
+      snoop_ready.delete();
+      out_req.delete();
+      out_rsp.delete();
+      out_dat.delete();
+      next_txn = 0;
+      pending_reads = 0;
+      upgrades_converted = 0;
+      stale_write_backs = 0;
+      buffer_answers = 0;
+      error_completions = 0;
+      poisoned_fills = 0;
+    endfunction
+
+    function string name();
+      return $sformatf("cache %0d", id);
+    endfunction
+
+    function logic [2:0] get_state(line_t line);
+      return state.exists(line) ? state[line] : `GHA_ST_I;
+    endfunction
+
+    function void set_state(line_t line, logic [2:0] new_state);
+      if (new_state == `GHA_ST_I) begin
+        state.delete(line);
+        data.delete(line);
+      end else begin
+        state[line] = new_state;
+      end
+      set_global_state(id, line, new_state);
+    endfunction
+
+    function bit idle();
+      return pending.num() == 0 && snoop_queue.size() == 0 && out_req.size() == 0
+          && out_rsp.size() == 0 && out_dat.size() == 0;
+    endfunction
+
+    function bit line_busy(line_t line);
+      return pending.exists(line) || buffers.exists(line);
+    endfunction
+
+    function int buffer_count();
+      return buffers.num();
+    endfunction
+
+    // Issue
+
+    function bit alloc_txn(output logic [`GHA_TXN_W-1:0] txn);
+      for (int i = 0; i < 256; i++) begin
+        int candidate;
+        candidate = (next_txn + i) % 256;
+        if (!by_txn.exists(candidate)) begin
+          txn = candidate[`GHA_TXN_W-1:0];
+          next_txn = (candidate + 1) % 256;
+          return 1;
+        end
+      end
+      return 0;
+    endfunction
+
+    function bit send_request(logic [3:0] op, line_t line, bit is_store, line_data_t write_data, logic [63:0] write_strobe);
+      pending_t p;
+      flit_t f;
+      logic [`GHA_TXN_W-1:0] txn;
+      if (!alloc_txn(txn)) return 0;
+      p = '{default: '0};
+      p.op = op;
+      p.line = line;
+      p.txn = txn;
+      p.issued = cycle;
+      p.is_store = is_store;
+      p.write_data = write_data;
+      p.write_strobe = write_strobe;
+      p.needs_data = (op == `GHA_REQ_READ_SHARED || op == `GHA_REQ_READ_UNIQUE);
+      pending[line] = p;
+      by_txn[int'(txn)] = line;
+      if (op == `GHA_REQ_READ_SHARED || op == `GHA_REQ_READ_UNIQUE || op == `GHA_REQ_UPGRADE) pending_reads++;
+      f = '0;
+      f.cls = CLS_REQ;
+      f.opcode = op;
+      f.src = 4'(id);
+      f.txn = txn;
+      f.qos = 2'($urandom % 4);
+      f.addr = {line, 6'h0};
+      out_req.push_back(f);
+      trace(line, $sformatf("%s sends opcode %0d txn %0d", name(), op, txn));
+      stat_requests++;
+      return 1;
+    endfunction
+
+    function bit has_room();
+      return pending.num() < cfg.miss_queue;
+    endfunction
+
+    function bit can_issue(line_t line);
+      return !line_busy(line) && pending.num() < cfg.miss_queue;
+    endfunction
+
+    // Make room for a fill when the cache is at its capacity.
+    function bit make_room();
+      line_t victims[$];
+      if (state.num() + pending_reads < cfg.capacity) return 1;
+      foreach (state[line]) if (!line_busy(line)) victims.push_back(line);
+      if (victims.size() == 0) return 0;
+      return evict(victims[$urandom % victims.size()], 0);
+    endfunction
+
+    function void store_bytes(line_t line);
+      int word;
+      line_data_t value;
+      value = data[line];
+      word = $urandom % 8;
+      value[word*64+:64] = {$urandom, $urandom};
+      data[line] = value;
+      image_store(line, value);
+      stat_stores++;
+    endfunction
+
+    function bit load(line_t line);
+      if (line_busy(line)) return 0;
+      if (state.exists(line)) begin
+        check_line_data(line, data[line], $sformatf("%s load", name()));
+        stat_loads_checked++;
+        return 1;
+      end
+      if (!can_issue(line) || !make_room()) return 0;
+      if (line_busy(line)) return 0;
+      return send_request(`GHA_REQ_READ_SHARED, line, 0, '0, '0);
+    endfunction
+
+    function bit store(line_t line);
+      logic [2:0] current;
+      if (line_busy(line)) return 0;
+      current = get_state(line);
+      if (current == `GHA_ST_M || current == `GHA_ST_E) begin
+        check_line_data(line, data[line], $sformatf("%s store", name()));
+        if (current == `GHA_ST_E) set_state(line, `GHA_ST_M);
+        store_bytes(line);
+        return 1;
+      end
+      if (!can_issue(line)) return 0;
+      if (current == `GHA_ST_S || current == `GHA_ST_O) return send_request(`GHA_REQ_UPGRADE, line, 1, '0, '0);
+      if (!make_room() || line_busy(line)) return 0;
+      return send_request(`GHA_REQ_READ_UNIQUE, line, 1, '0, '0);
+    endfunction
+
+    // Evict a valid line: S may go silently, E with Evict, M and O with WriteBack.
+    function bit evict(line_t line, bit force_noisy);
+      logic [2:0] current;
+      evict_buffer_t buffer;
+      current = get_state(line);
+      if (current == `GHA_ST_I || line_busy(line)) return 0;
+      if (current == `GHA_ST_S && !force_noisy && chance(cfg.pct_silent_drop)) begin
+        set_state(line, `GHA_ST_I);
+        return 1;
+      end
+      if (pending.num() >= cfg.miss_queue + cfg.evict_buffers) return 0;
+      buffer.is_write_back = (current == `GHA_ST_M || current == `GHA_ST_O);
+      buffer.has_data = (current != `GHA_ST_S);
+      buffer.answered = 0;
+      buffer.data = data[line];
+      if (!send_request(buffer.is_write_back ? `GHA_REQ_WRITE_BACK : `GHA_REQ_EVICT, line, 0, '0, '0)) return 0;
+      buffers[line] = buffer;
+      set_state(line, `GHA_ST_I);
+      return 1;
+    endfunction
+
+    // I/O write of a line this cache does not hold
+    function bit write_unique(line_t line, bit full);
+      logic [63:0] strobe;
+      if (get_state(line) != `GHA_ST_I || !can_issue(line)) return 0;
+      if (full) begin
+        strobe = '1;
+      end else begin
+        strobe = {$urandom, $urandom};
+        if (strobe == '1 || strobe == '0) strobe = 64'h0000_00ff_0f00_f00f;
+      end
+      void'(image_get(line));
+      return send_request(full ? `GHA_REQ_WRITE_UNIQUE_FULL : `GHA_REQ_WRITE_UNIQUE_PTL, line, 0,
+                          random_line_data(), strobe);
+    endfunction
+
+    function bit clean(line_t line, bit invalidate);
+      if (get_state(line) != `GHA_ST_I || !can_issue(line)) return 0;
+      return send_request(invalidate ? `GHA_REQ_CLEAN_INVALID : `GHA_REQ_CLEAN_SHARED, line, 0, '0, '0);
+    endfunction
+
+    // A request the cache state does not call for, to provoke the home's
+    // protocol error answers.
+    function bit raw_request(logic [3:0] op, line_t line);
+      if (line_busy(line)) return 0;
+      return send_request(op, line, 0, '0, '0);
+    endfunction
+
+    // Write back or evict every owned line, for the final flush.
+    function bit flush_step();
+      bit all_done;
+      all_done = 1;
+      foreach (state[line]) begin
+        if (state[line] != `GHA_ST_S) begin
+          all_done = 0;
+          if (!line_busy(line)) void'(evict(line, 1));
+        end
+      end
+      return all_done;
+    endfunction
+
+    // Messages to the home and to other caches
+
+    function void send_rsp_home(logic [2:0] opcode, logic [`GHA_HTID_W-1:0] htid, logic [2:0] kept,
+                                bit with_data, bit pass_dirty, bit from_buf);
+      flit_t f;
+      f = '0;
+      f.cls = CLS_RSP;
+      f.opcode = {1'b0, opcode};
+      f.src = 4'(id);
+      f.htid = htid;
+      f.state = kept;
+      f.with_data = with_data;
+      f.pass_dirty = pass_dirty;
+      f.from_buf = from_buf;
+      out_rsp.push_back(f);
+    endfunction
+
+    function void send_dat_home(logic [1:0] opcode, logic [`GHA_HTID_W-1:0] htid, line_data_t value, logic [63:0] strobe);
+      flit_t f;
+      for (int b = 0; b < 2; b++) begin
+        f = '0;
+        f.cls = CLS_DAT;
+        f.opcode = {2'b0, opcode};
+        f.src = 4'(id);
+        f.htid = htid;
+        f.beat = b[0];
+        f.data = value[b*256+:256];
+        f.be = strobe[b*32+:32];
+        out_dat.push_back(f);
+      end
+    endfunction
+
+    function void send_fwd_data(flit_t snoop, line_data_t value, logic [2:0] grant);
+      flit_t f;
+      for (int b = 0; b < 2; b++) begin
+        f = '0;
+        f.cls = CLS_DAT;
+        f.opcode = {2'b0, `GHA_DAT_FWD_DATA};
+        f.src = 4'(id);
+        f.tgt = snoop.fwd_id;
+        f.txn = snoop.fwd_txn;
+        f.htid = snoop.htid;
+        f.state = grant;
+        f.beat = b[0];
+        f.data = value[b*256+:256];
+        mesh.send_direct(f);
+      end
+    endfunction
+
+    function void send_inv_ack(flit_t snoop);
+      flit_t f;
+      f = '0;
+      f.cls = CLS_RSP;
+      f.opcode = {1'b0, `GHA_RSP_INV_ACK};
+      f.src = 4'(id);
+      f.tgt = snoop.fwd_id;
+      f.txn = snoop.fwd_txn;
+      f.htid = snoop.htid;
+      mesh.send_direct(f);
+    endfunction
+
+    // Snoops
+
+    function void receive_snoop(flit_t f);
+      longint ready;
+      ready = cycle + rand_range(cfg.snp_delay_min, cfg.snp_delay_max);
+      if (snoop_ready.size() > 0 && snoop_ready[$] > ready) ready = snoop_ready[$];
+      snoop_queue.push_back(f);
+      snoop_ready.push_back(ready);
+    endfunction
+
+    function void answer_snoop(flit_t s);
+      line_t line;
+      logic [2:0] current;
+      bit from_buffer;
+      bit dirty;
+      logic [2:0] grant;
+      line = s.addr[`GHA_ADDR_W-1:`GHA_OFFSET_W];
+      current = get_state(line);
+      from_buffer = (current == `GHA_ST_I) && buffers.exists(line) && !buffers[line].answered;
+      if (s.ack_to_req && s.opcode != `GHA_SNP_INV) begin
+        tb_error($sformatf("%s got snoop opcode %0d for line %h with acks to the requester", name(), s.opcode, line));
+      end
+      if (from_buffer) buffer_answers++;
+      trace(line, $sformatf("%s answers snoop opcode %0d in %s%s", name(), s.opcode, state_name(current),
+                            from_buffer ? " from its buffer" : ""));
+      case (s.opcode)
+        `GHA_SNP_FWD_SHARED, `GHA_SNP_FWD_UNIQUE: begin
+          bit unique_fwd;
+          unique_fwd = (s.opcode == `GHA_SNP_FWD_UNIQUE);
+          if (s.fwd_id == id) tb_error($sformatf("%s got a forward of line %h to itself", name(), line));
+          if (is_owner_state(current)) begin
+            check_line_data(line, data[line], $sformatf("%s forward", name()));
+            if (unique_fwd) begin
+              grant = (current == `GHA_ST_E) ? `GHA_ST_E : `GHA_ST_M;
+              send_fwd_data(s, data[line], grant);
+              set_state(line, `GHA_ST_I);
+              send_rsp_home(`GHA_RSP_SNP_RESP, s.htid, `GHA_ST_I, 0, grant == `GHA_ST_M, 0);
+            end else begin
+              send_fwd_data(s, data[line], `GHA_ST_S);
+              set_state(line, `GHA_ST_O);
+              send_rsp_home(`GHA_RSP_SNP_RESP, s.htid, `GHA_ST_O, 0, 0, 0);
+            end
+          end else if (from_buffer && buffers[line].has_data) begin
+            bit dirty_buffer;
+            dirty_buffer = buffers[line].is_write_back;
+            if (unique_fwd) grant = dirty_buffer ? `GHA_ST_M : `GHA_ST_E;
+            else grant = dirty_buffer ? `GHA_ST_O : `GHA_ST_S;
+            check_line_data(line, buffers[line].data, $sformatf("%s forward from its buffer", name()));
+            send_fwd_data(s, buffers[line].data, grant);
+            buffers[line].answered = 1;
+            send_rsp_home(`GHA_RSP_SNP_RESP, s.htid, `GHA_ST_I, 0, dirty_buffer, 1);
+          end else begin
+            tb_error($sformatf("%s got a forward of line %h in state %s with no buffer to answer it",
+                               name(), line, state_name(current)));
+            send_rsp_home(`GHA_RSP_SNP_RESP, s.htid, `GHA_ST_I, 0, 0, from_buffer);
+          end
+        end
+        `GHA_SNP_INV: begin
+          if (current != `GHA_ST_I) set_state(line, `GHA_ST_I);
+          if (from_buffer) buffers[line].answered = 1;
+          if (s.ack_to_req) send_inv_ack(s);
+          else send_rsp_home(`GHA_RSP_SNP_RESP, s.htid, `GHA_ST_I, 0, 0, from_buffer);
+        end
+        `GHA_SNP_CLEAN_INV: begin
+          line_data_t value;
+          dirty = 0;
+          if (current == `GHA_ST_M || current == `GHA_ST_O) begin
+            dirty = 1;
+            value = data[line];
+          end else if (from_buffer && buffers[line].is_write_back) begin
+            dirty = 1;
+            value = buffers[line].data;
+          end
+          if (dirty) check_line_data(line, value, $sformatf("%s SnpRespData", name()));
+          if (current != `GHA_ST_I) set_state(line, `GHA_ST_I);
+          if (from_buffer) buffers[line].answered = 1;
+          send_rsp_home(`GHA_RSP_SNP_RESP, s.htid, `GHA_ST_I, dirty, dirty, from_buffer);
+          if (dirty) send_dat_home(`GHA_DAT_SNP_RESP_DATA, s.htid, value, '0);
+        end
+        `GHA_SNP_CLEAN_SHARED: begin
+          line_data_t value;
+          logic [2:0] kept;
+          dirty = 0;
+          kept = `GHA_ST_I;
+          if (current == `GHA_ST_M || current == `GHA_ST_O) begin
+            dirty = 1;
+            value = data[line];
+          end else if (from_buffer && buffers[line].is_write_back) begin
+            dirty = 1;
+            value = buffers[line].data;
+          end
+          if (dirty) check_line_data(line, value, $sformatf("%s SnpRespData", name()));
+          if (current != `GHA_ST_I) begin
+            set_state(line, `GHA_ST_S);
+            kept = `GHA_ST_S;
+          end
+          if (from_buffer) buffers[line].answered = 1;
+          send_rsp_home(`GHA_RSP_SNP_RESP, s.htid, kept, dirty, dirty, from_buffer);
+          if (dirty) send_dat_home(`GHA_DAT_SNP_RESP_DATA, s.htid, value, '0);
+        end
+        default: tb_error($sformatf("%s got snoop opcode %0d", name(), s.opcode));
+      endcase
+    endfunction
+
+    // Responses and data
+
+    function bit find_pending(logic [`GHA_TXN_W-1:0] txn, string what, output line_t line);
+      if (!by_txn.exists(int'(txn))) begin
+        tb_error($sformatf("%s got %s for txn %0d, which it does not wait for", name(), what, txn));
+        return 0;
+      end
+      line = by_txn[int'(txn)];
+      trace(line, $sformatf("%s gets %s txn %0d", name(), what, txn));
+      return 1;
+    endfunction
+
+    function void release_request(line_t line, bit stale = 0);
+      done_record_t record;
+      if (keep_done_log) begin
+        record.grant = pending[line].grant;
+        record.ack_cnt = pending[line].ack_cnt;
+        record.stale = stale;
+        record.cache = id;
+        record.op = pending[line].op;
+        record.line = line;
+        record.issued = pending[line].issued;
+        record.done = cycle;
+        record.fwd = pending[line].fwd;
+        record.had_data = pending[line].beats == 2'b11;
+        record.err = pending[line].err;
+        record.poison = pending[line].poison;
+        done_log.push_back(record);
+      end
+      if (pending[line].op == `GHA_REQ_READ_SHARED || pending[line].op == `GHA_REQ_READ_UNIQUE
+          || pending[line].op == `GHA_REQ_UPGRADE) pending_reads--;
+      by_txn.delete(int'(pending[line].txn));
+      pending.delete(line);
+      stat_completions++;
+      last_progress = cycle;
+    endfunction
+
+    function void try_complete_read(line_t line);
+      pending_t p;
+      logic [2:0] current;
+      bit data_done;
+      p = pending[line];
+      data_done = (p.beats == 2'b11);
+      if (!p.got_comp) return;
+      if (p.needs_data && !data_done) return;
+      if (p.acks < p.ack_cnt) return;
+      current = get_state(line);
+
+      if (p.err != `GHA_ERR_OK && !data_done && !p.fwd) begin
+        // error completion without data: nothing changes in the cache
+        error_completions++;
+      end else if (data_done) begin
+        if (p.poison || p.err != `GHA_ERR_OK) begin
+          poisoned_fills++;
+          unchecked[line] = 1'b1;
+        end
+        check_line_data(line, p.data, $sformatf("%s fill (%s)", name(), p.fwd ? "FwdData" : "CompData"));
+        case (p.op)
+          `GHA_REQ_READ_SHARED: begin
+            if (p.grant != `GHA_ST_S && p.grant != `GHA_ST_E && p.grant != `GHA_ST_O) begin
+              tb_error($sformatf("%s ReadShared of line %h granted %s", name(), line, state_name(p.grant)));
+            end
+          end
+          default: begin
+            if (p.grant != `GHA_ST_E && p.grant != `GHA_ST_M) begin
+              tb_error($sformatf("%s %s of line %h granted %s", name(),
+                                 p.op == `GHA_REQ_UPGRADE ? "Upgrade" : "ReadUnique", line, state_name(p.grant)));
+            end
+          end
+        endcase
+        if (p.op == `GHA_REQ_UPGRADE) upgrades_converted++;
+        if (current != `GHA_ST_I) set_state(line, `GHA_ST_I);
+        data[line] = p.data;
+        set_state(line, p.grant);
+      end else begin
+        // Upgrade answered without data: the cache must still hold its copy
+        if (p.op != `GHA_REQ_UPGRADE) begin
+          tb_error($sformatf("%s read of line %h completed without data", name(), line));
+        end else if (current != `GHA_ST_S && current != `GHA_ST_O) begin
+          tb_error($sformatf("%s Upgrade of line %h got Comp without data, but its copy is %s",
+                             name(), line, state_name(current)));
+        end else begin
+          if (p.grant != `GHA_ST_E && p.grant != `GHA_ST_M) begin
+            tb_error($sformatf("%s Upgrade of line %h granted %s", name(), line, state_name(p.grant)));
+          end
+          check_line_data(line, data[line], $sformatf("%s upgrade", name()));
+          set_state(line, `GHA_ST_E);
+        end
+      end
+
+      if (p.is_store && get_state(line) != `GHA_ST_I) begin
+        if (get_state(line) != `GHA_ST_M) set_state(line, `GHA_ST_M);
+        store_bytes(line);
+      end
+
+      // a read refused with PROTOCOL takes no CompAck
+      if (!(p.err == `GHA_ERR_PROTOCOL && !data_done)) send_rsp_home(`GHA_RSP_COMP_ACK, p.htid, `GHA_ST_I, 0, 0, 0);
+      release_request(line);
+    endfunction
+
+    function void receive_rsp(flit_t f);
+      line_t line;
+      case (f.opcode[2:0])
+        `GHA_RSP_INV_ACK: begin
+          if (!find_pending(f.txn, "InvAck", line)) return;
+          pending[line].acks++;
+          if (pending[line].got_comp && pending[line].acks > pending[line].ack_cnt) begin
+            tb_error($sformatf("%s got %0d InvAcks for line %h, AckCnt was %0d", name(),
+                               pending[line].acks, line, pending[line].ack_cnt));
+          end
+          try_complete_read(line);
+        end
+        `GHA_RSP_COMP: begin
+          if (!find_pending(f.txn, "Comp", line)) return;
+          pending[line].htid = f.htid;
+          case (pending[line].op)
+            `GHA_REQ_READ_SHARED, `GHA_REQ_READ_UNIQUE, `GHA_REQ_UPGRADE: begin
+              if (pending[line].got_comp) begin
+                tb_error($sformatf("%s got a second completion for line %h", name(), line));
+                return;
+              end
+              pending[line].got_comp = 1;
+              pending[line].fwd = f.fwd;
+              pending[line].ack_cnt = f.ack_cnt;
+              pending[line].err = f.err;
+              if (f.fwd) begin
+                pending[line].needs_data = 1;
+              end else if (f.err != `GHA_ERR_OK) begin
+                pending[line].needs_data = 0;
+              end else begin
+                if (pending[line].op != `GHA_REQ_UPGRADE) begin
+                  tb_error($sformatf("%s got Comp without forward for its read of line %h", name(), line));
+                end
+                pending[line].grant = f.state;
+              end
+              if (pending[line].acks > pending[line].ack_cnt) begin
+                tb_error($sformatf("%s got %0d InvAcks for line %h before Comp with AckCnt %0d", name(),
+                                   pending[line].acks, line, pending[line].ack_cnt));
+              end
+              try_complete_read(line);
+            end
+            `GHA_REQ_EVICT: begin
+              buffers.delete(line);
+              release_request(line);
+            end
+            `GHA_REQ_WRITE_UNIQUE_FULL, `GHA_REQ_WRITE_UNIQUE_PTL: begin
+              if (!pending[line].got_dbid) begin
+                tb_error($sformatf("%s got Comp of its WriteUnique of line %h before DBIDResp", name(), line));
+              end
+              if (f.err != `GHA_ERR_OK) begin
+                pending[line].err = f.err;
+                error_completions++;
+              end
+              release_request(line);
+            end
+            `GHA_REQ_CLEAN_SHARED, `GHA_REQ_CLEAN_INVALID: release_request(line);
+            default: tb_error($sformatf("%s got Comp for its WriteBack of line %h", name(), line));
+          endcase
+        end
+        `GHA_RSP_COMP_STALE: begin
+          if (!find_pending(f.txn, "CompStale", line)) return;
+          if (pending[line].op != `GHA_REQ_WRITE_BACK) begin
+            tb_error($sformatf("%s got CompStale for opcode %0d on line %h", name(), pending[line].op, line));
+          end
+          stale_write_backs++;
+          buffers.delete(line);
+          release_request(line, 1);
+        end
+        `GHA_RSP_DBID: begin
+          if (!find_pending(f.txn, "DBIDResp", line)) return;
+          pending[line].htid = f.htid;
+          case (pending[line].op)
+            `GHA_REQ_WRITE_BACK: begin
+              if (!buffers.exists(line) || buffers[line].answered) begin
+                tb_error($sformatf("%s got DBIDResp for line %h after its buffer answered a snoop", name(), line));
+              end
+              if (buffers.exists(line)) begin
+                check_line_data(line, buffers[line].data, $sformatf("%s WrData", name()));
+                send_dat_home(`GHA_DAT_WR_DATA, f.htid, buffers[line].data, '1);
+              end
+              buffers.delete(line);
+              release_request(line);
+            end
+            `GHA_REQ_WRITE_UNIQUE_FULL, `GHA_REQ_WRITE_UNIQUE_PTL: begin
+              if (pending[line].got_dbid) tb_error($sformatf("%s got a second DBIDResp for line %h", name(), line));
+              pending[line].got_dbid = 1;
+              send_dat_home(`GHA_DAT_WR_DATA, f.htid, pending[line].write_data, pending[line].write_strobe);
+            end
+            default: tb_error($sformatf("%s got DBIDResp for opcode %0d on line %h", name(), pending[line].op, line));
+          endcase
+        end
+        default: tb_error($sformatf("%s got response opcode %0d", name(), f.opcode));
+      endcase
+    endfunction
+
+    function void receive_dat(flit_t f);
+      line_t line;
+      bit forwarded;
+      forwarded = (f.opcode[1:0] == `GHA_DAT_FWD_DATA);
+      if (!forwarded && f.opcode[1:0] != `GHA_DAT_COMP_DATA) begin
+        tb_error($sformatf("%s got data opcode %0d", name(), f.opcode));
+        return;
+      end
+      if (!find_pending(f.txn, forwarded ? "FwdData" : "CompData", line)) return;
+      if (pending[line].op != `GHA_REQ_READ_SHARED && pending[line].op != `GHA_REQ_READ_UNIQUE
+          && pending[line].op != `GHA_REQ_UPGRADE) begin
+        tb_error($sformatf("%s got data for opcode %0d on line %h", name(), pending[line].op, line));
+        return;
+      end
+      if (pending[line].beats[f.beat]) begin
+        tb_error($sformatf("%s got beat %0d of line %h twice", name(), f.beat, line));
+        return;
+      end
+      if (!forwarded && pending[line].got_comp && pending[line].fwd) begin
+        tb_error($sformatf("%s got CompData for line %h after Comp announced a forward", name(), line));
+      end
+      pending[line].beats[f.beat] = 1'b1;
+      pending[line].data[f.beat*256+:256] = f.data;
+      pending[line].grant = f.state;
+      pending[line].poison |= f.poison;
+      if (!forwarded) begin
+        pending[line].htid = f.htid;
+        pending[line].ack_cnt = f.ack_cnt;
+        pending[line].err = f.err;
+        pending[line].needs_data = 1;
+        if (pending[line].beats == 2'b11) pending[line].got_comp = 1;
+      end
+      if (pending[line].beats == 2'b11) try_complete_read(line);
+    endfunction
+
+    // A WriteUnique takes its place in the global order when the home
+    // sends its Comp, because every copy is gone and memory is written by then.
+    function void home_comp_seen(flit_t f);
+      line_t line;
+      if (!by_txn.exists(int'(f.txn))) return;
+      line = by_txn[int'(f.txn)];
+      if (pending[line].op == `GHA_REQ_CLEAN_SHARED || pending[line].op == `GHA_REQ_CLEAN_INVALID) begin
+        if (f.err != `GHA_ERR_OK) unchecked[line] = 1'b1;
+        return;
+      end
+      if (pending[line].op != `GHA_REQ_WRITE_UNIQUE_FULL && pending[line].op != `GHA_REQ_WRITE_UNIQUE_PTL) return;
+      if (f.err == `GHA_ERR_OK) begin
+        image_store(line, merge_bytes(image_get(line), pending[line].write_data, pending[line].write_strobe));
+      end else begin
+        unchecked[line] = 1'b1;
+      end
+    endfunction
+
+    function void receive(flit_t f);
+      case (f.cls)
+        CLS_SNP: receive_snoop(f);
+        CLS_RSP: receive_rsp(f);
+        CLS_DAT: receive_dat(f);
+        default: tb_error($sformatf("%s got a request flit", name()));
+      endcase
+    endfunction
+
+    // One cycle: answer the snoops whose delay has run out.
+    function void step();
+      while (snoop_queue.size() > 0 && snoop_ready[0] <= cycle) begin
+        flit_t s;
+        s = snoop_queue.pop_front();
+        void'(snoop_ready.pop_front());
+        answer_snoop(s);
+      end
+    endfunction
+
+    // Random traffic over a pool of lines
+    function line_t pick_line();
+      if (cfg.random_lines) return line_t'({$urandom, $urandom}) & {`GHA_LINE_W{1'b1}};
+      return line_t'(cfg.line_base + longint'($urandom % cfg.line_pool));
+    endfunction
+
+    function void random_step();
+      int roll;
+      line_t line;
+      if (!chance(cfg.traffic_pct)) return;
+      roll = $urandom % 100;
+      if (roll < cfg.pct_evict) begin
+        line_t candidates[$];
+        foreach (state[l]) if (!line_busy(l)) candidates.push_back(l);
+        if (candidates.size() > 0) void'(evict(candidates[$urandom % candidates.size()], 0));
+        return;
+      end
+      line = pick_line();
+      roll -= cfg.pct_evict;
+      if (roll < cfg.pct_io_write) begin
+        void'(write_unique(line, chance(50)));
+      end else if (roll < cfg.pct_io_write + cfg.pct_clean) begin
+        void'(clean(line, chance(50)));
+      end else if (chance(cfg.pct_store)) begin
+        void'(store(line));
+      end else begin
+        void'(load(line));
+      end
+    endfunction
+
+    function void dump();
+      foreach (pending[line]) begin
+        $display("  %s: opcode %0d line %h txn %0d issued %0d comp %0d fwd %0d beats %b acks %0d/%0d htid %0d",
+                 name(), pending[line].op, line, pending[line].txn, pending[line].issued, pending[line].got_comp,
+                 pending[line].fwd, pending[line].beats, pending[line].acks, pending[line].ack_cnt,
+                 pending[line].htid);
+      end
+      if (snoop_queue.size() > 0) $display("  %s: %0d snoops waiting", name(), snoop_queue.size());
+    endfunction
+
+  endclass

@@ -1,0 +1,297 @@
+// Building, stepping and finishing the models, and the tasks tests call
+
+  event tick;
+  bit traffic_on;
+  bit tb_done;
+  int reset_hold = 8;
+  longint max_cycles = 3000000;
+
+  function automatic void env_build(int n_req, int set_w);
+    set_defaults(n_req, set_w);
+    mesh = new();
+    port_check = new();
+    for (int r = 0; r < MAX_REQ; r++) caches[r] = new(r);
+    cycle = 0;
+    error_count = 0;
+    traffic_on = 0;
+    keep_done_log = 0;
+    if ($value$plusargs("trace_line=%h", trace_line)) trace_enable = 1;
+  endfunction
+
+  // Everything outside the memory contents is lost at a reset, so the
+  // image falls back to memory afterwards.
+  function automatic void env_reset();
+    mesh.reset();
+    port_check.reset();
+    for (int r = 0; r < MAX_REQ; r++) caches[r].reset();
+    clear_models_state();
+    last_progress = cycle;
+  endfunction
+
+  function automatic bit caches_idle();
+    for (int r = 0; r < cfg.n_req; r++) if (!caches[r].idle()) return 0;
+    return 1;
+  endfunction
+
+  function automatic bit all_idle();
+    return caches_idle() && mesh.idle();
+  endfunction
+
+  function automatic void dump_state();
+    $display("pending requests at cycle %0d:", cycle);
+    for (int r = 0; r < cfg.n_req; r++) caches[r].dump();
+  endfunction
+
+  // One cycle of the models, after the ports were sampled.
+  function automatic void env_step();
+    mesh.deliver();
+    for (int r = 0; r < cfg.n_req; r++) begin
+      caches[r].step();
+      if (traffic_on) caches[r].random_step();
+    end
+    mesh.collect();
+    if (caches_idle()) last_progress = cycle;
+    if (cycle - last_progress > longint'(cfg.watchdog)) begin
+      tb_error($sformatf("watchdog: no request completed for %0d cycles", cfg.watchdog));
+      dump_state();
+      last_progress = cycle;
+      tb_done = 1;
+    end
+  endfunction
+
+  // Tasks for the tests
+
+  task automatic wait_cycles(int count);
+    repeat (count) @(tick);
+  endtask
+
+  task automatic wait_idle(int limit = 200000);
+    int waited;
+    waited = 0;
+    while (!all_idle() && waited < limit) begin
+      @(tick);
+      waited++;
+    end
+    if (!all_idle()) begin
+      tb_error($sformatf("traffic did not drain within %0d cycles", limit));
+      dump_state();
+    end
+  endtask
+
+  // Hold reset for a number of cycles; the models restart empty.
+  task automatic apply_reset(int cycles);
+    reset_hold = cycles;
+    while (reset_hold > 0) @(tick);
+  endtask
+
+  // Wait until the sweep is over and every requester holds its request credits.
+  task automatic wait_ready(int limit = 20000);
+    int waited;
+    bit ready;
+    waited = 0;
+    do begin
+      @(tick);
+      waited++;
+      ready = mesh.home_ready;
+      for (int r = 0; r < cfg.n_req; r++) begin
+        if (cfg.online_mask[r] && mesh.req_credits[r] != `GHA_REQ_CREDITS) ready = 0;
+      end
+    end while (!ready && waited < limit);
+    if (!ready) tb_error($sformatf("home gave no request credits within %0d cycles of reset", limit));
+    else note($sformatf("home ready after %0d cycles", waited));
+  endtask
+
+  // Issue a request, retrying each cycle until the cache takes it.
+  task automatic do_load(int cache, line_t line);
+    while (!caches[cache].load(line)) @(tick);
+  endtask
+
+  task automatic do_store(int cache, line_t line);
+    while (!caches[cache].store(line)) @(tick);
+  endtask
+
+  task automatic do_evict(int cache, line_t line);
+    while (!caches[cache].evict(line, 1)) @(tick);
+  endtask
+
+  task automatic do_write_unique(int cache, line_t line, bit full);
+    while (!caches[cache].write_unique(line, full)) @(tick);
+  endtask
+
+  task automatic do_clean(int cache, line_t line, bit invalidate);
+    while (!caches[cache].clean(line, invalidate)) @(tick);
+  endtask
+
+  task automatic wait_line(int cache, line_t line, int limit = 20000);
+    int waited;
+    waited = 0;
+    while (caches[cache].line_busy(line) && waited < limit) begin
+      @(tick);
+      waited++;
+    end
+    if (caches[cache].line_busy(line)) begin
+      tb_error($sformatf("cache %0d: request on line %h did not finish within %0d cycles", cache, line, limit));
+      dump_state();
+    end
+  endtask
+
+  task automatic run_traffic(int cycles);
+    traffic_on = 1;
+    wait_cycles(cycles);
+    traffic_on = 0;
+    wait_idle();
+  endtask
+
+  // Every cache writes back its dirty lines, then memory must equal the image.
+  task automatic final_flush();
+    bit done;
+    int waited;
+    waited = 0;
+    do begin
+      done = 1;
+      for (int r = 0; r < cfg.n_req; r++) if (!caches[r].flush_step()) done = 0;
+      @(tick);
+      waited++;
+    end while (!done && waited < 200000);
+    wait_idle();
+  endtask
+
+  // Wait until the home has written memory for everything the caches sent.
+  task automatic wait_memory_quiet(int quiet_cycles = 300);
+    int quiet_for;
+    int waited;
+    quiet_for = 0;
+    waited = 0;
+    while (quiet_for < quiet_cycles && waited < 100000) begin
+      @(tick);
+      waited++;
+      if (axi_outstanding == 0 && port_check.live.num() == 0) quiet_for++;
+      else quiet_for = 0;
+    end
+  endtask
+
+  function automatic void compare_memory();
+    int compared;
+    compared = 0;
+    foreach (image[line]) begin
+      if (unchecked.exists(line)) continue;
+      compared++;
+      if (mem_read_line(line) !== image[line]) begin
+        tb_error($sformatf("final memory of line %h differs from the image\n  expected %h\n  seen     %h",
+                           line, image[line], mem_read_line(line)));
+      end
+    end
+    note($sformatf("final memory compare: %0d lines", compared));
+  endfunction
+
+  function automatic void figure(string name, real value, string unit, bit pass);
+    $display("FIGURE %s=%0.2f %s %s", name, value, unit, pass ? "PASS" : "FAIL");
+    if (!pass) tb_error($sformatf("figure %s misses its target", name));
+  endfunction
+
+  // For read-only measurement runs, where a flush adds nothing.
+  task automatic finish_test_no_flush();
+    wait_idle();
+    wait_memory_quiet();
+    port_check.final_check();
+    tb_done = 1;
+  endtask
+
+  // A figure without a target, reported beside the ones that have one.
+  function automatic void figure_info(string name, real value, string unit);
+    $display("FIGURE %s=%0.2f %s", name, value, unit);
+  endfunction
+
+  task automatic finish_test();
+    wait_idle();
+    final_flush();
+    wait_memory_quiet();
+    compare_memory();
+    port_check.final_check();
+    tb_done = 1;
+  endtask
+
+  // Checks for directed tests
+
+  function automatic void expect_equal(string what, longint seen, longint expected);
+    if (seen != expected) tb_error($sformatf("%s: expected %0d, seen %0d", what, expected, seen));
+  endfunction
+
+  function automatic void expect_state(int cache, line_t line, logic [2:0] expected);
+    if (caches[cache].get_state(line) != expected) begin
+      tb_error($sformatf("cache %0d line %h: expected state %s, seen %s", cache, line, state_name(expected),
+                         state_name(caches[cache].get_state(line))));
+    end
+  endfunction
+
+  function automatic void clear_logs();
+    snoop_log.delete();
+    axi_reads.delete();
+    axi_writes.delete();
+  endfunction
+
+  // snoops of a line in the log, -1 matches any opcode, target or ack flag
+  function automatic int snoops_seen(line_t line, int opcode = -1, int tgt = -1, int ack_to_req = -1);
+    int count;
+    count = 0;
+    foreach (snoop_log[i]) begin
+      if (snoop_log[i].line != line) continue;
+      if (opcode >= 0 && snoop_log[i].opcode != opcode) continue;
+      if (tgt >= 0 && snoop_log[i].tgt != tgt) continue;
+      if (ack_to_req >= 0 && snoop_log[i].ack_to_req != ack_to_req) continue;
+      count++;
+    end
+    return count;
+  endfunction
+
+  function automatic int reads_of(line_t line);
+    return axi_reads.exists(line) ? axi_reads[line] : 0;
+  endfunction
+
+  function automatic int writes_of(line_t line);
+    return axi_writes.exists(line) ? axi_writes[line] : 0;
+  endfunction
+
+  function automatic done_record_t last_done(int cache, line_t line);
+    done_record_t none;
+    for (int i = done_log.size() - 1; i >= 0; i--) begin
+      if (done_log[i].cache == cache && done_log[i].line == line) return done_log[i];
+    end
+    tb_error($sformatf("cache %0d finished no request on line %h", cache, line));
+    none = '{default: 0};
+    return none;
+  endfunction
+
+  // One request, waited for to the end.
+  task automatic read_line(int cache, line_t line);
+    do_load(cache, line);
+    wait_line(cache, line);
+  endtask
+
+  task automatic write_line(int cache, line_t line);
+    do_store(cache, line);
+    wait_line(cache, line);
+  endtask
+
+  task automatic evict_line(int cache, line_t line);
+    do_evict(cache, line);
+    wait_line(cache, line);
+  endtask
+
+  // the line of the same set as `line`, `index` apart (the specification's example)
+  function automatic line_t same_set_line(line_t line, int index);
+    line_t delta;
+    delta = line_t'(index);
+    return line ^ (delta << cfg.set_w) ^ delta;
+  endfunction
+
+  // Fixed latencies, no backpressure: for the directed tests.
+  function automatic void quiet_mesh(int latency);
+    cfg.lat_min = latency;
+    cfg.lat_max = latency;
+    cfg.snp_delay_min = 1;
+    cfg.snp_delay_max = 1;
+    cfg.home_in_stall_pct = 0;
+    cfg.crd_stall_pct = 0;
+    keep_done_log = 1;
+  endfunction

@@ -1,0 +1,91 @@
+// Inclusion: every line valid in a cache is in the snoop filter with its bit set
+`include "gha_defs.vh"
+
+module gha_tb_inclusion_check #(
+    parameter N_REQ = 16,
+    parameter SF_WAYS = 16,
+    parameter SF_SETS = 4096
+) (
+    input logic clk,
+    input logic rst_n
+);
+  import gha_tb_pkg::*;
+
+  localparam SET_W = $clog2(SF_SETS);
+  localparam TAG_W = `GHA_LINE_W - SET_W;
+  localparam REQ_W = $clog2(N_REQ);
+  localparam EN_W = 1 + TAG_W + N_REQ + 1 + REQ_W;
+  localparam EW = EN_W + `GHA_ECC_W;
+  localparam ROW_W = SF_WAYS * EW + SF_WAYS - 1;
+  localparam DEPTH = SF_SETS / `GHA_SF_BANKS;
+
+  typedef logic [ROW_W-1:0] row_t;
+
+  bit enable = 1;
+  longint checks;
+
+  function automatic row_t read_row(int bank, int row);
+    case (bank)
+      0: return gha_tb.u_dut.u_sf.g_bank[0].u_ram.u_shadow.rows[row];
+      1: return gha_tb.u_dut.u_sf.g_bank[1].u_ram.u_shadow.rows[row];
+      2: return gha_tb.u_dut.u_sf.g_bank[2].u_ram.u_shadow.rows[row];
+      default: return gha_tb.u_dut.u_sf.g_bank[3].u_ram.u_shadow.rows[row];
+    endcase
+  endfunction
+
+  function automatic void check_line(int cache, line_t line);
+    int set;
+    row_t value;
+    logic [TAG_W-1:0] tag;
+    set = set_of(line);
+    if (sf_wildcard_sets.exists(set)) return;
+    tag = TAG_W'(line >> SET_W);
+    value = read_row(set % `GHA_SF_BANKS, set / `GHA_SF_BANKS);
+    checks++;
+    for (int w = 0; w < SF_WAYS; w++) begin
+      logic [EW-1:0] way;
+      way = value[w*EW+:EW];
+      if (way[0] && way[1+:TAG_W] == tag && way[1+TAG_W+cache]) return;
+    end
+    tb_error($sformatf("inclusion: cache %0d holds line %h in %s, snoop filter set %0d has no entry with its bit",
+                       cache, line, state_name(state_of(cache, line)), set));
+  endfunction
+
+  function automatic void check_set(int set);
+    line_set_t lines;
+    if (!set_lines.exists(set)) return;
+    lines = set_lines[set];
+    foreach (lines[line]) begin
+      for (int r = 0; r < N_REQ; r++) if (state_of(r, line) != `GHA_ST_I) check_line(r, line);
+    end
+  endfunction
+
+  logic [3:0] bank_written;
+  logic [$clog2(DEPTH)-1:0] bank_row[4];
+
+  assign bank_written[0] = gha_tb.u_dut.u_sf.g_bank[0].u_ram.u_shadow.written;
+  assign bank_written[1] = gha_tb.u_dut.u_sf.g_bank[1].u_ram.u_shadow.written;
+  assign bank_written[2] = gha_tb.u_dut.u_sf.g_bank[2].u_ram.u_shadow.written;
+  assign bank_written[3] = gha_tb.u_dut.u_sf.g_bank[3].u_ram.u_shadow.written;
+  assign bank_row[0] = gha_tb.u_dut.u_sf.g_bank[0].u_ram.u_shadow.written_addr;
+  assign bank_row[1] = gha_tb.u_dut.u_sf.g_bank[1].u_ram.u_shadow.written_addr;
+  assign bank_row[2] = gha_tb.u_dut.u_sf.g_bank[2].u_ram.u_shadow.written_addr;
+  assign bank_row[3] = gha_tb.u_dut.u_sf.g_bank[3].u_ram.u_shadow.written_addr;
+
+  // Check after the edge, when rows and cache states have settled.
+  always @(negedge clk) begin
+    if (!rst_n || !enable) begin
+      newly_valid.delete();
+    end else begin
+      for (int b = 0; b < `GHA_SF_BANKS; b++) begin
+        if (bank_written[b]) check_set(int'(bank_row[b]) * `GHA_SF_BANKS + b);
+      end
+      while (newly_valid.size() > 0) begin
+        cache_line_t entry;
+        entry = newly_valid.pop_front();
+        if (state_of(entry.cache, entry.line) != `GHA_ST_I) check_line(entry.cache, entry.line);
+      end
+    end
+  end
+
+endmodule

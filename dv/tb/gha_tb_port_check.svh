@@ -1,0 +1,249 @@
+// Transaction checks at the home ports: nothing lost or duplicated,
+// same-line order, tracker ids not reused while live, latency figures
+
+  typedef struct {
+    logic [3:0] op;
+    line_t line;
+    longint arrival;
+    bit started;
+    logic [`GHA_HTID_W-1:0] htid;
+    bit htid_known;
+    int wrdata_beats;
+  } port_request_t;
+
+  class gha_tb_port_check;
+
+    // live requests keyed by {src, txn}
+    port_request_t live[int];
+    // live requests of each line, in port arrival order
+    int line_queue[line_t][$];
+    // request key holding each tracker id, -1 when free
+    int htid_holder[HTID_NUM];
+    // home-directed snoops waiting for their SnpResp, keyed by {htid, tgt}
+    int snoop_wait[int];
+    longint ar_time[HTID_NUM];
+    bit compdata_beat0[HTID_NUM];
+
+    // latency figures
+    longint max_issue_latency;
+    longint sum_issue_latency;
+    longint count_issue_latency;
+    longint max_handoff_latency;
+    longint request_count;
+
+    function new();
+      reset();
+    endfunction
+
+    function void reset();
+      live.delete();
+      line_queue.delete();
+      snoop_wait.delete();
+      for (int h = 0; h < HTID_NUM; h++) begin
+        htid_holder[h] = -1;
+        ar_time[h] = -1;
+        compdata_beat0[h] = 0;
+      end
+      max_issue_latency = 0;
+      sum_issue_latency = 0;
+      count_issue_latency = 0;
+      request_count = 0;
+    endfunction
+
+    function int key_of(int src, int txn);
+      return src * 256 + txn;
+    endfunction
+
+    function string key_name(int key);
+      return $sformatf("requester %0d txn %0d", key / 256, key % 256);
+    endfunction
+
+    function void note_issue_latency(longint latency);
+      if (latency > max_issue_latency) max_issue_latency = latency;
+      sum_issue_latency += latency;
+      count_issue_latency++;
+    endfunction
+
+    // request flit accepted by the home in cycle `when`
+    function void on_request(flit_t f, longint when);
+      int key;
+      port_request_t r;
+      key = key_of(f.src, f.txn);
+      if (live.exists(key)) begin
+        tb_error($sformatf("request from %s sent while the same txn id is live", key_name(key)));
+        return;
+      end
+      r.op = f.opcode;
+      r.line = f.addr[`GHA_ADDR_W-1:`GHA_OFFSET_W];
+      r.arrival = when;
+      r.started = 0;
+      r.htid = '0;
+      r.htid_known = 0;
+      r.wrdata_beats = 0;
+      live[key] = r;
+      line_queue[r.line].push_back(key);
+      request_count++;
+    endfunction
+
+    // first message of the home that names a request
+    function void start(int key, logic [`GHA_HTID_W-1:0] htid, longint when, bit is_snoop, string what);
+      int head;
+      if (!live.exists(key)) begin
+        tb_error($sformatf("%s names %s, which has no live request", what, key_name(key)));
+        return;
+      end
+      if (live[key].htid_known && live[key].htid != htid) begin
+        tb_error($sformatf("%s names %s with tracker %0d, earlier messages used tracker %0d",
+                           what, key_name(key), htid, live[key].htid));
+      end
+      if (!live[key].htid_known) begin
+        if (htid_holder[htid] >= 0 && htid_holder[htid] != key) begin
+          tb_error($sformatf("%s gives %s tracker %0d, still live for %s",
+                             what, key_name(key), htid, key_name(htid_holder[htid])));
+        end
+        htid_holder[htid] = key;
+        live[key].htid = htid;
+        live[key].htid_known = 1;
+      end
+      if (live[key].started) return;
+      live[key].started = 1;
+
+      // every earlier request of the line must have all its answers in
+      head = line_queue[live[key].line][0];
+      if (head != key) begin
+        tb_error($sformatf("%s starts %s (line %h, arrived cycle %0d) before %s, which arrived earlier, is done",
+                           what, key_name(key), live[key].line, live[key].arrival, key_name(head)));
+      end
+      if (is_snoop) note_issue_latency(when - live[key].arrival);
+    endfunction
+
+    function void finish(int key, string what);
+      if (!live.exists(key)) return;
+      if (!live[key].started) tb_error($sformatf("%s ends %s before any answer", what, key_name(key)));
+      if (live[key].htid_known && htid_holder[live[key].htid] == key) htid_holder[live[key].htid] = -1;
+      for (int i = 0; i < line_queue[live[key].line].size(); i++) begin
+        if (line_queue[live[key].line][i] == key) begin
+          line_queue[live[key].line].delete(i);
+          break;
+        end
+      end
+      if (line_queue[live[key].line].size() == 0) line_queue.delete(live[key].line);
+      live.delete(key);
+    endfunction
+
+    function bit is_read(logic [3:0] op);
+      return op == `GHA_REQ_READ_SHARED || op == `GHA_REQ_READ_UNIQUE || op == `GHA_REQ_UPGRADE;
+    endfunction
+
+    function void on_ar(logic [`GHA_HTID_W-1:0] id, longint when);
+      ar_time[id] = when;
+    endfunction
+
+    // outbound flit of the home seen on its port in cycle `when`
+    function void on_home_out(flit_t f, longint when);
+      int key;
+      int skey;
+      case (f.cls)
+        CLS_SNP: begin
+          if (f.tgt >= cfg.n_req) tb_error($sformatf("snoop to requester %0d, beyond the build", f.tgt));
+          skey = f.htid * 16 + f.tgt;
+          snoop_log.push_back('{when: when, opcode: f.opcode[2:0], tgt: int'(f.tgt),
+                                line: f.addr[`GHA_ADDR_W-1:`GHA_OFFSET_W], htid: f.htid,
+                                ack_to_req: f.ack_to_req, fwd_id: int'(f.fwd_id)});
+          if (f.opcode == `GHA_SNP_FWD_SHARED || f.opcode == `GHA_SNP_FWD_UNIQUE || f.ack_to_req) begin
+            start(key_of(f.fwd_id, f.fwd_txn), f.htid, when, 1, "snoop");
+          end
+          if (!f.ack_to_req) begin
+            if (snoop_wait.exists(skey)) begin
+              tb_error($sformatf("second snoop of tracker %0d to requester %0d before its SnpResp", f.htid, f.tgt));
+            end
+            snoop_wait[skey] = 1;
+          end
+        end
+        CLS_RSP: begin
+          key = key_of(f.tgt, f.txn);
+          start(key, f.htid, when, 0, "response");
+          if (!live.exists(key)) return;
+          case (f.opcode)
+            `GHA_RSP_COMP: begin
+              if (!is_read(live[key].op) || f.err == `GHA_ERR_PROTOCOL) finish(key, "Comp");
+            end
+            `GHA_RSP_COMP_STALE: begin
+              if (live[key].op != `GHA_REQ_WRITE_BACK) begin
+                tb_error($sformatf("CompStale for %s, which is no WriteBack", key_name(key)));
+              end
+              finish(key, "CompStale");
+            end
+            `GHA_RSP_DBID: begin
+              if (live[key].op != `GHA_REQ_WRITE_BACK && live[key].op != `GHA_REQ_WRITE_UNIQUE_FULL
+                  && live[key].op != `GHA_REQ_WRITE_UNIQUE_PTL) begin
+                tb_error($sformatf("DBIDResp for %s, which writes nothing", key_name(key)));
+              end
+            end
+            default: tb_error($sformatf("home sent response opcode %0d", f.opcode));
+          endcase
+        end
+        CLS_DAT: begin
+          key = key_of(f.tgt, f.txn);
+          if (f.opcode != `GHA_DAT_COMP_DATA) tb_error($sformatf("home sent data opcode %0d", f.opcode));
+          if (f.beat == 1'b0 && compdata_beat0[f.htid]) begin
+            tb_error($sformatf("CompData beat 0 of tracker %0d sent twice", f.htid));
+          end
+          if (f.beat == 1'b1 && !compdata_beat0[f.htid]) begin
+            tb_error($sformatf("CompData beat 1 of tracker %0d sent before beat 0", f.htid));
+          end
+          compdata_beat0[f.htid] = (f.beat == 1'b0);
+          start(key, f.htid, when, 0, "CompData");
+          if (live.exists(key) && !is_read(live[key].op)) begin
+            tb_error($sformatf("CompData for %s, which is no read", key_name(key)));
+          end
+          if (live.exists(key) && ar_time[f.htid] >= live[key].arrival && f.beat == 1'b0) begin
+            note_issue_latency(ar_time[f.htid] - live[key].arrival);
+            ar_time[f.htid] = -1;
+          end
+        end
+        default: ;
+      endcase
+    endfunction
+
+    // inbound response or data flit seen at the home port
+    function void on_home_in(flit_t f);
+      int skey;
+      if (f.cls == CLS_RSP) begin
+        if (f.opcode == `GHA_RSP_SNP_RESP) begin
+          skey = f.htid * 16 + f.src;
+          if (!snoop_wait.exists(skey)) begin
+            tb_error($sformatf("SnpResp from requester %0d for tracker %0d matches no snoop", f.src, f.htid));
+          end else begin
+            snoop_wait.delete(skey);
+          end
+        end else if (f.opcode == `GHA_RSP_COMP_ACK) begin
+          if (htid_holder[f.htid] < 0 || htid_holder[f.htid] / 256 != f.src) begin
+            tb_error($sformatf("CompAck from requester %0d for tracker %0d, which serves no read of it", f.src, f.htid));
+          end else begin
+            finish(htid_holder[f.htid], "CompAck");
+          end
+        end
+      end else if (f.cls == CLS_DAT && f.opcode == `GHA_DAT_WR_DATA) begin
+        int key;
+        key = htid_holder[f.htid];
+        if (key < 0 || key / 256 != f.src) begin
+          tb_error($sformatf("WrData from requester %0d for tracker %0d, which awaits no write of it", f.src, f.htid));
+        end else begin
+          live[key].wrdata_beats++;
+          if (live[key].op == `GHA_REQ_WRITE_BACK && live[key].wrdata_beats == 2) finish(key, "WrData");
+        end
+      end
+    endfunction
+
+    function void final_check();
+      foreach (live[key]) begin
+        tb_error($sformatf("%s (opcode %0d, line %h, arrived cycle %0d) never completed at the port",
+                           key_name(key), live[key].op, live[key].line, live[key].arrival));
+      end
+      foreach (snoop_wait[skey]) begin
+        tb_error($sformatf("snoop of tracker %0d to requester %0d never answered", skey / 16, skey % 16));
+      end
+    endfunction
+
+  endclass
