@@ -14,6 +14,7 @@ SIM_ELAB ?= poppy elab
 ELAB_CHECK ?= gatesyn lint --rules chip --no-latches
 ELAB_TOP = --top
 ELAB_FILELIST = -f
+ELAB_TRUSTED = --ours
 
 # synthesis, layout and equivalence
 SYNTH ?= gatesyn
