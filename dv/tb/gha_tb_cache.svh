@@ -617,7 +617,12 @@
               release_request(line);
             end
             `GHA_REQ_CLEAN_SHARED, `GHA_REQ_CLEAN_INVALID: release_request(line);
-            default: tb_error($sformatf("%s got Comp for its WriteBack of line %h", name(), line));
+            `GHA_REQ_WRITE_BACK: tb_error($sformatf("%s got Comp for its WriteBack of line %h", name(), line));
+            default: begin
+              // illegal opcodes and DomainExit end with an error Comp
+              pending[line].err = f.err;
+              release_request(line);
+            end
           endcase
         end
         `GHA_RSP_COMP_STALE: begin

@@ -43,6 +43,7 @@ module gha_tb_test;
     write_line(2, read_bad);
 
     // write error on a WriteUnique: Comp carries err DATA
+    gha_tb.u_apb.write(REG_ERR_STATUS, 32'h3);
     unchecked[write_bad] = 1'b1;
     do_write_unique(3, write_bad, 1);
     wait_line(3, write_bad);

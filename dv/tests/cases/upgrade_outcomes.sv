@@ -11,7 +11,7 @@ module gha_tb_test;
     quiet_mesh(4);
     wait_ready();
 
-    // R a sharer among others: SnpInv to P - R with acks to R, Comp grants E
+    // R a sharer among others: SnpInv to P - R with acks to R, Comp grants M
     write_line(0, line);
     read_line(1, line);
     read_line(2, line);
@@ -19,7 +19,7 @@ module gha_tb_test;
     write_line(1, line);
     done = last_done(1, line);
     expect_equal("sharer: no data", done.had_data, 0);
-    expect_equal("sharer: grant E", done.grant, `GHA_ST_E);
+    expect_equal("sharer: grant M", done.grant, `GHA_ST_M);
     expect_equal("sharer: ack_cnt", done.ack_cnt, 2);
     expect_equal("sharer: SnpInv to the owner in O", snoops_seen(line, `GHA_SNP_INV, 0, 1), 1);
     expect_equal("sharer: SnpInv to the other sharer", snoops_seen(line, `GHA_SNP_INV, 2, 1), 1);
