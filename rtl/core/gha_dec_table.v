@@ -195,7 +195,7 @@ module gha_dec_table #(
   wire ru_fwd = f_fwd && read_unique;
   wire ack_to_req = f_fwd || f_ru_mem || f_upg;
   wire first_valid = (f_fwd || f_cs_snp
-      || ((f_wu && op_wup) || f_ci_snp || recall_holds || victim_snoop) && snoop_owner_valid);
+      || (((f_wu && op_wup) || f_ci_snp || recall_holds || victim_snoop) && snoop_owner_valid));
   wire inv_row = ru_fwd || f_ru_mem || f_upg || (f_wu && ent_valid) || f_ci_snp || recall_holds
       || victim_snoop;
   wire [N_REQ-1:0] exclude = (ack_to_req ? req_bit : {N_REQ{1'b0}})

@@ -17,7 +17,7 @@ function [6:0] gha_secded_column;
       for (value = 1; value < 128; value = value + 1) begin
         ones = 0;
         for (bit_index = 0; bit_index < 7; bit_index = bit_index + 1) begin
-          ones = ones + ((value >> bit_index) & 1);
+          ones = ones + value[bit_index];
         end
         if (ones == weight) begin
           if (found == index) begin
