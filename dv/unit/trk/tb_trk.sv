@@ -1,0 +1,1602 @@
+// Unit testbench of the tracker: pipeline driver, completion BFMs and an independent tracker model
+`include "gha_defs.vh"
+
+module tb_trk;
+
+`ifdef TB_LARGE
+  localparam N_REQ = 16;
+  localparam N_TRK = 128;
+  localparam N_RD = 96;
+  localparam SF_WAYS = 16;
+  localparam SF_SETS = 4096;
+`else
+  localparam N_REQ = 4;
+  localparam N_TRK = 32;
+  localparam N_RD = 24;
+  localparam SF_WAYS = 8;
+  localparam SF_SETS = 1024;
+`endif
+
+  localparam REQ_W = $clog2(N_REQ);
+  localparam TRK_W = $clog2(N_TRK);
+  localparam SET_W = $clog2(SF_SETS);
+  localparam WAY_W = $clog2(SF_WAYS);
+  localparam LINE_W = `GHA_LINE_W;
+  localparam RC_BASE = N_REQ;
+  localparam SH_BASE = N_REQ + 4;
+
+  // lines of the test, few enough to collide
+  localparam N_LINES = 14;
+  localparam FREE_LIMIT = 64;
+  localparam DONE_LIMIT = 4000;
+
+  // flows chosen by the decision model
+  localparam F_NONE = 0;
+  localparam F_MEM = 1;
+  localparam F_FWD = 2;
+  localparam F_WB = 3;
+  localparam F_WUF = 4;
+  localparam F_PTL = 5;
+  localparam F_CLEAN = 6;
+  localparam F_EVICT = 7;
+  localparam F_RECALL = 8;
+  localparam F_RETRY = 9;
+  localparam F_WILD = 10;
+
+  logic clk;
+  logic rst_n;
+
+  // DUT ports
+  logic s2_valid;
+  logic [`GHA_OP_TYPE_W-1:0] s2_type;
+  logic [TRK_W-1:0] s2_trk;
+  logic [TRK_W-1:0] s2_trk2;
+  logic [LINE_W-1:0] s2_line;
+  logic [SET_W-1:0] s2_set;
+  logic [`GHA_REQ_OP_W-1:0] s2_opcode;
+  logic [REQ_W-1:0] s2_src;
+  logic [`GHA_TXN_W-1:0] s2_txn_id;
+  logic [`GHA_QOS_W-1:0] s2_qos;
+  wire [TRK_W-1:0] s2_alloc_trk;
+  wire [N_REQ-1:0] trk_can_alloc;
+  wire s3_chained;
+  logic s4_valid;
+  logic [`GHA_OP_TYPE_W-1:0] s4_type;
+  logic [TRK_W-1:0] s4_trk;
+  logic [TRK_W-1:0] s4_trk2;
+  logic [SET_W-1:0] s4_set;
+  wire [SF_WAYS-1:0] s4_busy_ways;
+  wire [SF_WAYS-1:0] s4_reserved_ways;
+  wire s5_a_kind_recall;
+  wire [`GHA_REQ_OP_W-1:0] s5_a_opcode;
+  wire [REQ_W-1:0] s5_a_src;
+  wire [`GHA_TXN_W-1:0] s5_a_txn_id;
+  wire s5_a_way_valid;
+  wire [WAY_W-1:0] s5_a_way;
+  wire s5_a_from_buf;
+  wire s5_a_pass_dirty;
+  wire s5_a_rd_issued;
+  wire s5_a_wildcard_done;
+  wire [TRK_W-1:0] s5_a_miss_trk;
+  wire [TRK_W-1:0] s5_a_recall_trk;
+  wire s5_b_kind_recall;
+  wire [WAY_W-1:0] s5_b_way;
+  wire [`GHA_REQ_OP_W-1:0] s5_b_opcode;
+  wire [REQ_W-1:0] s5_b_src;
+  wire [`GHA_TXN_W-1:0] s5_b_txn_id;
+  wire s5_b_rd_issued;
+  wire s5_b_wildcard_done;
+  wire rc_avail;
+  wire [TRK_W-1:0] rc_trk;
+  logic upd_valid;
+  logic [TRK_W-1:0] upd_trk;
+  logic upd_way_valid;
+  logic [WAY_W-1:0] upd_way;
+  logic upd_ack_pend;
+  logic upd_wrdata_pend;
+  logic upd_rd_issued;
+  logic upd_snp_pend;
+  logic upd_final_pend;
+  logic upd_fill_pend;
+  logic upd_retry_pend;
+  logic upd_wildcard;
+  logic upd_comp_deferred;
+  logic upd_compdata;
+  logic [`GHA_STATE_W-1:0] upd_dat_state;
+  logic [`GHA_ACKCNT_W-1:0] upd_ack_cnt;
+  logic [`GHA_ERR_W-1:0] upd_err;
+  logic upd_fwd;
+  logic upd_rsp_now;
+  logic upd_done_now;
+  logic head_done_valid;
+  logic [TRK_W-1:0] head_done_trk;
+  logic rc_alloc;
+  logic [LINE_W-1:0] rc_line;
+  logic [SET_W-1:0] rc_set;
+  logic [WAY_W-1:0] rc_way;
+  logic [TRK_W-1:0] rc_miss_trk;
+  logic rc_snp_sent;
+  logic rc_chain;
+  logic fill_done_valid;
+  logic [TRK_W-1:0] fill_miss_trk;
+  logic [TRK_W-1:0] fill_recall_trk;
+  logic snp_done_valid;
+  logic [TRK_W-1:0] snp_done_trk;
+  logic snp_done_from_buf;
+  logic snp_done_pass_dirty;
+  logic snp_done_with_data;
+  logic ack_valid;
+  logic [TRK_W-1:0] ack_trk;
+  logic wrdata_done_valid;
+  logic [TRK_W-1:0] wrdata_done_trk;
+  logic snpdata_done_valid;
+  logic [TRK_W-1:0] snpdata_done_trk;
+  logic dat_poison;
+  wire slot_clear_valid;
+  wire [TRK_W-1:0] slot_clear_trk;
+  wire [N_TRK-1:0] expect_wrdata;
+  wire [N_TRK-1:0] expect_snpdata;
+  logic rd_done_valid;
+  logic [TRK_W-1:0] rd_done_trk;
+  logic rd_done_err;
+  logic wr_done_valid;
+  logic [TRK_W-1:0] wr_done_trk;
+  logic wr_done_err;
+  wire mw_valid;
+  wire [TRK_W-1:0] mw_trk;
+  wire [LINE_W-1:0] mw_line;
+  wire mw_masked;
+  logic mw_ready;
+  logic rsp_sent_valid;
+  logic [TRK_W-1:0] rsp_sent_trk;
+  logic dat_sent_valid;
+  logic [TRK_W-1:0] dat_sent_trk;
+  wire egr2_valid;
+  wire [`GHA_EGR_KIND_W-1:0] egr2_kind;
+  wire [TRK_W-1:0] egr2_trk;
+  wire [REQ_W-1:0] egr2_tgt;
+  wire [`GHA_TXN_W-1:0] egr2_txn_id;
+  wire [`GHA_STATE_W-1:0] egr2_state;
+  wire [`GHA_ACKCNT_W-1:0] egr2_ack_cnt;
+  wire egr2_fwd;
+  wire [`GHA_ERR_W-1:0] egr2_err;
+  logic egr2_ready;
+  wire hf_valid;
+  wire [`GHA_OP_TYPE_W-1:0] hf_type;
+  wire [TRK_W-1:0] hf_trk;
+  wire [TRK_W-1:0] hf_trk2;
+  wire [LINE_W-1:0] hf_line;
+  wire [SET_W-1:0] hf_set;
+  logic hf_grant;
+  wire wake_valid;
+  wire [TRK_W-1:0] wake_trk;
+  wire [LINE_W-1:0] wake_line;
+  wire [SET_W-1:0] wake_set;
+  logic wake_grant;
+  wire rc_done_valid;
+  wire [TRK_W-1:0] rc_done_recall_trk;
+  wire [TRK_W-1:0] rc_done_miss_trk;
+  wire [LINE_W-1:0] rc_done_line;
+  wire [SET_W-1:0] rc_done_set;
+  wire retry_valid;
+  wire [TRK_W-1:0] retry_trk;
+  wire [LINE_W-1:0] retry_line;
+  wire [SET_W-1:0] retry_set;
+  wire [TRK_W:0] occupancy;
+  wire err_valid;
+  wire [`GHA_ERRC_W-1:0] err_class;
+  wire [REQ_W-1:0] err_src;
+  wire [LINE_W-1:0] err_line;
+  wire evt_append;
+  wire evt_handoff;
+
+  gha_trk #(
+      .N_REQ(N_REQ),
+      .N_TRK(N_TRK),
+      .N_RD(N_RD),
+      .SF_WAYS(SF_WAYS),
+      .SF_SETS(SF_SETS)
+  ) dut (
+      .clk(clk),
+      .rst_n(rst_n),
+      .s2_valid(s2_valid),
+      .s2_type(s2_type),
+      .s2_trk(s2_trk),
+      .s2_trk2(s2_trk2),
+      .s2_line(s2_line),
+      .s2_set(s2_set),
+      .s2_opcode(s2_opcode),
+      .s2_src(s2_src),
+      .s2_txn_id(s2_txn_id),
+      .s2_qos(s2_qos),
+      .s2_alloc_trk(s2_alloc_trk),
+      .trk_can_alloc(trk_can_alloc),
+      .s3_chained(s3_chained),
+      .s4_valid(s4_valid),
+      .s4_type(s4_type),
+      .s4_trk(s4_trk),
+      .s4_trk2(s4_trk2),
+      .s4_set(s4_set),
+      .s4_busy_ways(s4_busy_ways),
+      .s4_reserved_ways(s4_reserved_ways),
+      .s5_a_kind_recall(s5_a_kind_recall),
+      .s5_a_opcode(s5_a_opcode),
+      .s5_a_src(s5_a_src),
+      .s5_a_txn_id(s5_a_txn_id),
+      .s5_a_way_valid(s5_a_way_valid),
+      .s5_a_way(s5_a_way),
+      .s5_a_from_buf(s5_a_from_buf),
+      .s5_a_pass_dirty(s5_a_pass_dirty),
+      .s5_a_rd_issued(s5_a_rd_issued),
+      .s5_a_wildcard_done(s5_a_wildcard_done),
+      .s5_a_miss_trk(s5_a_miss_trk),
+      .s5_a_recall_trk(s5_a_recall_trk),
+      .s5_b_kind_recall(s5_b_kind_recall),
+      .s5_b_way(s5_b_way),
+      .s5_b_opcode(s5_b_opcode),
+      .s5_b_src(s5_b_src),
+      .s5_b_txn_id(s5_b_txn_id),
+      .s5_b_rd_issued(s5_b_rd_issued),
+      .s5_b_wildcard_done(s5_b_wildcard_done),
+      .rc_avail(rc_avail),
+      .rc_trk(rc_trk),
+      .upd_valid(upd_valid),
+      .upd_trk(upd_trk),
+      .upd_way_valid(upd_way_valid),
+      .upd_way(upd_way),
+      .upd_ack_pend(upd_ack_pend),
+      .upd_wrdata_pend(upd_wrdata_pend),
+      .upd_rd_issued(upd_rd_issued),
+      .upd_snp_pend(upd_snp_pend),
+      .upd_final_pend(upd_final_pend),
+      .upd_fill_pend(upd_fill_pend),
+      .upd_retry_pend(upd_retry_pend),
+      .upd_wildcard(upd_wildcard),
+      .upd_comp_deferred(upd_comp_deferred),
+      .upd_compdata(upd_compdata),
+      .upd_dat_state(upd_dat_state),
+      .upd_ack_cnt(upd_ack_cnt),
+      .upd_err(upd_err),
+      .upd_fwd(upd_fwd),
+      .upd_rsp_now(upd_rsp_now),
+      .upd_done_now(upd_done_now),
+      .head_done_valid(head_done_valid),
+      .head_done_trk(head_done_trk),
+      .rc_alloc(rc_alloc),
+      .rc_line(rc_line),
+      .rc_set(rc_set),
+      .rc_way(rc_way),
+      .rc_miss_trk(rc_miss_trk),
+      .rc_snp_sent(rc_snp_sent),
+      .rc_chain(rc_chain),
+      .fill_done_valid(fill_done_valid),
+      .fill_miss_trk(fill_miss_trk),
+      .fill_recall_trk(fill_recall_trk),
+      .snp_done_valid(snp_done_valid),
+      .snp_done_trk(snp_done_trk),
+      .snp_done_from_buf(snp_done_from_buf),
+      .snp_done_pass_dirty(snp_done_pass_dirty),
+      .snp_done_with_data(snp_done_with_data),
+      .ack_valid(ack_valid),
+      .ack_trk(ack_trk),
+      .wrdata_done_valid(wrdata_done_valid),
+      .wrdata_done_trk(wrdata_done_trk),
+      .snpdata_done_valid(snpdata_done_valid),
+      .snpdata_done_trk(snpdata_done_trk),
+      .dat_poison(dat_poison),
+      .slot_clear_valid(slot_clear_valid),
+      .slot_clear_trk(slot_clear_trk),
+      .expect_wrdata(expect_wrdata),
+      .expect_snpdata(expect_snpdata),
+      .rd_done_valid(rd_done_valid),
+      .rd_done_trk(rd_done_trk),
+      .rd_done_err(rd_done_err),
+      .wr_done_valid(wr_done_valid),
+      .wr_done_trk(wr_done_trk),
+      .wr_done_err(wr_done_err),
+      .mw_valid(mw_valid),
+      .mw_trk(mw_trk),
+      .mw_line(mw_line),
+      .mw_masked(mw_masked),
+      .mw_ready(mw_ready),
+      .rsp_sent_valid(rsp_sent_valid),
+      .rsp_sent_trk(rsp_sent_trk),
+      .dat_sent_valid(dat_sent_valid),
+      .dat_sent_trk(dat_sent_trk),
+      .egr2_valid(egr2_valid),
+      .egr2_kind(egr2_kind),
+      .egr2_trk(egr2_trk),
+      .egr2_tgt(egr2_tgt),
+      .egr2_txn_id(egr2_txn_id),
+      .egr2_state(egr2_state),
+      .egr2_ack_cnt(egr2_ack_cnt),
+      .egr2_fwd(egr2_fwd),
+      .egr2_err(egr2_err),
+      .egr2_ready(egr2_ready),
+      .hf_valid(hf_valid),
+      .hf_type(hf_type),
+      .hf_trk(hf_trk),
+      .hf_trk2(hf_trk2),
+      .hf_line(hf_line),
+      .hf_set(hf_set),
+      .hf_grant(hf_grant),
+      .wake_valid(wake_valid),
+      .wake_trk(wake_trk),
+      .wake_line(wake_line),
+      .wake_set(wake_set),
+      .wake_grant(wake_grant),
+      .rc_done_valid(rc_done_valid),
+      .rc_done_recall_trk(rc_done_recall_trk),
+      .rc_done_miss_trk(rc_done_miss_trk),
+      .rc_done_line(rc_done_line),
+      .rc_done_set(rc_done_set),
+      .retry_valid(retry_valid),
+      .retry_trk(retry_trk),
+      .retry_line(retry_line),
+      .retry_set(retry_set),
+      .occupancy(occupancy),
+      .err_valid(err_valid),
+      .err_class(err_class),
+      .err_src(err_src),
+      .err_line(err_line),
+      .evt_append(evt_append),
+      .evt_handoff(evt_handoff)
+  );
+
+  initial clk = 1'b0;
+  always #5 clk = ~clk;
+
+  // ------------------------------------------------------------------
+  // test settings
+  int seed;
+  int n_requests;
+  int p_block;  // percent of cycles with S1 blocked
+  int p_recall;  // percent of memory reads that recall a victim
+  int p_retry;  // percent of reads that wait for a retry
+  int p_ready;  // percent of cycles with mw_ready and egr2_ready
+  int max_delay;
+  int rc_delay;
+  longint snp_force_cycle;
+  int do_sweep;
+  int min_shared_recalls;
+  bit sweep_mode;
+  int errors;
+  longint cycle;
+
+  // lines: test lines first, victim lines after them
+  logic [LINE_W-1:0] line_of[N_LINES];
+  logic [SET_W-1:0] set_of[N_LINES];
+
+  // ------------------------------------------------------------------
+  // pipeline ops
+  typedef struct {
+    bit valid;
+    int typ;
+    int trk;
+    int trk2;
+    int lid;
+    int src;
+    int opcode;
+    int txn;
+    int req;
+    bit chained;
+  } op_t;
+
+  op_t s1_op;
+  op_t p2;
+  op_t p3;
+  op_t p4;
+  op_t p5;
+
+  // request source, in arrival order
+  typedef struct {
+    int req;
+    int lid;
+    int src;
+    int opcode;
+    int txn;
+    longint due;
+  } req_t;
+
+  req_t arrivals[$];
+  int req_done[int];
+  int req_trk[int];
+  int reqs_issued;
+  int reqs_finished;
+
+  // ------------------------------------------------------------------
+  // tracker model
+  bit m_busy[N_TRK];
+  int m_lid[N_TRK];
+  int m_src[N_TRK];
+  int m_opcode[N_TRK];
+  int m_txn[N_TRK];
+  int m_req[N_TRK];
+  bit m_recall[N_TRK];
+  int m_miss[N_TRK];
+  int m_flow[N_TRK];
+  bit m_started[N_TRK];
+  bit m_released[N_TRK];
+  bit m_decided[N_TRK];
+  longint m_free_cycle[N_TRK];
+  longint m_ready_cycle[N_TRK];
+  int m_way[N_TRK];
+  bit m_way_valid[N_TRK];
+
+  bit m_snp_pend[N_TRK];
+  bit m_ack_pend[N_TRK];
+  bit m_ack_flow[N_TRK];
+  bit m_final_pend[N_TRK];
+  bit m_hf_wait[N_TRK];
+  bit m_wrdata_pend[N_TRK];
+  bit m_rd_pend[N_TRK];
+  bit m_with_data[N_TRK];
+  bit m_snpdata_pend[N_TRK];
+  bit m_mw_need[N_TRK];
+  bit m_mw_masked[N_TRK];
+  bit m_wr_pend[N_TRK];
+  bit m_comp_def[N_TRK];
+  bit m_compdata[N_TRK];
+  bit m_fill_pend[N_TRK];
+  bit m_rc_done_due[N_TRK];
+  bit m_retry_due[N_TRK];
+  bit m_retry_wait[N_TRK];
+  bit m_wild[N_TRK];
+  bit m_wild_done[N_TRK];
+  int m_rsp_owed[N_TRK];
+  int m_dat_owed[N_TRK];
+  int m_state[N_TRK];
+  int m_ack_cnt[N_TRK];
+
+  // event due cycles, 0 when none
+  longint t_snp[N_TRK];
+  longint t_ack[N_TRK];
+  longint t_rd[N_TRK];
+  longint t_wrdata[N_TRK];
+  longint t_snpdata[N_TRK];
+  longint t_wr[N_TRK];
+  longint t_rsp[N_TRK];
+  longint t_rsp2[N_TRK];
+  longint t_dat[N_TRK];
+
+  // same-line chains in arrival order
+  int chain_q[N_LINES][$];
+  int hf_q[$];
+  int wake_q[$];
+  int fill_q[$];
+  int retry_q[$];
+  int rc_wake_trk;
+  longint rc_wake_cycle;
+
+  // sweep bookkeeping
+  longint ack_force_cycle;
+  int ack_force_trk;
+  int sweep_head_flow;
+  bit m_ack_manual[N_TRK];
+  longint hf_due_cycle[N_TRK];
+  int handoff_same_cycle;
+  int handoff_checked;
+  int n_append;
+  int n_append_closing;
+  int n_wake;
+  int n_handoff;
+  int n_handoff_recall;
+  int n_rc_linked;
+  int n_rc_alone;
+  int n_reserved;
+  int n_rc_shared;
+  int n_final;
+
+  function automatic int rnd(int lo, int hi);
+    return lo + ($urandom % (hi - lo + 1));
+  endfunction
+
+  function automatic bit chance(int pct);
+    return ($urandom % 100) < pct;
+  endfunction
+
+  task automatic fail(string msg);
+    errors++;
+    $error("[%0d] %s", cycle, msg);
+    if (errors > 20) begin
+      $display("too many errors");
+      $finish;
+    end
+  endtask
+
+  // ------------------------------------------------------------------
+  // model helpers
+
+  function automatic bit model_ready(int t);
+    return m_busy[t] && m_decided[t] && !m_snp_pend[t] && !m_ack_pend[t] && !m_final_pend[t] &&
+        !m_hf_wait[t] && !m_wrdata_pend[t] && !m_rd_pend[t] && !m_snpdata_pend[t] && !m_mw_need[t] &&
+        !m_wr_pend[t] && !m_comp_def[t] && !m_compdata[t] && !m_fill_pend[t] && (m_rsp_owed[t] == 0) &&
+        (m_dat_owed[t] == 0) && !m_rc_done_due[t] && !m_retry_due[t] && !m_retry_wait[t] &&
+        !(m_wild[t] && !m_wild_done[t]);
+  endfunction
+
+  // position of t in its chain, -1 if absent
+  function automatic int chain_pos(int t);
+    int l = m_lid[t];
+    for (int i = 0; i < chain_q[l].size(); i++) begin
+      if (chain_q[l][i] == t) return i;
+    end
+    return -1;
+  endfunction
+
+  // first member behind t that has not started
+  function automatic int successor(int t);
+    int l = m_lid[t];
+    int p = chain_pos(t);
+    if (p < 0) return -1;
+    for (int i = p + 1; i < chain_q[l].size(); i++) begin
+      if (!m_started[chain_q[l][i]]) return chain_q[l][i];
+      else return -1;
+    end
+    return -1;
+  endfunction
+
+  // A member may start when every member ahead of it has ended or handed off.
+  task automatic model_start(int t, string how);
+    int l = m_lid[t];
+    int p = chain_pos(t);
+    if (p < 0) begin
+      fail($sformatf("%s: tracker %0d starts but is in no chain", how, t));
+      return;
+    end
+    if (m_started[t]) fail($sformatf("%s: tracker %0d started twice", how, t));
+    for (int i = 0; i < p; i++) begin
+      int a = chain_q[l][i];
+      if (!m_started[a]) fail($sformatf("%s: tracker %0d starts ahead of older %0d", how, t, a));
+      else if (!m_released[a] && !model_ready(a))
+        fail($sformatf("%s: tracker %0d starts while %0d still holds the line", how, t, a));
+    end
+    m_started[t] = 1'b1;
+  endtask
+
+  // ------------------------------------------------------------------
+  // decision model at S5
+  task automatic clear_s5_outputs();
+    upd_valid = 1'b0;
+    upd_trk = '0;
+    upd_way_valid = 1'b0;
+    upd_way = '0;
+    upd_ack_pend = 1'b0;
+    upd_wrdata_pend = 1'b0;
+    upd_rd_issued = 1'b0;
+    upd_snp_pend = 1'b0;
+    upd_final_pend = 1'b0;
+    upd_fill_pend = 1'b0;
+    upd_retry_pend = 1'b0;
+    upd_wildcard = 1'b0;
+    upd_comp_deferred = 1'b0;
+    upd_compdata = 1'b0;
+    upd_dat_state = '0;
+    upd_ack_cnt = '0;
+    upd_err = '0;
+    upd_fwd = 1'b0;
+    upd_rsp_now = 1'b0;
+    upd_done_now = 1'b0;
+    head_done_valid = 1'b0;
+    head_done_trk = '0;
+    rc_alloc = 1'b0;
+    rc_line = '0;
+    rc_set = '0;
+    rc_way = '0;
+    rc_miss_trk = '0;
+    rc_snp_sent = 1'b0;
+    rc_chain = 1'b0;
+    fill_done_valid = 1'b0;
+    fill_miss_trk = '0;
+    fill_recall_trk = '0;
+  endtask
+
+  // first live member: started, not handed off, and still holding the line
+  function automatic int first_live(int v);
+    for (int i = 0; i < chain_q[v].size(); i++) begin
+      int a = chain_q[v][i];
+      if (m_started[a] && !m_released[a]) return model_ready(a) ? -2 : i;
+    end
+    return -1;
+  endfunction
+
+  function automatic bit recall_on_line(int v);
+    for (int i = 0; i < chain_q[v].size(); i++) if (m_recall[chain_q[v][i]]) return 1'b1;
+    return 1'b0;
+  endfunction
+
+  // The victim is the other line of the miss's set. It is in the filter,
+  // so a line whose head is itself a miss waiting for its fill is not one.
+  function automatic int pick_victim(bit busy_line, int miss_lid);
+    int v = miss_lid ^ 1;
+    int f = first_live(v);
+    if (recall_on_line(v)) return -1;
+    if (!busy_line && chain_q[v].size() == 0) return v;
+    if (busy_line && f >= 0 && !m_fill_pend[chain_q[v][f]]) return v;
+    return -1;
+  endfunction
+
+  task automatic decide(int t, int force_flow);
+    int flow = force_flow;
+    int op = m_opcode[t];
+    if (m_recall[t]) flow = F_RECALL;
+    else if (sweep_mode && m_req[t] == 1000) begin
+      flow = sweep_head_flow;
+      m_ack_manual[t] = 1'b1;
+    end else if (flow == F_NONE) begin
+      case (op)
+        `GHA_REQ_READ_SHARED, `GHA_REQ_READ_UNIQUE: begin
+          if (!sweep_mode && !m_wild_done[t] && chance(p_retry)) flow = chance(50) ? F_RETRY : F_WILD;
+          else flow = chance(50) ? F_MEM : F_FWD;
+        end
+        `GHA_REQ_WRITE_BACK: flow = F_WB;
+        `GHA_REQ_WRITE_UNIQUE_FULL: flow = F_WUF;
+        `GHA_REQ_WRITE_UNIQUE_PTL: flow = F_PTL;
+        `GHA_REQ_CLEAN_SHARED: flow = F_CLEAN;
+        default: flow = F_EVICT;
+      endcase
+    end
+    m_flow[t] = flow;
+    m_decided[t] = 1'b1;
+    upd_valid = 1'b1;
+    upd_trk = t[TRK_W-1:0];
+    upd_way_valid = 1'b1;
+    upd_way = m_lid[t] % SF_WAYS;
+    m_way[t] = m_lid[t] % SF_WAYS;
+    m_way_valid[t] = 1'b1;
+    m_ack_flow[t] = (flow == F_MEM) || (flow == F_FWD);
+    case (flow)
+      F_MEM: begin
+        upd_rd_issued = 1'b1;
+        upd_compdata = 1'b1;
+        upd_ack_pend = 1'b1;
+        upd_dat_state = `GHA_ST_E;
+        upd_ack_cnt = rnd(0, 3);
+        m_rd_pend[t] = 1'b1;
+        m_compdata[t] = 1'b1;
+        m_ack_pend[t] = 1'b1;
+        m_state[t] = `GHA_ST_E;
+        m_ack_cnt[t] = upd_ack_cnt;
+        t_rd[t] = cycle + rnd(3, max_delay);
+        // recall of a victim for this miss
+        if (!sweep_mode && chance(p_recall) && rc_avail && rc_wake_cycle < cycle) begin
+          bit chained = chance(40);
+          // a victim seen busy whose chain is gone by S5
+          bit gone = !chained && chance(20);
+          int v = pick_victim(chained, m_lid[t]);
+          int r = rc_trk;
+          if (v >= 0) begin
+            chained = chained || gone;
+            if (m_busy[r]) fail($sformatf("recall tracker %0d offered while busy", r));
+            if (!(r >= RC_BASE && r < RC_BASE + 4)) begin
+              n_rc_shared++;
+              for (int k = RC_BASE; k < RC_BASE + 4; k++) begin
+                if (!m_busy[k] && m_free_cycle[k] < cycle - 2)
+                  fail($sformatf("recall took shared %0d while recall entry %0d was idle", r, k));
+              end
+            end
+            rc_alloc = 1'b1;
+            rc_line = line_of[v];
+            rc_set = set_of[v];
+            rc_way = upd_way + 1;
+            rc_miss_trk = t[TRK_W-1:0];
+            rc_snp_sent = !chained;
+            rc_chain = chained;
+            upd_fill_pend = 1'b1;
+            m_fill_pend[t] = 1'b1;
+            m_busy[r] = 1'b1;
+            m_lid[r] = v;
+            m_recall[r] = 1'b1;
+            m_miss[r] = t;
+            m_flow[r] = F_RECALL;
+            m_released[r] = 1'b0;
+            m_fill_pend[r] = 1'b1;
+            m_way_valid[r] = 1'b0;
+            m_ack_flow[r] = 1'b0;
+            m_with_data[r] = 1'b0;
+            m_mw_masked[r] = 1'b0;
+            m_ack_manual[r] = 1'b0;
+            if (chained) begin
+              // linked behind the first live member, decided when woken
+              int f = first_live(v);
+              m_decided[r] = 1'b0;
+              m_started[r] = 1'b0;
+              if (f >= 0) begin
+                chain_q[v].insert(f + 1, r);
+                n_rc_linked++;
+              end else begin
+                n_rc_alone++;
+                chain_q[v].push_back(r);
+                rc_wake_trk = r;
+                rc_wake_cycle = cycle + 1;
+              end
+            end else begin
+              m_decided[r] = 1'b1;
+              m_started[r] = 1'b1;
+              m_snp_pend[r] = 1'b1;
+              m_rc_done_due[r] = 1'b1;
+              m_with_data[r] = chance(50);
+              m_snpdata_pend[r] = m_with_data[r];
+              m_mw_need[r] = m_with_data[r];
+              t_snp[r] = cycle + rnd(4, rc_delay);
+              if (m_with_data[r]) t_snpdata[r] = cycle + rnd(4, rc_delay);
+              chain_q[v].push_back(r);
+            end
+          end
+        end
+      end
+      F_FWD: begin
+        upd_snp_pend = 1'b1;
+        upd_ack_pend = 1'b1;
+        upd_final_pend = 1'b1;
+        upd_rsp_now = 1'b1;
+        upd_fwd = 1'b1;
+        m_snp_pend[t] = 1'b1;
+        m_ack_pend[t] = 1'b1;
+        m_final_pend[t] = 1'b1;
+        m_rsp_owed[t]++;
+        t_rsp[t] = cycle + rnd(1, 6);
+        t_snp[t] = cycle + rnd(4, max_delay);
+      end
+      F_WB: begin
+        upd_wrdata_pend = 1'b1;
+        upd_rsp_now = 1'b1;
+        m_wrdata_pend[t] = 1'b1;
+        m_mw_need[t] = 1'b1;
+        m_rsp_owed[t]++;
+        t_rsp[t] = cycle + rnd(1, 6);
+      end
+      F_WUF, F_PTL: begin
+        upd_snp_pend = 1'b1;
+        upd_wrdata_pend = 1'b1;
+        upd_rsp_now = 1'b1;
+        upd_comp_deferred = 1'b1;
+        upd_final_pend = 1'b1;
+        m_snp_pend[t] = 1'b1;
+        m_wrdata_pend[t] = 1'b1;
+        m_final_pend[t] = 1'b1;
+        m_comp_def[t] = 1'b1;
+        m_mw_need[t] = 1'b1;
+        m_rsp_owed[t]++;
+        m_state[t] = 0;
+        m_ack_cnt[t] = 0;
+        t_rsp[t] = cycle + rnd(1, 6);
+        t_snp[t] = cycle + rnd(4, max_delay);
+        if (flow == F_PTL) begin
+          m_with_data[t] = chance(50);
+          m_snpdata_pend[t] = m_with_data[t];
+          m_mw_masked[t] = !m_with_data[t];
+          if (m_with_data[t]) t_snpdata[t] = cycle + rnd(4, max_delay);
+        end
+      end
+      F_CLEAN: begin
+        upd_snp_pend = 1'b1;
+        upd_final_pend = 1'b1;
+        upd_comp_deferred = 1'b1;
+        m_snp_pend[t] = 1'b1;
+        m_final_pend[t] = 1'b1;
+        m_comp_def[t] = 1'b1;
+        m_state[t] = 0;
+        m_ack_cnt[t] = 0;
+        m_with_data[t] = chance(50);
+        m_snpdata_pend[t] = m_with_data[t];
+        m_mw_need[t] = m_with_data[t];
+        t_snp[t] = cycle + rnd(4, max_delay);
+        if (m_with_data[t]) t_snpdata[t] = cycle + rnd(4, max_delay);
+      end
+      F_RETRY: begin
+        upd_retry_pend = 1'b1;
+        upd_way_valid = 1'b0;
+        m_way_valid[t] = 1'b0;
+        m_retry_due[t] = 1'b1;
+        m_ack_flow[t] = 1'b0;
+      end
+      F_WILD: begin
+        upd_wildcard = 1'b1;
+        upd_snp_pend = 1'b1;
+        upd_way_valid = 1'b0;
+        m_way_valid[t] = 1'b0;
+        m_ack_flow[t] = 1'b0;
+        m_wild[t] = 1'b1;
+        m_snp_pend[t] = 1'b1;
+        m_with_data[t] = chance(50);
+        m_snpdata_pend[t] = m_with_data[t];
+        m_mw_need[t] = m_with_data[t];
+        t_snp[t] = cycle + rnd(4, max_delay);
+        if (m_with_data[t]) t_snpdata[t] = cycle + rnd(4, max_delay);
+      end
+      F_RECALL: begin
+        upd_snp_pend = 1'b1;
+        m_snp_pend[t] = 1'b1;
+        m_rc_done_due[t] = 1'b1;
+        m_with_data[t] = chance(50);
+        m_snpdata_pend[t] = m_with_data[t];
+        m_mw_need[t] = m_with_data[t];
+        t_snp[t] = cycle + rnd(4, rc_delay);
+        if (m_with_data[t]) t_snpdata[t] = cycle + rnd(4, rc_delay);
+      end
+      default: begin
+        upd_rsp_now = 1'b1;
+        m_rsp_owed[t]++;
+        t_rsp[t] = cycle + rnd(1, 6);
+      end
+    endcase
+    upd_done_now = !(upd_snp_pend || upd_ack_pend || upd_wrdata_pend || upd_rd_issued || upd_final_pend ||
+                     upd_fill_pend || upd_comp_deferred || upd_compdata || upd_retry_pend || upd_wildcard);
+  endtask
+
+  // ------------------------------------------------------------------
+  // S5: decisions and final writes
+  task automatic stage5();
+    clear_s5_outputs();
+    if (!p5.valid) return;
+    case (p5.typ)
+      `GHA_OP_RETRY: begin
+        if (s5_a_wildcard_done != m_wild_done[p5.trk])
+          fail($sformatf("wildcard done of %0d not shown at S5", p5.trk));
+        m_retry_wait[p5.trk] = 1'b0;
+        decide(p5.trk, F_NONE);
+      end
+      `GHA_OP_NEW, `GHA_OP_WAKE: begin
+        if (!m_recall[p5.trk] && (s5_a_opcode != m_opcode[p5.trk][`GHA_REQ_OP_W-1:0] || s5_a_src != m_src[p5.trk][REQ_W-1:0] ||
+            s5_a_txn_id != m_txn[p5.trk][`GHA_TXN_W-1:0]))
+          fail($sformatf("S5 read port of tracker %0d does not hold its request", p5.trk));
+        if (s5_a_kind_recall != m_recall[p5.trk])
+          fail($sformatf("S5 kind of tracker %0d wrong", p5.trk));
+        decide(p5.trk, F_NONE);
+      end
+      `GHA_OP_HANDOFF, `GHA_OP_FINAL: begin
+        head_done_valid = 1'b1;
+        head_done_trk = p5.trk[TRK_W-1:0];
+        m_final_pend[p5.trk] = 1'b0;
+        m_hf_wait[p5.trk] = 1'b0;
+        if (p5.typ == `GHA_OP_HANDOFF) begin
+          if (s5_b_kind_recall != m_recall[p5.trk2]) fail($sformatf("S5 b kind of %0d wrong", p5.trk2));
+          if (!m_recall[p5.trk2] && (s5_b_opcode != m_opcode[p5.trk2][`GHA_REQ_OP_W-1:0] ||
+                                     s5_b_txn_id != m_txn[p5.trk2][`GHA_TXN_W-1:0]))
+            fail($sformatf("S5 b port of successor %0d does not hold its request", p5.trk2));
+          decide(p5.trk2, F_NONE);
+        end
+      end
+      `GHA_OP_FILL: begin
+        fill_done_valid = 1'b1;
+        fill_miss_trk = p5.trk[TRK_W-1:0];
+        fill_recall_trk = p5.trk2[TRK_W-1:0];
+        m_fill_pend[p5.trk] = 1'b0;
+        m_fill_pend[p5.trk2] = 1'b0;
+      end
+      default: fail("unknown op at S5");
+    endcase
+  endtask
+
+  // ------------------------------------------------------------------
+  // completions from the other units, one a port a cycle
+  function automatic int due(ref longint t_arr[N_TRK]);
+    for (int i = 0; i < N_TRK; i++) begin
+      if (t_arr[i] != 0 && t_arr[i] <= cycle) return i;
+    end
+    return -1;
+  endfunction
+
+  int ack_this;
+  int snp_this;
+
+  task automatic model_hf_request(int t);
+    m_hf_wait[t] = 1'b1;
+    hf_q.push_back(t);
+    hf_due_cycle[t] = cycle;
+  endtask
+
+  task automatic drive_events();
+    int t;
+    snp_done_valid = 1'b0;
+    snp_done_trk = '0;
+    snp_done_from_buf = 1'b0;
+    snp_done_pass_dirty = 1'b0;
+    snp_done_with_data = 1'b0;
+    ack_valid = 1'b0;
+    ack_trk = '0;
+    wrdata_done_valid = 1'b0;
+    wrdata_done_trk = '0;
+    snpdata_done_valid = 1'b0;
+    snpdata_done_trk = '0;
+    dat_poison = 1'b0;
+    rd_done_valid = 1'b0;
+    rd_done_trk = '0;
+    rd_done_err = 1'b0;
+    wr_done_valid = 1'b0;
+    wr_done_trk = '0;
+    wr_done_err = 1'b0;
+    rsp_sent_valid = 1'b0;
+    rsp_sent_trk = '0;
+    dat_sent_valid = 1'b0;
+    dat_sent_trk = '0;
+    ack_this = -1;
+    snp_this = -1;
+
+    if (snp_force_cycle == cycle) t = ack_force_trk;
+    else t = due(t_snp);
+    if (t >= 0) begin
+      t_snp[t] = 0;
+      snp_done_valid = 1'b1;
+      snp_done_trk = t[TRK_W-1:0];
+      snp_done_with_data = m_with_data[t];
+      snp_done_from_buf = chance(20);
+      snp_done_pass_dirty = chance(20);
+      m_snp_pend[t] = 1'b0;
+      snp_this = t;
+    end
+
+    if (ack_force_cycle == cycle) t = ack_force_trk;
+    else t = due(t_ack);
+    if (t >= 0) begin
+      t_ack[t] = 0;
+      ack_valid = 1'b1;
+      ack_trk = t[TRK_W-1:0];
+      if (!m_ack_pend[t]) fail($sformatf("test drove CompAck to tracker %0d that waits for none", t));
+      m_ack_pend[t] = 1'b0;
+      ack_this = t;
+      if (m_final_pend[t] && !m_snp_pend[t]) model_hf_request(t);
+      else if (!m_final_pend[t] && successor(t) >= 0) model_hf_request(t);
+    end
+    if (snp_this >= 0 && snp_this != ack_this) begin
+      if (m_final_pend[snp_this] && !m_ack_pend[snp_this]) model_hf_request(snp_this);
+    end
+
+    t = due(t_wrdata);
+    if (t >= 0) begin
+      t_wrdata[t] = 0;
+      if (!expect_wrdata[t]) fail($sformatf("WrData for tracker %0d not expected by the DUT", t));
+      wrdata_done_valid = 1'b1;
+      wrdata_done_trk = t[TRK_W-1:0];
+      m_wrdata_pend[t] = 1'b0;
+    end
+
+    t = due(t_snpdata);
+    if (t >= 0) begin
+      t_snpdata[t] = 0;
+      if (!expect_snpdata[t]) fail($sformatf("snoop data for tracker %0d not expected by the DUT", t));
+      snpdata_done_valid = 1'b1;
+      snpdata_done_trk = t[TRK_W-1:0];
+      m_snpdata_pend[t] = 1'b0;
+    end
+
+    t = due(t_rd);
+    if (t >= 0) begin
+      t_rd[t] = 0;
+      rd_done_valid = 1'b1;
+      rd_done_trk = t[TRK_W-1:0];
+      m_rd_pend[t] = 1'b0;
+    end
+
+    t = due(t_wr);
+    if (t >= 0) begin
+      t_wr[t] = 0;
+      wr_done_valid = 1'b1;
+      wr_done_trk = t[TRK_W-1:0];
+      m_wr_pend[t] = 1'b0;
+    end
+
+    t = due(t_rsp);
+    if (t < 0) t = due(t_rsp2);
+    if (t >= 0) begin
+      if (t_rsp[t] != 0 && t_rsp[t] <= cycle) t_rsp[t] = 0;
+      else t_rsp2[t] = 0;
+      rsp_sent_valid = 1'b1;
+      rsp_sent_trk = t[TRK_W-1:0];
+      m_rsp_owed[t]--;
+      // the requester answers what it received
+      if (m_flow[t] == F_FWD && m_ack_pend[t] && !m_ack_manual[t]) t_ack[t] = cycle + rnd(2, max_delay);
+      if (m_wrdata_pend[t] && t_wrdata[t] == 0) t_wrdata[t] = cycle + rnd(2, max_delay);
+    end
+
+    t = due(t_dat);
+    if (t >= 0) begin
+      t_dat[t] = 0;
+      dat_sent_valid = 1'b1;
+      dat_sent_trk = t[TRK_W-1:0];
+      m_dat_owed[t]--;
+      if (m_ack_pend[t] && !m_ack_manual[t]) t_ack[t] = cycle + rnd(2, max_delay);
+    end
+  endtask
+
+  // ------------------------------------------------------------------
+  // jobs leaving the tracker
+  task automatic observe_jobs();
+    int t;
+    if (mw_valid && mw_ready) begin
+      t = mw_trk;
+      if (!m_busy[t] || !m_mw_need[t]) fail($sformatf("memory write for tracker %0d not expected", t));
+      else begin
+        if (m_wrdata_pend[t] || m_snpdata_pend[t]) fail($sformatf("memory write for %0d before its data", t));
+        if ((m_flow[t] == F_PTL) && m_snp_pend[t]) fail($sformatf("partial write for %0d before the snoops", t));
+        if (mw_masked != m_mw_masked[t]) fail($sformatf("memory write mask of %0d wrong", t));
+        if (mw_line != line_of[m_lid[t]]) fail($sformatf("memory write line of %0d wrong", t));
+        m_mw_need[t] = 1'b0;
+        m_wr_pend[t] = 1'b1;
+        t_wr[t] = cycle + rnd(2, max_delay);
+      end
+    end
+    if (egr2_valid && egr2_ready) begin
+      t = egr2_trk;
+      if (egr2_kind == `GHA_EGR_COMP_DATA) begin
+        if (!m_compdata[t]) fail($sformatf("CompData for tracker %0d not owed", t));
+        if (m_rd_pend[t] || m_fill_pend[t]) fail($sformatf("CompData for %0d before its read or fill", t));
+        if (egr2_state != m_state[t] || egr2_ack_cnt != m_ack_cnt[t])
+          fail($sformatf("CompData fields of %0d wrong", t));
+        m_compdata[t] = 1'b0;
+        m_dat_owed[t]++;
+        t_dat[t] = cycle + rnd(1, max_delay);
+      end else begin
+        if (!m_comp_def[t]) fail($sformatf("deferred Comp for tracker %0d not owed", t));
+        if (m_snp_pend[t] || m_wr_pend[t] || m_mw_need[t] || m_wrdata_pend[t])
+          fail($sformatf("deferred Comp for %0d before B and the last snoop answer", t));
+        m_comp_def[t] = 1'b0;
+        m_rsp_owed[t]++;
+        t_rsp2[t] = cycle + rnd(1, max_delay);
+      end
+      if (egr2_tgt != m_src[t][REQ_W-1:0] || egr2_txn_id != m_txn[t][`GHA_TXN_W-1:0])
+        fail($sformatf("deferred message of %0d carries the wrong requester", t));
+    end
+    if (retry_valid) begin
+      t = retry_trk;
+      if (!m_busy[t]) fail($sformatf("retry for idle tracker %0d", t));
+      else if (m_retry_due[t]) m_retry_due[t] = 1'b0;
+      else if (m_wild[t] && !m_wild_done[t]) begin
+        if (m_snp_pend[t] || m_snpdata_pend[t] || m_mw_need[t] || m_wr_pend[t])
+          fail($sformatf("wildcard retry for %0d before its broadcast finished", t));
+        m_wild_done[t] = 1'b1;
+      end else fail($sformatf("retry for %0d not expected", t));
+      if (retry_line != line_of[m_lid[t]]) fail($sformatf("retry line of %0d wrong", t));
+      m_retry_wait[t] = 1'b1;
+      retry_q.push_back(t);
+    end
+    if (rc_done_valid) begin
+      t = rc_done_recall_trk;
+      if (!m_recall[t] || !m_rc_done_due[t]) fail($sformatf("recall done for %0d not expected", t));
+      if (m_snp_pend[t] || m_snpdata_pend[t] || m_mw_need[t] || m_wr_pend[t])
+        fail($sformatf("recall done for %0d before its snoops and write", t));
+      if (rc_done_miss_trk != m_miss[t]) fail($sformatf("recall done of %0d names the wrong miss", t));
+      if (rc_done_line != line_of[m_lid[m_miss[t]]]) fail($sformatf("recall done of %0d has the wrong line", t));
+      m_rc_done_due[t] = 1'b0;
+      fill_q.push_back(t);
+    end
+    if (err_valid) fail("unexpected CompAck reported");
+  endtask
+
+  // frees, seen on the registered slot clear
+  task automatic observe_free();
+    int t;
+    int s;
+    if (!slot_clear_valid) return;
+    t = slot_clear_trk;
+    if (!m_busy[t]) begin
+      fail($sformatf("tracker %0d freed while not allocated", t));
+      return;
+    end
+    if (!model_ready(t)) fail($sformatf("tracker %0d freed before it was done", t));
+    s = successor(t);
+    if (s >= 0 && !m_released[t]) wake_q.push_back(s);
+    chain_q[m_lid[t]].delete(chain_pos(t));
+    m_busy[t] = 1'b0;
+    m_free_cycle[t] = cycle;
+    if (!m_recall[t]) begin
+      req_done[m_req[t]] = 1;
+      reqs_finished++;
+    end
+  endtask
+
+  // every done tracker must be freed in bounded time
+  task automatic check_liveness();
+    for (int t = 0; t < N_TRK; t++) begin
+      if (model_ready(t)) begin
+        if (m_ready_cycle[t] == 0) m_ready_cycle[t] = cycle;
+        else if (cycle - m_ready_cycle[t] > FREE_LIMIT) begin
+          fail($sformatf("tracker %0d done but not freed", t));
+          m_ready_cycle[t] = cycle;
+        end
+      end else begin
+        m_ready_cycle[t] = 0;
+      end
+    end
+  endtask
+
+  // ------------------------------------------------------------------
+  // S1 issue with the set interlock
+  function automatic bit set_held(int set);
+    if (p2.valid && set_of[p2.lid] == set) return 1'b1;
+    if (p3.valid && set_of[p3.lid] == set) return 1'b1;
+    if (p4.valid && set_of[p4.lid] == set) return 1'b1;
+    if (p5.valid && set_of[p5.lid] == set) return 1'b1;
+    return 1'b0;
+  endfunction
+
+  function automatic int lid_of_line(logic [LINE_W-1:0] line);
+    for (int l = 0; l < N_LINES; l++) begin
+      if (line_of[l] == line) return l;
+    end
+    return -1;
+  endfunction
+
+  task automatic stage1();
+    bit blocked;
+    int pick;
+    int t;
+    s1_op = '{default: 0};
+    hf_grant = 1'b0;
+    wake_grant = 1'b0;
+    blocked = !sweep_mode && chance(p_block);
+
+    // the op source must show the oldest due handoff or finalize
+    if (hf_valid) begin
+      if (hf_q.size() == 0) fail($sformatf("hf op for %0d not due", hf_trk));
+      else if (hf_trk != hf_q[0]) fail($sformatf("hf op for %0d, expected %0d", hf_trk, hf_q[0]));
+      if (hf_line != line_of[m_lid[hf_trk]]) fail("hf line wrong");
+    end else if (hf_q.size() != 0 && hf_due_cycle[hf_q[0]] < cycle) begin
+      fail($sformatf("hf op for %0d due but not shown", hf_q[0]));
+    end
+    if (wake_valid) begin
+      if (wake_q.size() == 0) fail($sformatf("wake for %0d not due", wake_trk));
+      else if (wake_trk != wake_q[0]) fail($sformatf("wake for %0d, expected %0d", wake_trk, wake_q[0]));
+      if (wake_line != line_of[m_lid[wake_trk]]) fail("wake line wrong");
+    end
+
+    // handoff timing: due now with nothing ahead of it, so it shows at once
+    if (ack_valid && hf_q.size() == 1 && hf_q[0] == ack_this) begin
+      handoff_checked++;
+      if (hf_valid && hf_trk == ack_this) handoff_same_cycle++;
+      else begin
+        fail($sformatf("handoff of %0d not requested in the CompAck cycle", ack_this));
+        $display("  model: flow %0d final %0d snp %0d succ %0d pos %0d/%0d wild %0d/%0d", m_flow[ack_this],
+                 m_final_pend[ack_this], m_snp_pend[ack_this], successor(ack_this), chain_pos(ack_this),
+                 chain_q[m_lid[ack_this]].size(), m_wild[ack_this], m_wild_done[ack_this]);
+        $display("  dut: ack %0d final %0d snp %0d hfw %0d next %0d busy %0d", dut.ack_pend[ack_this],
+                 dut.final_pend[ack_this], dut.snp_pend[ack_this], dut.hf_wait[ack_this],
+                 dut.u_chain.has_next[ack_this], dut.busy[ack_this]);
+      end
+    end
+
+    if (blocked) return;
+
+    if (hf_valid && !set_held(hf_set)) begin
+      t = hf_trk;
+      hf_grant = 1'b1;
+      s1_op.valid = 1'b1;
+      s1_op.typ = hf_type;
+      s1_op.trk = t;
+      s1_op.trk2 = hf_trk2;
+      s1_op.lid = m_lid[t];
+      hf_q.pop_front();
+      begin
+        int s = successor(t);
+        if (m_ack_flow[t] && s >= 0) begin
+          if (hf_type != `GHA_OP_HANDOFF || hf_trk2 != s)
+            fail($sformatf("head %0d with successor %0d not handed off (type %0d trk2 %0d)", t, s, hf_type,
+                           hf_trk2));
+          else begin
+            m_released[t] = 1'b1;
+            n_handoff++;
+            if (m_recall[s]) n_handoff_recall++;
+            model_start(s, "handoff");
+          end
+        end else if (hf_type == `GHA_OP_FINAL) begin
+          n_final++;
+        end else begin
+          fail($sformatf("head %0d should finalize, type %0d", t, hf_type));
+        end
+      end
+      return;
+    end
+    if (wake_valid && !set_held(wake_set)) begin
+      t = wake_trk;
+      wake_grant = 1'b1;
+      s1_op.valid = 1'b1;
+      s1_op.typ = `GHA_OP_WAKE;
+      s1_op.trk = t;
+      s1_op.lid = m_lid[t];
+      wake_q.pop_front();
+      n_wake++;
+      model_start(t, "wake");
+      return;
+    end
+    if (fill_q.size() == 0 && retry_q.size() != 0 && !set_held(set_of[m_lid[retry_q[0]]])) begin
+      t = retry_q.pop_front();
+      s1_op.valid = 1'b1;
+      s1_op.typ = `GHA_OP_RETRY;
+      s1_op.trk = t;
+      s1_op.lid = m_lid[t];
+      return;
+    end
+    if (fill_q.size() != 0 && !set_held(set_of[m_lid[m_miss[fill_q[0]]]])) begin
+      t = fill_q.pop_front();
+      s1_op.valid = 1'b1;
+      s1_op.typ = `GHA_OP_FILL;
+      s1_op.trk = m_miss[t];
+      s1_op.trk2 = t;
+      s1_op.lid = m_lid[m_miss[t]];
+      return;
+    end
+
+    // oldest request whose line has no older request waiting
+    pick = -1;
+    for (int i = 0; i < arrivals.size() && i < 16; i++) begin
+      bit older_same = 1'b0;
+      if (arrivals[i].due > cycle) break;
+      for (int j = 0; j < i; j++) begin
+        if (arrivals[j].lid == arrivals[i].lid) older_same = 1'b1;
+      end
+      if (!older_same && trk_can_alloc[arrivals[i].src] && !set_held(set_of[arrivals[i].lid])) begin
+        pick = i;
+        break;
+      end
+    end
+    if (pick >= 0) begin
+      s1_op.valid = 1'b1;
+      s1_op.typ = `GHA_OP_NEW;
+      s1_op.lid = arrivals[pick].lid;
+      s1_op.src = arrivals[pick].src;
+      s1_op.opcode = arrivals[pick].opcode;
+      s1_op.txn = arrivals[pick].txn;
+      s1_op.req = arrivals[pick].req;
+      arrivals.delete(pick);
+      reqs_issued++;
+    end
+  endtask
+
+  // ------------------------------------------------------------------
+  // S2: allocation checks
+  int shared_stable_free;
+
+  task automatic stage2_drive();
+    s2_valid = p2.valid;
+    s2_type = p2.typ[`GHA_OP_TYPE_W-1:0];
+    s2_trk = p2.trk[TRK_W-1:0];
+    s2_trk2 = p2.trk2[TRK_W-1:0];
+    s2_line = line_of[p2.lid];
+    s2_set = set_of[p2.lid];
+    s2_opcode = p2.opcode[`GHA_REQ_OP_W-1:0];
+    s2_src = p2.src[REQ_W-1:0];
+    s2_txn_id = p2.txn[`GHA_TXN_W-1:0];
+    s2_qos = 2'd0;
+    s4_valid = p4.valid;
+    s4_type = p4.typ[`GHA_OP_TYPE_W-1:0];
+    s4_trk = p4.trk[TRK_W-1:0];
+    s4_trk2 = p4.trk2[TRK_W-1:0];
+    s4_set = set_of[p4.lid];
+  endtask
+
+  task automatic stage2_alloc();
+    int a;
+    if (!(p2.valid && p2.typ == `GHA_OP_NEW)) return;
+    a = s2_alloc_trk;
+    if (m_busy[a]) fail($sformatf("request got tracker %0d, which is busy", a));
+    if (!(a >= SH_BASE || a == p2.src)) fail($sformatf("request of %0d got tracker %0d outside its pools", p2.src, a));
+    if (a < SH_BASE) begin
+      // a shared entry free for two cycles must have been taken first
+      int idle = 0;
+      int recall_busy = 1;
+      n_reserved++;
+      for (int k = RC_BASE; k < RC_BASE + 4; k++) if (!m_busy[k]) recall_busy = 0;
+      for (int k = SH_BASE; k < N_TRK; k++) if (!m_busy[k] && m_free_cycle[k] < cycle - 1) idle++;
+      if (idle > recall_busy) fail($sformatf("request took reserved %0d with %0d shared entries idle", a, idle));
+    end
+    m_busy[a] = 1'b1;
+    m_lid[a] = p2.lid;
+    m_src[a] = p2.src;
+    m_opcode[a] = p2.opcode;
+    m_txn[a] = p2.txn;
+    m_req[a] = p2.req;
+    m_recall[a] = 1'b0;
+    m_started[a] = 1'b0;
+    m_released[a] = 1'b0;
+    m_decided[a] = 1'b0;
+    m_flow[a] = F_NONE;
+    m_way_valid[a] = 1'b0;
+    m_ack_flow[a] = 1'b0;
+    m_with_data[a] = 1'b0;
+    m_mw_masked[a] = 1'b0;
+    m_ack_manual[a] = 1'b0;
+    m_wild[a] = 1'b0;
+    m_wild_done[a] = 1'b0;
+    req_trk[p2.req] = a;
+    p2.trk = a;
+  endtask
+
+  // S3: chain append against the model
+  task automatic stage3_check();
+    int l;
+    int live;
+    int holding;
+    if (!p3.valid) return;
+    if (p3.typ != `GHA_OP_NEW) begin
+      if (s3_chained) fail("s3_chained for an op that is not compared");
+      return;
+    end
+    l = p3.lid;
+    live = 0;
+    holding = 0;
+    for (int i = 0; i < chain_q[l].size(); i++) begin
+      int a = chain_q[l][i];
+      if (a == p3.trk) continue;
+      live++;
+      if (!model_ready(a)) holding++;
+    end
+    if (holding > 0 && !s3_chained) fail($sformatf("op for tracker %0d not chained behind a live chain", p3.trk));
+    if (live == 0 && s3_chained) fail($sformatf("op for tracker %0d chained on a line with no tracker", p3.trk));
+    if (s3_chained) begin
+      n_append++;
+      if (holding == 0) n_append_closing++;
+    end
+    chain_q[l].push_back(p3.trk);
+    if (!s3_chained) model_start(p3.trk, "new head");
+    p3.chained = s3_chained;
+  endtask
+
+  // S4: a way held by a started head shows busy
+  task automatic stage4_check();
+    if (!p4.valid) return;
+    for (int t = 0; t < N_TRK; t++) begin
+      if (m_busy[t] && m_started[t] && !m_released[t] && m_way_valid[t] && set_of[m_lid[t]] == set_of[p4.lid] &&
+          !(m_fill_pend[t] && !m_recall[t])) begin
+        if (!s4_busy_ways[m_way[t]]) fail($sformatf("way %0d of tracker %0d not shown busy (op %0d type %0d lid %0d, mask %b)", m_way[t], t, p4.trk, p4.typ, p4.lid, s4_busy_ways));
+      end
+    end
+  endtask
+
+  // ------------------------------------------------------------------
+  // cycle loop
+  task automatic reset_model();
+    for (int t = 0; t < N_TRK; t++) begin
+      m_busy[t] = 0;
+      m_started[t] = 0;
+      m_released[t] = 0;
+      m_decided[t] = 0;
+      m_recall[t] = 0;
+      m_free_cycle[t] = -10;
+      m_ready_cycle[t] = 0;
+      m_way_valid[t] = 0;
+      m_snp_pend[t] = 0;
+      m_ack_pend[t] = 0;
+      m_ack_flow[t] = 0;
+      m_final_pend[t] = 0;
+      m_hf_wait[t] = 0;
+      m_wrdata_pend[t] = 0;
+      m_rd_pend[t] = 0;
+      m_with_data[t] = 0;
+      m_snpdata_pend[t] = 0;
+      m_mw_need[t] = 0;
+      m_mw_masked[t] = 0;
+      m_wr_pend[t] = 0;
+      m_comp_def[t] = 0;
+      m_compdata[t] = 0;
+      m_fill_pend[t] = 0;
+      m_rc_done_due[t] = 0;
+      m_retry_due[t] = 0;
+      m_retry_wait[t] = 0;
+      m_wild[t] = 0;
+      m_wild_done[t] = 0;
+      m_rsp_owed[t] = 0;
+      m_dat_owed[t] = 0;
+      m_ack_manual[t] = 0;
+      t_snp[t] = 0;
+      t_ack[t] = 0;
+      t_rd[t] = 0;
+      t_wrdata[t] = 0;
+      t_snpdata[t] = 0;
+      t_wr[t] = 0;
+      t_rsp[t] = 0;
+      t_rsp2[t] = 0;
+      t_dat[t] = 0;
+    end
+    for (int l = 0; l < N_LINES; l++) chain_q[l].delete();
+    hf_q.delete();
+    wake_q.delete();
+    fill_q.delete();
+    retry_q.delete();
+    rc_wake_trk = -1;
+    rc_wake_cycle = -1;
+    arrivals.delete();
+    p2 = '{default: 0};
+    p3 = '{default: 0};
+    p4 = '{default: 0};
+    p5 = '{default: 0};
+    ack_force_cycle = -1;
+    snp_force_cycle = -1;
+  endtask
+
+  task automatic one_cycle();
+    @(negedge clk);
+    cycle++;
+    // pipeline advance
+    p5 = p4;
+    p4 = p3;
+    if (p4.chained) p4.valid = 1'b0;
+    p3 = p2;
+    p2 = s1_op;
+
+    observe_free();
+    if (rc_wake_cycle == cycle) wake_q.push_back(rc_wake_trk);
+    stage2_drive();
+    // port events see the chains as registered, before this cycle's S5 link
+    drive_events();
+    stage5();
+    mw_ready = chance(p_ready);
+    egr2_ready = chance(p_ready);
+    #1;
+    stage2_alloc();
+    if (rc_alloc && rc_chain) begin
+      int f = first_live(m_lid[rc_trk]);
+      if ((chain_pos(rc_trk) > 0) != dut.u_chain.rc_sel_any) begin
+        $display("  [%0d] rc %0d lid %0d: model pos %0d, dut sel %b first_live %b", cycle, rc_trk, m_lid[rc_trk],
+                 chain_pos(rc_trk), dut.u_chain.rc_sel, dut.u_chain.first_live);
+        for (int i = 0; i < chain_q[m_lid[rc_trk]].size(); i++) begin
+          int a = chain_q[m_lid[rc_trk]][i];
+          $display("    member %0d started %0d released %0d ready %0d | linked %0d closing %0d hoff %0d pv %0d prev %0d pg %0d",
+                   a, m_started[a], m_released[a], model_ready(a), dut.u_chain.linked[a], dut.closing[a],
+                   dut.u_chain.handed_off[a], dut.u_chain.g_entry[0].prev_valid_reg, 0, 0);
+        end
+      end
+    end
+    stage3_check();
+    stage4_check();
+    observe_jobs();
+    stage1();
+    check_liveness();
+  endtask
+
+  task automatic do_reset();
+    rst_n = 1'b0;
+    clear_s5_outputs();
+    s1_op = '{default: 0};
+    hf_grant = 1'b0;
+    wake_grant = 1'b0;
+    mw_ready = 1'b0;
+    egr2_ready = 1'b0;
+    snp_done_valid = 1'b0;
+    ack_valid = 1'b0;
+    wrdata_done_valid = 1'b0;
+    snpdata_done_valid = 1'b0;
+    rd_done_valid = 1'b0;
+    wr_done_valid = 1'b0;
+    rsp_sent_valid = 1'b0;
+    dat_sent_valid = 1'b0;
+    reset_model();
+    stage2_drive();
+    repeat (3) @(negedge clk);
+    rst_n = 1'b1;
+  endtask
+
+  task automatic add_request(int req, int lid, int opcode, longint at);
+    req_t r;
+    r.req = req;
+    r.lid = lid;
+    r.src = rnd(0, N_REQ - 1);
+    r.opcode = opcode;
+    r.txn = rnd(0, 255);
+    r.due = at;
+    arrivals.push_back(r);
+    req_done[req] = 0;
+  endtask
+
+  task automatic drain(int limit);
+    int spent = 0;
+    while ((reqs_finished < reqs_issued || arrivals.size() != 0 || occupancy != 0) && spent < limit) begin
+      one_cycle();
+      spent++;
+    end
+    if (spent >= limit) begin
+      fail($sformatf("not drained: %0d of %0d requests finished, occupancy %0d", reqs_finished, reqs_issued,
+                     occupancy));
+      for (int t = 0; t < N_TRK; t++) begin
+        if (m_busy[t])
+          $display("  trk %0d lid %0d flow %0d rc %0d started %0d released %0d decided %0d pos %0d/%0d snp %0d ack %0d fin %0d hfw %0d wrd %0d rd %0d sd %0d mw %0d wr %0d cd %0d cdat %0d fill %0d rsp %0d dat %0d rcd %0d",
+                   t, m_lid[t], m_flow[t], m_recall[t], m_started[t], m_released[t], m_decided[t], chain_pos(t),
+                   chain_q[m_lid[t]].size(), m_snp_pend[t], m_ack_pend[t], m_final_pend[t], m_hf_wait[t],
+                   m_wrdata_pend[t], m_rd_pend[t], m_snpdata_pend[t], m_mw_need[t], m_wr_pend[t], m_comp_def[t],
+                   m_compdata[t], m_fill_pend[t], m_rsp_owed[t], m_dat_owed[t], m_rc_done_due[t]);
+      end
+      $display("  hf_q %p wake_q %p fill_q %p arrivals %0d", hf_q, wake_q, fill_q, arrivals.size());
+      $finish;
+    end
+  endtask
+
+  // random traffic over a few hot lines
+  task automatic random_test();
+    int req = 0;
+    int opcodes[7] = '{`GHA_REQ_READ_SHARED, `GHA_REQ_READ_UNIQUE, `GHA_REQ_WRITE_BACK, `GHA_REQ_EVICT,
+                       `GHA_REQ_WRITE_UNIQUE_FULL, `GHA_REQ_WRITE_UNIQUE_PTL, `GHA_REQ_CLEAN_SHARED};
+    sweep_mode = 1'b0;
+    do_reset();
+    while (req < n_requests) begin
+      if (arrivals.size() < 24 && chance(40)) begin
+        add_request(req, rnd(0, N_LINES - 1), opcodes[rnd(0, 6)], cycle);
+        req++;
+      end
+      one_cycle();
+    end
+    drain(DONE_LIMIT * 4);
+    $display("random: %0d requests, %0d handoffs timed, %0d in the CompAck cycle", n_requests, handoff_checked,
+             handoff_same_cycle);
+    $display("random: %0d appends (%0d behind a finished tail), %0d wakes, %0d handoffs (%0d to a recall), %0d finalize",
+             n_append, n_append_closing, n_wake, n_handoff, n_handoff_recall, n_final);
+    $display("random: %0d recalls linked, %0d recalls woken alone, %0d on shared trackers, %0d reserved allocations",
+             n_rc_linked, n_rc_alone, n_rc_shared, n_reserved);
+  endtask
+
+  // CompAck to a chain head and a same-line request, offset by off cycles.
+  // Modes: 0 a forwarded read, 1 a memory read whose entry was written at
+  // S5, 2 a forwarded read whose last snoop answer comes with the CompAck.
+  task automatic sweep_case(int off, int mode);
+    int h;
+    longint t0;
+    sweep_mode = 1'b1;
+    do_reset();
+    repeat (2) one_cycle();
+    sweep_head_flow = (mode == 1) ? F_MEM : F_FWD;
+    add_request(1000, 0, `GHA_REQ_READ_UNIQUE, cycle);
+    // head decided as a forward or a memory read
+    while (!(req_trk.exists(1000) && m_decided[req_trk[1000]])) one_cycle();
+    h = req_trk[1000];
+    if (mode == 2) t_snp[h] = 0;
+    // wait for the head's own messages so that only CompAck is left
+    t0 = cycle;
+    while ((m_snp_pend[h] && mode != 2) || m_rsp_owed[h] != 0 || m_dat_owed[h] != 0 || m_compdata[h] || m_rd_pend[h]) begin
+      one_cycle();
+      if (cycle - t0 > 500) begin
+        fail("sweep: head never reached its CompAck");
+        return;
+      end
+    end
+    repeat (3) one_cycle();
+    ack_force_trk = h;
+    ack_force_cycle = cycle + 8;
+    if (mode == 2) snp_force_cycle = ack_force_cycle;
+    add_request(1001, 0, `GHA_REQ_READ_UNIQUE, cycle + 8 + off);
+    add_request(1002, 0, `GHA_REQ_READ_SHARED, cycle + 8 + off + 3);
+    repeat (12) one_cycle();
+    sweep_mode = 1'b0;
+    drain(DONE_LIMIT);
+    if (!req_done[1001] || !req_done[1002]) fail($sformatf("sweep offset %0d: a successor never finished", off));
+  endtask
+
+  initial begin
+    errors = 0;
+    cycle = 0;
+    handoff_same_cycle = 0;
+    handoff_checked = 0;
+    reqs_issued = 0;
+    reqs_finished = 0;
+    if (!$value$plusargs("requests=%d", n_requests)) n_requests = 3000;
+    if (!$value$plusargs("block=%d", p_block)) p_block = 15;
+    if (!$value$plusargs("recall=%d", p_recall)) p_recall = 50;
+    if (!$value$plusargs("retry=%d", p_retry)) p_retry = 6;
+    if (!$value$plusargs("ready=%d", p_ready)) p_ready = 70;
+    if (!$value$plusargs("delay=%d", max_delay)) max_delay = 30;
+    if (!$value$plusargs("rc_delay=%d", rc_delay)) rc_delay = max_delay;
+    for (int l = 0; l < N_LINES; l++) begin
+      // pairs of lines share a set
+      line_of[l] = {26'h0, 4'(l), 12'h000} | LINE_W'(l / 2);
+      set_of[l] = SET_W'(l / 2);
+    end
+
+    if (!$value$plusargs("sweep=%d", do_sweep)) do_sweep = 1;
+    if (!$value$plusargs("min_shared_recalls=%d", min_shared_recalls)) min_shared_recalls = 0;
+
+    random_test();
+    if (n_rc_shared < min_shared_recalls) fail($sformatf("only %0d recalls on shared trackers", n_rc_shared));
+    if (do_sweep != 0) begin
+      for (int off = -4; off <= 6; off++) begin
+        sweep_case(off, 0);
+        sweep_case(off, 1);
+        sweep_case(off, 2);
+      end
+      $display("sweep: %0d handoffs timed, %0d in the CompAck cycle", handoff_checked, handoff_same_cycle);
+    end
+
+    if (reqs_finished != reqs_issued) fail("requests lost");
+    if (errors == 0) $display("1 passed, 0 failed");
+    else $display("0 passed, 1 failed");
+    $finish;
+  end
+
+endmodule

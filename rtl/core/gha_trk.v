@@ -1,0 +1,655 @@
+// Transaction trackers and the ordered address queue
+//
+// Every transaction of the home lives in one tracker entry from its
+// allocation (S2 for a request, S5 for a recall) until it has nothing left
+// to wait for. Same-line transactions are linked into chains through the
+// entries, and only the head of a chain works on its line. The tracker
+// also sources the handoff, finalize and wake ops and the deferred memory
+// write and message jobs.
+`include "gha_defs.vh"
+
+module gha_trk #(
+    parameter N_REQ = 16,
+    parameter N_TRK = 128,
+    // verilator lint_off UNUSEDPARAM
+    // Shared parameter set of the units; reads are bounded by the trackers.
+    parameter N_RD = 96,
+    // verilator lint_on UNUSEDPARAM
+    parameter SF_WAYS = 16,
+    parameter SF_SETS = 4096
+) (
+    input wire clk,
+    input wire rst_n,
+
+    // S2
+    input wire s2_valid,
+    input wire [`GHA_OP_TYPE_W-1:0] s2_type,
+    // verilator lint_off UNUSEDSIGNAL
+    // Only new requests are compared, and they take their index from here.
+    input wire [$clog2(N_TRK)-1:0] s2_trk,
+    input wire [$clog2(N_TRK)-1:0] s2_trk2,
+    // verilator lint_on UNUSEDSIGNAL
+    input wire [`GHA_LINE_W-1:0] s2_line,
+    input wire [$clog2(SF_SETS)-1:0] s2_set,
+    input wire [`GHA_REQ_OP_W-1:0] s2_opcode,
+    input wire [$clog2(N_REQ)-1:0] s2_src,
+    input wire [`GHA_TXN_W-1:0] s2_txn_id,
+    input wire [`GHA_QOS_W-1:0] s2_qos,
+    output wire [$clog2(N_TRK)-1:0] s2_alloc_trk,
+    output wire [N_REQ-1:0] trk_can_alloc,
+
+    // S3
+    output wire s3_chained,
+
+    // S4
+    input wire s4_valid,
+    // verilator lint_off UNUSEDSIGNAL
+    // The way masks come from the tracker's own copy of the S3 set.
+    input wire [`GHA_OP_TYPE_W-1:0] s4_type,
+    input wire [$clog2(SF_SETS)-1:0] s4_set,
+    // verilator lint_on UNUSEDSIGNAL
+    input wire [$clog2(N_TRK)-1:0] s4_trk,
+    input wire [$clog2(N_TRK)-1:0] s4_trk2,
+    output reg [SF_WAYS-1:0] s4_busy_ways,
+    output reg [SF_WAYS-1:0] s4_reserved_ways,
+
+    // S5 read ports
+    output reg s5_a_kind_recall,
+    output reg s5_b_kind_recall,
+    output reg [$clog2(SF_WAYS)-1:0] s5_b_way,
+    output reg [`GHA_REQ_OP_W-1:0] s5_a_opcode,
+    output reg [$clog2(N_REQ)-1:0] s5_a_src,
+    output reg [`GHA_TXN_W-1:0] s5_a_txn_id,
+    output reg s5_a_way_valid,
+    output reg [$clog2(SF_WAYS)-1:0] s5_a_way,
+    output reg s5_a_from_buf,
+    output reg s5_a_pass_dirty,
+    output reg s5_a_rd_issued,
+    output reg s5_a_wildcard_done,
+    output reg [$clog2(N_TRK)-1:0] s5_a_miss_trk,
+    output reg [$clog2(N_TRK)-1:0] s5_a_recall_trk,
+    output reg [`GHA_REQ_OP_W-1:0] s5_b_opcode,
+    output reg [$clog2(N_REQ)-1:0] s5_b_src,
+    output reg [`GHA_TXN_W-1:0] s5_b_txn_id,
+    output reg s5_b_rd_issued,
+    output reg s5_b_wildcard_done,
+
+    // recall tracker for S5
+    output wire rc_avail,
+    output wire [$clog2(N_TRK)-1:0] rc_trk,
+
+    // S5 decision
+    input wire upd_valid,
+    input wire [$clog2(N_TRK)-1:0] upd_trk,
+    input wire upd_way_valid,
+    input wire [$clog2(SF_WAYS)-1:0] upd_way,
+    input wire upd_ack_pend,
+    input wire upd_wrdata_pend,
+    input wire upd_rd_issued,
+    input wire upd_snp_pend,
+    input wire upd_final_pend,
+    input wire upd_fill_pend,
+    input wire upd_retry_pend,
+    input wire upd_wildcard,
+    input wire upd_comp_deferred,
+    input wire upd_compdata,
+    input wire [`GHA_STATE_W-1:0] upd_dat_state,
+    input wire [`GHA_ACKCNT_W-1:0] upd_ack_cnt,
+    input wire [`GHA_ERR_W-1:0] upd_err,
+    input wire upd_fwd,
+    input wire upd_rsp_now,
+    // verilator lint_off UNUSEDSIGNAL
+    // Checked against the wait flags by the bound checker.
+    input wire upd_done_now,
+    // verilator lint_on UNUSEDSIGNAL
+    input wire head_done_valid,
+    input wire [$clog2(N_TRK)-1:0] head_done_trk,
+    input wire rc_alloc,
+    input wire [`GHA_LINE_W-1:0] rc_line,
+    input wire [$clog2(SF_SETS)-1:0] rc_set,
+    input wire [$clog2(SF_WAYS)-1:0] rc_way,
+    input wire [$clog2(N_TRK)-1:0] rc_miss_trk,
+    input wire rc_snp_sent,
+    input wire rc_chain,
+    input wire fill_done_valid,
+    input wire [$clog2(N_TRK)-1:0] fill_miss_trk,
+    input wire [$clog2(N_TRK)-1:0] fill_recall_trk,
+
+    // snoop answers and CompAck
+    input wire snp_done_valid,
+    input wire [$clog2(N_TRK)-1:0] snp_done_trk,
+    input wire snp_done_from_buf,
+    input wire snp_done_pass_dirty,
+    input wire snp_done_with_data,
+    input wire ack_valid,
+    input wire [$clog2(N_TRK)-1:0] ack_trk,
+
+    // data buffer
+    input wire wrdata_done_valid,
+    input wire [$clog2(N_TRK)-1:0] wrdata_done_trk,
+    input wire snpdata_done_valid,
+    input wire [$clog2(N_TRK)-1:0] snpdata_done_trk,
+    input wire dat_poison,
+    output wire slot_clear_valid,
+    output wire [$clog2(N_TRK)-1:0] slot_clear_trk,
+    output wire [N_TRK-1:0] expect_wrdata,
+    output wire [N_TRK-1:0] expect_snpdata,
+
+    // memory
+    input wire rd_done_valid,
+    input wire [$clog2(N_TRK)-1:0] rd_done_trk,
+    input wire rd_done_err,
+    input wire wr_done_valid,
+    input wire [$clog2(N_TRK)-1:0] wr_done_trk,
+    input wire wr_done_err,
+    output wire mw_valid,
+    output wire [$clog2(N_TRK)-1:0] mw_trk,
+    output wire [`GHA_LINE_W-1:0] mw_line,
+    output wire mw_masked,
+    input wire mw_ready,
+
+    // egress
+    input wire rsp_sent_valid,
+    input wire [$clog2(N_TRK)-1:0] rsp_sent_trk,
+    input wire dat_sent_valid,
+    input wire [$clog2(N_TRK)-1:0] dat_sent_trk,
+    output wire egr2_valid,
+    output wire [`GHA_EGR_KIND_W-1:0] egr2_kind,
+    output wire [$clog2(N_TRK)-1:0] egr2_trk,
+    output wire [$clog2(N_REQ)-1:0] egr2_tgt,
+    output wire [`GHA_TXN_W-1:0] egr2_txn_id,
+    output wire [`GHA_STATE_W-1:0] egr2_state,
+    output wire [`GHA_ACKCNT_W-1:0] egr2_ack_cnt,
+    output wire egr2_fwd,
+    output wire [`GHA_ERR_W-1:0] egr2_err,
+    input wire egr2_ready,
+
+    // op sources
+    output wire hf_valid,
+    output wire [`GHA_OP_TYPE_W-1:0] hf_type,
+    output wire [$clog2(N_TRK)-1:0] hf_trk,
+    output wire [$clog2(N_TRK)-1:0] hf_trk2,
+    output wire [`GHA_LINE_W-1:0] hf_line,
+    output wire [$clog2(SF_SETS)-1:0] hf_set,
+    input wire hf_grant,
+    output wire wake_valid,
+    output wire [$clog2(N_TRK)-1:0] wake_trk,
+    output wire [`GHA_LINE_W-1:0] wake_line,
+    output wire [$clog2(SF_SETS)-1:0] wake_set,
+    input wire wake_grant,
+
+    // back-invalidation engine
+    output wire rc_done_valid,
+    output wire [$clog2(N_TRK)-1:0] rc_done_recall_trk,
+    output wire [$clog2(N_TRK)-1:0] rc_done_miss_trk,
+    output wire [`GHA_LINE_W-1:0] rc_done_line,
+    output wire [$clog2(SF_SETS)-1:0] rc_done_set,
+    output wire retry_valid,
+    output wire [$clog2(N_TRK)-1:0] retry_trk,
+    output wire [`GHA_LINE_W-1:0] retry_line,
+    output wire [$clog2(SF_SETS)-1:0] retry_set,
+
+    // status
+    output wire [$clog2(N_TRK):0] occupancy,
+    output reg err_valid,
+    output reg [`GHA_ERRC_W-1:0] err_class,
+    output reg [$clog2(N_REQ)-1:0] err_src,
+    output reg [`GHA_LINE_W-1:0] err_line,
+    output wire evt_append,
+    output wire evt_handoff
+);
+
+  localparam REQ_W = $clog2(N_REQ);
+  localparam TRK_W = $clog2(N_TRK);
+  localparam SET_W = $clog2(SF_SETS);
+  localparam WAY_W = $clog2(SF_WAYS);
+  localparam LINE_W = `GHA_LINE_W;
+  localparam OP_W = `GHA_REQ_OP_W;
+  localparam TXN_W = `GHA_TXN_W;
+  localparam QOS_W = `GHA_QOS_W;
+
+  // allocation
+  wire new_alloc = s2_valid && (s2_type == `GHA_OP_NEW);
+  wire [TRK_W-1:0] new_trk;
+  wire [N_TRK-1:0] busy;
+  wire free_valid;
+  wire [TRK_W-1:0] free_trk;
+
+  gha_trk_alloc #(
+      .N_REQ(N_REQ),
+      .N_TRK(N_TRK)
+  ) u_alloc (
+      .clk(clk),
+      .rst_n(rst_n),
+      .new_alloc(new_alloc),
+      .new_src(s2_src),
+      .new_trk(new_trk),
+      .rc_alloc(rc_alloc),
+      .rc_avail(rc_avail),
+      .rc_trk(rc_trk),
+      .free_valid(free_valid),
+      .free_trk(free_trk),
+      .busy(busy),
+      .trk_can_alloc(trk_can_alloc),
+      .occupancy(occupancy)
+  );
+
+  assign s2_alloc_trk = new_trk;
+
+  // entry fields
+  wire [N_TRK*LINE_W-1:0] line_flat;
+  wire [N_TRK*SET_W-1:0] set_flat;
+  wire [N_TRK*WAY_W-1:0] way_flat;
+  wire [N_TRK-1:0] way_valid;
+  wire [N_TRK*OP_W-1:0] opcode_flat;
+  wire [N_TRK*REQ_W-1:0] src_flat;
+  wire [N_TRK*TXN_W-1:0] txn_flat;
+  wire [N_TRK-1:0] kind_recall;
+  wire [N_TRK*TRK_W-1:0] miss_trk_flat;
+
+  // entry fields by index
+  wire [LINE_W-1:0] line_arr[0:N_TRK-1];
+  wire [WAY_W-1:0] way_arr[0:N_TRK-1];
+  wire [OP_W-1:0] opcode_arr[0:N_TRK-1];
+  wire [REQ_W-1:0] src_arr[0:N_TRK-1];
+  wire [TXN_W-1:0] txn_arr[0:N_TRK-1];
+  wire [TRK_W-1:0] miss_trk_arr[0:N_TRK-1];
+  wire [TRK_W-1:0] recall_trk_arr[0:N_TRK-1];
+
+  // way handed to a woken successor, from the chain
+  wire inherit_valid;
+  wire [TRK_W-1:0] inherit_trk;
+  wire [TRK_W-1:0] inherit_from;
+  wire inherit_way_valid = way_valid[inherit_from];
+  wire [WAY_W-1:0] inherit_way = way_arr[inherit_from];
+
+  wire [N_TRK-1:0] fill_pend;
+
+  genvar e;
+  generate
+    for (e = 0; e < N_TRK; e = e + 1) begin : g_field
+      wire [TRK_W-1:0] index = e[TRK_W-1:0];
+      wire new_hit = new_alloc && (new_trk == index);
+      wire rc_hit = rc_alloc && (rc_trk == index);
+      wire upd_hit = upd_valid && (upd_trk == index);
+      wire miss_hit = rc_alloc && (rc_miss_trk == index);
+      wire inherit_hit = inherit_valid && (inherit_trk == index);
+
+      reg way_valid_reg;
+      reg kind_recall_reg;
+      reg [LINE_W-1:0] line_reg;
+      reg [SET_W-1:0] set_reg;
+      reg [WAY_W-1:0] way_reg;
+      reg [OP_W-1:0] opcode_reg;
+      reg [REQ_W-1:0] src_reg;
+      reg [TXN_W-1:0] txn_reg;
+      // verilator lint_off UNUSEDSIGNAL
+      // QoS is kept with the entry for the debug probe groups.
+      reg [QOS_W-1:0] qos_reg;
+      // verilator lint_on UNUSEDSIGNAL
+      reg [TRK_W-1:0] miss_trk_reg;
+      reg [TRK_W-1:0] recall_trk_reg;
+
+      // control fields
+      always @(posedge clk) begin
+        if (!rst_n) begin
+          way_valid_reg   <= 1'b0;
+          kind_recall_reg <= 1'b0;
+        end else if (new_hit) begin
+          way_valid_reg   <= 1'b0;
+          kind_recall_reg <= 1'b0;
+        end else if (rc_hit) begin
+          way_valid_reg   <= 1'b1;
+          kind_recall_reg <= 1'b1;
+        end else if (upd_hit) begin
+          way_valid_reg <= upd_way_valid;
+        end else if (inherit_hit && !way_valid_reg) begin
+          way_valid_reg <= inherit_way_valid;
+        end
+      end
+
+      // data fields, written before use and not reset
+      always @(posedge clk) begin
+        if (new_hit) begin
+          line_reg <= s2_line;
+          set_reg <= s2_set;
+          opcode_reg <= s2_opcode;
+          src_reg <= s2_src;
+          txn_reg <= s2_txn_id;
+          qos_reg <= s2_qos;
+        end else if (rc_hit) begin
+          line_reg <= rc_line;
+          set_reg <= rc_set;
+          opcode_reg <= `GHA_REQ_CLEAN_INVALID;
+          src_reg <= {REQ_W{1'b0}};
+          txn_reg <= {TXN_W{1'b0}};
+          qos_reg <= {QOS_W{1'b0}};
+        end
+        if (rc_hit) begin
+          way_reg <= rc_way;
+          miss_trk_reg <= rc_miss_trk;
+        end else if (upd_hit && upd_way_valid) begin
+          way_reg <= upd_way;
+        end else if (inherit_hit && !way_valid_reg) begin
+          way_reg <= inherit_way;
+        end
+        if (miss_hit) begin
+          recall_trk_reg <= rc_trk;
+        end
+      end
+
+      assign line_flat[e*LINE_W+:LINE_W] = line_reg;
+      assign set_flat[e*SET_W+:SET_W] = set_reg;
+      assign way_flat[e*WAY_W+:WAY_W] = way_reg;
+      assign way_valid[e] = way_valid_reg;
+      assign opcode_flat[e*OP_W+:OP_W] = opcode_reg;
+      assign src_flat[e*REQ_W+:REQ_W] = src_reg;
+      assign txn_flat[e*TXN_W+:TXN_W] = txn_reg;
+      assign kind_recall[e] = kind_recall_reg;
+      assign miss_trk_flat[e*TRK_W+:TRK_W] = miss_trk_reg;
+      assign line_arr[e] = line_reg;
+      assign way_arr[e] = way_reg;
+      assign opcode_arr[e] = opcode_reg;
+      assign src_arr[e] = src_reg;
+      assign txn_arr[e] = txn_reg;
+      assign miss_trk_arr[e] = miss_trk_reg;
+      assign recall_trk_arr[e] = recall_trk_reg;
+    end
+  endgenerate
+
+  // waits, retire and deferred jobs
+  wire [N_TRK-1:0] closing;
+  wire [N_TRK-1:0] ready;
+  // verilator lint_off UNUSEDSIGNAL
+  // Read by the bound checker.
+  wire [N_TRK-1:0] decided;
+  wire [N_TRK-1:0] first_live;
+  wire [N_TRK-1:0] owes_message;
+  // verilator lint_on UNUSEDSIGNAL
+  wire [N_TRK-1:0] snp_pend;
+  wire [N_TRK-1:0] ack_pend;
+  wire [N_TRK-1:0] ack_exp;
+  wire [N_TRK-1:0] final_pend;
+  wire [N_TRK-1:0] hf_wait;
+  wire [N_TRK-1:0] from_buf;
+  wire [N_TRK-1:0] pass_dirty;
+  wire [N_TRK-1:0] rd_issued;
+  wire [N_TRK-1:0] wildcard_done;
+  wire hf_req_a;
+  wire [TRK_W-1:0] hf_req_a_trk;
+  wire hf_req_b;
+  wire [TRK_W-1:0] hf_req_b_trk;
+  wire ack_error_valid;
+  wire [TRK_W-1:0] ack_error_trk;
+
+  gha_trk_retire #(
+      .N_REQ  (N_REQ),
+      .N_TRK  (N_TRK),
+      .SF_SETS(SF_SETS)
+  ) u_retire (
+      .clk(clk),
+      .rst_n(rst_n),
+      .busy(busy),
+      .closing(closing),
+      .free_valid(free_valid),
+      .free_trk(free_trk),
+      .kind_recall(kind_recall),
+      .opcode_flat(opcode_flat),
+      .src_flat(src_flat),
+      .txn_flat(txn_flat),
+      .line_flat(line_flat),
+      .set_flat(set_flat),
+      .miss_trk_flat(miss_trk_flat),
+      .upd_valid(upd_valid),
+      .upd_trk(upd_trk),
+      .upd_ack_pend(upd_ack_pend),
+      .upd_wrdata_pend(upd_wrdata_pend),
+      .upd_rd_issued(upd_rd_issued),
+      .upd_snp_pend(upd_snp_pend),
+      .upd_final_pend(upd_final_pend),
+      .upd_fill_pend(upd_fill_pend),
+      .upd_retry_pend(upd_retry_pend),
+      .upd_wildcard(upd_wildcard),
+      .upd_comp_deferred(upd_comp_deferred),
+      .upd_compdata(upd_compdata),
+      .upd_dat_state(upd_dat_state),
+      .upd_ack_cnt(upd_ack_cnt),
+      .upd_err(upd_err),
+      .upd_fwd(upd_fwd),
+      .upd_rsp_now(upd_rsp_now),
+      .head_done_valid(head_done_valid),
+      .head_done_trk(head_done_trk),
+      .rc_alloc(rc_alloc),
+      .rc_trk(rc_trk),
+      .rc_snp_sent(rc_snp_sent),
+      .rc_chain(rc_chain),
+      .fill_done_valid(fill_done_valid),
+      .fill_miss_trk(fill_miss_trk),
+      .fill_recall_trk(fill_recall_trk),
+      .hf_req_a(hf_req_a),
+      .hf_req_a_trk(hf_req_a_trk),
+      .hf_req_b(hf_req_b),
+      .hf_req_b_trk(hf_req_b_trk),
+      .snp_done_valid(snp_done_valid),
+      .snp_done_trk(snp_done_trk),
+      .snp_done_from_buf(snp_done_from_buf),
+      .snp_done_pass_dirty(snp_done_pass_dirty),
+      .snp_done_with_data(snp_done_with_data),
+      .ack_valid(ack_valid),
+      .ack_trk(ack_trk),
+      .wrdata_done_valid(wrdata_done_valid),
+      .wrdata_done_trk(wrdata_done_trk),
+      .snpdata_done_valid(snpdata_done_valid),
+      .snpdata_done_trk(snpdata_done_trk),
+      .dat_poison(dat_poison),
+      .rd_done_valid(rd_done_valid),
+      .rd_done_trk(rd_done_trk),
+      .rd_done_err(rd_done_err),
+      .wr_done_valid(wr_done_valid),
+      .wr_done_trk(wr_done_trk),
+      .wr_done_err(wr_done_err),
+      .rsp_sent_valid(rsp_sent_valid),
+      .rsp_sent_trk(rsp_sent_trk),
+      .dat_sent_valid(dat_sent_valid),
+      .dat_sent_trk(dat_sent_trk),
+      .ready(ready),
+      .decided(decided),
+      .snp_pend(snp_pend),
+      .ack_pend(ack_pend),
+      .ack_exp(ack_exp),
+      .final_pend(final_pend),
+      .hf_wait(hf_wait),
+      .fill_pend(fill_pend),
+      .from_buf(from_buf),
+      .pass_dirty(pass_dirty),
+      .rd_issued(rd_issued),
+      .wildcard_done(wildcard_done),
+      .owes_message(owes_message),
+      .mw_valid(mw_valid),
+      .mw_trk(mw_trk),
+      .mw_line(mw_line),
+      .mw_masked(mw_masked),
+      .mw_ready(mw_ready),
+      .egr2_valid(egr2_valid),
+      .egr2_kind(egr2_kind),
+      .egr2_trk(egr2_trk),
+      .egr2_tgt(egr2_tgt),
+      .egr2_txn_id(egr2_txn_id),
+      .egr2_state(egr2_state),
+      .egr2_ack_cnt(egr2_ack_cnt),
+      .egr2_fwd(egr2_fwd),
+      .egr2_err(egr2_err),
+      .egr2_ready(egr2_ready),
+      .rc_done_valid(rc_done_valid),
+      .rc_done_recall_trk(rc_done_recall_trk),
+      .rc_done_miss_trk(rc_done_miss_trk),
+      .rc_done_line(rc_done_line),
+      .rc_done_set(rc_done_set),
+      .retry_valid(retry_valid),
+      .retry_trk(retry_trk),
+      .retry_line(retry_line),
+      .retry_set(retry_set),
+      .expect_wrdata(expect_wrdata),
+      .expect_snpdata(expect_snpdata),
+      .ack_error_valid(ack_error_valid),
+      .ack_error_trk(ack_error_trk)
+  );
+
+  // chains, close and free, op sources
+  gha_trk_chain #(
+      .N_TRK  (N_TRK),
+      .SF_SETS(SF_SETS)
+  ) u_chain (
+      .clk(clk),
+      .rst_n(rst_n),
+      .s2_valid(s2_valid),
+      .s2_type(s2_type),
+      .s2_line(s2_line),
+      .new_trk(new_trk),
+      .s3_chained(s3_chained),
+      .busy(busy),
+      .line_flat(line_flat),
+      .set_flat(set_flat),
+      .rc_alloc(rc_alloc),
+      .rc_trk(rc_trk),
+      .rc_chain(rc_chain),
+      .rc_line(rc_line),
+      .rc_set(rc_set),
+      .ready(ready),
+      .ack_exp(ack_exp),
+      .snp_pend(snp_pend),
+      .ack_pend(ack_pend),
+      .final_pend(final_pend),
+      .hf_wait(hf_wait),
+      .snp_done_valid(snp_done_valid),
+      .snp_done_trk(snp_done_trk),
+      .ack_valid(ack_valid),
+      .ack_trk(ack_trk),
+      .closing(closing),
+      .free_valid(free_valid),
+      .free_trk(free_trk),
+      .inherit_valid(inherit_valid),
+      .inherit_trk(inherit_trk),
+      .inherit_from(inherit_from),
+      .hf_req_a(hf_req_a),
+      .hf_req_a_trk(hf_req_a_trk),
+      .hf_req_b(hf_req_b),
+      .hf_req_b_trk(hf_req_b_trk),
+      .hf_valid(hf_valid),
+      .hf_type(hf_type),
+      .hf_trk(hf_trk),
+      .hf_trk2(hf_trk2),
+      .hf_line(hf_line),
+      .hf_set(hf_set),
+      .hf_grant(hf_grant),
+      .wake_valid(wake_valid),
+      .wake_trk(wake_trk),
+      .wake_line(wake_line),
+      .wake_set(wake_set),
+      .wake_grant(wake_grant),
+      .first_live(first_live),
+      .evt_append(evt_append),
+      .evt_handoff(evt_handoff)
+  );
+
+  // Data slots are cleared as trackers are freed. Two trackers can be
+  // allocated in one cycle but only one is freed, and a slot is always
+  // clean again before its tracker can be reallocated.
+  assign slot_clear_valid = free_valid;
+  assign slot_clear_trk   = free_trk;
+
+  // busy and reserved ways of the op's set, one stage ahead of S4
+  reg [N_TRK-1:0] s3_set_match_reg;
+  reg [SF_WAYS-1:0] busy_ways_next;
+  reg [SF_WAYS-1:0] reserved_ways_next;
+  integer t;
+  always @(*) begin
+    busy_ways_next = {SF_WAYS{1'b0}};
+    reserved_ways_next = {SF_WAYS{1'b0}};
+    for (t = 0; t < N_TRK; t = t + 1) begin
+      if (s3_set_match_reg[t] && busy[t] && way_valid[t]) begin
+        if (fill_pend[t] && !kind_recall[t]) begin
+          reserved_ways_next[way_flat[t*WAY_W+:WAY_W]] = 1'b1;
+        end else begin
+          busy_ways_next[way_flat[t*WAY_W+:WAY_W]] = 1'b1;
+        end
+      end
+    end
+  end
+
+  integer m;
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      s3_set_match_reg <= {N_TRK{1'b0}};
+      s4_busy_ways <= {SF_WAYS{1'b0}};
+      s4_reserved_ways <= {SF_WAYS{1'b0}};
+    end else begin
+      for (m = 0; m < N_TRK; m = m + 1) begin
+        s3_set_match_reg[m] <= (set_flat[m*SET_W+:SET_W] == s2_set);
+      end
+      s4_busy_ways <= busy_ways_next;
+      s4_reserved_ways <= reserved_ways_next;
+    end
+  end
+
+  // S5 read ports, registered from the S4 indices
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      s5_a_kind_recall <= 1'b0;
+      s5_b_kind_recall <= 1'b0;
+      s5_b_way <= {WAY_W{1'b0}};
+      s5_a_opcode <= {OP_W{1'b0}};
+      s5_a_src <= {REQ_W{1'b0}};
+      s5_a_txn_id <= {TXN_W{1'b0}};
+      s5_a_way_valid <= 1'b0;
+      s5_a_way <= {WAY_W{1'b0}};
+      s5_a_from_buf <= 1'b0;
+      s5_a_pass_dirty <= 1'b0;
+      s5_a_rd_issued <= 1'b0;
+      s5_a_wildcard_done <= 1'b0;
+      s5_a_miss_trk <= {TRK_W{1'b0}};
+      s5_a_recall_trk <= {TRK_W{1'b0}};
+      s5_b_opcode <= {OP_W{1'b0}};
+      s5_b_src <= {REQ_W{1'b0}};
+      s5_b_txn_id <= {TXN_W{1'b0}};
+      s5_b_rd_issued <= 1'b0;
+      s5_b_wildcard_done <= 1'b0;
+    end else if (s4_valid) begin
+      s5_a_kind_recall <= kind_recall[s4_trk];
+      s5_b_kind_recall <= kind_recall[s4_trk2];
+      s5_b_way <= way_arr[s4_trk2];
+      s5_a_opcode <= opcode_arr[s4_trk];
+      s5_a_src <= src_arr[s4_trk];
+      s5_a_txn_id <= txn_arr[s4_trk];
+      s5_a_way_valid <= way_valid[s4_trk];
+      s5_a_way <= way_arr[s4_trk];
+      s5_a_from_buf <= from_buf[s4_trk];
+      s5_a_pass_dirty <= pass_dirty[s4_trk];
+      s5_a_rd_issued <= rd_issued[s4_trk];
+      s5_a_wildcard_done <= wildcard_done[s4_trk];
+      s5_a_miss_trk <= miss_trk_arr[s4_trk];
+      s5_a_recall_trk <= recall_trk_arr[s4_trk];
+      s5_b_opcode <= opcode_arr[s4_trk2];
+      s5_b_src <= src_arr[s4_trk2];
+      s5_b_txn_id <= txn_arr[s4_trk2];
+      s5_b_rd_issued <= rd_issued[s4_trk2];
+      s5_b_wildcard_done <= wildcard_done[s4_trk2];
+    end
+  end
+
+  // unexpected CompAck
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      err_valid <= 1'b0;
+      err_class <= `GHA_ERRC_NONE;
+      err_src   <= {REQ_W{1'b0}};
+      err_line  <= {LINE_W{1'b0}};
+    end else begin
+      err_valid <= ack_error_valid;
+      err_class <= `GHA_ERRC_UNEXPECTED_RSP;
+      err_src   <= src_arr[ack_error_trk];
+      err_line  <= line_arr[ack_error_trk];
+    end
+  end
+
+endmodule

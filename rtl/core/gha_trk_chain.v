@@ -1,0 +1,434 @@
+// Same-line chains: append, recall link, two-step close, wake and handoff
+//
+// A new request that matches a live tracker at S2 is linked behind the
+// chain's tail at S3. A recall of a busy victim is linked at the miss's own
+// S5 behind the first live member of the victim's chain, the member whose
+// predecessor has closed or handed off. Trackers close one a cycle (out of the compare from
+// the next cycle) and are freed a cycle later, when the successor linked
+// by then is woken. Handoff and finalize requests come from CompAck and the
+// last snoop answer, and a CompAck request can issue in its own cycle.
+`include "gha_defs.vh"
+
+module gha_trk_chain #(
+    parameter N_TRK   = 128,
+    parameter SF_SETS = 4096
+) (
+    input wire clk,
+    input wire rst_n,
+
+    // new requests at S2 and S3
+    input wire s2_valid,
+    input wire [`GHA_OP_TYPE_W-1:0] s2_type,
+    input wire [`GHA_LINE_W-1:0] s2_line,
+    input wire [$clog2(N_TRK)-1:0] new_trk,
+    output wire s3_chained,
+
+    // entries
+    input wire [N_TRK-1:0] busy,
+    input wire [N_TRK*`GHA_LINE_W-1:0] line_flat,
+    input wire [N_TRK*$clog2(SF_SETS)-1:0] set_flat,
+
+    // recall allocated at S5
+    input wire rc_alloc,
+    input wire [$clog2(N_TRK)-1:0] rc_trk,
+    input wire rc_chain,
+    input wire [`GHA_LINE_W-1:0] rc_line,
+    input wire [$clog2(SF_SETS)-1:0] rc_set,
+
+    // waits
+    input wire [N_TRK-1:0] ready,
+    input wire [N_TRK-1:0] ack_exp,
+    input wire [N_TRK-1:0] snp_pend,
+    input wire [N_TRK-1:0] ack_pend,
+    input wire [N_TRK-1:0] final_pend,
+    input wire [N_TRK-1:0] hf_wait,
+    input wire snp_done_valid,
+    input wire [$clog2(N_TRK)-1:0] snp_done_trk,
+    input wire ack_valid,
+    input wire [$clog2(N_TRK)-1:0] ack_trk,
+
+    // close and free
+    output wire [N_TRK-1:0] closing,
+    output reg free_valid,
+    output reg [$clog2(N_TRK)-1:0] free_trk,
+    output wire inherit_valid,
+    output wire [$clog2(N_TRK)-1:0] inherit_trk,
+    output wire [$clog2(N_TRK)-1:0] inherit_from,
+
+    // handoff and finalize requests
+    output wire hf_req_a,
+    output wire [$clog2(N_TRK)-1:0] hf_req_a_trk,
+    output wire hf_req_b,
+    output wire [$clog2(N_TRK)-1:0] hf_req_b_trk,
+
+    // op sources
+    output wire hf_valid,
+    output wire [`GHA_OP_TYPE_W-1:0] hf_type,
+    output wire [$clog2(N_TRK)-1:0] hf_trk,
+    output wire [$clog2(N_TRK)-1:0] hf_trk2,
+    output wire [`GHA_LINE_W-1:0] hf_line,
+    output wire [$clog2(SF_SETS)-1:0] hf_set,
+    input wire hf_grant,
+    output wire wake_valid,
+    output wire [$clog2(N_TRK)-1:0] wake_trk,
+    output wire [`GHA_LINE_W-1:0] wake_line,
+    output wire [$clog2(SF_SETS)-1:0] wake_set,
+    input wire wake_grant,
+
+    output wire [N_TRK-1:0] first_live,
+    output wire evt_append,
+    output wire evt_handoff
+);
+
+  localparam TRK_W = $clog2(N_TRK);
+  localparam SET_W = $clog2(SF_SETS);
+  localparam LINE_W = `GHA_LINE_W;
+  localparam CNT_W = $clog2(N_TRK + 1);
+  localparam WAKE_W = TRK_W + LINE_W + SET_W;
+
+  wire [N_TRK-1:0] linked;
+  wire [N_TRK-1:0] tail;
+  wire [N_TRK-1:0] has_next;
+  wire [N_TRK-1:0] handed_off;
+  wire [N_TRK-1:0] has_next_save;
+  wire [N_TRK*TRK_W-1:0] next_save_flat;
+
+  // entry fields by index
+  wire [TRK_W-1:0] next_arr[0:N_TRK-1];
+  wire [LINE_W-1:0] line_arr[0:N_TRK-1];
+  wire [SET_W-1:0] set_arr[0:N_TRK-1];
+
+  // S2 compare and S3 append
+  wire s3_new;
+  wire [TRK_W-1:0] s3_trk;
+  wire [N_TRK-1:0] s3_match;
+
+  gha_trk_match #(
+      .N_TRK(N_TRK)
+  ) u_match (
+      .clk(clk),
+      .rst_n(rst_n),
+      .s2_valid(s2_valid),
+      .s2_type(s2_type),
+      .s2_line(s2_line),
+      .new_trk(new_trk),
+      .match_en(busy & linked & ~closing),
+      .line_flat(line_flat),
+      .s3_new(s3_new),
+      .s3_trk(s3_trk),
+      .s3_match(s3_match)
+  );
+
+  // A chain has one tail, so the masked match is one-hot.
+  wire [N_TRK-1:0] tail_hit = s3_match & tail;
+  wire append = s3_new && |s3_match;
+  wire tail_gone = |(tail_hit & (closing | handed_off));
+  reg [TRK_W-1:0] tail_index;
+  integer k;
+  always @(*) begin
+    tail_index = {TRK_W{1'b0}};
+    for (k = 0; k < N_TRK; k = k + 1) begin
+      if (tail_hit[k]) begin
+        tail_index = tail_index | k[TRK_W-1:0];
+      end
+    end
+  end
+
+  assign s3_chained = append;
+  assign evt_append = append;
+
+  // close one ready tracker a cycle, free it the cycle after
+  wire close_pick_valid;
+  wire [N_TRK-1:0] close_pick_onehot;
+  wire [TRK_W-1:0] close_pick_index;
+  reg close_valid_reg;
+  reg [TRK_W-1:0] close_trk_reg;
+
+  gha_trk_pick #(
+      .N(N_TRK)
+  ) u_close_pick (
+      .req(ready),
+      .valid(close_pick_valid),
+      .onehot(close_pick_onehot),
+      .index(close_pick_index)
+  );
+
+  wire tail_close_pick = close_pick_valid && (close_pick_index == tail_index);
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      close_valid_reg <= 1'b0;
+      close_trk_reg <= {TRK_W{1'b0}};
+      free_valid <= 1'b0;
+      free_trk <= {TRK_W{1'b0}};
+    end else begin
+      close_valid_reg <= close_pick_valid;
+      close_trk_reg <= close_pick_index;
+      free_valid <= close_valid_reg;
+      free_trk <= close_trk_reg;
+    end
+  end
+
+  // Recall link at S5: compare the victim line against the live entries
+  // and take the first live member. The new recall's own links are filled
+  // in the next cycle from the saved successor, which nothing reads before.
+  reg [N_TRK-1:0] rc_line_match;
+  integer v;
+  always @(*) begin
+    for (v = 0; v < N_TRK; v = v + 1) begin
+      rc_line_match[v] = line_flat[v*LINE_W+:LINE_W] == rc_line;
+    end
+  end
+  wire [N_TRK-1:0] rc_sel = rc_line_match & first_live & {N_TRK{rc_alloc && rc_chain}};
+  wire rc_sel_any = |rc_sel;
+
+  reg link_valid_reg;
+  reg link_wake_reg;
+  reg [N_TRK-1:0] link_sel_reg;
+  reg [TRK_W-1:0] link_rc_reg;
+  reg [LINE_W-1:0] link_line_reg;
+  reg [SET_W-1:0] link_set_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      link_valid_reg <= 1'b0;
+      link_wake_reg <= 1'b0;
+      link_sel_reg <= {N_TRK{1'b0}};
+      link_rc_reg <= {TRK_W{1'b0}};
+      link_line_reg <= {LINE_W{1'b0}};
+      link_set_reg <= {SET_W{1'b0}};
+    end else begin
+      link_valid_reg <= rc_sel_any;
+      link_wake_reg <= rc_alloc && rc_chain && !rc_sel_any;
+      link_sel_reg <= rc_sel;
+      link_rc_reg <= rc_trk;
+      link_line_reg <= rc_line;
+      link_set_reg <= rc_set;
+    end
+  end
+
+  reg [TRK_W-1:0] link_index;
+  reg [TRK_W-1:0] link_next;
+  integer j;
+  always @(*) begin
+    link_index = {TRK_W{1'b0}};
+    link_next  = {TRK_W{1'b0}};
+    for (j = 0; j < N_TRK; j = j + 1) begin
+      if (link_sel_reg[j]) begin
+        link_index = link_index | j[TRK_W-1:0];
+        link_next  = link_next | next_save_flat[j*TRK_W+:TRK_W];
+      end
+    end
+  end
+  wire link_has_next = |(link_sel_reg & has_next_save);
+  wire link_tail = |(link_sel_reg & tail);
+  wire link_pred_closing = (close_valid_reg && (close_trk_reg == link_index)) ||
+      (close_pick_valid && (close_pick_index == link_index));
+
+  // handoff and finalize requests
+  wire ack_snp_same = snp_done_valid && (snp_done_trk == ack_trk);
+  wire ack_trigger = ack_valid && busy[ack_trk] && ack_pend[ack_trk] && !hf_wait[ack_trk] &&
+      (final_pend[ack_trk] ? (!snp_pend[ack_trk] || ack_snp_same) : has_next[ack_trk]);
+  wire snp_trigger = snp_done_valid && busy[snp_done_trk] && final_pend[snp_done_trk] &&
+      !ack_pend[snp_done_trk] && !hf_wait[snp_done_trk];
+
+  wire hf_empty;
+  wire [TRK_W-1:0] hf_head;
+  // verilator lint_off UNUSEDSIGNAL
+  // Queue fill levels are read by the bound checker only.
+  wire [CNT_W-1:0] hf_count;
+  wire [CNT_W-1:0] wake_count;
+  // verilator lint_on UNUSEDSIGNAL
+  wire [TRK_W-1:0] hf_sel = hf_empty ? ack_trk : hf_head;
+  wire hf_is_handoff = ack_exp[hf_sel] && has_next[hf_sel];
+
+  gha_trk_queue #(
+      .WIDTH(TRK_W),
+      .DEPTH(N_TRK)
+  ) u_hf_queue (
+      .clk(clk),
+      .rst_n(rst_n),
+      .push_a(ack_trigger && !(hf_empty && hf_grant)),
+      .push_a_data(ack_trk),
+      .push_b(snp_trigger),
+      .push_b_data(snp_done_trk),
+      .pop(!hf_empty && hf_grant),
+      .pop_data(hf_head),
+      .empty(hf_empty),
+      .count(hf_count)
+  );
+
+  assign hf_req_a = ack_trigger;
+  assign hf_req_a_trk = ack_trk;
+  assign hf_req_b = snp_trigger;
+  assign hf_req_b_trk = snp_done_trk;
+
+  assign hf_valid = !hf_empty || ack_trigger;
+  assign hf_type = hf_is_handoff ? `GHA_OP_HANDOFF : `GHA_OP_FINAL;
+  assign hf_trk = hf_sel;
+  assign hf_trk2 = next_arr[hf_sel];
+  assign hf_line = line_arr[hf_sel];
+  assign hf_set = set_arr[hf_sel];
+  wire handoff_go = hf_grant && hf_is_handoff;
+  assign evt_handoff = handoff_go;
+
+  // wake on free, or at once for a recall that found no live member
+  wire free_wake = free_valid && has_next[free_trk] && !handed_off[free_trk];
+  wire [TRK_W-1:0] free_next = next_arr[free_trk];
+  wire wake_empty;
+  wire [WAKE_W-1:0] wake_head;
+
+  gha_trk_queue #(
+      .WIDTH(WAKE_W),
+      .DEPTH(N_TRK)
+  ) u_wake_queue (
+      .clk(clk),
+      .rst_n(rst_n),
+      .push_a(free_wake),
+      .push_a_data({free_next, line_arr[free_trk], set_arr[free_trk]}),
+      .push_b(link_wake_reg),
+      .push_b_data({link_rc_reg, link_line_reg, link_set_reg}),
+      .pop(wake_grant),
+      .pop_data(wake_head),
+      .empty(wake_empty),
+      .count(wake_count)
+  );
+
+  assign wake_valid = !wake_empty;
+  assign wake_trk = wake_head[WAKE_W-1-:TRK_W];
+  assign wake_line = wake_head[SET_W+:LINE_W];
+  assign wake_set = wake_head[SET_W-1:0];
+
+  assign inherit_valid = free_wake;
+  assign inherit_trk = free_next;
+  assign inherit_from = free_trk;
+
+  // per-entry chain state
+  genvar e;
+  generate
+    for (e = 0; e < N_TRK; e = e + 1) begin : g_entry
+      wire [TRK_W-1:0] index = e[TRK_W-1:0];
+      wire free_hit = free_valid && (free_trk == index);
+      wire new_hit = s3_new && (s3_trk == index);
+      wire rc_hit = rc_alloc && (rc_trk == index);
+      wire link_rc_hit = link_valid_reg && (link_rc_reg == index);
+      wire handoff_hit = handoff_go && (hf_sel == index);
+
+      reg linked_reg;
+      reg tail_reg;
+      reg has_next_reg;
+      reg [TRK_W-1:0] next_reg;
+      reg prev_valid_reg;
+      reg [TRK_W-1:0] prev_reg;
+      reg handed_off_reg;
+      reg closing_reg;
+      reg has_next_save_reg;
+      reg [TRK_W-1:0] next_save_reg;
+
+      // predecessor closing now or handed off
+      wire prev_close_pick = close_pick_valid && (prev_reg == close_pick_index);
+      wire prev_handoff = handoff_go && (hf_trk2 == index);
+      wire prev_relink = link_valid_reg && (prev_reg == link_index) && !link_rc_hit;
+
+      always @(posedge clk) begin
+        if (!rst_n || free_hit) begin
+          linked_reg <= 1'b0;
+          tail_reg <= 1'b0;
+          has_next_reg <= 1'b0;
+          prev_valid_reg <= 1'b0;
+          handed_off_reg <= 1'b0;
+          closing_reg <= 1'b0;
+          has_next_save_reg <= 1'b0;
+        end else begin
+          if (close_pick_onehot[e]) begin
+            closing_reg <= 1'b1;
+          end
+          if (handoff_hit) begin
+            handed_off_reg <= 1'b1;
+          end
+
+          // The link to a predecessor is dropped once it closes or hands
+          // off, so a reused index can never be taken for it. A new link
+          // below overrides the drop, which saw the old pointer.
+          if (prev_close_pick || prev_handoff) begin
+            prev_valid_reg <= 1'b0;
+          end
+
+          // new request at S3: head of its line, or behind the tail
+          if (new_hit) begin
+            linked_reg <= 1'b1;
+            tail_reg <= 1'b1;
+            has_next_reg <= 1'b0;
+            prev_valid_reg <= append && !tail_gone && !tail_close_pick;
+          end
+          if (append && tail_hit[e]) begin
+            tail_reg <= 1'b0;
+            has_next_reg <= 1'b1;
+          end
+
+          // recall allocated at S5
+          if (rc_hit) begin
+            linked_reg <= 1'b1;
+            has_next_reg <= 1'b0;
+            tail_reg <= !rc_sel_any;
+            prev_valid_reg <= rc_sel_any;
+          end
+          if (rc_sel[e]) begin
+            has_next_save_reg <= has_next_reg;
+            has_next_reg <= 1'b1;
+          end
+
+          // recall link completed
+          if (link_rc_hit) begin
+            has_next_reg <= link_has_next;
+            tail_reg <= link_tail;
+          end
+          if (link_valid_reg && link_sel_reg[e]) begin
+            tail_reg <= 1'b0;
+          end
+
+          if (link_rc_hit) begin
+            prev_valid_reg <= !link_pred_closing;
+          end
+          if (prev_valid_reg && prev_relink) begin
+            prev_valid_reg <= 1'b1;
+          end
+        end
+      end
+
+      // link fields
+      always @(posedge clk) begin
+        if (new_hit) begin
+          prev_reg <= tail_index;
+        end
+        if (append && tail_hit[e]) begin
+          next_reg <= s3_trk;
+        end
+        if (rc_sel[e]) begin
+          next_save_reg <= next_reg;
+          next_reg <= rc_trk;
+        end
+        if (link_rc_hit) begin
+          next_reg <= link_next;
+          prev_reg <= link_index;
+        end
+        if (prev_valid_reg && prev_relink) begin
+          prev_reg <= link_rc_reg;
+        end
+      end
+
+      assign linked[e] = linked_reg;
+      assign tail[e] = tail_reg;
+      assign has_next[e] = has_next_reg;
+      assign next_arr[e] = next_reg;
+      assign line_arr[e] = line_flat[e*LINE_W+:LINE_W];
+      assign set_arr[e] = set_flat[e*SET_W+:SET_W];
+      assign handed_off[e] = handed_off_reg;
+      assign closing[e] = closing_reg;
+      assign has_next_save[e] = has_next_save_reg;
+      assign next_save_flat[e*TRK_W+:TRK_W] = next_save_reg;
+      assign first_live[e] = busy[e] && linked_reg && !closing_reg && !handed_off_reg && !prev_valid_reg;
+    end
+  endgenerate
+
+endmodule

@@ -1,0 +1,631 @@
+// Tracker wait flags, retire condition and the deferred job sources
+`include "gha_defs.vh"
+
+module gha_trk_retire #(
+    parameter N_REQ   = 16,
+    parameter N_TRK   = 128,
+    parameter SF_SETS = 4096
+) (
+    input wire clk,
+    input wire rst_n,
+
+    // entry fields
+    input wire [N_TRK-1:0] busy,
+    input wire [N_TRK-1:0] closing,
+    input wire free_valid,
+    input wire [$clog2(N_TRK)-1:0] free_trk,
+    input wire [N_TRK-1:0] kind_recall,
+    input wire [N_TRK*`GHA_REQ_OP_W-1:0] opcode_flat,
+    input wire [N_TRK*$clog2(N_REQ)-1:0] src_flat,
+    input wire [N_TRK*`GHA_TXN_W-1:0] txn_flat,
+    input wire [N_TRK*`GHA_LINE_W-1:0] line_flat,
+    input wire [N_TRK*$clog2(SF_SETS)-1:0] set_flat,
+    input wire [N_TRK*$clog2(N_TRK)-1:0] miss_trk_flat,
+
+    // S5 decision
+    input wire upd_valid,
+    input wire [$clog2(N_TRK)-1:0] upd_trk,
+    input wire upd_ack_pend,
+    input wire upd_wrdata_pend,
+    input wire upd_rd_issued,
+    input wire upd_snp_pend,
+    input wire upd_final_pend,
+    input wire upd_fill_pend,
+    input wire upd_retry_pend,
+    input wire upd_wildcard,
+    input wire upd_comp_deferred,
+    input wire upd_compdata,
+    input wire [`GHA_STATE_W-1:0] upd_dat_state,
+    input wire [`GHA_ACKCNT_W-1:0] upd_ack_cnt,
+    input wire [`GHA_ERR_W-1:0] upd_err,
+    input wire upd_fwd,
+    input wire upd_rsp_now,
+    input wire head_done_valid,
+    input wire [$clog2(N_TRK)-1:0] head_done_trk,
+    input wire rc_alloc,
+    input wire [$clog2(N_TRK)-1:0] rc_trk,
+    input wire rc_snp_sent,
+    input wire rc_chain,
+    input wire fill_done_valid,
+    input wire [$clog2(N_TRK)-1:0] fill_miss_trk,
+    input wire [$clog2(N_TRK)-1:0] fill_recall_trk,
+
+    // handoff and finalize requests
+    input wire hf_req_a,
+    input wire [$clog2(N_TRK)-1:0] hf_req_a_trk,
+    input wire hf_req_b,
+    input wire [$clog2(N_TRK)-1:0] hf_req_b_trk,
+
+    // completions
+    input wire snp_done_valid,
+    input wire [$clog2(N_TRK)-1:0] snp_done_trk,
+    input wire snp_done_from_buf,
+    input wire snp_done_pass_dirty,
+    input wire snp_done_with_data,
+    input wire ack_valid,
+    input wire [$clog2(N_TRK)-1:0] ack_trk,
+    input wire wrdata_done_valid,
+    input wire [$clog2(N_TRK)-1:0] wrdata_done_trk,
+    input wire snpdata_done_valid,
+    input wire [$clog2(N_TRK)-1:0] snpdata_done_trk,
+    input wire dat_poison,
+    input wire rd_done_valid,
+    input wire [$clog2(N_TRK)-1:0] rd_done_trk,
+    input wire rd_done_err,
+    input wire wr_done_valid,
+    input wire [$clog2(N_TRK)-1:0] wr_done_trk,
+    input wire wr_done_err,
+    input wire rsp_sent_valid,
+    input wire [$clog2(N_TRK)-1:0] rsp_sent_trk,
+    input wire dat_sent_valid,
+    input wire [$clog2(N_TRK)-1:0] dat_sent_trk,
+
+    // flags for the chain and the S5 read ports
+    output wire [N_TRK-1:0] ready,
+    output wire [N_TRK-1:0] decided,
+    output wire [N_TRK-1:0] snp_pend,
+    output wire [N_TRK-1:0] ack_pend,
+    output wire [N_TRK-1:0] ack_exp,
+    output wire [N_TRK-1:0] final_pend,
+    output wire [N_TRK-1:0] hf_wait,
+    output wire [N_TRK-1:0] fill_pend,
+    output wire [N_TRK-1:0] from_buf,
+    output wire [N_TRK-1:0] pass_dirty,
+    output wire [N_TRK-1:0] rd_issued,
+    output wire [N_TRK-1:0] wildcard_done,
+    output wire [N_TRK-1:0] owes_message,
+
+    // memory write jobs
+    output reg mw_valid,
+    output reg [$clog2(N_TRK)-1:0] mw_trk,
+    output reg [`GHA_LINE_W-1:0] mw_line,
+    output reg mw_masked,
+    input wire mw_ready,
+
+    // deferred Comp and CompData
+    output reg egr2_valid,
+    output reg [`GHA_EGR_KIND_W-1:0] egr2_kind,
+    output reg [$clog2(N_TRK)-1:0] egr2_trk,
+    output reg [$clog2(N_REQ)-1:0] egr2_tgt,
+    output reg [`GHA_TXN_W-1:0] egr2_txn_id,
+    output reg [`GHA_STATE_W-1:0] egr2_state,
+    output reg [`GHA_ACKCNT_W-1:0] egr2_ack_cnt,
+    output reg egr2_fwd,
+    output reg [`GHA_ERR_W-1:0] egr2_err,
+    input wire egr2_ready,
+
+    // recall done and retries
+    output reg rc_done_valid,
+    output reg [$clog2(N_TRK)-1:0] rc_done_recall_trk,
+    output reg [$clog2(N_TRK)-1:0] rc_done_miss_trk,
+    output reg [`GHA_LINE_W-1:0] rc_done_line,
+    output reg [$clog2(SF_SETS)-1:0] rc_done_set,
+    output reg retry_valid,
+    output reg [$clog2(N_TRK)-1:0] retry_trk,
+    output reg [`GHA_LINE_W-1:0] retry_line,
+    output reg [$clog2(SF_SETS)-1:0] retry_set,
+
+    output wire [N_TRK-1:0] expect_wrdata,
+    output wire [N_TRK-1:0] expect_snpdata,
+
+    output reg ack_error_valid,
+    output reg [$clog2(N_TRK)-1:0] ack_error_trk
+);
+
+  localparam REQ_W = $clog2(N_REQ);
+  localparam TRK_W = $clog2(N_TRK);
+  localparam SET_W = $clog2(SF_SETS);
+  localparam OP_W = `GHA_REQ_OP_W;
+  localparam LINE_W = `GHA_LINE_W;
+  localparam ST_W = `GHA_STATE_W;
+  localparam ACK_W = `GHA_ACKCNT_W;
+  localparam ERR_W = `GHA_ERR_W;
+
+  // job requests, one bit an entry
+  wire [N_TRK-1:0] mw_req;
+  wire [N_TRK-1:0] egr2_req;
+  wire [N_TRK-1:0] rc_done_req;
+  wire [N_TRK-1:0] wc_retry_req;
+  wire [N_TRK-1:0] masked_write;
+  wire [N_TRK-1:0] egr2_is_data;
+  wire [N_TRK-1:0] fwd_vec;
+
+  // entry fields by index
+  wire [LINE_W-1:0] line_arr[0:N_TRK-1];
+  wire [SET_W-1:0] set_arr[0:N_TRK-1];
+  wire [REQ_W-1:0] src_arr[0:N_TRK-1];
+  wire [`GHA_TXN_W-1:0] txn_arr[0:N_TRK-1];
+  wire [TRK_W-1:0] miss_trk_arr[0:N_TRK-1];
+  wire [ST_W-1:0] dat_state_arr[0:N_TRK-1];
+  wire [ACK_W-1:0] ack_cnt_arr[0:N_TRK-1];
+  wire [ERR_W-1:0] err_arr[0:N_TRK-1];
+
+  // picks, taken when the stage behind can load
+  wire mw_pick_valid;
+  wire [N_TRK-1:0] mw_pick_onehot;
+  wire [TRK_W-1:0] mw_pick_index;
+  wire egr2_pick_valid;
+  wire [N_TRK-1:0] egr2_pick_onehot;
+  wire [TRK_W-1:0] egr2_pick_index;
+  wire rc_pick_valid;
+  wire [N_TRK-1:0] rc_pick_onehot;
+  wire [TRK_W-1:0] rc_pick_index;
+  wire wc_pick_valid;
+  wire [N_TRK-1:0] wc_pick_onehot;
+  wire [TRK_W-1:0] wc_pick_index;
+
+  gha_trk_pick #(
+      .N(N_TRK)
+  ) u_mw_pick (
+      .req(mw_req),
+      .valid(mw_pick_valid),
+      .onehot(mw_pick_onehot),
+      .index(mw_pick_index)
+  );
+
+  gha_trk_pick #(
+      .N(N_TRK)
+  ) u_egr2_pick (
+      .req(egr2_req),
+      .valid(egr2_pick_valid),
+      .onehot(egr2_pick_onehot),
+      .index(egr2_pick_index)
+  );
+
+  gha_trk_pick #(
+      .N(N_TRK)
+  ) u_rc_pick (
+      .req(rc_done_req),
+      .valid(rc_pick_valid),
+      .onehot(rc_pick_onehot),
+      .index(rc_pick_index)
+  );
+
+  gha_trk_pick #(
+      .N(N_TRK)
+  ) u_wc_pick (
+      .req(wc_retry_req),
+      .valid(wc_pick_valid),
+      .onehot(wc_pick_onehot),
+      .index(wc_pick_index)
+  );
+
+  reg mw_sel_valid_reg;
+  reg [TRK_W-1:0] mw_sel_trk_reg;
+  reg egr2_sel_valid_reg;
+  reg [TRK_W-1:0] egr2_sel_trk_reg;
+  reg rc_sel_valid_reg;
+  reg [TRK_W-1:0] rc_sel_trk_reg;
+  reg rc_mid_valid_reg;
+  reg [TRK_W-1:0] rc_mid_trk_reg;
+  reg [TRK_W-1:0] rc_mid_miss_reg;
+  reg retry_sel_valid_reg;
+  reg [TRK_W-1:0] retry_sel_trk_reg;
+
+  wire mw_out_load = !mw_valid || mw_ready;
+  wire mw_sel_load = !mw_sel_valid_reg || mw_out_load;
+  wire egr2_out_load = !egr2_valid || egr2_ready;
+  wire egr2_sel_load = !egr2_sel_valid_reg || egr2_out_load;
+  wire [N_TRK-1:0] mw_taken = mw_sel_load ? mw_pick_onehot : {N_TRK{1'b0}};
+  wire [N_TRK-1:0] egr2_taken = egr2_sel_load ? egr2_pick_onehot : {N_TRK{1'b0}};
+  wire [N_TRK-1:0] rc_taken = rc_pick_onehot;
+
+  // A retry decided at S5 goes out at once; a finished wildcard broadcast
+  // waits for a cycle without one.
+  wire direct_retry = upd_valid && upd_retry_pend && !upd_wildcard;
+  wire [N_TRK-1:0] wc_taken = direct_retry ? {N_TRK{1'b0}} : wc_pick_onehot;
+
+  // per-entry state
+  genvar e;
+  generate
+    for (e = 0; e < N_TRK; e = e + 1) begin : g_entry
+      wire [TRK_W-1:0] index = e[TRK_W-1:0];
+      wire [OP_W-1:0] opcode = opcode_flat[e*OP_W+:OP_W];
+      wire free_hit = free_valid && (free_trk == index);
+      wire upd_hit = upd_valid && (upd_trk == index);
+      wire rc_hit = rc_alloc && (rc_trk == index);
+      wire head_hit = head_done_valid && (head_done_trk == index);
+      wire fill_hit = fill_done_valid && ((fill_miss_trk == index) || (fill_recall_trk == index));
+      wire hf_hit = (hf_req_a && (hf_req_a_trk == index)) || (hf_req_b && (hf_req_b_trk == index));
+      wire snp_hit = snp_done_valid && (snp_done_trk == index);
+      wire ack_hit = ack_valid && (ack_trk == index);
+      wire wrdata_hit = wrdata_done_valid && (wrdata_done_trk == index);
+      wire snpdata_hit = snpdata_done_valid && (snpdata_done_trk == index);
+      wire rd_hit = rd_done_valid && (rd_done_trk == index);
+      wire wr_hit = wr_done_valid && (wr_done_trk == index);
+      wire rsp_hit = rsp_sent_valid && (rsp_sent_trk == index);
+      wire dat_hit = dat_sent_valid && (dat_sent_trk == index);
+
+      reg decided_reg;
+      reg snp_pend_reg;
+      reg ack_pend_reg;
+      reg ack_exp_reg;
+      reg wrdata_exp_reg;
+      reg wrdata_pend_reg;
+      reg rd_issued_reg;
+      reg rd_pend_reg;
+      reg final_pend_reg;
+      reg hf_wait_reg;
+      reg fill_pend_reg;
+      reg retry_pend_reg;
+      reg wildcard_reg;
+      reg wildcard_done_reg;
+      reg with_data_reg;
+      reg snpdata_got_reg;
+      reg from_buf_reg;
+      reg pass_dirty_reg;
+      reg mw_started_reg;
+      reg mw_req_reg;
+      reg wr_pend_reg;
+      reg comp_deferred_reg;
+      reg compdata_reg;
+      reg egr2_req_reg;
+      reg [1:0] rsp_owed_reg;
+      reg dat_owed_reg;
+      reg rc_done_sent_reg;
+      reg rc_done_req_reg;
+      reg wc_retry_req_reg;
+      reg [ST_W-1:0] dat_state_reg;
+      reg [ACK_W-1:0] ack_cnt_reg;
+      reg fwd_reg;
+      reg [ERR_W-1:0] err_reg;
+
+      // memory write once its data is in
+      wire is_ptl = (opcode == `GHA_REQ_WRITE_UNIQUE_PTL);
+      wire snoops_ok = !snp_pend_reg && (!with_data_reg || snpdata_got_reg);
+      wire by_wrdata = wrdata_exp_reg && !kind_recall[e];
+      wire mw_fire = decided_reg && !mw_started_reg &&
+          (by_wrdata ? (!wrdata_pend_reg && (!is_ptl || snoops_ok)) : (with_data_reg && snoops_ok));
+      wire mw_needed = by_wrdata || with_data_reg;
+      wire mw_all_done = (!mw_needed || mw_started_reg) && !mw_fire && !mw_req_reg && !wr_pend_reg;
+
+      // deferred messages
+      wire comp_fire = comp_deferred_reg && decided_reg && !wrdata_pend_reg && snoops_ok && mw_all_done;
+      wire compdata_fire = compdata_reg && !rd_pend_reg && !fill_pend_reg && !retry_pend_reg;
+      wire egr2_fire = comp_fire || compdata_fire;
+
+      // recall done, wildcard broadcast done
+      wire rc_fire = kind_recall[e] && decided_reg && !rc_done_sent_reg && snoops_ok && mw_all_done;
+      wire wc_fire = wildcard_reg && !wildcard_done_reg && decided_reg && snoops_ok && mw_all_done;
+
+      wire [ERR_W-1:0] data_err = (err_reg == `GHA_ERR_OK) ? `GHA_ERR_DATA : err_reg;
+      wire data_bad = (rd_hit && rd_done_err) || (wr_hit && wr_done_err) || (wrdata_hit && dat_poison);
+
+      always @(posedge clk) begin
+        if (!rst_n || free_hit) begin
+          decided_reg <= 1'b0;
+          snp_pend_reg <= 1'b0;
+          ack_pend_reg <= 1'b0;
+          ack_exp_reg <= 1'b0;
+          wrdata_exp_reg <= 1'b0;
+          wrdata_pend_reg <= 1'b0;
+          rd_issued_reg <= 1'b0;
+          rd_pend_reg <= 1'b0;
+          final_pend_reg <= 1'b0;
+          hf_wait_reg <= 1'b0;
+          fill_pend_reg <= 1'b0;
+          retry_pend_reg <= 1'b0;
+          wildcard_reg <= 1'b0;
+          wildcard_done_reg <= 1'b0;
+          with_data_reg <= 1'b0;
+          snpdata_got_reg <= 1'b0;
+          from_buf_reg <= 1'b0;
+          pass_dirty_reg <= 1'b0;
+          mw_started_reg <= 1'b0;
+          mw_req_reg <= 1'b0;
+          wr_pend_reg <= 1'b0;
+          comp_deferred_reg <= 1'b0;
+          compdata_reg <= 1'b0;
+          egr2_req_reg <= 1'b0;
+          rsp_owed_reg <= 2'd0;
+          dat_owed_reg <= 1'b0;
+          rc_done_sent_reg <= 1'b0;
+          rc_done_req_reg <= 1'b0;
+          wc_retry_req_reg <= 1'b0;
+          dat_state_reg <= {ST_W{1'b0}};
+          ack_cnt_reg <= {ACK_W{1'b0}};
+          fwd_reg <= 1'b0;
+          err_reg <= {ERR_W{1'b0}};
+        end else begin
+          // decision at S5, or a recall started by the miss's own decision
+          if (upd_hit) begin
+            decided_reg <= 1'b1;
+            retry_pend_reg <= upd_retry_pend || upd_wildcard;
+          end
+          if (rc_hit) begin
+            decided_reg   <= !rc_chain;
+            fill_pend_reg <= 1'b1;
+          end
+
+          if ((upd_hit && upd_snp_pend) || (rc_hit && rc_snp_sent)) begin
+            snp_pend_reg <= 1'b1;
+          end else if (snp_hit) begin
+            snp_pend_reg <= 1'b0;
+          end
+          if (snp_hit) begin
+            with_data_reg  <= with_data_reg || snp_done_with_data;
+            from_buf_reg   <= from_buf_reg || snp_done_from_buf;
+            pass_dirty_reg <= pass_dirty_reg || snp_done_pass_dirty;
+          end
+          if (snpdata_hit) begin
+            snpdata_got_reg <= 1'b1;
+          end
+
+          if (upd_hit && upd_ack_pend) begin
+            ack_pend_reg <= 1'b1;
+            ack_exp_reg  <= 1'b1;
+          end else if (ack_hit) begin
+            ack_pend_reg <= 1'b0;
+          end
+
+          if (upd_hit && upd_wrdata_pend) begin
+            wrdata_exp_reg  <= 1'b1;
+            wrdata_pend_reg <= 1'b1;
+          end else if (wrdata_hit) begin
+            wrdata_pend_reg <= 1'b0;
+          end
+
+          if (upd_hit && upd_rd_issued) begin
+            rd_issued_reg <= 1'b1;
+            rd_pend_reg   <= 1'b1;
+          end else if (rd_hit) begin
+            rd_pend_reg <= 1'b0;
+          end
+
+          if (upd_hit && upd_final_pend) begin
+            final_pend_reg <= 1'b1;
+          end else if (head_hit) begin
+            final_pend_reg <= 1'b0;
+          end
+          if (hf_hit) begin
+            hf_wait_reg <= 1'b1;
+          end else if (head_hit) begin
+            hf_wait_reg <= 1'b0;
+          end
+
+          if (upd_hit && upd_fill_pend) begin
+            fill_pend_reg <= 1'b1;
+          end else if (fill_hit) begin
+            fill_pend_reg <= 1'b0;
+          end
+
+          if (upd_hit && upd_wildcard) begin
+            wildcard_reg <= 1'b1;
+          end
+          if (wc_fire) begin
+            wildcard_done_reg <= 1'b1;
+            retry_pend_reg <= 1'b1;
+          end
+          if (wc_fire) begin
+            wc_retry_req_reg <= 1'b1;
+          end else if (wc_taken[e]) begin
+            wc_retry_req_reg <= 1'b0;
+          end
+
+          // memory write
+          if (mw_fire) begin
+            mw_started_reg <= 1'b1;
+            mw_req_reg <= 1'b1;
+            wr_pend_reg <= 1'b1;
+          end else begin
+            if (mw_taken[e]) begin
+              mw_req_reg <= 1'b0;
+            end
+            if (wr_hit) begin
+              wr_pend_reg <= 1'b0;
+            end
+          end
+
+          // deferred and owed messages
+          if (upd_hit && (upd_comp_deferred || upd_compdata)) begin
+            comp_deferred_reg <= upd_comp_deferred;
+            compdata_reg <= upd_compdata;
+            dat_state_reg <= upd_dat_state;
+            ack_cnt_reg <= upd_ack_cnt;
+            fwd_reg <= upd_fwd;
+          end else if (egr2_fire) begin
+            comp_deferred_reg <= 1'b0;
+            compdata_reg <= 1'b0;
+          end
+          if (upd_hit) begin
+            err_reg <= data_bad ? data_err : upd_err;
+          end else if (data_bad) begin
+            err_reg <= data_err;
+          end
+          if (egr2_fire) begin
+            egr2_req_reg <= 1'b1;
+          end else if (egr2_taken[e]) begin
+            egr2_req_reg <= 1'b0;
+          end
+          rsp_owed_reg <= rsp_owed_reg + {1'b0, upd_hit && upd_rsp_now} + {1'b0, comp_fire} - {1'b0, rsp_hit};
+          if (compdata_fire) begin
+            dat_owed_reg <= 1'b1;
+          end else if (dat_hit) begin
+            dat_owed_reg <= 1'b0;
+          end
+
+          if (rc_fire) begin
+            rc_done_sent_reg <= 1'b1;
+            rc_done_req_reg  <= 1'b1;
+          end else if (rc_taken[e]) begin
+            rc_done_req_reg <= 1'b0;
+          end
+        end
+      end
+
+      assign decided[e] = decided_reg;
+      assign snp_pend[e] = snp_pend_reg;
+      assign ack_pend[e] = ack_pend_reg;
+      assign ack_exp[e] = ack_exp_reg;
+      assign final_pend[e] = final_pend_reg;
+      assign hf_wait[e] = hf_wait_reg;
+      assign fill_pend[e] = fill_pend_reg;
+      assign from_buf[e] = from_buf_reg;
+      assign pass_dirty[e] = pass_dirty_reg;
+      assign rd_issued[e] = rd_issued_reg;
+      assign wildcard_done[e] = wildcard_done_reg;
+      assign mw_req[e] = mw_req_reg;
+      assign egr2_req[e] = egr2_req_reg;
+      assign rc_done_req[e] = rc_done_req_reg;
+      assign wc_retry_req[e] = wc_retry_req_reg;
+      assign masked_write[e] = is_ptl && !with_data_reg;
+      assign egr2_is_data[e] = dat_owed_reg;
+      assign fwd_vec[e] = fwd_reg;
+      assign line_arr[e] = line_flat[e*LINE_W+:LINE_W];
+      assign set_arr[e] = set_flat[e*SET_W+:SET_W];
+      assign src_arr[e] = src_flat[e*REQ_W+:REQ_W];
+      assign txn_arr[e] = txn_flat[e*`GHA_TXN_W+:`GHA_TXN_W];
+      assign miss_trk_arr[e] = miss_trk_flat[e*TRK_W+:TRK_W];
+      assign dat_state_arr[e] = dat_state_reg;
+      assign ack_cnt_arr[e] = ack_cnt_reg;
+      assign err_arr[e] = err_reg;
+      assign owes_message[e] = comp_deferred_reg || compdata_reg || egr2_req_reg ||
+          (rsp_owed_reg != 2'd0) || dat_owed_reg;
+      assign expect_wrdata[e] = wrdata_pend_reg;
+      assign expect_snpdata[e] = snp_pend_reg || (with_data_reg && !snpdata_got_reg);
+
+      // Every wait cleared. An entry that is ready stays ready, because
+      // nothing is sent to a tracker that waits for nothing.
+      assign ready[e] = busy[e] && !closing[e] && decided_reg && !snp_pend_reg && !ack_pend_reg &&
+          !wrdata_pend_reg && snoops_ok && !rd_pend_reg && mw_all_done && !final_pend_reg &&
+          !hf_wait_reg && !fill_pend_reg && !retry_pend_reg && !(wildcard_reg && !wildcard_done_reg) &&
+          !owes_message[e];
+    end
+  endgenerate
+
+  // memory write: pick, then line lookup
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      mw_sel_valid_reg <= 1'b0;
+      mw_sel_trk_reg <= {TRK_W{1'b0}};
+      mw_valid <= 1'b0;
+      mw_trk <= {TRK_W{1'b0}};
+      mw_line <= {LINE_W{1'b0}};
+      mw_masked <= 1'b0;
+    end else begin
+      if (mw_sel_load) begin
+        mw_sel_valid_reg <= mw_pick_valid;
+        mw_sel_trk_reg   <= mw_pick_index;
+      end
+      if (mw_out_load) begin
+        mw_valid <= mw_sel_valid_reg;
+        mw_trk <= mw_sel_trk_reg;
+        mw_line <= line_arr[mw_sel_trk_reg];
+        mw_masked <= masked_write[mw_sel_trk_reg];
+      end
+    end
+  end
+
+  // deferred Comp and CompData: pick, then fields
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      egr2_sel_valid_reg <= 1'b0;
+      egr2_sel_trk_reg <= {TRK_W{1'b0}};
+      egr2_valid <= 1'b0;
+      egr2_kind <= `GHA_EGR_COMP;
+      egr2_trk <= {TRK_W{1'b0}};
+      egr2_tgt <= {REQ_W{1'b0}};
+      egr2_txn_id <= {`GHA_TXN_W{1'b0}};
+      egr2_state <= {ST_W{1'b0}};
+      egr2_ack_cnt <= {ACK_W{1'b0}};
+      egr2_fwd <= 1'b0;
+      egr2_err <= {ERR_W{1'b0}};
+    end else begin
+      if (egr2_sel_load) begin
+        egr2_sel_valid_reg <= egr2_pick_valid;
+        egr2_sel_trk_reg   <= egr2_pick_index;
+      end
+      if (egr2_out_load) begin
+        egr2_valid <= egr2_sel_valid_reg;
+        egr2_kind <= egr2_is_data[egr2_sel_trk_reg] ? `GHA_EGR_COMP_DATA : `GHA_EGR_COMP;
+        egr2_trk <= egr2_sel_trk_reg;
+        egr2_tgt <= src_arr[egr2_sel_trk_reg];
+        egr2_txn_id <= txn_arr[egr2_sel_trk_reg];
+        egr2_state <= dat_state_arr[egr2_sel_trk_reg];
+        egr2_ack_cnt <= ack_cnt_arr[egr2_sel_trk_reg];
+        egr2_fwd <= fwd_vec[egr2_sel_trk_reg];
+        egr2_err <= err_arr[egr2_sel_trk_reg];
+      end
+    end
+  end
+
+  // Recall done takes three stages because the miss's line is looked up
+  // through the recall entry.
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      rc_sel_valid_reg <= 1'b0;
+      rc_sel_trk_reg <= {TRK_W{1'b0}};
+      rc_mid_valid_reg <= 1'b0;
+      rc_mid_trk_reg <= {TRK_W{1'b0}};
+      rc_mid_miss_reg <= {TRK_W{1'b0}};
+      rc_done_valid <= 1'b0;
+      rc_done_recall_trk <= {TRK_W{1'b0}};
+      rc_done_miss_trk <= {TRK_W{1'b0}};
+      rc_done_line <= {LINE_W{1'b0}};
+      rc_done_set <= {SET_W{1'b0}};
+    end else begin
+      rc_sel_valid_reg <= rc_pick_valid;
+      rc_sel_trk_reg <= rc_pick_index;
+      rc_mid_valid_reg <= rc_sel_valid_reg;
+      rc_mid_trk_reg <= rc_sel_trk_reg;
+      rc_mid_miss_reg <= miss_trk_arr[rc_sel_trk_reg];
+      rc_done_valid <= rc_mid_valid_reg;
+      rc_done_recall_trk <= rc_mid_trk_reg;
+      rc_done_miss_trk <= rc_mid_miss_reg;
+      rc_done_line <= line_arr[rc_mid_miss_reg];
+      rc_done_set <= set_arr[rc_mid_trk_reg];
+    end
+  end
+
+  // retries
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      retry_sel_valid_reg <= 1'b0;
+      retry_sel_trk_reg <= {TRK_W{1'b0}};
+      retry_valid <= 1'b0;
+      retry_trk <= {TRK_W{1'b0}};
+      retry_line <= {LINE_W{1'b0}};
+      retry_set <= {SET_W{1'b0}};
+    end else begin
+      retry_sel_valid_reg <= direct_retry || wc_pick_valid;
+      retry_sel_trk_reg <= direct_retry ? upd_trk : wc_pick_index;
+      retry_valid <= retry_sel_valid_reg;
+      retry_trk <= retry_sel_trk_reg;
+      retry_line <= line_arr[retry_sel_trk_reg];
+      retry_set <= set_arr[retry_sel_trk_reg];
+    end
+  end
+
+  // unexpected CompAck
+  wire ack_expected = ack_pend[ack_trk] && busy[ack_trk];
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      ack_error_valid <= 1'b0;
+      ack_error_trk   <= {TRK_W{1'b0}};
+    end else begin
+      ack_error_valid <= ack_valid && !ack_expected;
+      ack_error_trk   <= ack_trk;
+    end
+  end
+
+endmodule
