@@ -1,0 +1,2 @@
+-f rtl/gha_large_params.f
+-f rtl/gha_rtl.f

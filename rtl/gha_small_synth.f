@@ -1,0 +1,2 @@
+-f rtl/gha_small_params.f
+-f rtl/gha_rtl.f
