@@ -1,0 +1,54 @@
+# Galago-HA build and check targets
+
+include tools/tools.mk
+
+BUILD_DIR ?= build
+BUILDS = large small
+RTL_INCDIR = rtl/include
+# simulation models of the RAM macros; synthesis takes the macros from the PDK
+RTL_MODELS = $(sort $(wildcard rtl/lib/models/*.v))
+
+export BUILD_DIR
+
+.PHONY: all ci lint test elab model clean $(addprefix lint-verilator-,$(BUILDS)) \
+	$(addprefix lint-slang-,$(BUILDS)) $(addprefix elab-,$(BUILDS))
+
+all: ci
+
+include tools/synth.mk
+
+ci: lint test elab
+
+# lint: Verilator and slang on each shipped build, waivers in rtl/lint/waivers.vlt
+lint: $(addprefix lint-verilator-,$(BUILDS)) $(addprefix lint-slang-,$(BUILDS))
+
+$(addprefix lint-verilator-,$(BUILDS)): lint-verilator-%:
+	verilator --lint-only -Wall --top-module gha_top -I$(RTL_INCDIR) \
+		rtl/lint/waivers.vlt -f rtl/gha_$*_synth.f $(RTL_MODELS)
+
+# Waived slang warnings: unused (reported by Verilator with its own waivers), and
+# arith-op-mismatch and sign-conversion, raised where integer loop variables and
+# constants meet sized vectors in index arithmetic and constant functions.
+SLANG_WAIVERS = -Wno-unused -Wno-arith-op-mismatch -Wno-sign-conversion
+
+$(addprefix lint-slang-,$(BUILDS)): lint-slang-%:
+	slang --top gha_top -I $(RTL_INCDIR) -Weverything $(SLANG_WAIVERS) -f rtl/gha_$*_synth.f \
+		$(RTL_MODELS) --error-limit 50
+
+# elab: the synthesis reader takes the whole design and refuses latches,
+# combinational loops, undriven and multiply driven nets
+elab: $(addprefix elab-,$(BUILDS))
+
+$(addprefix elab-,$(BUILDS)): elab-%:
+	mkdir -p $(BUILD_DIR)/elab-$*
+	$(ELAB_CHECK) $(ELAB_TOP) gha_top $(foreach model,$(RTL_MODELS),$(ELAB_TRUSTED) $(model)) \
+		$(ELAB_FILELIST) rtl/gha_$*_synth.f
+
+test: test-unit test-top
+
+include dv/unit/units.mk
+include dv/dv.mk
+include model/model.mk
+
+clean:
+	rm -rf $(BUILD_DIR)
