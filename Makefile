@@ -49,6 +49,7 @@ test: test-unit test-top
 include dv/unit/units.mk
 include dv/dv.mk
 include model/model.mk
+include dv/mutants/mutants.mk
 
 clean:
 	rm -rf $(BUILD_DIR)
