@@ -354,6 +354,7 @@ module tb_trk;
   int p_recall;  // percent of memory reads that recall a victim
   int p_retry;  // percent of reads that wait for a retry
   int p_ready;  // percent of cycles with mw_ready and egr2_ready
+  int p_err;  // percent of read, write and WrData completions that carry an error
   int max_delay;
   int rc_delay;
   longint snp_force_cycle;
@@ -447,6 +448,7 @@ module tb_trk;
   int m_dat_owed[N_TRK];
   int m_state[N_TRK];
   int m_ack_cnt[N_TRK];
+  int m_err[N_TRK];
 
   // event due cycles, 0 when none
   longint t_snp[N_TRK];
@@ -486,6 +488,14 @@ module tb_trk;
   int n_reserved;
   int n_rc_shared;
   int n_final;
+
+  // data errors
+  int err_trks[$];
+  int n_err_upd_same;
+  int n_err_upd_other;
+  int n_err_alone;
+  int n_err_checked;
+  int n_poison_snp;
 
   function automatic int rnd(int lo, int hi);
     return lo + ($urandom % (hi - lo + 1));
@@ -638,6 +648,7 @@ module tb_trk;
     end
     m_flow[t] = flow;
     m_decided[t] = 1'b1;
+    m_err[t] = `GHA_ERR_OK;
     upd_valid = 1'b1;
     upd_trk = t[TRK_W-1:0];
     upd_way_valid = 1'b1;
@@ -696,6 +707,7 @@ module tb_trk;
             m_with_data[r] = 1'b0;
             m_mw_masked[r] = 1'b0;
             m_ack_manual[r] = 1'b0;
+            m_err[r] = `GHA_ERR_OK;
             if (chained) begin
               // linked behind the first live member, decided when woken
               int f = first_live(v);
@@ -961,12 +973,29 @@ module tb_trk;
       m_snpdata_pend[t] = 1'b0;
     end
 
+    // The poison flag is shared by both data completions, so we poison only
+    // a cycle with one of them. Poisoned snoop data leaves no error behind.
+    if (wrdata_done_valid != snpdata_done_valid && chance(p_err)) begin
+      dat_poison = 1'b1;
+      if (wrdata_done_valid) begin
+        m_err[wrdata_done_trk] = `GHA_ERR_DATA;
+        err_trks.push_back(wrdata_done_trk);
+      end else begin
+        n_poison_snp++;
+      end
+    end
+
     t = due(t_rd);
     if (t >= 0) begin
       t_rd[t] = 0;
       rd_done_valid = 1'b1;
       rd_done_trk = t[TRK_W-1:0];
       m_rd_pend[t] = 1'b0;
+      if (chance(p_err)) begin
+        rd_done_err = 1'b1;
+        m_err[t] = `GHA_ERR_DATA;
+        err_trks.push_back(t);
+      end
     end
 
     t = due(t_wr);
@@ -975,6 +1004,11 @@ module tb_trk;
       wr_done_valid = 1'b1;
       wr_done_trk = t[TRK_W-1:0];
       m_wr_pend[t] = 1'b0;
+      if (chance(p_err)) begin
+        wr_done_err = 1'b1;
+        m_err[t] = `GHA_ERR_DATA;
+        err_trks.push_back(t);
+      end
     end
 
     t = due(t_rsp);
@@ -998,6 +1032,16 @@ module tb_trk;
       m_dat_owed[t]--;
       if (m_ack_pend[t] && !m_ack_manual[t]) t_ack[t] = cycle + rnd(2, max_delay);
     end
+  endtask
+
+  // data errors against the decision of the same cycle
+  task automatic count_errors();
+    foreach (err_trks[i]) begin
+      if (!upd_valid) n_err_alone++;
+      else if (upd_trk == err_trks[i][TRK_W-1:0]) n_err_upd_same++;
+      else n_err_upd_other++;
+    end
+    err_trks.delete();
   endtask
 
   // ------------------------------------------------------------------
@@ -1037,6 +1081,10 @@ module tb_trk;
       end
       if (egr2_tgt != m_src[t][REQ_W-1:0] || egr2_txn_id != m_txn[t][`GHA_TXN_W-1:0])
         fail($sformatf("deferred message of %0d carries the wrong requester", t));
+      if (egr2_err != m_err[t][`GHA_ERR_W-1:0])
+        fail($sformatf("deferred message (kind %0d) of %0d has err %0d, expected %0d", egr2_kind, t, egr2_err,
+                       m_err[t]));
+      else if (m_err[t] != `GHA_ERR_OK) n_err_checked++;
     end
     if (retry_valid) begin
       t = retry_trk;
@@ -1378,6 +1426,7 @@ module tb_trk;
       m_rsp_owed[t] = 0;
       m_dat_owed[t] = 0;
       m_ack_manual[t] = 0;
+      m_err[t] = `GHA_ERR_OK;
       t_snp[t] = 0;
       t_ack[t] = 0;
       t_rd[t] = 0;
@@ -1420,6 +1469,7 @@ module tb_trk;
     // port events see the chains as registered, before this cycle's S5 link
     drive_events();
     stage5();
+    count_errors();
     mw_ready = chance(p_ready);
     egr2_ready = chance(p_ready);
     #1;
@@ -1462,8 +1512,28 @@ module tb_trk;
     dat_sent_valid = 1'b0;
     reset_model();
     stage2_drive();
-    repeat (3) @(negedge clk);
+    @(posedge clk);
+    #1;
+    check_quiet("in reset");
+    repeat (3) begin
+      @(negedge clk);
+      check_quiet("in reset");
+    end
     rst_n = 1'b1;
+    @(posedge clk);
+    #1;
+    check_quiet("in the first cycle after reset");
+  endtask
+
+  // event and op-source outputs stay low through reset
+  task automatic check_quiet(string when);
+    if (rc_done_valid) fail($sformatf("rc_done_valid high %s", when));
+    if (retry_valid) fail($sformatf("retry_valid high %s", when));
+    if (hf_valid) fail($sformatf("hf_valid high %s", when));
+    if (wake_valid) fail($sformatf("wake_valid high %s", when));
+    if (mw_valid) fail($sformatf("mw_valid high %s", when));
+    if (egr2_valid) fail($sformatf("egr2_valid high %s", when));
+    if (slot_clear_valid) fail($sformatf("slot_clear_valid high %s", when));
   endtask
 
   task automatic add_request(int req, int lid, int opcode, longint at);
@@ -1521,6 +1591,11 @@ module tb_trk;
              n_append, n_append_closing, n_wake, n_handoff, n_handoff_recall, n_final);
     $display("random: %0d recalls linked, %0d recalls woken alone, %0d on shared trackers, %0d reserved allocations",
              n_rc_linked, n_rc_alone, n_rc_shared, n_reserved);
+    $display("random: %0d data errors (%0d beside another decision, %0d with their own), %0d poisoned snoop data, %0d deferred messages with err DATA",
+             n_err_alone + n_err_upd_other + n_err_upd_same, n_err_upd_other, n_err_upd_same, n_poison_snp,
+             n_err_checked);
+    if (p_err > 0 && (n_err_checked == 0 || n_err_upd_other == 0 || n_err_alone == 0))
+      fail("data errors not covered");
   endtask
 
   // CompAck to a chain head and a same-line request, offset by off cycles.
@@ -1571,6 +1646,7 @@ module tb_trk;
     if (!$value$plusargs("recall=%d", p_recall)) p_recall = 50;
     if (!$value$plusargs("retry=%d", p_retry)) p_retry = 6;
     if (!$value$plusargs("ready=%d", p_ready)) p_ready = 70;
+    if (!$value$plusargs("err=%d", p_err)) p_err = 10;
     if (!$value$plusargs("delay=%d", max_delay)) max_delay = 30;
     if (!$value$plusargs("rc_delay=%d", rc_delay)) rc_delay = max_delay;
     for (int l = 0; l < N_LINES; l++) begin
