@@ -77,4 +77,7 @@ The hot-line figure uses a 4-cycle memory in its test, so that the first miss co
 - The domain-exit walk is not built (DomainExit is refused with an error).
 - The testbench builds under Verilator, but its runs there stop at reset on an event-counter checker
   assertion, so line and branch coverage is not measured yet.
+- The mutant rows of the ingress, egress and AXI units run against top-level tests and are not in CI
+  yet: a trial run killed 6 of 8, and M11 (AXI read queue, needs AR backpressure in its test) and M23
+  (ingress age promotion, which no top-level test programs) survived and need new tests.
 - Coverage and formal targets are not in CI yet. Synthesis of the whole design has not been run.
