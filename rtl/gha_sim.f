@@ -6,6 +6,7 @@ rtl/lib/models/fakeregfile_128x64.v
 rtl/checkers/gha_ingress_checker.sv
 rtl/checkers/gha_sf_checker.sv
 rtl/checkers/gha_trk_checker.sv
+rtl/checkers/gha_trk_chain_checker.sv
 rtl/checkers/gha_dec_checker.sv
 rtl/checkers/gha_snp_checker.sv
 rtl/checkers/gha_bie_checker.sv

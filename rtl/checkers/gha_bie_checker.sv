@@ -2,8 +2,7 @@
 `include "gha_defs.vh"
 
 module gha_bie_checker #(
-    parameter N_REQ = 16,
-    parameter N_TRK = 128
+    parameter N_REQ = 16
 ) (
     input wire clk,
     input wire rst_n,
@@ -70,8 +69,7 @@ module gha_bie_checker #(
 endmodule
 
 bind gha_bie gha_bie_checker #(
-    .N_REQ(N_REQ),
-    .N_TRK(N_TRK)
+    .N_REQ(N_REQ)
 ) u_checker (
     .clk(clk),
     .rst_n(rst_n),

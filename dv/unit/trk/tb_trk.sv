@@ -358,6 +358,10 @@ module tb_trk;
   int max_delay;
   int rc_delay;
   longint snp_force_cycle;
+  longint bad_ack_cycle;
+  int bad_ack_trk;
+  int err_expected;
+  int err_seen;
   int do_sweep;
   int min_shared_recalls;
   bit sweep_mode;
@@ -941,6 +945,13 @@ module tb_trk;
 
     if (ack_force_cycle == cycle) t = ack_force_trk;
     else t = due(t_ack);
+    if (bad_ack_cycle == cycle) begin
+      // a CompAck that no tracker waits for
+      t = -1;
+      ack_valid = 1'b1;
+      ack_trk = bad_ack_trk[TRK_W-1:0];
+      err_expected++;
+    end
     if (t >= 0) begin
       t_ack[t] = 0;
       ack_valid = 1'b1;
@@ -1109,7 +1120,14 @@ module tb_trk;
       m_rc_done_due[t] = 1'b0;
       fill_q.push_back(t);
     end
-    if (err_valid) fail("unexpected CompAck reported");
+    if (err_valid) begin
+      if (err_expected == 0) fail("unexpected CompAck reported");
+      else begin
+        err_expected--;
+        err_seen++;
+        if (err_class != `GHA_ERRC_UNEXPECTED_RSP) fail("unexpected CompAck logged with the wrong class");
+      end
+    end
   endtask
 
   // frees, seen on the registered slot clear
@@ -1451,6 +1469,7 @@ module tb_trk;
     p5 = '{default: 0};
     ack_force_cycle = -1;
     snp_force_cycle = -1;
+    bad_ack_cycle = -1;
   endtask
 
   task automatic one_cycle();
@@ -1464,6 +1483,7 @@ module tb_trk;
     p2 = s1_op;
 
     observe_free();
+    if (rc_avail && m_busy[rc_trk]) fail($sformatf("recall tracker %0d offered while busy", rc_trk));
     if (rc_wake_cycle == cycle) wake_q.push_back(rc_wake_trk);
     stage2_drive();
     // port events see the chains as registered, before this cycle's S5 link
@@ -1668,6 +1688,21 @@ module tb_trk;
       end
       $display("sweep: %0d handoffs timed, %0d in the CompAck cycle", handoff_checked, handoff_same_cycle);
     end
+
+    // CompAck to an idle tracker and to one that waits for no CompAck
+    sweep_mode = 1'b1;
+    do_reset();
+    err_expected = 0;
+    err_seen = 0;
+    bad_ack_trk = N_TRK - 1;
+    bad_ack_cycle = cycle + 3;
+    repeat (8) one_cycle();
+    add_request(2000, 1, `GHA_REQ_WRITE_BACK, cycle);
+    while (!(req_trk.exists(2000) && m_decided[req_trk[2000]])) one_cycle();
+    bad_ack_trk = req_trk[2000];
+    bad_ack_cycle = cycle + 1;
+    drain(DONE_LIMIT);
+    if (err_seen != 2 || err_expected != 0) fail($sformatf("%0d of 2 stray CompAcks logged", err_seen));
 
     if (reqs_finished != reqs_issued) fail("requests lost");
     if (errors == 0) $display("1 passed, 0 failed");

@@ -7,4 +7,5 @@ rtl/core/gha_trk_chain.v
 rtl/core/gha_trk_retire.v
 rtl/core/gha_trk.v
 rtl/checkers/gha_trk_checker.sv
+rtl/checkers/gha_trk_chain_checker.sv
 dv/unit/trk/tb_trk.sv
