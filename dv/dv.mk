@@ -77,6 +77,7 @@ test-top: $(DV_RESULTS)
 test-top-one:
 	@mkdir -p $(DV_OUT)/$(BUILD)
 	$(call dv_sim,$(BUILD),$(TEST),$(SEED)) 2>&1 | tee $(DV_OUT)/$(BUILD)/$(TEST).log
+	@! grep -q "^ERROR" $(DV_OUT)/$(BUILD)/$(TEST).log
 	@grep -q "^TEST PASSED" $(DV_OUT)/$(BUILD)/$(TEST).log
 
 figures: $(foreach b,$(DV_BUILDS),$(foreach t,$(DV_FIGURE_TESTS),$(DV_OUT)/$(b)/$(t).result))
