@@ -1,0 +1,271 @@
+// Formal harness for gha_ingress
+`default_nettype none
+`include "gha_defs.vh"
+
+module gha_ingress_formal #(
+    parameter N_REQ = 2,
+    parameter SF_SETS = 16,
+    parameter GROUP = 0,
+    parameter LINE_BITS = 2
+) (
+    input wire clk,
+    input wire rst_n,
+    input wire s_req_valid,
+    input wire [`GHA_REQ_OP_W-1:0] s_req_opcode,
+    input wire [`GHA_NODE_W-1:0] s_req_src,
+    input wire [`GHA_TXN_W-1:0] s_req_txn_id,
+    input wire [`GHA_QOS_W-1:0] s_req_qos,
+    input wire [`GHA_ADDR_W-1:0] s_req_addr,
+    input wire sweep_done,
+    input wire [N_REQ-1:0] online,
+    input wire [N_REQ-1:0] credit_grant,
+    input wire throttle_en,
+    input wire [$clog2(N_REQ)-1:0] throttle_req,
+    input wire [2:0] throttle_limit,
+    input wire [7:0] age_limit,
+    input wire [`GHA_SF_BANKS-1:0] issue_bank_ok,
+    input wire [`GHA_SF_BANKS-1:0] pipe_set_valid,
+    input wire [`GHA_SF_BANKS*$clog2(SF_SETS)-1:0] pipe_set,
+    input wire [N_REQ-1:0] trk_can_alloc,
+    input wire new_grant
+);
+
+  localparam REQ_W = $clog2(N_REQ);
+  localparam SET_W = $clog2(SF_SETS);
+  localparam DEPTH = `GHA_REQ_CREDITS;
+  localparam SLOT_W = $clog2(DEPTH);
+  localparam N_ENTRY = N_REQ * DEPTH;
+  localparam ENTRY_W = $clog2(N_ENTRY);
+
+  localparam CNT_W = 4;
+
+  wire [N_REQ-1:0] s_req_crd_rtn;
+  wire new_valid;
+  wire [`GHA_REQ_OP_W-1:0] new_opcode;
+  wire [REQ_W-1:0] new_src;
+  wire [`GHA_TXN_W-1:0] new_txn_id;
+  wire [`GHA_QOS_W-1:0] new_qos;
+  wire [`GHA_LINE_W-1:0] new_line;
+  wire [SET_W-1:0] new_set;
+  wire err_valid;
+  wire [`GHA_ERRC_W-1:0] err_class;
+  wire [REQ_W-1:0] err_src;
+  wire [`GHA_LINE_W-1:0] err_line;
+  wire evt_req_accept;
+
+  gha_ingress #(
+      .N_REQ  (N_REQ),
+      .SF_SETS(SF_SETS)
+  ) dut (
+      .clk(clk),
+      .rst_n(rst_n),
+      .s_req_valid(s_req_valid),
+      .s_req_opcode(s_req_opcode),
+      .s_req_src(s_req_src),
+      .s_req_txn_id(s_req_txn_id),
+      .s_req_qos(s_req_qos),
+      .s_req_addr(s_req_addr),
+      .s_req_crd_rtn(s_req_crd_rtn),
+      .sweep_done(sweep_done),
+      .online(online),
+      .credit_grant(credit_grant),
+      .throttle_en(throttle_en),
+      .throttle_req(throttle_req),
+      .throttle_limit(throttle_limit),
+      .age_limit(age_limit),
+      .issue_bank_ok(issue_bank_ok),
+      .pipe_set_valid(pipe_set_valid),
+      .pipe_set(pipe_set),
+      .trk_can_alloc(trk_can_alloc),
+      .new_valid(new_valid),
+      .new_opcode(new_opcode),
+      .new_src(new_src),
+      .new_txn_id(new_txn_id),
+      .new_qos(new_qos),
+      .new_line(new_line),
+      .new_set(new_set),
+      .new_grant(new_grant),
+      .err_valid(err_valid),
+      .err_class(err_class),
+      .err_src(err_src),
+      .err_line(err_line),
+      .evt_req_accept(evt_req_accept)
+  );
+
+  // reset in the first cycle
+  reg started = 1'b0;
+  always @(posedge clk) started <= 1'b1;
+
+  // environment
+  always @(*) begin
+    if (!started) assume (!rst_n);
+    assume (s_req_addr[`GHA_ADDR_W-1:`GHA_OFFSET_W+LINE_BITS] == 0);
+    assume (!new_grant || new_valid);
+
+    // Narrow fields keep the proof small. The opcodes left in are ReadShared, ReadUnique, CleanInvalid
+    // and DomainExit, and the age limit stays below 8.
+    assume (s_req_txn_id[`GHA_TXN_W-1:1] == 0);
+    assume (s_req_opcode[2:1] == 2'b00);
+    assume (age_limit[7:3] == 0);
+  end
+
+  // Model of the request buffers, written from the port: one queue a requester, our own arrival
+  // order between entries, and the credits each requester holds.
+  reg [N_ENTRY-1:0] model_valid;
+  reg [LINE_BITS-1:0] model_line[0:N_ENTRY-1];
+  reg [`GHA_REQ_OP_W-1:0] model_opcode[0:N_ENTRY-1];
+  reg [`GHA_TXN_W-1:0] model_txn_id[0:N_ENTRY-1];
+  reg [`GHA_QOS_W-1:0] model_qos[0:N_ENTRY-1];
+  reg [N_ENTRY-1:0] model_released;
+  reg [N_ENTRY*N_ENTRY-1:0] model_before;
+  reg [SLOT_W-1:0] model_head[0:N_REQ-1];
+  reg [SLOT_W-1:0] model_tail[0:N_REQ-1];
+  reg [CNT_W-1:0] model_buffered[0:N_REQ-1];
+  reg [CNT_W-1:0] model_held[0:N_REQ-1];
+  reg model_accept_last;
+
+  wire src_in_range = (s_req_src < N_REQ);
+  wire [REQ_W-1:0] src = s_req_src[REQ_W-1:0];
+  wire [CNT_W-1:0] available = model_held[src] + s_req_crd_rtn[src];
+  wire accept = s_req_valid && src_in_range && online[src] && !credit_grant[src] && (available != 0);
+  wire [ENTRY_W-1:0] accept_entry = {src, model_tail[src]};
+  wire [LINE_BITS-1:0] accept_line = s_req_addr[`GHA_OFFSET_W+:LINE_BITS];
+
+  wire issue = new_valid && new_grant;
+  wire [ENTRY_W-1:0] issue_entry = {new_src, model_head[new_src]};
+
+  integer req;
+  integer entry;
+  integer other;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      model_valid <= 0;
+      model_before <= 0;
+      model_accept_last <= 1'b0;
+      for (req = 0; req < N_REQ; req = req + 1) begin
+        model_head[req] <= 0;
+        model_tail[req] <= 0;
+        model_buffered[req] <= 0;
+        model_held[req] <= 0;
+      end
+      model_released <= 0;
+    end else begin
+      model_accept_last <= accept;
+
+      // credits and queues
+      for (req = 0; req < N_REQ; req = req + 1) begin
+        if (credit_grant[req]) begin
+          model_held[req] <= 0;
+        end else begin
+          model_held[req] <= model_held[req] + s_req_crd_rtn[req] - (accept && src == req);
+        end
+        model_buffered[req] <= model_buffered[req] + (accept && src == req) -
+            (issue && new_src == req);
+        if (accept && src == req) model_tail[req] <= model_tail[req] + 1'b1;
+        if (issue && new_src == req) model_head[req] <= model_head[req] + 1'b1;
+      end
+
+      // The buffer frees a same-line successor one cycle after the issue, to keep the grant off that
+      // path, so we allow it that cycle. That includes a request arriving in the issue cycle.
+      for (entry = 0; entry < N_ENTRY; entry = entry + 1) begin
+        model_released[entry] <= issue && (model_line[issue_entry] == (accept && accept_entry == entry ?
+            accept_line : model_line[entry])) && ((model_valid[entry] && model_before[issue_entry*N_ENTRY+entry]) ||
+            (accept && accept_entry == entry));
+      end
+
+      if (issue) model_valid[issue_entry] <= 1'b0;
+
+      if (accept) begin
+        model_valid[accept_entry] <= 1'b1;
+        model_line[accept_entry] <= accept_line;
+        model_opcode[accept_entry] <= s_req_opcode;
+        model_txn_id[accept_entry] <= s_req_txn_id;
+        model_qos[accept_entry] <= s_req_qos;
+        for (other = 0; other < N_ENTRY; other = other + 1) begin
+          model_before[other*N_ENTRY+accept_entry] <= model_valid[other] &&
+              !(issue && issue_entry == other);
+          model_before[accept_entry*N_ENTRY+other] <= 1'b0;
+        end
+      end
+    end
+  end
+
+  // checks on the issued request
+  reg issue_known;
+  reg issue_overtakes;
+  always @(*) begin
+    issue_known = model_valid[issue_entry] && (model_buffered[new_src] != 0) &&
+        (new_line == model_line[issue_entry]) && (new_opcode == model_opcode[issue_entry]) &&
+        (new_txn_id == model_txn_id[issue_entry]) && (new_qos == model_qos[issue_entry]);
+    issue_overtakes = 1'b0;
+    for (other = 0; other < N_ENTRY; other = other + 1) begin
+      if (model_valid[other] && model_before[other*N_ENTRY+issue_entry] &&
+          model_line[other] == model_line[issue_entry]) begin
+        issue_overtakes = 1'b1;
+      end
+    end
+  end
+
+  // A head whose older same-line requests have all issued is offered as soon as its bank, set and
+  // tracker checks pass. Lines stay below SF_SETS, so a line's set is the line itself.
+  reg [N_REQ-1:0] head_open;
+  reg [ENTRY_W-1:0] head;
+  reg [SET_W-1:0] head_set;
+  reg head_set_busy;
+  integer stage;
+  always @(*) begin
+    for (req = 0; req < N_REQ; req = req + 1) begin
+      head = {req[REQ_W-1:0], model_head[req]};
+      head_set = model_line[head];
+      head_set_busy = 1'b0;
+      for (stage = 0; stage < `GHA_SF_BANKS; stage = stage + 1) begin
+        if (pipe_set_valid[stage] && pipe_set[stage*SET_W+:SET_W] == head_set) begin
+          head_set_busy = 1'b1;
+        end
+      end
+      head_open[req] = model_valid[head] && !model_released[head] && !head_set_busy &&
+          issue_bank_ok[head_set[`GHA_SF_BANK_W-1:0]] && trk_can_alloc[req];
+      for (other = 0; other < N_ENTRY; other = other + 1) begin
+        if (model_valid[other] && model_before[other*N_ENTRY+head] && model_line[other] == model_line[head]) begin
+          head_open[req] = 1'b0;
+        end
+      end
+    end
+  end
+
+  // credit bound
+  reg credits_ok;
+  always @(*) begin
+    credits_ok = 1'b1;
+    for (req = 0; req < N_REQ; req = req + 1) begin
+      if (model_held[req] + s_req_crd_rtn[req] + model_buffered[req] > DEPTH) credits_ok = 1'b0;
+    end
+  end
+
+  // Each group of checks is a task of its own, which keeps every proof small.
+  localparam ORDER = 0;
+  localparam CREDIT = 1;
+  localparam OFFER = 2;
+
+  // same-line order and issue of a buffered request
+  a_issue_known :
+  assert property (@(posedge clk) !rst_n || GROUP != ORDER || !issue || issue_known);
+
+  a_same_line_order :
+  assert property (@(posedge clk) !rst_n || GROUP != ORDER || !issue || !issue_overtakes);
+
+  // credits never exceed the buffer, so it never overflows
+  a_credit_bound :
+  assert property (@(posedge clk) !rst_n || GROUP != CREDIT || credits_ok);
+
+  // every request sent with a credit is accepted, no other
+  a_accept_exact :
+  assert property (@(posedge clk) !rst_n || GROUP != CREDIT || !started ||
+      (evt_req_accept == model_accept_last));
+
+  // progress
+  a_offer :
+  assert property (@(posedge clk) !rst_n || GROUP != OFFER || !(|head_open) || new_valid);
+
+endmodule
