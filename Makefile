@@ -50,6 +50,7 @@ include dv/unit/units.mk
 include dv/dv.mk
 include model/model.mk
 include dv/mutants/mutants.mk
+include formal/formal.mk
 
 clean:
 	rm -rf $(BUILD_DIR)

@@ -11,3 +11,4 @@ Galago-HA is a directory home agent for a 16-requester coherent mesh, with an in
    design_review
    protocol_models
    mutants
+   formal

@@ -15,3 +15,6 @@ rtl/checkers/gha_axi_checker.sv
 rtl/checkers/gha_egr_checker.sv
 rtl/checkers/gha_evc_checker.sv
 rtl/checkers/gha_regs_checker.sv
+rtl/checkers/gha_fifo_checker.sv
+rtl/checkers/gha_ingress_offer_checker.sv
+rtl/checkers/gha_sf_stage_checker.sv

@@ -27,6 +27,7 @@ header for software is `sw/gha_regs.h`.
 make lint elab test     # the CI command: lint, design read-in check, unit and top-level tests
 make mutants            # one-line RTL faults against the unit tests (also in CI)
 make model              # the Murphi protocol models (rumur), outside CI
+make formal             # SymbiYosys proofs at small sizes, outside CI
 make figures            # the performance figures
 make synth              # synthesis and timing of the large build
 ```
@@ -80,4 +81,6 @@ The hot-line figure uses a 4-cycle memory in its test, so that the first miss co
 - The mutant rows of the ingress, egress and AXI units run against top-level tests and are not in CI
   yet: a trial run killed 6 of 8, and M11 (AXI read queue, needs AR backpressure in its test) and M23
   (ingress age promotion, which no top-level test programs) survived and need new tests.
-- Coverage and formal targets are not in CI yet. Synthesis of the whole design has not been run.
+- Coverage and formal targets are not in CI yet. `make formal` proves the FIFO, ingress order and
+  credits and the filter's issue rules, but its ingress offer proof takes about 8 minutes, and the data
+  buffer merge and tracker chain proofs are not written. Synthesis of the whole design has not been run.
