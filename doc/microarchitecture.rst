@@ -39,7 +39,7 @@ WALK     domain exit walk (not built)
 
 The snoop filter RAMs are single-port and have no write mask, so every op reads its whole set at S2 and writes the whole row back at S6. Two rules keep that safe without any forwarding path.
 
-1. Bank slots. Each bank keeps a short reservation shift register, and an op issues only when its bank is free for the read at S2 and for the write at S6. A bank therefore carries at most one op every two cycles, and the four banks two ops a cycle.
+1. Bank slots. Each bank keeps a short reservation shift register, and an op issues only when its bank is free for the read at S2 and for the write at S6. Each op uses its bank port twice, so a bank carries at most one op every two cycles on average (two ops may issue in consecutive cycles when their reads and writes interleave), and the four banks two ops a cycle.
 2. Set interlock. No op issues while an older op of the same set sits between S2 and S5. A line maps to one set, so no two ops of one line are ever in the pipeline together, and the address match is exact even though it spans S2 and S3.
 
 A new request always reads its set. If its address matches a live tracker at S3, it is appended to that line's chain, gives up its interlock and its write slot, and rides on as a bubble.
