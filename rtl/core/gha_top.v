@@ -486,10 +486,6 @@ module gha_top #(
   assign events[`GHA_EVT_SNP_RESP] = evt_snp_resp;
   assign events[`GHA_EVT_FWD] = evt_fwd;
 
-  // queue levels for the high-water marks; the snoop flit count saturates
-  assign snp_queue_depth = (snp_flits_waiting > {{(SNP_FLITS_W - TRK_W - 1) {1'b0}}, {(TRK_W + 1) {1'b1}}}) ?
-      {(TRK_W + 1) {1'b1}} : snp_flits_waiting[TRK_W:0];
-  assign egr_queue_depth = {1'b0, egr_depth};
   assign events[`GHA_EVT_AXI_AR] = evt_ar;
   assign events[`GHA_EVT_AXI_R_BEAT] = evt_r_beat;
   assign events[`GHA_EVT_AXI_AW] = evt_aw;
@@ -503,6 +499,11 @@ module gha_top #(
       snp_err_valid || dbuf_err_valid || axi_err_valid || axi_wr_err_valid;
   assign events[`GHA_EVT_BANK_BLOCK] = evt_bank_block;
   assign events[`GHA_EVT_TRK_FULL] = ~|trk_can_alloc;
+
+  // queue levels for the high-water marks; the snoop flit count saturates
+  assign snp_queue_depth = (snp_flits_waiting > {{(SNP_FLITS_W - TRK_W - 1) {1'b0}}, {(TRK_W + 1) {1'b1}}}) ?
+      {(TRK_W + 1) {1'b1}} : snp_flits_waiting[TRK_W:0];
+  assign egr_queue_depth = {1'b0, egr_depth};
 
   // error records to the log
   wire [ERR_SOURCES*ERR_REC_W-1:0] err_records = {
