@@ -24,12 +24,12 @@ header for software is `sw/gha_regs.h`.
 ## Running the checks
 
 ```
-make lint elab test     # the CI command: lint, design read-in check, unit and top-level tests
-make mutants            # one-line RTL faults against the unit tests (also in CI)
-make model              # the Murphi protocol models (rumur), outside CI
-make formal             # SymbiYosys proofs at small sizes, outside CI
-make figures            # the performance figures
-make synth              # synthesis and timing of the large build
+make lint elab test mutants   # the CI command: lint, design read-in check, unit and
+                              # top-level tests, one-line RTL faults against the unit tests
+make model                    # the Murphi protocol models (rumur), outside CI
+make formal                   # SymbiYosys proofs at small sizes, outside CI
+make figures                  # the performance figures
+make synth                    # synthesis and timing of the large build
 ```
 
 `.ci/run` installs what it needs and runs the CI command. The tools that run each step and their
