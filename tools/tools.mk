@@ -8,18 +8,12 @@ SIM_TOP = --top
 SIM_SEED = --seed
 SIM_FILELIST = -f
 SIM_RANDOM_INIT = --two-state=random:$(1) --two-state-module $(2)
-SIM_ELAB ?= poppy elab
 
 # synthesis read-in check: no latch, loop, undriven or multiply driven net
 ELAB_CHECK ?= gatesyn lint --rules chip --no-latches
 ELAB_TOP = --top
 ELAB_FILELIST = -f
 ELAB_TRUSTED = --ours
-
-# synthesis, layout and equivalence
-SYNTH ?= gatesyn
-PNR ?= laypnr
-EQUIV ?= eqcheck
 
 # the tools above are part of the machine image; fail early when one is missing
 .PHONY: tools-check
