@@ -17,7 +17,7 @@ all: ci
 
 include tools/synth.mk
 
-ci: lint test elab
+ci: lint elab test mutants
 
 # lint: Verilator and slang on each shipped build, waivers in rtl/lint/waivers.vlt
 lint: $(addprefix lint-verilator-,$(BUILDS)) $(addprefix lint-slang-,$(BUILDS))
