@@ -148,4 +148,56 @@
 `define GHA_EVT_BANK_BLOCK 5'd22
 `define GHA_EVT_TRK_FULL 5'd23
 
+// debug unit sizes
+`define GHA_DBG_LANES 4
+`define GHA_DBG_LANE_W 64
+`define GHA_DBG_GROUP_W 4
+`define GHA_DBG_CMPS 4
+`define GHA_DBG_STATES 8
+`define GHA_DBG_STATE_W 3
+`define GHA_DBG_BRANCHES 4
+`define GHA_DBG_INPUTS 8
+`define GHA_DBG_CNT_W 32
+`define GHA_DBG_TRACE_DEPTH 2048
+`define GHA_DBG_TRACE_PTR_W 11
+`define GHA_DBG_TRACE_W 128
+`define GHA_DBG_STOP_LATENCY 6
+
+// probe lane header
+`define GHA_LANE_VALID 0
+`define GHA_LANE_OPCODE 4:1
+`define GHA_LANE_NODE 8:5
+`define GHA_LANE_HTID 15:9
+`define GHA_LANE_LINE 57:16
+`define GHA_LANE_EXTRA 63:58
+
+// probe groups
+`define GHA_PRB_OFF 4'd0
+`define GHA_PRB_REQ_IN 4'd1
+`define GHA_PRB_SNP_OUT 4'd2
+`define GHA_PRB_RSP_IN 4'd3
+`define GHA_PRB_RSP_OUT 4'd4
+`define GHA_PRB_DAT_IN 4'd5
+`define GHA_PRB_DAT_OUT 4'd6
+`define GHA_PRB_AXI_AR 4'd7
+`define GHA_PRB_AXI_R 4'd8
+`define GHA_PRB_AXI_AW 4'd9
+`define GHA_PRB_AXI_B 4'd10
+`define GHA_PRB_PIPE_ISSUE 4'd11
+`define GHA_PRB_PIPE_DECIDE 4'd12
+`define GHA_PRB_TRK_ALLOC 4'd13
+`define GHA_PRB_TRK_FREE 4'd14
+`define GHA_PRB_SF_LOOKUP 4'd15
+
+// interrupt sources, the bit of INT_RAW
+`define GHA_INT_SF_UNCORRECTABLE 0
+`define GHA_INT_SF_CORRECTED 1
+`define GHA_INT_AXI_ERROR 2
+`define GHA_INT_PROTOCOL_ERROR 3
+`define GHA_INT_TRIGGER 4
+`define GHA_INT_CHECKER_FAIL 5
+`define GHA_INT_TRACE_DONE 6
+`define GHA_INT_INJECT_DONE 7
+`define GHA_INT_ERR_OVERFLOW 8
+
 `endif
