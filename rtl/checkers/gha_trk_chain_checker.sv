@@ -21,6 +21,7 @@ module gha_trk_chain_checker #(
     input wire [$clog2(N_TRK)-1:0] rc_trk,
     input wire [N_TRK-1:0] rc_sel,
     input wire link_valid_reg,
+    input wire [N_TRK-1:0] link_sel_reg,
     input wire link_wake_reg,
     input wire [$clog2(N_TRK)-1:0] link_rc_reg,
     input wire close_valid_reg,
@@ -50,6 +51,11 @@ module gha_trk_chain_checker #(
   assert property (append |-> |(s3_match & tail));
   a_one_link :
   assert property ($onehot0(rc_sel));
+
+  // The member linked last cycle still shows as tail until the link is
+  // done. The set interlock keeps a same-line append out of that cycle.
+  a_append_linking :
+  assert property (append && link_valid_reg |-> !(|(s3_match & tail & link_sel_reg)));
 
   // two-step end
   a_close_free :
@@ -153,6 +159,7 @@ bind gha_trk_chain gha_trk_chain_checker #(
     .rc_trk(rc_trk),
     .rc_sel(rc_sel),
     .link_valid_reg(link_valid_reg),
+    .link_sel_reg(link_sel_reg),
     .link_wake_reg(link_wake_reg),
     .link_rc_reg(link_rc_reg),
     .close_valid_reg(close_valid_reg),

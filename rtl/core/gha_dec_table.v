@@ -345,13 +345,14 @@ module gha_dec_table #(
   assign err_valid = error_flow;
   assign err_class = bad_flow ? `GHA_ERRC_ILLEGAL_OPCODE : `GHA_ERRC_READ_FROM_OWNER;
 
-  // tracker update
+  // Tracker update. A request holds the way its line sits in, or the way its miss takes, so that
+  // the victim choice sees the line as busy until the tracker is freed.
   wire miss_way_kept = f_miss && (miss_way_here || miss_recall);
-  assign upd_way_valid = recall_flow ? dec_way_valid : miss_way_kept;
+  assign upd_way_valid = recall_flow ? dec_way_valid : (in_way || miss_way_kept);
   assign upd_way = recall_flow ? dec_way : (in_way ? hit_way : way);
   assign upd_ack_pend = f_miss || f_fwd || f_rs_mem || f_ru_mem || f_upg;
   assign upd_wrdata_pend = dbid;
-  assign upd_rd_issued = read_flow;
+  assign upd_rd_issued = ar_valid;
   assign upd_snp_pend = f_fwd || (f_wu && ent_valid) || f_cs_snp || f_ci_snp || wild_flow
       || recall_holds;
   assign upd_final_pend = f_fwd || ((f_ru_mem || f_upg) && inv_any) || (f_wu && ent_valid)

@@ -112,7 +112,7 @@ module gha_trk_chain #(
       .s2_type(s2_type),
       .s2_line(s2_line),
       .new_trk(new_trk),
-      .match_en(busy & linked & ~closing),
+      .match_en(busy & linked & ~closing & ~handed_off),
       .line_flat(line_flat),
       .s3_new(s3_new),
       .s3_trk(s3_trk),
@@ -172,6 +172,8 @@ module gha_trk_chain #(
   // Recall link at S5: compare the victim line against the live entries
   // and take the first live member. The new recall's own links are filled
   // in the next cycle from the saved successor, which nothing reads before.
+  // When an S3 append lands on the same member in this cycle, the appended
+  // request is saved as that successor, so it ends up behind the recall.
   reg [N_TRK-1:0] rc_line_match;
   integer v;
   always @(*) begin
@@ -313,6 +315,7 @@ module gha_trk_chain #(
       wire rc_hit = rc_alloc && (rc_trk == index);
       wire link_rc_hit = link_valid_reg && (link_rc_reg == index);
       wire handoff_hit = handoff_go && (hf_sel == index);
+      wire tail_append = append && tail_hit[e];
 
       reg linked_reg;
       reg tail_reg;
@@ -361,7 +364,7 @@ module gha_trk_chain #(
             has_next_reg <= 1'b0;
             prev_valid_reg <= append && !tail_gone && !tail_close_pick;
           end
-          if (append && tail_hit[e]) begin
+          if (tail_append) begin
             tail_reg <= 1'b0;
             has_next_reg <= 1'b1;
           end
@@ -374,7 +377,7 @@ module gha_trk_chain #(
             prev_valid_reg <= rc_sel_any;
           end
           if (rc_sel[e]) begin
-            has_next_save_reg <= has_next_reg;
+            has_next_save_reg <= has_next_reg || tail_append;
             has_next_reg <= 1'b1;
           end
 
@@ -401,11 +404,11 @@ module gha_trk_chain #(
         if (new_hit) begin
           prev_reg <= tail_index;
         end
-        if (append && tail_hit[e]) begin
+        if (tail_append) begin
           next_reg <= s3_trk;
         end
         if (rc_sel[e]) begin
-          next_save_reg <= next_reg;
+          next_save_reg <= tail_append ? s3_trk : next_reg;
           next_reg <= rc_trk;
         end
         if (link_rc_hit) begin

@@ -264,8 +264,8 @@ class dec_model;
 
   static function void read_memory(inout dec_out_t o, input int trk,
                                    bit [`GHA_LINE_W-1:0] line, bit rd_issued);
-    o.upd_rd_issued = 1'b1;
     if (!rd_issued) begin
+      o.upd_rd_issued = 1'b1;
       o.ar_valid = 1'b1;
       o.ar_trk = trk;
       o.ar_line = line;
@@ -333,6 +333,12 @@ class dec_model;
 
     o.upd_valid = 1'b1;
     o.upd_trk = trk;
+
+    // a line in a way keeps that way busy for the tracker's life
+    if (in_way) begin
+      o.upd_way_valid = 1'b1;
+      o.upd_way = hit_way;
+    end
 
     // illegal opcodes and DomainExit
     if (opcode > `GHA_REQ_CLEAN_INVALID) begin
