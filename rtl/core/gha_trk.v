@@ -123,6 +123,7 @@ module gha_trk #(
     input wire snp_done_with_data,
     input wire ack_valid,
     input wire [$clog2(N_TRK)-1:0] ack_trk,
+    input wire [$clog2(N_REQ)-1:0] ack_src,
 
     // data buffer
     input wire wrdata_done_valid,
@@ -637,7 +638,14 @@ module gha_trk #(
     end
   end
 
-  // unexpected CompAck
+  // unexpected CompAck, logged with its own source
+  reg [REQ_W-1:0] ack_src_reg;
+  always @(posedge clk) begin
+    if (ack_valid) begin
+      ack_src_reg <= ack_src;
+    end
+  end
+
   always @(posedge clk) begin
     if (!rst_n) begin
       err_valid <= 1'b0;
@@ -647,7 +655,7 @@ module gha_trk #(
     end else begin
       err_valid <= ack_error_valid;
       err_class <= `GHA_ERRC_UNEXPECTED_RSP;
-      err_src   <= src_arr[ack_error_trk];
+      err_src   <= ack_src_reg;
       err_line  <= line_arr[ack_error_trk];
     end
   end

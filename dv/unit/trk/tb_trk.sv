@@ -127,6 +127,7 @@ module tb_trk;
   logic snp_done_with_data;
   logic ack_valid;
   logic [TRK_W-1:0] ack_trk;
+  logic [REQ_W-1:0] ack_src;
   logic wrdata_done_valid;
   logic [TRK_W-1:0] wrdata_done_trk;
   logic snpdata_done_valid;
@@ -279,6 +280,7 @@ module tb_trk;
       .snp_done_with_data(snp_done_with_data),
       .ack_valid(ack_valid),
       .ack_trk(ack_trk),
+      .ack_src(ack_src),
       .wrdata_done_valid(wrdata_done_valid),
       .wrdata_done_trk(wrdata_done_trk),
       .snpdata_done_valid(snpdata_done_valid),
@@ -360,6 +362,11 @@ module tb_trk;
   longint snp_force_cycle;
   longint bad_ack_cycle;
   int bad_ack_trk;
+  int bad_ack_src;
+  int race_miss_req;
+  int race_late_req;
+  int n_race;
+  int err_src_q[$];
   int err_expected;
   int err_seen;
   int do_sweep;
@@ -633,7 +640,9 @@ module tb_trk;
   task automatic decide(int t, int force_flow);
     int flow = force_flow;
     int op = m_opcode[t];
+    bit race_miss = sweep_mode && (m_req[t] == race_miss_req);
     if (m_recall[t]) flow = F_RECALL;
+    else if (race_miss) flow = F_MEM;
     else if (sweep_mode && m_req[t] == 1000) begin
       flow = sweep_head_flow;
       m_ack_manual[t] = 1'b1;
@@ -674,8 +683,8 @@ module tb_trk;
         m_ack_cnt[t] = upd_ack_cnt;
         t_rd[t] = cycle + rnd(3, max_delay);
         // recall of a victim for this miss
-        if (!sweep_mode && chance(p_recall) && rc_avail && rc_wake_cycle < cycle) begin
-          bit chained = chance(40);
+        if (((!sweep_mode && chance(p_recall)) || race_miss) && rc_avail && rc_wake_cycle < cycle) begin
+          bit chained = race_miss || chance(40);
           // a victim seen busy whose chain is gone by S5
           bit gone = !chained && chance(20);
           int v = pick_victim(chained, m_lid[t]);
@@ -912,6 +921,7 @@ module tb_trk;
     snp_done_with_data = 1'b0;
     ack_valid = 1'b0;
     ack_trk = '0;
+    ack_src = '0;
     wrdata_done_valid = 1'b0;
     wrdata_done_trk = '0;
     snpdata_done_valid = 1'b0;
@@ -950,12 +960,15 @@ module tb_trk;
       t = -1;
       ack_valid = 1'b1;
       ack_trk = bad_ack_trk[TRK_W-1:0];
+      ack_src = bad_ack_src[REQ_W-1:0];
+      err_src_q.push_back(bad_ack_src);
       err_expected++;
     end
     if (t >= 0) begin
       t_ack[t] = 0;
       ack_valid = 1'b1;
       ack_trk = t[TRK_W-1:0];
+      ack_src = m_src[t][REQ_W-1:0];
       if (!m_ack_pend[t]) fail($sformatf("test drove CompAck to tracker %0d that waits for none", t));
       m_ack_pend[t] = 1'b0;
       ack_this = t;
@@ -1123,9 +1136,12 @@ module tb_trk;
     if (err_valid) begin
       if (err_expected == 0) fail("unexpected CompAck reported");
       else begin
+        int src = err_src_q.pop_front();
         err_expected--;
         err_seen++;
         if (err_class != `GHA_ERRC_UNEXPECTED_RSP) fail("unexpected CompAck logged with the wrong class");
+        if (err_src != src[REQ_W-1:0])
+          fail($sformatf("unexpected CompAck logged with source %0d, sent by %0d", err_src, src));
       end
     end
   endtask
@@ -1223,6 +1239,26 @@ module tb_trk;
     end
 
     if (blocked) return;
+
+    // Race case: the same-line request issues right behind the miss, past the
+    // set interlock, so that its S3 append meets the miss's S5 recall link.
+    if (race_late_req >= 0 && p3.valid && p3.typ == `GHA_OP_NEW && p3.req == race_miss_req) begin
+      for (int i = 0; i < arrivals.size(); i++) begin
+        if (arrivals[i].req == race_late_req) begin
+          s1_op.valid = 1'b1;
+          s1_op.typ = `GHA_OP_NEW;
+          s1_op.lid = arrivals[i].lid;
+          s1_op.src = arrivals[i].src;
+          s1_op.opcode = arrivals[i].opcode;
+          s1_op.txn = arrivals[i].txn;
+          s1_op.req = arrivals[i].req;
+          arrivals.delete(i);
+          reqs_issued++;
+          race_late_req = -1;
+          return;
+        end
+      end
+    end
 
     if (hf_valid && !set_held(hf_set)) begin
       t = hf_trk;
@@ -1494,6 +1530,7 @@ module tb_trk;
     egr2_ready = chance(p_ready);
     #1;
     stage2_alloc();
+    if (dut.u_chain.append && |(dut.u_chain.rc_sel & dut.u_chain.tail_hit)) n_race++;
     if (rc_alloc && rc_chain) begin
       int f = first_live(m_lid[rc_trk]);
       if ((chain_pos(rc_trk) > 0) != dut.u_chain.rc_sel_any) begin
@@ -1654,9 +1691,43 @@ module tb_trk;
     if (!req_done[1001] || !req_done[1002]) fail($sformatf("sweep offset %0d: a successor never finished", off));
   endtask
 
+  // A recall linked behind the only member of its victim's chain in the
+  // cycle in which a new request for that line is appended to the same
+  // member. The request must end up behind the recall.
+  task automatic race_case();
+    int h;
+    longint t0;
+    sweep_mode = 1'b1;
+    do_reset();
+    n_race = 0;
+    repeat (2) one_cycle();
+    sweep_head_flow = F_FWD;
+    add_request(1000, 1, `GHA_REQ_READ_UNIQUE, cycle);
+    while (!(req_trk.exists(1000) && m_decided[req_trk[1000]])) one_cycle();
+    h = req_trk[1000];
+    race_miss_req = 3000;
+    race_late_req = 3001;
+    add_request(3000, 0, `GHA_REQ_READ_SHARED, cycle);
+    add_request(3001, 1, `GHA_REQ_READ_SHARED, cycle + 1000000);
+    t0 = cycle;
+    while (race_late_req >= 0 && cycle - t0 < 100) one_cycle();
+    repeat (10) one_cycle();
+    if (n_race != 1) fail($sformatf("race case: append and recall link met %0d times, expected once", n_race));
+    ack_force_trk = h;
+    ack_force_cycle = cycle + 2;
+    repeat (4) one_cycle();
+    sweep_mode = 1'b0;
+    race_miss_req = -1;
+    drain(DONE_LIMIT);
+    if (!req_done[3000] || !req_done[3001]) fail("race case: the miss or the appended request never finished");
+    else $display("race: append and recall link on one member in one cycle, both served");
+  endtask
+
   initial begin
     errors = 0;
     cycle = 0;
+    race_miss_req = -1;
+    race_late_req = -1;
     handoff_same_cycle = 0;
     handoff_checked = 0;
     reqs_issued = 0;
@@ -1689,17 +1760,23 @@ module tb_trk;
       $display("sweep: %0d handoffs timed, %0d in the CompAck cycle", handoff_checked, handoff_same_cycle);
     end
 
+    race_case();
+
     // CompAck to an idle tracker and to one that waits for no CompAck
     sweep_mode = 1'b1;
     do_reset();
     err_expected = 0;
     err_seen = 0;
+    err_src_q.delete();
     bad_ack_trk = N_TRK - 1;
+    bad_ack_src = N_REQ - 1;
     bad_ack_cycle = cycle + 3;
     repeat (8) one_cycle();
     add_request(2000, 1, `GHA_REQ_WRITE_BACK, cycle);
     while (!(req_trk.exists(2000) && m_decided[req_trk[2000]])) one_cycle();
     bad_ack_trk = req_trk[2000];
+    // another requester than the tracker's own, so that the log shows whose CompAck it was
+    bad_ack_src = (m_src[bad_ack_trk] + 1) % N_REQ;
     bad_ack_cycle = cycle + 1;
     drain(DONE_LIMIT);
     if (err_seen != 2 || err_expected != 0) fail($sformatf("%0d of 2 stray CompAcks logged", err_seen));
