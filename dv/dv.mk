@@ -28,6 +28,9 @@ DV_SEED_random_init = 41
 DV_SEED_reset_mid_traffic = 53
 dv_seed = $(or $(DV_SEED_$(1)),1)
 
+# tests that run on several fixed seeds, each its own result (TEST.seedN)
+DV_SEEDS_random_recall = 37 1 2 3 4 5 6 7 8 9
+
 TEST ?= smoke
 BUILD ?= large
 SEED ?= $(call dv_seed,$(TEST))
@@ -38,7 +41,13 @@ dv_sim = $(SIM) $(SIM_INCDIR) rtl/include $(SIM_INCDIR) $(DV_TB_DIR) \
 	$(if $(filter $(2),$(DV_RANDOM_INIT_TESTS)),$(call SIM_RANDOM_INIT,$(3),gha_top)) \
 	$(SIM_TOP) gha_tb $(SIM_SEED) $(3)
 
-DV_RESULTS = $(foreach b,$(DV_BUILDS),$(foreach t,$(DV_TESTS),$(DV_OUT)/$(b)/$(t).result))
+dv_results = $(if $(DV_SEEDS_$(2)),$(foreach s,$(DV_SEEDS_$(2)),$(DV_OUT)/$(1)/$(2).seed$(s).result),$(DV_OUT)/$(1)/$(2).result)
+DV_RESULTS = $(foreach b,$(DV_BUILDS),$(foreach t,$(DV_TESTS),$(call dv_results,$(b),$(t))))
+
+# build, test and seed of a result stem such as large/random_recall.seed37
+dv_stem_build = $(word 1,$(subst /, ,$(1)))
+dv_stem_test = $(basename $(notdir $(1)))
+dv_stem_seed = $(or $(subst .seed,,$(suffix $(notdir $(1)))),$(call dv_seed,$(call dv_stem_test,$(1))))
 
 .PHONY: test-top test-top-one figures dv-force tb-verilator
 
@@ -48,8 +57,8 @@ dv-force:
 # so that every test runs and the summary sees them all.
 $(DV_OUT)/%.result: dv-force
 	@mkdir -p $(dir $@)
-	@build=$(word 1,$(subst /, ,$*)); test=$(notdir $*); \
-	if $(call dv_sim,$(word 1,$(subst /, ,$*)),$(notdir $*),$(call dv_seed,$(notdir $*))) \
+	@build=$(call dv_stem_build,$*); test=$(notdir $*); \
+	if $(call dv_sim,$(call dv_stem_build,$*),$(call dv_stem_test,$*),$(call dv_stem_seed,$*)) \
 		> $(DV_OUT)/$*.log 2>&1 && grep -q "^TEST PASSED" $(DV_OUT)/$*.log; then \
 		echo PASS > $@; echo "PASS $$build $$test"; \
 	else \
@@ -60,14 +69,15 @@ $(DV_OUT)/%.result: dv-force
 test-top: $(DV_RESULTS)
 	@passed=0; failed=0; known=0; \
 	for result in $(DV_RESULTS); do \
-		test=$$(basename $$result .result); \
+		run=$$(basename $$result .result); \
+		test=$${run%%.seed*}; \
 		build=$$(basename $$(dirname $$result)); \
 		if grep -q PASS $$result; then \
 			passed=$$((passed + 1)); \
 		elif [ -f $(DV_KNOWN_ISSUES) ] && grep -Eq "^$$test +($$build|both) " $(DV_KNOWN_ISSUES); then \
-			known=$$((known + 1)); echo "known issue: $$build $$test"; \
+			known=$$((known + 1)); echo "known issue: $$build $$run"; \
 		else \
-			failed=$$((failed + 1)); echo "failed: $$build $$test"; \
+			failed=$$((failed + 1)); echo "failed: $$build $$run"; \
 		fi; \
 	done; \
 	echo "$$known known issues"; \

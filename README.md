@@ -70,9 +70,6 @@ The hot-line figure uses a 4-cycle memory in its test, so that the first miss co
 
 ## Known issues
 
-- `random_recall` (both builds) and `reset_mid_traffic` (large): the tracker chain checker fires when
-  victim recalls are linked behind busy heads; the large `random_recall` run then forwards to a cache
-  that no longer holds the line. Listed in `dv/known_issues.txt`.
 - The debug unit is not built, so the trigger and trace requirements and the cycle-identity check
   with triggers armed are not met.
 - The domain-exit walk is not built (DomainExit is refused with an error).
