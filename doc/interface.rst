@@ -387,9 +387,18 @@ A forwarded read ends on the last of R's CompAck and X's SnpResp (with its SnpRe
 Victim recall
 ~~~~~~~~~~~~~
 
-A request that misses needs a way of its set. A free way is taken first. When the set is full the home chooses a victim line among the valid, enabled, correctable ways that no other waiting request has reserved. It prefers ways whose line has no transaction in progress, and among those lines with no owner, and it uses pseudo-LRU within the preferred class. The chosen way is reserved for the waiting request, and no other miss takes it, even when the victim leaves the way early. The victim stays in the snoop filter until its recall ends, so inclusion holds throughout.
+A request that misses needs a way of its set. A free way is taken first. When the set is full the home chooses a victim line among the valid, enabled, correctable ways that no other waiting request has reserved. It prefers ways that are not busy (below), and among those lines with no owner, and it uses pseudo-LRU within the preferred class. The chosen way is reserved for the waiting request, and no other miss takes it, even when the victim leaves the way early. The victim stays in the snoop filter until its recall ends, so inclusion holds throughout.
 
-The recall is a transaction of its own with an HTID from the recall or shared pool. It sends SnpCleanInv to the victim's owner and SnpInv to its other holders, all with acks to home, writes any dirty data to memory, and removes the victim. Then the waiting request's entry is written into the way. The request's memory read leaves at once whatever happens to its way, and its CompData waits until its entry is written. When every candidate way holds a line with a transaction in progress, the oldest waiting request takes one of them anyway. Its recall is then ordered directly behind the transaction that the victim line is serving, ahead of any request waiting for that line, and it sends no snoop when the way no longer holds the victim by its turn. In every case the waiting request's entry (P = {R}, owner R) is written into the way before its CompData leaves, and the CompData grants E.
+A way is busy while a transaction holds it. The home decides each transaction once it has read the line's entry (a request that waits behind another one of its line is decided when its turn comes), and these transactions hold a way:
+
+* a request whose line sits in a way when it is decided holds that way, whatever its flow,
+* a request that misses holds the way it takes, a free way or the line's own empty way, and a miss that reserves a victim's way holds it as reserved rather than busy until its entry is written,
+* a recall holds its victim's way,
+* a request woken behind a finished transaction of its line holds that transaction's way until its own decision, which replaces it.
+
+A holder keeps its way from the cycle after its decision (for a recall, the cycle after the decision of its miss) up to and including the cycle in which its HTID is released. It keeps it even when its own entry write empties the way or another line is written into it meanwhile, so a way can be busy for a line that has no transaction left. A request that is decided without a way, such as a miss that waits for a retry, a wildcard broadcast or an Evict of a line with no entry, holds none.
+
+The recall is a transaction of its own with an HTID from the recall or shared pool. It sends SnpCleanInv to the victim's owner and SnpInv to its other holders, all with acks to home, writes any dirty data to memory, and removes the victim. Then the waiting request's entry is written into the way. The request's memory read leaves at once whatever happens to its way, and its CompData waits until its entry is written. When every candidate way is busy, the waiting request takes one of them anyway. Its recall is then ordered directly behind the transaction that the victim line is serving, ahead of any request waiting for that line, and it sends no snoop when the way no longer holds the victim by its turn. If the victim line has no transaction left by then, the recall starts at once as for an idle victim, one op later. In every case the waiting request's entry (P = {R}, owner R) is written into the way before its CompData leaves, and the CompData grants E.
 
 Uncorrectable entry
 ~~~~~~~~~~~~~~~~~~~

@@ -53,7 +53,9 @@ Entries 0 to N_REQ - 1 are the requesters' reserved entries, the next four belon
 
 Requests for one line form a chain through the tracker, in arrival order, and only the head works on the line. A tracker ends when every home-directed snoop answer, the CompAck where one is due, its data, its memory read or its memory write with B, and its final snoop filter write are in, and every message it owes has left on the port. Waiting for B keeps same-line memory accesses ordered at AXI, and waiting for the last message keeps an HTID from being reused while a message naming it is still queued.
 
-Ending takes two steps. The entry first closes, which takes it out of the address match, and it is freed in the next cycle, when it wakes any successor appended up to and including the closing cycle. A new request that arrives as the head closes is therefore either woken as a successor or misses the match and starts as head with a fresh read of its set.
+Ending takes two steps. The entry first closes, which takes it out of the address match, and it is freed in the next cycle, when it wakes any successor appended up to and including the closing cycle. A new request that arrives as the head closes is therefore either woken as a successor or misses the match and starts as head with a fresh read of its set. A head that hands off leaves the address match in the handoff cycle, because from then on its successor serves the line and may close first. Were the handed-off entry still matched, a request arriving after its successor closed would find a chain with no tail.
+
+Each entry keeps the way it holds under the busy-way rule of the interface specification (section Victim recall). The decision at S5 writes the way, a recall gets its victim's way when it is allocated, and a successor woken by a free takes over its predecessor's way when it has none. At S3 the tracker ORs the ways of every busy entry of the op's set into a busy mask, except those of misses waiting for a fill, which go into the reserved mask, and S4 picks the victim from both. Between the masks and the decision a way can stop being busy but never become busy, because a new holder appears only at an S5 decision in the same set, which the set interlock keeps out, or takes over a way that was already held. A miss whose victim way is busy links its recall at S5 behind the first live member of the victim's chain. When the way is busy only because of an entry that has handed off, closed or written another line, the compare finds no live member and the recall is queued as a wake op at once.
 
 The decision at S5 writes the final entry whenever the flow sends no snoop. Otherwise it only adds the requester's presence bit, and one later op writes the rest. When a head with a successor gets the last answer it waits for, the tracker raises a HANDOFF request in the same cycle, straight from the response port. For a forwarded read that is the later of the CompAck and the owner's SnpResp, which can come in either order, and the protocol model showed that a handoff on CompAck alone loses the owner's answer. The op writes the head's final entry and decides for the successor, so the successor's snoop leaves at most 5 cycles after that answer was on the port. A hot line therefore costs one op a handoff.
 

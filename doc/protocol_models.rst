@@ -244,13 +244,27 @@ write) and the op sources in priority order (handoff and finalize, wake,
 back-invalidation, new requests, oldest first among eligible ingress heads).
 The pick judges every candidate on the registers of its cycle against two
 stalls only: the bank slots (read at S2, write four cycles later) and the set
-interlock (no issue while a non-bubble op of the set sits in S2 to S6). A new
+interlock (no issue while a non-bubble op of the set sits in S2 to S5). The
+S6 write of an older op of the set is kept apart from a new op's S2 read by
+the bank slot, as in the RTL. A new
 request that matches a live tracker at S3 is linked behind the tail of that
 line's chain, gives back its write slot and leaves the interlock from the next
 cycle. CompAck can issue its handoff or finalize op in the cycle it arrives. A
 tracker closes after the S6 write of the op that ended it (or on a CompAck
 with nothing left to write and no successor), which takes it out of the
 compare, and is freed one cycle later, when it wakes its successor.
+
+Victim choice follows the busy-way rule of the interface specification
+(section Victim recall), not knowledge of the chains. Every tracker carries a
+way flag. A read sets it at its decision (its line's way, the free way it
+takes, or the victim way it reserves), an Evict or CleanInvalid sets it when
+its line is in the way, a recall has it from allocation, and a successor woken
+by a free takes its predecessor's flag when it has none. S3 samples, from the
+registers of its cycle, whether any allocated tracker of the op's set holds
+the way (a miss waiting for its fill does not count, its way is reserved),
+and the S5 decision uses that sample. A miss whose victim way is busy links
+the recall behind the head of the victim's chain, or wakes it at once when the
+victim line has no live chain left.
 
 Checks
 ~~~~~~
@@ -287,8 +301,8 @@ Checks
      - covers: append in the tail's closing cycle, compare skipping a closing
        tracker, third member of one chain, handoff to a recall, handoff that
        also ends its successor, wake op, recall started by the miss, recall
-       linked ahead of a waiting request, recall that finds its victim gone,
-       ops of both sets in flight
+       linked ahead of a waiting request, recall of a busy way woken at once,
+       recall that finds its victim gone, ops of both sets in flight
 
 Size and results
 ~~~~~~~~~~~~~~~~
@@ -302,11 +316,16 @@ Size and results
      - time
    * - ``gha_pipeline``
      - 3, 2, 1, 4
-     - 4,889,827
-     - 202 s
+     - 5,067,208
+     - 812 s
 
-The time was measured by ``make model`` on an 8-core machine. The search takes
-about 47 s and the single-threaded liveness pass the rest.
+The model passes with no error, every cover reached. The time was measured
+on an 8-core machine that other jobs kept at a load average of 130 to 200,
+so it is not a fair figure. The search took 536 s of it and the
+single-threaded liveness pass the rest. Before the busy-way rule replaced the
+chain oracle the same run had 4,889,827 states and took 202 s (47 s search)
+on an idle machine, and the state count has grown by 4%, so we expect about
+210 s there. The five-minute limit has to be confirmed on an idle machine.
 
 What the pipeline model leaves out
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -314,8 +333,8 @@ What the pipeline model leaves out
 * Retry and walk ops. A miss never waits for a recall tracker or a way here,
   because set 0 has its own recall tracker and only one way to reserve.
 * The shared tracker pool and multiple credits a requester.
-* S4 as a separate step. The busy check of the victim is made at S5, which is
-  the same here because no op of the set can change the chain in between.
+* S4 as a separate step. The busy sample is taken at S3 and used at S5, as in
+  the RTL, but the victim choice itself is trivial with one way.
 * Four banks, sixteen ways, ECC and wildcard ways, domain exit, and the
   message content of the flows (see the message-level model).
 * The five-cycle handoff budget is not checked.
@@ -344,9 +363,29 @@ Pipeline decisions for the specification
    requester's presence bit.
 7. An appended request stops blocking its set from the cycle after its S3 and
    gives its S6 bank slot back at S3.
+8. Victims are judged busy by the busy-way rule alone, sampled at S3. Every
+   request that is decided with its line in a way holds that way, hits
+   included, until its tracker is freed (see the first counterexample below).
 
 Pipeline counterexamples
 ~~~~~~~~~~~~~~~~~~~~~~~~
+
+**Hit without a busy way (fault, fixed by the busy-way rule).** The RTL first
+marked a way busy only for a miss, so a request whose line hit held no way.
+With the model's flags set the same way, rumur fails "one head per chain" in
+21 steps.
+
+1. R1 reads line 0, a miss that takes the free way of set 0. R2 sends
+   CleanInvalid for line 0, and R0 reads line 2 in the other set.
+2. R1's CompAck closes its tracker, and R2's CleanInvalid is decided next. It
+   hits line 0 and snoops R1, but holds no way.
+3. R1 reads line 1. The way holds line 0, the S3 sample sees no holder, so
+   the miss starts the recall of line 0 at once, beside the CleanInvalid.
+   Both are live heads of line 0 and both snoop it.
+
+In the RTL the same case let a recall remove a line while its head was still
+serving it (random_recall, seed 37, both builds). A directed test of the three
+steps is not written yet.
 
 **Recall linked by a back-invalidation op (fault, fixed by decision 1).** The
 first version of the model linked a busy victim's recall into its chain with a

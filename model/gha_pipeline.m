@@ -47,6 +47,7 @@ type
     opReq: OpKind;
     ending: boolean;
     ahead: OlderCount;
+    way: boolean;
   end;
 
   Op: record
@@ -56,6 +57,7 @@ type
     bubble: boolean;
     row: DirEntry;
     stale: boolean;
+    busy: boolean;
     match: array[TrkId] of boolean;
     closes: array[TrkId] of boolean;
     grant: boolean;
@@ -122,9 +124,22 @@ begin
   error "chain without a head";
 end;
 
-function LiveOn(l: LineId): boolean;
+function HasHead(l: LineId): boolean;
 begin
-  return exists t: TrkId do trk[t].status = Live & trk[t].line = l endexists;
+  return exists t: TrkId do
+    trk[t].status = Live & trk[t].line = l
+    & !exists p: TrkId do trk[p].status = Live & trk[p].succ = t endexists
+  endexists;
+end;
+
+-- The busy-way rule of the specification. Every allocated tracker that holds
+-- a way of the set makes it busy, except a miss waiting for its fill, whose
+-- way is reserved instead. With one way a set, any holder makes the way busy.
+function WayBusy(s: SetId): boolean;
+begin
+  return exists t: TrkId do
+    trk[t].status != Free & trk[t].way & !trk[t].waitRecall & SetOf(trk[t].line) = s
+  endexists;
 end;
 
 procedure ClearOp(s: Stage);
@@ -209,6 +224,7 @@ begin
     trk[t].owed := false;
     trk[t].snooped := false;
     trk[t].waitRecall := false;
+    trk[t].way := true;
     if hit then
       if OthersPresent(pipe[s].row, r) then
         -- snoop to the other holder, final entry on CompAck
@@ -237,7 +253,14 @@ begin
       trk[RECALL_TRK].succ := NONE;
       trk[RECALL_TRK].started := false;
       trk[RECALL_TRK].opReq := NoOp;
-      if LiveOn(pipe[s].row.tag) then
+      trk[RECALL_TRK].way := true;
+      trk[RECALL_TRK].waitRecall := false;
+      if pipe[s].busy & !HasHead(pipe[s].row.tag) then
+        -- busy way whose line has no live chain: woken at once
+        cover "recall of a busy way woken at once" true;
+        trk[RECALL_TRK].status := Live;
+        trk[RECALL_TRK].opReq := WakeOp;
+      elsif pipe[s].busy then
         -- Linked here, directly behind the head of the victim's chain. A
         -- separate op would leave a window in which the head hands the line
         -- to a waiting request that then finds the way reserved.
@@ -260,6 +283,7 @@ begin
 
   case TEvict:
     r := trk[t].req;
+    trk[t].way := hit;
     if hit then
       pipe[s].row.pres[r] := false;
       if !OthersPresent(pipe[s].row, r) then
@@ -273,6 +297,7 @@ begin
 
   -- CleanInvalid: snoops to every holder, entry freed by a later op
   case TClean:
+    trk[t].way := hit;
     trk[t].waitResp := hit;
     if hit then
       trk[t].waitResp := true;
@@ -359,6 +384,7 @@ begin
     pipe[5].closes[t] := true;
     Ending(t);
   endswitch;
+  undefine pipe[5].busy;
 end;
 
 -- S3: reduce the S2 compare. A new request that matches joins behind the
@@ -392,6 +418,7 @@ begin
     bank[3] := false;
     undefine pipe[3].row;
     undefine pipe[3].stale;
+    undefine pipe[3].busy;
   endif;
   undefine pipe[3].match;
 end;
@@ -418,10 +445,11 @@ end;
 
 -- S1 candidates, judged on the registers at the start of the cycle
 
+-- set interlock: S2 to S5; the bank slot keeps the S6 write apart
 function SetBusy(s: SetId): boolean;
 begin
   return exists k: Stage do
-    pipe[k].kind != NoOp & pipe[k].set = s & !pipe[k].bubble
+    k <= 5 & pipe[k].kind != NoOp & pipe[k].set = s & !pipe[k].bubble
   endexists;
 end;
 
@@ -512,6 +540,8 @@ begin
     trk[r].started := false;
     trk[r].opReq := NoOp;
     trk[r].ahead := buf[r].ahead;
+    trk[r].way := false;
+    trk[r].waitRecall := false;
     trk[r].status := Held;
     Issue(next, NewOp, r);
     undefine buf[r];
@@ -661,6 +691,11 @@ begin
     endif;
   endfor;
 
+  -- S3 reads the way holders of its set from the registers of this cycle
+  if pipe[3].kind != NoOp then
+    pipe[3].busy := WayBusy(pipe[3].set);
+  endif;
+
   -- S1 sees the registers of this cycle, so it runs before the stages
   undefine next;
   next.kind := NoOp;
@@ -691,6 +726,9 @@ begin
         t := trk[u].succ;
         assert trk[t].opReq = NoOp & !trk[t].started "successor woken twice";
         trk[t].opReq := WakeOp;
+        if !trk[t].way then
+          trk[t].way := trk[u].way;
+        endif;
       endif;
       if trk[u].kind != TRecall then
         open[trk[u].req] := false;
