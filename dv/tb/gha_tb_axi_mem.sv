@@ -52,6 +52,12 @@ module gha_tb_axi_mem #(
   int latency_jitter = 4;
   int ready_stall_pct = 0;
   bit reorder = 1;
+  // Per channel overrides of ready_stall_pct (-1 keeps it). A stall, once
+  // started, holds the ready low for 1 to stall_run_max cycles.
+  int ar_stall_pct = -1;
+  int aw_stall_pct = -1;
+  int w_stall_pct = -1;
+  int stall_run_max = 1;
 
   // figures
   longint r_busy_cycles;
@@ -94,12 +100,35 @@ module gha_tb_axi_mem #(
     end
   endfunction
 
+  int ar_stall_left;
+  int aw_stall_left;
+  int w_stall_left;
+
+  // next value of one ready output
+  function automatic bit ready_next(int pct, ref int stall_left);
+    if (stall_left > 0) begin
+      stall_left--;
+      return 1'b0;
+    end
+    if (!chance(pct < 0 ? ready_stall_pct : pct)) return 1'b1;
+    stall_left = rand_range(1, stall_run_max) - 1;
+    return 1'b0;
+  endfunction
+
+  function automatic bit read_allowed(logic [`GHA_HTID_W-1:0] id);
+    return !mem_read_hold || (mem_read_allow.exists(int'(id)) && mem_read_allow[int'(id)] > 0);
+  endfunction
+
+  function automatic bit write_allowed(logic [`GHA_HTID_W-1:0] id);
+    return !mem_write_hold || (mem_write_allow.exists(int'(id)) && mem_write_allow[int'(id)] > 0);
+  endfunction
+
   // Pick the next read to return: the oldest of its ID, any ID once ready.
   function automatic int pick_read();
     int candidates[$];
     foreach (reads[i]) begin
       bit older_same_id;
-      if (reads[i].ready > cycle) continue;
+      if (reads[i].ready > cycle || !read_allowed(reads[i].id)) continue;
       older_same_id = 0;
       for (int j = 0; j < i; j++) if (reads[j].id == reads[i].id) older_same_id = 1;
       if (!older_same_id) candidates.push_back(i);
@@ -117,8 +146,13 @@ module gha_tb_axi_mem #(
     wstrobes.delete();
     wlasts.delete();
     line_busy.delete();
+    mem_reads_open.delete();
+    mem_writes_open.delete();
     read_current = -1;
     reads_in_flight = 0;
+    ar_stall_left = 0;
+    aw_stall_left = 0;
+    w_stall_left = 0;
   endfunction
 
   initial reset_state();
@@ -145,11 +179,14 @@ module gha_tb_axi_mem #(
         line_take(job.addr[`GHA_ADDR_W-1:`GHA_OFFSET_W], "read");
         axi_reads[job.addr[`GHA_ADDR_W-1:`GHA_OFFSET_W]]++;
         port_check.on_ar(m_axi_arid, cycle);
+        ar_log.push_back('{when: cycle, id: m_axi_arid, line: job.addr[`GHA_ADDR_W-1:`GHA_OFFSET_W]});
+        if (mem_reads_open.exists(int'(m_axi_arid))) mem_reads_open[int'(m_axi_arid)]++;
+        else mem_reads_open[int'(m_axi_arid)] = 1;
         reads_in_flight++;
         if (reads_in_flight > max_reads_in_flight) max_reads_in_flight = reads_in_flight;
         if (reads_in_flight > N_RD) tb_error($sformatf("%0d AXI reads in flight, limit %0d", reads_in_flight, N_RD));
       end
-      m_axi_arready <= !chance(ready_stall_pct);
+      m_axi_arready <= ready_next(ar_stall_pct, ar_stall_left);
 
       // read data
       if (m_axi_rvalid && m_axi_rready) begin
@@ -157,6 +194,14 @@ module gha_tb_axi_mem #(
         r_beats++;
         reads[read_current].beat++;
         if (reads[read_current].beat == 2) begin
+          int id;
+          id = int'(reads[read_current].id);
+          if (mem_read_hold && mem_read_allow.exists(id)) begin
+            mem_read_allow[id]--;
+            if (mem_read_allow[id] <= 0) mem_read_allow.delete(id);
+          end
+          mem_reads_open[id]--;
+          if (mem_reads_open[id] <= 0) mem_reads_open.delete(id);
           line_give(reads[read_current].addr[`GHA_ADDR_W-1:`GHA_OFFSET_W]);
           reads.delete(read_current);
           read_current = -1;
@@ -193,14 +238,16 @@ module gha_tb_axi_mem #(
         writes_addr.push_back(job);
         line_take(job.addr[`GHA_ADDR_W-1:`GHA_OFFSET_W], "write");
         axi_writes[job.addr[`GHA_ADDR_W-1:`GHA_OFFSET_W]]++;
+        if (mem_writes_open.exists(int'(m_axi_awid))) mem_writes_open[int'(m_axi_awid)]++;
+        else mem_writes_open[int'(m_axi_awid)] = 1;
       end
       if (m_axi_wvalid && m_axi_wready) begin
         wbeats.push_back(m_axi_wdata);
         wstrobes.push_back(m_axi_wstrb);
         wlasts.push_back(m_axi_wlast);
       end
-      m_axi_awready <= !chance(ready_stall_pct);
-      m_axi_wready <= !chance(ready_stall_pct);
+      m_axi_awready <= ready_next(aw_stall_pct, aw_stall_left);
+      m_axi_wready <= ready_next(w_stall_pct, w_stall_left);
 
       // a write lands once its address and both beats are in
       if (writes_addr.size() > 0 && wbeats.size() >= 2) begin
@@ -230,7 +277,7 @@ module gha_tb_axi_mem #(
         int pick;
         pick = -1;
         foreach (writes_done[i]) begin
-          if (writes_done[i].ready <= cycle) begin
+          if (writes_done[i].ready <= cycle && write_allowed(writes_done[i].id)) begin
             pick = i;
             if (!reorder || chance(50)) break;
           end
@@ -242,6 +289,12 @@ module gha_tb_axi_mem #(
           m_axi_bvalid <= 1'b1;
           m_axi_bid <= writes_done[pick].id;
           m_axi_bresp <= mem_write_err.exists(line) ? mem_write_err[line] : `GHA_AXI_RESP_OKAY;
+          if (mem_write_hold && mem_write_allow.exists(int'(writes_done[pick].id))) begin
+            mem_write_allow[int'(writes_done[pick].id)]--;
+            if (mem_write_allow[int'(writes_done[pick].id)] <= 0) mem_write_allow.delete(int'(writes_done[pick].id));
+          end
+          mem_writes_open[int'(writes_done[pick].id)]--;
+          if (mem_writes_open[int'(writes_done[pick].id)] <= 0) mem_writes_open.delete(int'(writes_done[pick].id));
           line_give(line);
           writes_done.delete(pick);
         end

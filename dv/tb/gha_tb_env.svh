@@ -295,3 +295,94 @@
     cfg.crd_stall_pct = 0;
     keep_done_log = 1;
   endfunction
+
+  // Held trackers
+
+  // shared tracker pool: above the reserved trackers and the four recall ones
+  function automatic int first_shared_htid();
+    return cfg.n_req + 4;
+  endfunction
+
+  // Wait until every request handed to the mesh has left the home's request buffer.
+  task automatic wait_requests_taken(int limit = 5000);
+    int waited;
+    bit taken;
+    waited = 0;
+    do begin
+      @(tick);
+      waited++;
+      taken = 1;
+      for (int r = 0; r < cfg.n_req; r++) begin
+        if (caches[r].out_req.size() > 0 || mesh.to_home[CLS_REQ][r].size() > 0) taken = 0;
+        if (cfg.online_mask[r] && mesh.req_credits[r] != `GHA_REQ_CREDITS) taken = 0;
+      end
+    end while (!taken && waited < limit);
+    if (!taken) tb_error($sformatf("requests still in the home's request buffer after %0d cycles", limit));
+  endtask
+
+  // Fill the shared tracker pool, then the reserved tracker of every
+  // requester in `reserved`, with WriteUniqueFull requests whose B response
+  // is held. Writes have no in-flight limit of their own, so nothing but the
+  // trackers holds back later requests, which wait in the request buffer
+  // until a held write is let go.
+  task automatic hold_trackers(int trackers, line_t base, logic [MAX_REQ-1:0] reserved);
+    int shared;
+    mem_write_hold = 1;
+    cfg.miss_queue = trackers;
+    cfg.capacity = 2 * trackers;
+    shared = trackers - first_shared_htid();
+    for (int i = 0; i < shared; i++) do_write_unique(i % cfg.n_req, base + i, 1);
+    wait_requests_taken();
+    for (int r = 0; r < cfg.n_req; r++) if (reserved[r]) do_write_unique(r, base + shared + r, 1);
+    wait_requests_taken();
+  endtask
+
+  // Let memory answer one held write of a shared-pool tracker. Returns its ID, or -1.
+  function automatic int release_shared_write();
+    foreach (mem_writes_open[id]) begin
+      if (id >= first_shared_htid() && !mem_write_allow.exists(id)) begin
+        mem_write_allow[id] = 1;
+        return id;
+      end
+    end
+    return -1;
+  endfunction
+
+  // Wait for the next request credit pulse after `after`, and return its
+  // requester, or -1 when none came within `limit` cycles.
+  task automatic next_credit_pulse(longint after, int limit, output int source, output longint when);
+    int waited;
+    waited = 0;
+    source = -1;
+    when = -1;
+    while (waited < limit) begin
+      foreach (mesh.req_credit_log[i]) begin
+        if (mesh.req_credit_log[i].when > after) begin
+          source = int'(mesh.req_credit_log[i].flit.src);
+          when = mesh.req_credit_log[i].when;
+          return;
+        end
+      end
+      @(tick);
+      waited++;
+    end
+  endtask
+
+  // request credit pulses of one requester (-1 for any) after a cycle
+  function automatic int credit_pulses(int source, longint after);
+    int count;
+    count = 0;
+    foreach (mesh.req_credit_log[i]) begin
+      if (mesh.req_credit_log[i].when > after && (source < 0 || mesh.req_credit_log[i].flit.src == source)) count++;
+    end
+    return count;
+  endfunction
+
+  // cycle a request of `cache` for `line` arrived at the home, -1 when it has not
+  function automatic longint arrival_of(int cache, line_t line);
+    int key;
+    if (!caches[cache].pending.exists(line)) return -1;
+    key = port_check.key_of(cache, int'(caches[cache].pending[line].txn));
+    if (!port_check.live.exists(key)) return -1;
+    return port_check.live[key].arrival;
+  endfunction

@@ -22,6 +22,27 @@
   } snoop_record_t;
   snoop_record_t snoop_log[$];
 
+  // While mem_read_hold is set, a read returns data only when
+  // mem_read_allow holds a grant for its ID, and each returned read uses
+  // one grant. B responses follow the same rule with the write knobs.
+  bit mem_read_hold;
+  int mem_read_allow[int];
+  bit mem_write_hold;
+  int mem_write_allow[int];
+
+  // reads accepted on AR and not yet returned, and writes accepted on AW
+  // and not yet answered on B, counted by ID
+  int mem_reads_open[int];
+  int mem_writes_open[int];
+
+  // AR handshakes, for directed tests
+  typedef struct {
+    longint when;
+    logic [`GHA_HTID_W-1:0] id;
+    line_t line;
+  } ar_record_t;
+  ar_record_t ar_log[$];
+
   // lines whose AXI accesses fail, with the response to give
   logic [1:0] mem_read_err[line_t];
   logic [1:0] mem_write_err[line_t];

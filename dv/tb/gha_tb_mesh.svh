@@ -32,8 +32,45 @@
     int out_given[4];
     int out_owed[4];
 
+    // Knobs for directed tests. They survive a reset.
+    // QoS class of every request of a requester, -1 leaves it random
+    int qos_force[MAX_REQ];
+    // extra latency of one class and requester, toward the home and toward the cache
+    int home_extra_lat[4][MAX_REQ];
+    int cache_extra_lat[4][MAX_REQ];
+    // WrData beats of a requester go out poisoned
+    bit poison_wrdata[MAX_REQ];
+    // dom_req rises with the reset release instead of after the sweep
+    bit dom_req_early;
+
+    // port logs for directed tests, kept until a test clears them
+    typedef struct {
+      longint when;
+      flit_t flit;
+    } port_event_t;
+    port_event_t req_credit_log[$];
+    port_event_t home_in_log[$];
+    port_event_t home_out_log[$];
+    // {src, htid} of WrData sent poisoned
+    bit wrdata_poisoned[int];
+
     function new();
+      for (int r = 0; r < MAX_REQ; r++) begin
+        qos_force[r] = -1;
+        poison_wrdata[r] = 0;
+        for (int c = 0; c < 4; c++) begin
+          home_extra_lat[c][r] = 0;
+          cache_extra_lat[c][r] = 0;
+        end
+      end
+      dom_req_early = 0;
       reset();
+    endfunction
+
+    function void clear_port_logs();
+      req_credit_log.delete();
+      home_in_log.delete();
+      home_out_log.delete();
     endfunction
 
     function void reset();
@@ -79,7 +116,12 @@
 
     function void push_home(flit_t f);
       longint ready;
-      ready = latency_from(to_home_last[f.cls][f.src]);
+      if (f.cls == CLS_REQ && qos_force[f.src] >= 0) f.qos = 2'(qos_force[f.src]);
+      if (f.cls == CLS_DAT && f.opcode == `GHA_DAT_WR_DATA && poison_wrdata[f.src]) begin
+        f.poison = 1'b1;
+        if (waits_write_comp(f.src, f.htid)) wrdata_poisoned[int'(f.src) * HTID_NUM + int'(f.htid)] = 1'b1;
+      end
+      ready = latency_from(to_home_last[f.cls][f.src]) + home_extra_lat[f.cls][f.src];
       to_home_last[f.cls][f.src] = ready;
       to_home[f.cls][f.src].push_back(f);
       to_home_ready[f.cls][f.src].push_back(ready);
@@ -102,9 +144,44 @@
       if (cls == CLS_RSP && rsp_credits == 0) return 0;
       if (cls == CLS_DAT && dat_credits == 0) return 0;
       f = rogue[cls].pop_front();
+      home_in_log.push_back('{when: cycle + 1, flit: f});
       if (cls == CLS_RSP) rsp_credits--;
       if (cls == CLS_DAT) dat_credits--;
       return 1;
+    endfunction
+
+    // A WriteBack is released at its DBIDResp, so only a WriteUnique
+    // still waits on the tracker when its WrData leaves.
+    function bit waits_write_comp(logic [3:0] src, logic [`GHA_HTID_W-1:0] htid);
+      foreach (caches[src].pending[line]) begin
+        if (caches[src].pending[line].htid == htid && caches[src].pending[line].got_dbid
+            && (caches[src].pending[line].op == `GHA_REQ_WRITE_UNIQUE_FULL
+                || caches[src].pending[line].op == `GHA_REQ_WRITE_UNIQUE_PTL)) return 1;
+      end
+      return 0;
+    endfunction
+
+    // The Comp of a WriteUnique whose WrData was poisoned carries err DATA,
+    // and memory still takes the data as sent. The Comp handed to the cache's
+    // image update then counts as a clean write, unless memory was set to
+    // fail that line's write.
+    function flit_t poison_rule(flit_t f);
+      int key;
+      line_t line;
+      flit_t seen;
+      seen = f;
+      key = int'(f.tgt) * HTID_NUM + int'(f.htid);
+      if (!wrdata_poisoned.exists(key)) return seen;
+      wrdata_poisoned.delete(key);
+      if (f.err != `GHA_ERR_DATA) begin
+        tb_error($sformatf("Comp to requester %0d tracker %0d after poisoned WrData carries err %0d, expected DATA",
+                           f.tgt, f.htid, f.err));
+      end
+      if (caches[f.tgt].by_txn.exists(int'(f.txn))) begin
+        line = caches[f.tgt].by_txn[int'(f.txn)];
+        if (!mem_write_err.exists(line)) seen.err = `GHA_ERR_OK;
+      end
+      return seen;
     endfunction
 
     // Pick the flit driven on an inbound port of the home this cycle.
@@ -122,6 +199,7 @@
       source = candidates[$urandom % candidates.size()];
       f = to_home[cls][source].pop_front();
       void'(to_home_ready[cls][source].pop_front());
+      if (cls != CLS_REQ) home_in_log.push_back('{when: cycle + 1, flit: f});
       case (cls)
         CLS_REQ: req_credits[source]--;
         CLS_RSP: rsp_credits--;
@@ -151,6 +229,10 @@
       home_ready = 1;
       case (cls)
         CLS_REQ: begin
+          flit_t pulse;
+          pulse = '0;
+          pulse.src = 4'(source);
+          req_credit_log.push_back('{when: cycle, flit: pulse});
           if (!cfg.online_mask[source]) tb_error($sformatf("home returned a request credit to offline requester %0d", source));
           req_credits[source]++;
           if (req_credits[source] > `GHA_REQ_CREDITS) begin
@@ -178,7 +260,8 @@
         tb_error($sformatf("home sent class %0d flit to requester %0d", f.cls, f.tgt));
         return;
       end
-      ready = latency_from(to_cache_last[f.cls][f.tgt]);
+      home_out_log.push_back('{when: cycle, flit: f});
+      ready = latency_from(to_cache_last[f.cls][f.tgt]) + cache_extra_lat[f.cls][f.tgt];
       to_cache_last[f.cls][f.tgt] = ready;
       to_cache[f.cls][f.tgt].push_back(f);
       to_cache_ready[f.cls][f.tgt].push_back(ready);

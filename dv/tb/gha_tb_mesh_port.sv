@@ -113,7 +113,7 @@ module gha_tb_mesh_port #(
         tb_error("response flit has unknown bits");
       end
       port_check.on_home_out(f, cycle);
-      if (f.opcode == {1'b0, `GHA_RSP_COMP} && f.tgt < cfg.n_req) caches[f.tgt].home_comp_seen(f);
+      if (f.opcode == {1'b0, `GHA_RSP_COMP} && f.tgt < cfg.n_req) caches[f.tgt].home_comp_seen(mesh.poison_rule(f));
       mesh.from_home(f);
     end
     if (m_dat_valid) begin
@@ -217,7 +217,7 @@ module gha_tb_mesh_port #(
       m_dat_crd_rtn <= mesh.credit_pulse(CLS_DAT);
 
       // domain entry once the sweep is over
-      if (mesh.home_ready) begin
+      if (mesh.home_ready || mesh.dom_req_early) begin
         for (int r = 0; r < N_REQ; r++) dom_req[r] <= cfg.online_mask[r];
       end
     end
