@@ -26,6 +26,7 @@ DV_SEED_random_contention = 23
 DV_SEED_random_recall = 37
 DV_SEED_random_init = 41
 DV_SEED_reset_mid_traffic = 53
+DV_SEED_axi_backpressure = 59
 dv_seed = $(or $(DV_SEED_$(1)),1)
 
 TEST ?= smoke

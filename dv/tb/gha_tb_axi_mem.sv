@@ -52,6 +52,8 @@ module gha_tb_axi_mem #(
   int latency_jitter = 4;
   int ready_stall_pct = 0;
   bit reorder = 1;
+  // pick the next read after every R beat, so beats of different IDs interleave
+  bit interleave = 0;
   // Per channel overrides of ready_stall_pct (-1 keeps it). A stall, once
   // started, holds the ready low for 1 to stall_run_max cycles.
   int ar_stall_pct = -1;
@@ -207,6 +209,8 @@ module gha_tb_axi_mem #(
           read_current = -1;
           reads_in_flight--;
           reads_done++;
+        end else if (interleave) begin
+          read_current = -1;
         end
       end
       if (read_current < 0 || (m_axi_rvalid && m_axi_rready)) begin
