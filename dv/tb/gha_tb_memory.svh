@@ -69,7 +69,7 @@
   typedef bit line_set_t[line_t];
   line_set_t set_lines[int];
 
-  // snoop filter sets holding an injected uncorrectable entry
+  // snoop filter sets holding an injected error, which the inclusion check skips
   bit sf_wildcard_sets[int];
 
   function automatic beat_t mem_initial(logic [`GHA_ADDR_W-6:0] index);
