@@ -17,6 +17,8 @@ module gha_tb_test;
     miss_line = same_set_line(base, ways);
     cfg.miss_queue = 2 * ways;
     quiet_mesh(4);
+    cfg.watchdog = 5000;
+    max_cycles = 40000;
     wait_ready();
 
     // cache 0 owns every way of the set

@@ -20,6 +20,8 @@ module gha_tb_test;
     other = 42'h5_2000;
     line = 42'h5_2001;
     quiet_mesh(2);
+    cfg.watchdog = 5000;
+    max_cycles = 40000;
     wait_ready();
 
     // every shared tracker and every reserved one but requester 1's

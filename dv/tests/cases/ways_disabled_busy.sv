@@ -19,6 +19,8 @@ module gha_tb_test;
     third = same_set_line(first, 2);
     other = 42'h3_9000;
     quiet_mesh(4);
+    cfg.watchdog = 5000;
+    max_cycles = 40000;
     wait_ready();
     gha_tb.u_apb.write(REG_WI_WAY_DISABLE, (32'h1 << (ways - 1)) - 1);
 

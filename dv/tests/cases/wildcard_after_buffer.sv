@@ -16,6 +16,8 @@ module gha_tb_test;
     line = 42'h2_5000;
     set = set_of(line);
     quiet_mesh(4);
+    cfg.watchdog = 5000;
+    max_cycles = 40000;
     wait_ready();
 
     // the line goes into way 0, the only way enabled while it is filled
