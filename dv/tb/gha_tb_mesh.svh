@@ -42,6 +42,8 @@
     bit poison_wrdata[MAX_REQ];
     // dom_req rises with the reset release instead of after the sweep
     bit dom_req_early;
+    // outbound credit pulses driven while reset is low, which the home must ignore
+    bit credit_pulses_in_reset;
 
     // port logs for directed tests, kept until a test clears them
     typedef struct {
@@ -64,6 +66,7 @@
         end
       end
       dom_req_early = 0;
+      credit_pulses_in_reset = 0;
       reset();
     endfunction
 

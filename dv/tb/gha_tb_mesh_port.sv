@@ -148,9 +148,9 @@ module gha_tb_mesh_port #(
       s_req_valid <= 1'b0;
       s_rsp_valid <= 1'b0;
       s_dat_valid <= 1'b0;
-      m_snp_crd_rtn <= 1'b0;
-      m_rsp_crd_rtn <= 1'b0;
-      m_dat_crd_rtn <= 1'b0;
+      m_snp_crd_rtn <= mesh.credit_pulses_in_reset;
+      m_rsp_crd_rtn <= mesh.credit_pulses_in_reset;
+      m_dat_crd_rtn <= mesh.credit_pulses_in_reset;
       dom_req <= '0;
       mesh.reset();
       mesh.released = cycle + 1;
