@@ -19,6 +19,8 @@ module gha_tb_test;
     gha_tb.u_axi.aw_stall_pct = 6;
     gha_tb.u_axi.w_stall_pct = 6;
     gha_tb.u_axi.stall_run_max = 80;
+    cfg.watchdog = 5000;
+    max_cycles = 40000;
     wait_ready();
 
     // misses all over the address space
