@@ -245,7 +245,7 @@ data      0x2     SnpRespData      snooped requester      home
 data      0x3     FwdData          owner                  requester
 ========  ======  ===============  =====================  =========
 
-Request opcodes 0xA to 0xF are illegal, and so are the unused snoop and response opcodes. The state encoding is I = 0, S = 1, E = 2, O = 3, M = 4. The error code is OK = 0, DATA = 1 (poisoned data or a failed memory write) and PROTOCOL = 2 (the request was not served).
+Request opcodes 0xA to 0xF are illegal, and so are the unused snoop and response opcodes. The state encoding is I = 0, S = 1, E = 2, O = 3, M = 4. The error code is OK = 0, DATA = 1 (poisoned data, in a CompData or in the WrData of a WriteUnique, or a failed memory write) and PROTOCOL = 2 (the request was not served).
 
 Identifiers
 ~~~~~~~~~~~
@@ -409,11 +409,12 @@ request beyond the requester's credits              dropped, no credit returned 
 unexpected response or data                         dropped, credit returned                                         UNEXPECTED_RSP, UNEXPECTED_DAT
 AXI read error (SLVERR or DECERR on either R beat)  both CompData beats poisoned with err DATA                       AXI_READ
 AXI write error                                     Comp with err DATA when the request owes a Comp after its write  AXI_WRITE
+poisoned WrData of a WriteUnique                    Comp with err DATA, memory written with the data as sent         not logged
 correctable snoop filter error                      none, corrected and written back                                 SF_CORRECTED
 uncorrectable snoop filter error                    wildcard broadcast as above                                      SF_UNCORRECTABLE
 ==================================================  ===============================================================  ==============================
 
-A poisoned CompData is otherwise a normal completion, so the requester sends CompAck and the entry is updated as usual. The home keeps no poison for inbound data. A poisoned WrData or SnpRespData beat is written to memory as received, and its poison is lost.
+A poisoned CompData is otherwise a normal completion, so the requester sends CompAck and the entry is updated as usual. The home keeps no poison for inbound data, and a poisoned WrData or SnpRespData beat is written to memory as received. A WriteUnique whose WrData carries poison on either beat gets err DATA in its Comp, which is the only place the poison is reported. A WriteBack has no Comp and SnpRespData no completion of its own, so their poison is lost.
 
 Domain exit
 ~~~~~~~~~~~
