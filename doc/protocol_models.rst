@@ -171,8 +171,9 @@ Counterexamples
 With the Upgrade grant changed from E to M (decision 1), the protocol passes
 both runs. Every point above was checked by changing one rule of the model and
 letting rumur find the failure. The scenarios below are those
-traces, shortened to the steps that matter, and each should become a directed
-test. C0, C1 and C2 are caches and L is the line.
+traces, shortened to the steps that matter, and each is replayed by a directed
+test in ``dv/tests/cases``, named with its scenario. C0, C1 and C2 are caches
+and L is the line.
 
 **Upgrade granting E loses a write (decision 1).**
 
@@ -184,6 +185,8 @@ test. C0, C1 and C2 are caches and L is the line.
    of C1 gets CompStale, and C2's ReadShared then reads the old value from
    memory. With the grant M, C0 must write L back.
 
+Directed test: ``upgrade_grant_m``.
+
 **WriteBack buffer forwarding a clean copy (review finding 1).**
 
 1. C1 holds L in M and sends WriteBack. C0 and C2 send ReadShared.
@@ -192,6 +195,8 @@ test. C0, C1 and C2 are caches and L is the line.
    CompStale, C0 drops its S copy, and C2's ReadShared reads the old value from
    memory. With the grant O, C0 becomes the owner and must write the line back.
 
+Directed test: ``wb_buffer_grants_o``.
+
 **Silent drop during an Upgrade (decision 7).**
 
 1. C1 reads L (E). C2's CleanShared turns it into S.
@@ -199,6 +204,9 @@ test. C0, C1 and C2 are caches and L is the line.
 3. C1's bit is still set, so the home answers with a dataless Comp, and C1
    has no data to complete with. The testbench cache must never do this, and
    the home cannot detect it.
+
+Directed test: ``upgrade_keeps_copy``, which checks the dataless Comp that
+grants M and the requester completing with its own copy.
 
 **Final op issued on CompAck alone (decision 2).**
 
@@ -210,13 +218,16 @@ test. C0, C1 and C2 are caches and L is the line.
    idle tracker (and an owner answering from a WriteBack buffer would keep its
    bit). The home must wait for both.
 
+Directed test: ``final_op_both_answers``.
+
 **Line queue depth (model sizing).** The first run stopped on a queue overflow
 with four entries a line. A line can hold a WriteBack head still waiting for
 its WrData, a new request from the same cache, requests from the two other
 caches and a recall, so five entries. The RTL links the queue through the
-trackers and has no such limit, but the case makes a good directed test: C0
-writes L back, sends a new ReadShared for L at once after DBIDResp, C1 and C2
-send requests for L, and a miss on another line of the set recalls L.
+trackers and has no such limit, and the directed test ``line_queue_depth``
+replays the case: C0 writes L back, sends a new ReadShared for L at once after
+DBIDResp, C1 and C2 send requests for L, and a miss on another line of the set
+recalls L.
 
 Linking the recall at the tail of the victim's queue instead of behind its
 head also passes at this size. The placement behind the head is kept because it
@@ -365,8 +376,9 @@ separate back-invalidation op through S2 and S3. rumur found this deadlock.
    reservation, whose recall would be linked behind R2 itself, so neither
    moves.
 
-A directed test should reproduce steps 1 to 4 with the back-invalidation op
-held off by a busy bank and check that the recall is served before R2.
+The directed test ``recall_behind_head`` reproduces steps 1 to 4 with
+requester 3 keeping the bank busy and checks that the recall is served before
+R2.
 
 **Single-step close (review finding 3).** Freeing a tracker in the cycle it
 closes, as a single step, fails in ten cycles.
@@ -377,5 +389,5 @@ closes, as a single step, fails in ten cycles.
    is freed at once.
 4. R1's S3 links itself behind a freed tracker, and nothing ever wakes it.
 
-The directed test sweeps the CompAck against the new request over every
-offset from S1 to S6.
+The directed test ``compack_same_cycle`` sweeps the CompAck against the new
+request over every offset from S1 to S6.
