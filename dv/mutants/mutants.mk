@@ -3,7 +3,8 @@ BUILD_DIR ?= build
 
 # units whose rows run; a unit joins in the landing where its own tests first pass
 MUTANT_UNITS = gha_sf gha_dbuf gha_regs gha_evc gha_snp gha_bie gha_dec gha_trk \
-	gha_fifo gha_ram_1r1w gha_ram_sp gha_plru gha_set_index gha_secded_enc gha_secded_dec
+	gha_fifo gha_ram_1r1w gha_ram_sp gha_plru gha_set_index gha_secded_enc gha_secded_dec \
+	gha_ingress gha_egr gha_axi
 MUTANT_JOBS ?= $(shell nproc)
 MUTANT_DIR = dv/mutants
 

@@ -106,6 +106,8 @@ module gha_tb_test;
     quiet_mesh(2);
     gha_tb.u_axi.read_latency = 2;
     gha_tb.u_axi.latency_jitter = 0;
+    cfg.watchdog = 5000;
+    max_cycles = 40000;
     wait_ready();
     hold_trackers(trackers, 42'h9_0000, '1);
     mem_read_hold = 1;
