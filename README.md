@@ -72,15 +72,21 @@ The hot-line figure uses a 4-cycle memory in its test, so that the first miss co
 
 - `random_recall` (both builds) and `reset_mid_traffic` (large): the tracker chain checker fires when
   victim recalls are linked behind busy heads; the large `random_recall` run then forwards to a cache
-  that no longer holds the line. Listed in `dv/known_issues.txt`.
+  that no longer holds the line. Listed in `dv/known_issues.txt`. The directed recall tests show the
+  same fault: `all_ways_busy` (small) and `ways_disabled_busy` (both, where the large build leaves a
+  sharer with no snoop filter entry), and `recall_behind_head` (both), whose read behind the recall
+  never completes.
+- `blocked_head_pool` (both): a shared tracker freed while requests wait is not taken until two more
+  shared trackers have been freed.
+- `reset_first_cycle` (both): an APB access that waited for the reset sweep completes two cycles after
+  its first cycle allowed.
+- `stray_comp_ack` (both): a stray CompAck is logged with the tracker's requester rather than the
+  CompAck's source as REQ.
 - The debug unit is not built, so the trigger and trace requirements and the cycle-identity check
   with triggers armed are not met.
 - The domain-exit walk is not built (DomainExit is refused with an error).
 - The testbench builds under Verilator, but its runs there stop at reset on an event-counter checker
   assertion, so line and branch coverage is not measured yet.
-- The mutant rows of the ingress, egress and AXI units run against top-level tests and are not in CI
-  yet: a trial run killed 6 of 8, and M11 (AXI read queue, needs AR backpressure in its test) and M23
-  (ingress age promotion, which no top-level test programs) survived and need new tests.
 - Coverage and formal targets are not in CI yet. `make formal` proves the FIFO, ingress order and
   credits and the filter's issue rules, but its ingress offer proof takes about 8 minutes, and the data
   buffer merge and tracker chain proofs are not written. Synthesis of the whole design has not been run.
