@@ -27,6 +27,7 @@ DV_SEED_random_recall = 37
 DV_SEED_random_init = 41
 DV_SEED_reset_mid_traffic = 53
 DV_SEED_axi_backpressure = 59
+DV_SEED_axi_backpressure_pool = 59
 DV_SEED_what_if_traffic = 61
 DV_SEED_hot_line_mixed = 67
 dv_seed = $(or $(DV_SEED_$(1)),1)

@@ -76,6 +76,8 @@ The hot-line figure uses a 4-cycle memory in its test, so that the first miss co
   same fault: `all_ways_busy` (small) and `ways_disabled_busy` (both, where the large build leaves a
   sharer with no snoop filter entry), and `recall_behind_head` (both), whose read behind the recall
   never completes.
+- `axi_backpressure_pool` (large): the chain checker fires on an append with no tail and six requests
+  of one line hang, with no reset or recall involved.
 - `blocked_head_pool` (both): a shared tracker freed while requests wait is not taken until two more
   shared trackers have been freed.
 - `reset_first_cycle` (both): an APB access that waited for the reset sweep completes two cycles after
