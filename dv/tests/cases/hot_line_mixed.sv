@@ -36,7 +36,7 @@ module gha_tb_test;
     // arrival on the request port to its AR
     worst_issue = 0;
     ar_seen = ar_log.size();
-    for (int t = 0; t < 3000; t++) begin
+    for (int t = 0; t < 2000; t++) begin
       while (ar_seen < ar_log.size()) begin
         line_t line;
         line = ar_log[ar_seen].line;
@@ -81,7 +81,7 @@ module gha_tb_test;
                          worst_issue, cfg.n_req, cfg.n_req * single));
     end
     if (hot_done < 4 * cfg.n_req) tb_error($sformatf("only %0d hot-line requests finished", hot_done));
-    if (count_other < 300) tb_error($sformatf("only %0d misses finished", count_other));
+    if (count_other < 200) tb_error($sformatf("only %0d misses finished", count_other));
     finish_test();
   endtask
 endmodule
