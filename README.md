@@ -70,17 +70,10 @@ The hot-line figure uses a 4-cycle memory in its test, so that the first miss co
 
 ## Known issues
 
-- `all_ways_busy` (small), `ways_disabled_busy` (both, where the large build leaves a sharer with no
-  snoop filter entry) and `recall_behind_head` (both, whose read behind the recall never completes):
-  directed recall tests that fail on the tracker chain checker or hang.
-- `axi_backpressure_pool` (large): the chain checker fires on an append with no tail and six requests
-  of one line hang, with no reset or recall involved.
 - `blocked_head_pool` (both): a shared tracker freed while requests wait is not taken until two more
   shared trackers have been freed.
 - `reset_first_cycle` (both): an APB access that waited for the reset sweep completes two cycles after
   its first cycle allowed.
-- `stray_comp_ack` (both): a stray CompAck is logged with the tracker's requester rather than the
-  CompAck's source as REQ.
 - The debug unit is not built, so the trigger and trace requirements and the cycle-identity check
   with triggers armed are not met.
 - The domain-exit walk is not built (DomainExit is refused with an error).
