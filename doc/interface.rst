@@ -623,8 +623,6 @@ Bit  Name              Set by
 8    ERR_OVERFLOW      ERR_STATUS.OVERFLOW being set
 ===  ================  ==============================================
 
-Bits 4 to 6 stay 0 in this release, because the debug unit is not built.
-
 What-if overrides
 ~~~~~~~~~~~~~~~~~
 
@@ -715,14 +713,14 @@ Events 2 to 8, 22 and 23 are internal and can only be bounded by a testbench, fo
 Debug unit
 ~~~~~~~~~~
 
-The debug unit is not built in this release. Its range, 0x800 to 0xFFF, reads 0 and ignores writes without PSLVERR, and the registers below describe the unit as it will be built.
+The debug unit watches the ports and the pipeline in every cycle and never acts on them. Probe lanes carry what it sees, comparators and a trigger engine look for a pattern in it, and a trace buffer records it. Arming the trigger engine or running the trace changes nothing on a functional port, so a run with both armed is cycle-identical on every port to the same run without, APB aside (and ``irq`` when a debug interrupt is enabled).
 
-The debug unit only observes. Arming the trigger engine or the trace buffer changes nothing on a functional port, so a run with both armed is cycle-identical on every port (APB aside) to the same run without.
+The unit works on samples. The sample of cycle t holds what was at the ports and in the pipeline in cycle t, and every sample carries that cycle as its time. The unit needs some cycles to handle a sample, and the timing rules below are given in samples so that a testbench can predict every result from its own log of the ports. An offset in 0x800 to 0xFFF that is not in the register summary is unmapped like any other.
 
 Probe lanes
 ^^^^^^^^^^^
 
-Four lanes of 64 bits each carry one probe group, chosen by DBG_LANE_SEL(k) bits 3:0. Every group uses the same lane header, so a comparator or the trace reads any lane alike. A field that a group does not carry is 0.
+Four lanes of 64 bits each carry one probe group, chosen by DBG_LANE_SEL(k) bits 3:0. Every group uses the same lane header, so a comparator or the trace reads any lane alike. A field that a group does not carry is 0, and a lane whose VALID bit is 0 reads 0 in every bit.
 
 =====  ======  ===================================================================================
 Bits   Field   Contents
@@ -735,28 +733,38 @@ Bits   Field   Contents
 63:58  EXTRA   group-specific bits (table below)
 =====  ======  ===================================================================================
 
-=====  ===========  =================================  ====================================================================
-Group  Name         VALID when                         EXTRA and notes
-=====  ===========  =================================  ====================================================================
-0      OFF          never                              lane reads 0
-1      REQ_IN       ``s_req_valid``                    59:58 QoS, HTID 0
-2      SNP_OUT      ``m_snp_valid``                    58 ack_to_req, 62:59 forward target
-3      RSP_IN       ``s_rsp_valid``                    60:58 state, 61 with_data, 62 pass_dirty, 63 from_buf, LINE 0
-4      RSP_OUT      ``m_rsp_valid``                    60:58 state, 61 fwd, 63:62 err, LINE 0
-5      DAT_IN       ``s_dat_valid``                    58 beat, 59 poison, LINE 0
-6      DAT_OUT      ``m_dat_valid``                    58 beat, 59 poison, 62:60 state, LINE 0
-7      AXI_AR       AR handshake                       OPCODE and NODE 0
-8      AXI_R        R handshake                        59:58 RRESP, 60 RLAST, LINE 0
-9      AXI_AW       AW handshake                       OPCODE and NODE 0
-10     AXI_B        B handshake                        59:58 BRESP, LINE 0
-11     PIPE_ISSUE   an op issuing at S1                OPCODE is the op type, HTID 0 for a new request
-12     PIPE_DECIDE  an op at S5 that makes a decision  OPCODE is the request opcode, 58 hit, 59 snoops sent, 60 memory read
-13     TRK_ALLOC    a tracker allocated                OPCODE is the request opcode, 58 chained
-14     TRK_FREE     a tracker freed                    OPCODE is the request opcode
-15     SF_LOOKUP    an op at S4                        62:59 way, 58 hit, 63 ECC error found
-=====  ===========  =================================  ====================================================================
+=====  ===========  ============================================  ====================================================================================
+Group  Name         VALID when                                    EXTRA and notes
+=====  ===========  ============================================  ====================================================================================
+0      OFF          never                                         lane reads 0
+1      REQ_IN       ``s_req_valid``                               59:58 QoS, HTID 0
+2      SNP_OUT      ``m_snp_valid``                               58 ack_to_req, 62:59 forward target
+3      RSP_IN       ``s_rsp_valid``                               60:58 state, 61 with_data, 62 pass_dirty, 63 from_buf, LINE 0
+4      RSP_OUT      ``m_rsp_valid``                               60:58 state, 61 fwd, 63:62 err, LINE 0
+5      DAT_IN       ``s_dat_valid``                               58 beat, 59 poison, LINE 0
+6      DAT_OUT      ``m_dat_valid``                               58 beat, 59 poison, 62:60 state, LINE 0
+7      AXI_AR       AR handshake                                  OPCODE and NODE 0
+8      AXI_R        R handshake                                   59:58 RRESP, 60 RLAST, LINE 0
+9      AXI_AW       AW handshake                                  OPCODE and NODE 0
+10     AXI_B        B handshake                                   59:58 BRESP, LINE 0
+11     PIPE_ISSUE   an op issuing at S1                           OPCODE is the op type, NODE the requester of a new request and 0 for other ops,
+                                                                  HTID the op's tracker and 0 for a new request
+12     PIPE_DECIDE  an op at S5 that makes a decision             OPCODE, NODE and HTID are the request opcode, requester and tracker of the
+                                                                  transaction decided (the successor's for a HANDOFF op),
+                                                                  58 hit, 59 snoops sent, 60 memory read
+13     TRK_ALLOC    a request tracker allocated                   OPCODE is the request opcode, 58 chained
+14     TRK_FREE     a tracker freed                               OPCODE is the request opcode, 58 recall
+15     SF_LOOKUP    an op with the result of its S4 lookup        OPCODE is the op type, NODE the requester of the op's tracker, HTID that tracker,
+                                                                  58 hit, 62:59 way, 63 ECC error found
+=====  ===========  ============================================  ====================================================================================
 
-The lanes are registered through a multiplexer tree, but every sample is tagged with the cycle in which its signals were at their source. For the port groups (1 to 10) that is the cycle in which the flit or handshake was on the port, and a testbench can match trace entries against its own port log by that cycle.
+For the port groups (1 to 10) the sample is the cycle in which the flit or handshake was on the port. The internal groups are sampled at these points of the pipeline (see the pipeline stages of the microarchitecture description):
+
+- PIPE_ISSUE in the op's S1 cycle. The op types are NEW 0, WAKE 1, HANDOFF 2, FINAL 3, RECALL 4, FILL 5 and RETRY 6.
+- PIPE_DECIDE in the op's S5 cycle, for NEW, WAKE, HANDOFF, RECALL and RETRY ops. A NEW op that was appended to a chain at S3 does not reach S5.
+- TRK_ALLOC in the S3 cycle of the NEW op that took the tracker at S2, when its chain append is decided. Recall trackers are not shown (the RECALL event marks them).
+- TRK_FREE in the cycle in which the tracker is freed, one cycle after it closes. A recall's tracker shows OPCODE 0x8 (CleanInvalid), NODE 0 and bit 58 set.
+- SF_LOOKUP in the op's S5 cycle, so it shares its sample with the op's PIPE_DECIDE. The way is the hit way on a hit, the way chosen for a miss, or 0 when none was chosen. Bit 63 is set when the op found a correctable or an uncorrectable error in its set.
 
 Comparators
 ^^^^^^^^^^^
@@ -780,7 +788,7 @@ DBG_CMP_CFG      17:16  LANE      lane compared
 Trigger engine
 ^^^^^^^^^^^^^^
 
-The engine sees eight inputs in every sample: the four comparator matches (bits 0 to 3), the hits of counters 0 and 1 (bits 4 and 5), and the two events chosen by DBG_TRIG_EVT (bits 6 and 7, event numbers as for the event counters). The events are delayed to line up with the lanes, so an event and a port flit of the same cycle are seen in one sample.
+The engine sees eight inputs in every sample: the four comparator matches (bits 0 to 3), the hits of counters 0 and 1 (bits 4 and 5), and the two events chosen by DBG_TRIG_EVT (bits 6 and 7, event numbers as for the event counters, and 24 to 31 never occur). An event is seen in the sample of the cycle in which it happens, so an event and a port flit of the same cycle are seen in one sample. A port event (REQ_ACCEPT, SNP_SENT, SNP_RESP, FWD, the AXI events, RSP_SENT, DAT_SENT and COMP_STALE) happens in the cycle of its flit or handshake. OP_ISSUE, HANDOFF and BANK_BLOCK happen in the op's S1 cycle, CHAIN_APPEND at S3, SF_HIT, SF_MISS, SF_VICTIM, ECC_CORRECTED and ECC_UNCORRECTABLE at S4, and RECALL at S5. ERROR and TRK_FULL happen in the cycle in which the event counters count them, and CYCLE in every sample.
 
 While DBG_TRIG_CTRL.ARM is 0 the engine stays in state 0 with both counters at 0 and takes no action. Once armed, it evaluates in each sample the four branches of its current state in order, branch 0 first, and takes the first one that is enabled and whose condition holds. The condition is the AND, over every input i whose MASK bit is 1, of input i XOR INVERT bit i, so a branch with MASK 0 always holds. A taken branch moves to NEXT and performs its actions. When no branch is taken, the state and the counters hold.
 
@@ -809,6 +817,8 @@ DBG_CNT_VAL      31:0   VALUE      counter value (RO)
 
 A counter is reset to 0 when the taken branch has its CNT_RST bit. Otherwise it adds one when the taken branch has its CNT_EN bit and, in mode 1, its input is set. It saturates at 0xFFFFFFFF. The hit inputs are computed from the counter values before the sample's update.
 
+The engine handles the sample of cycle t in cycle t + 4. STATE, the counter values, TRIGGERED and FAILED show its result from cycle t + 5, and a TRIGGER or FAIL action sets its INT_RAW bit in cycle t + 6. A write of ARM whose access completes in cycle c applies from the sample of cycle c + 1, so the first sample that an armed engine sees is c + 1, and the engine is back in state 0 with cleared counters from cycle c + 6 after a write of 0. The other debug registers apply from cycle c + 1 to the samples that the unit is handling then, which can be up to 4 cycles older than the write. Program the lanes, comparators, branches and counters while the engine is disarmed and no capture runs, and the results are exact.
+
 As an example, the following program finds an Event1 followed by the fifth Event2 within ten cycles. Counter 0 counts cycles with compare value 9 and counter 1 counts input 7 with compare value 4. EVT0 selects Event1 and EVT1 selects Event2.
 
 =====  ======  ===================  ====  ==============================
@@ -820,12 +830,12 @@ State  Branch  Condition            Next  Actions
 1      2       always               1     count enable for both counters
 =====  ======  ===================  ====  ==============================
 
-Event1 in cycle t enters state 1 at t + 1. In cycle t + k counter 0 holds k - 1, so branch 1 ends the window after cycle t + 10, and branch 0 fires on an Event2 in cycles t + 1 to t + 10 that follows four others in that window. Used as a checker, branch 0 of state 1 carries no action and branch 1 carries FAIL.
+Event1 in cycle t enters state 1 at t + 1. In cycle t + k counter 0 holds k - 1, so branch 1 ends the window after cycle t + 10, and branch 0 fires on an Event2 in cycles t + 1 to t + 10 that follows four others in that window. Used as a checker, branch 0 of state 1 carries no action and branch 1 carries FAIL. Here "in cycle t + k" means in the sample of that cycle.
 
 Trace buffer
 ^^^^^^^^^^^^
 
-The trace buffer holds 2,048 entries of 128 bits. Writing 1 to DBG_TRACE_CMD.START clears the write pointer, WRAPPED, TRIGGERED and DONE and starts capture with the next sample. While RUNNING, a sample is stored when DBG_TRACE_CTRL.QUAL is 0, or when some lane k with QUAL bit k set has its VALID bit set. The sample that fires the trigger is stored whatever the qualifier, and only the first trigger of a capture counts.
+The trace buffer holds 2,048 entries of 128 bits. A capture takes the samples of a run of cycles, and while RUNNING it stores a sample when DBG_TRACE_CTRL.QUAL is 0, or when some lane k with QUAL bit k set has its VALID bit set. The sample that fires the trigger is stored whatever the qualifier, and only the first TRIGGER action of a capture counts as its trigger. Entry bit 99 is set only in the entry of that sample, and a TRIGGER action while no capture runs does nothing to the trace.
 
 =================  =====  =========  ======  ===========================================================
 Register           Bits   Field      Access  Meaning
@@ -835,7 +845,7 @@ DBG_TRACE_CTRL     2:1    LANE       RW      lane stored in entry bits 63:0
 DBG_TRACE_CTRL     7:4    QUAL       RW      lanes whose VALID qualifies a sample, 0 stores every sample
 DBG_TRACE_POST     10:0   COUNT      RW      samples stored after the trigger sample in circular mode
 DBG_TRACE_CMD      0      START      WO      start a capture
-DBG_TRACE_CMD      1      STOP       WO      stop at once
+DBG_TRACE_CMD      1      STOP       WO      stop the capture
 DBG_TRACE_STATUS   0      RUNNING    RO      capture running
 DBG_TRACE_STATUS   1      TRIGGERED  RO      the trigger sample has been stored
 DBG_TRACE_STATUS   2      DONE       RO      capture stopped
@@ -845,11 +855,13 @@ DBG_TRACE_RD_PTR   10:0   PTR        RW      entry shown in the read window
 DBG_TRACE_RD_DATA  31:0   DATA       RO      entry PTR, word w holds bits 32w + 31 to 32w
 =================  =====  =========  ======  ===========================================================
 
-In stop-when-full mode the capture stops once 2,048 entries are stored (WR_PTR is then 0 and WRAPPED is set), and a trigger only marks its entry. In circular mode the capture stops after COUNT further qualified samples follow the trigger sample. With COUNT = 0 the trigger sample is the last entry. In both modes the oldest entry is WR_PTR when WRAPPED is set and entry 0 otherwise.
+A write of START whose access completes in cycle c sets RUNNING and clears WR_PTR, WRAPPED, TRIGGERED and DONE from cycle c + 1, and the first sample that the capture can take is that of cycle c + 1. A START while a capture runs abandons it and starts afresh. A write of STOP in cycle c ends the capture after the sample of cycle c. STOP while no capture runs does nothing, and a write with both bits set acts as START alone. WR_PTR, WRAPPED and TRIGGERED show the storing of the sample of cycle t from cycle t + 6.
 
-The trigger-to-stop latency is fixed at 6 cycles and DBG_INFO bits 23:16 report it. RUNNING falls and DONE rises exactly 6 cycles after the cycle of the last stored sample, as given by its timestamp. With COUNT = 0 that is 6 cycles after the trigger sample.
+In stop-when-full mode the capture ends once 2,048 entries are stored (WR_PTR is then 0 and WRAPPED is set), and a trigger only marks its entry. In circular mode the capture ends after COUNT further samples are stored after the trigger sample. With COUNT = 0 the trigger sample is the last entry. In both modes the oldest entry is WR_PTR when WRAPPED is set and entry 0 otherwise.
 
-Reading the trace needs the capture stopped, because the buffer is a single-port RAM, and the window reads 0 while RUNNING is set. A write to DBG_TRACE_RD_PTR loads the window before the next APB access completes. A read of DBG_TRACE_RD_DATA(3) advances PTR by one, wrapping after 2,047, and loads the next entry, so software can read the buffer with four reads an entry.
+The trigger-to-stop latency is fixed at 6 cycles and DBG_INFO bits 23:16 report it. A capture ends on the last sample it can take, which is the 2,048th stored sample when full, the last post-trigger sample in circular mode (the trigger sample when COUNT is 0), or the sample of cycle c for a STOP in cycle c. When that sample is of cycle t, RUNNING falls and DONE rises in cycle t + 6, in both modes and whatever the qualifier, and INT_RAW.TRACE_DONE is set in cycle t + 7. For a stored last sample, t is its timestamp.
+
+Reading the trace needs the capture stopped, because the buffer is a single-port RAM. While RUNNING is set the window reads 0, writes to DBG_TRACE_RD_PTR are ignored and a read of DBG_TRACE_RD_DATA(3) leaves PTR as it is. Otherwise the window always shows entry PTR as it is stored, from the cycle in which RUNNING falls. A write to DBG_TRACE_RD_PTR loads the window before the next APB access reads it. A read of DBG_TRACE_RD_DATA(3) advances PTR by one, wrapping after 2,047, and loads the next entry, so software can read the buffer with four reads an entry. An entry that no capture has written since reset holds no defined value.
 
 =======  =======  ==================================================
 Bits     Field    Contents
@@ -857,11 +869,13 @@ Bits     Field    Contents
 63:0     LANE     the lane chosen by DBG_TRACE_CTRL.LANE
 95:64    TIME     bits 31:0 of the sample's cycle number since reset
 98:96    STATE    trigger engine state before the sample
-99       TRIGGER  this sample fired the trigger
+99       TRIGGER  this sample fired the capture's trigger
 103:100  CMP      comparator matches
 105:104  CNT_HIT  counter hits
 107:106  EVT      the two selected events
 127:108  ZERO     reads 0
 =======  =======  ==================================================
+
+The cycle number counts from cycle 0 as defined in the reset section. For example, a ReadShared on ``s_req`` in cycle 1,500 with lane 0 on REQ_IN is stored with TIME 1,500 and a lane whose VALID, OPCODE (0x0), NODE, LINE and QoS are those of the flit.
 
 DBG_INFO reads 2,048 in bits 11:0 (trace depth), 4 in bits 15:12 (lanes), the trigger-to-stop latency in bits 23:16 and 8 in bits 27:24 (trigger states).
