@@ -28,5 +28,10 @@ rtl/core/gha_dbuf.v
 rtl/core/gha_axi.v
 rtl/core/gha_egr.v
 rtl/core/gha_evc.v
+rtl/core/gha_dbg_probe.v
+rtl/core/gha_dbg_trigger.v
+rtl/core/gha_dbg_trace.v
+rtl/core/gha_dbg_regs.v
+rtl/core/gha_dbg.v
 rtl/core/gha_regs.v
 rtl/core/gha_top.v
