@@ -3,8 +3,8 @@
 // The slave answers every access in the second cycle of its access phase. The first cycle
 // registers the read multiplexer and PSLVERR, and a write lands at the end of the second cycle.
 // Error reports are first reduced to one pick and a count in their own register stage, and the log
-// then keeps the first pick, counts every report and raises the interrupt sources. The debug range
-// has no hardware in this release, so it reads 0 and takes writes without an error.
+// then keeps the first pick, counts every report and raises the interrupt sources. Accesses to the
+// debug half of the window are passed on to the debug unit over its register port.
 `include "gha_defs.vh"
 
 module gha_regs #(
@@ -66,7 +66,19 @@ module gha_regs #(
     input wire [$clog2(N_TRK):0] hwm_occupancy,
     input wire [$clog2(N_RD+1)-1:0] hwm_rd_inflight,
     input wire [$clog2(N_TRK):0] hwm_snp_queue,
-    input wire [$clog2(N_TRK)+1:0] hwm_egr_queue
+    input wire [$clog2(N_TRK)+1:0] hwm_egr_queue,
+
+    // debug unit register port and interrupt sources
+    output wire dbg_reg_read,
+    output wire dbg_reg_write,
+    output wire [8:0] dbg_reg_addr,
+    output wire [31:0] dbg_reg_wdata,
+    output wire [3:0] dbg_reg_strb,
+    input wire [31:0] dbg_reg_rdata,
+    input wire dbg_reg_mapped,
+    input wire dbg_int_trigger,
+    input wire dbg_int_fail,
+    input wire dbg_int_done
 );
 
   localparam REQ_W = $clog2(N_REQ);
@@ -154,6 +166,9 @@ module gha_regs #(
   localparam INT_SF_CORRECTED = 1;
   localparam INT_AXI_ERROR = 2;
   localparam INT_PROTOCOL_ERROR = 3;
+  localparam INT_TRIGGER = `GHA_INT_TRIGGER;
+  localparam INT_CHECKER_FAIL = `GHA_INT_CHECKER_FAIL;
+  localparam INT_TRACE_DONE = `GHA_INT_TRACE_DONE;
   localparam INT_INJECT_DONE = 7;
   localparam INT_ERR_OVERFLOW = 8;
 
@@ -306,7 +321,8 @@ module gha_regs #(
     read_data   = 32'd0;
     read_mapped = 1'b1;
     if (in_debug) begin
-      read_data = 32'd0;
+      read_data   = dbg_reg_rdata;
+      read_mapped = dbg_reg_mapped;
     end else if (in_evc) begin
       case (evc_word)
         EVC_WORD_SEL: read_data[EVT_W-1:0] = evc_select;
@@ -521,6 +537,9 @@ module gha_regs #(
   always @* begin
     int_set = {INT_W{1'b0}};
     int_set[3:0] = pick_sources_reg;
+    int_set[INT_TRIGGER] = dbg_int_trigger;
+    int_set[INT_CHECKER_FAIL] = dbg_int_fail;
+    int_set[INT_TRACE_DONE] = dbg_int_done;
     int_set[INT_INJECT_DONE] = inj_done;
     int_set[INT_ERR_OVERFLOW] = missed;
   end
@@ -633,5 +652,12 @@ module gha_regs #(
   // in the cycle after the access completes.
   assign evc_clear = write_evc_ctrl && write_ones[EVC_CTRL_CLEAR];
   assign hwm_clear = write_hwm_ctrl && write_ones[HWM_CTRL_CLEAR];
+
+  // debug port, the read in the reply cycle and the write with the others
+  assign dbg_reg_read = reply && in_debug && !s_apb_pwrite;
+  assign dbg_reg_write = write && in_debug;
+  assign dbg_reg_addr = word[8:0];
+  assign dbg_reg_wdata = s_apb_pwdata;
+  assign dbg_reg_strb = s_apb_pstrb;
 
 endmodule
