@@ -14,6 +14,8 @@ DV_TB_FILES = $(addprefix $(DV_TB_DIR)/, \
 	gha_tb_mesh_port.sv \
 	gha_tb_axi_mem.sv \
 	gha_tb_apb_master.sv \
+	gha_tb_dbg.sv \
+	gha_tb_twin.sv \
 	gha_tb.sv)
 
 DV_TESTS = $(sort $(basename $(notdir $(wildcard $(DV_CASE_DIR)/*.sv))))
@@ -28,6 +30,9 @@ DV_SEED_random_init = 41
 DV_SEED_reset_mid_traffic = 53
 dv_seed = $(or $(DV_SEED_$(1)),1)
 
+# testbench defines of a test: the second home of the cycle-identity check
+DV_DEFINES_dbg_non_intrusion = GHA_TB_TWIN
+
 TEST ?= smoke
 BUILD ?= large
 SEED ?= $(call dv_seed,$(TEST))
@@ -36,6 +41,7 @@ SEED ?= $(call dv_seed,$(TEST))
 dv_sim = $(SIM) $(SIM_INCDIR) rtl/include $(SIM_INCDIR) $(DV_TB_DIR) \
 	$(SIM_FILELIST) rtl/gha_$(1).f $(DV_TB_FILES) $(DV_CASE_DIR)/$(2).sv \
 	$(if $(filter $(2),$(DV_RANDOM_INIT_TESTS)),$(call SIM_RANDOM_INIT,$(3),gha_top)) \
+	$(addprefix $(SIM_DEFINE),$(DV_DEFINES_$(2))) \
 	$(SIM_TOP) gha_tb $(SIM_SEED) $(3)
 
 DV_RESULTS = $(foreach b,$(DV_BUILDS),$(foreach t,$(DV_TESTS),$(DV_OUT)/$(b)/$(t).result))

@@ -400,6 +400,18 @@ module gha_tb #(
   );
 `endif
 
+  gha_tb_dbg u_dbg ();
+
+`ifdef GHA_TB_TWIN
+  gha_tb_twin #(
+      .N_REQ(N_REQ),
+      .SF_WAYS(SF_WAYS),
+      .SF_SETS(SF_SETS),
+      .N_TRK(N_TRK),
+      .N_RD(N_RD)
+  ) u_twin ();
+`endif
+
   gha_tb_test u_test ();
 
   function automatic void report();

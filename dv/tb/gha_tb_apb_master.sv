@@ -20,6 +20,8 @@ module gha_tb_apb_master (
   int timeout = 5000;
   // cycles the last access waited in its access phase
   int last_wait;
+  // byte strobes of the next writes
+  logic [3:0] write_strobe = 4'hf;
 
   initial begin
     psel = 1'b0;
@@ -40,7 +42,7 @@ module gha_tb_apb_master (
     pwrite <= write;
     paddr <= addr;
     pwdata <= write ? wdata : 32'h0;
-    pstrb <= write ? 4'hf : 4'h0;
+    pstrb <= write ? write_strobe : 4'h0;
     pprot <= 3'b000;
     @(posedge clk);
     penable <= 1'b1;
