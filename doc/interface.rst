@@ -753,7 +753,7 @@ Group  Name         VALID when                                    EXTRA and note
                                                                   transaction decided (the successor's for a HANDOFF op),
                                                                   58 hit, 59 snoops sent, 60 memory read
 13     TRK_ALLOC    a request tracker allocated                   OPCODE is the request opcode, 58 chained
-14     TRK_FREE     a tracker freed                               OPCODE is the request opcode, 58 recall
+14     TRK_FREE     a tracker freed                               OPCODE is the request opcode, 58 recall, LINE 0
 15     SF_LOOKUP    an op with the result of its S4 lookup        OPCODE is the op type, NODE the requester of the op's tracker, HTID that tracker,
                                                                   58 hit, 62:59 way, 63 ECC error found
 =====  ===========  ============================================  ====================================================================================
@@ -763,7 +763,7 @@ For the port groups (1 to 10) the sample is the cycle in which the flit or hands
 - PIPE_ISSUE in the op's S1 cycle. The op types are NEW 0, WAKE 1, HANDOFF 2, FINAL 3, RECALL 4, FILL 5 and RETRY 6.
 - PIPE_DECIDE in the op's S5 cycle, for NEW, WAKE, HANDOFF, RECALL and RETRY ops. A NEW op that was appended to a chain at S3 does not reach S5.
 - TRK_ALLOC in the S3 cycle of the NEW op that took the tracker at S2, when its chain append is decided. Recall trackers are not shown (the RECALL event marks them).
-- TRK_FREE in the cycle in which the tracker is freed, one cycle after it closes. A recall's tracker shows OPCODE 0x8 (CleanInvalid), NODE 0 and bit 58 set.
+- TRK_FREE in the cycle in which the tracker is freed, one cycle after it closes. A recall's tracker shows OPCODE 0x8 (CleanInvalid), NODE 0 and bit 58 set. The line is not carried, and for a request the TRK_ALLOC sample with the same HTID gives it.
 - SF_LOOKUP in the op's S5 cycle, so it shares its sample with the op's PIPE_DECIDE. The way is the hit way on a hit, the way chosen for a miss, or 0 when none was chosen. Bit 63 is set when the op found a correctable or an uncorrectable error in its set.
 
 Comparators
