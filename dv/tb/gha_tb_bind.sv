@@ -33,7 +33,7 @@ bind gha_dbg gha_dbg_checker u_dbg_checker (
     .load(u_trace.load_reg),
     .close(u_trace.close),
     .wr_ptr(trace_wr_ptr),
-    .entry_time(u_trace.entry_reg[95:64]),
+    .entry_time(u_trace.entry_low_reg[95:64]),
     .ram_ce(u_trace.u_ram.ce),
     .ram_we(u_trace.u_ram.we)
 );

@@ -23,14 +23,14 @@ module gha_dbg_probe #(
     input wire [`GHA_REQ_OP_W-1:0] s_req_opcode,
     input wire [`GHA_NODE_W-1:0] s_req_src,
     input wire [`GHA_QOS_W-1:0] s_req_qos,
-    input wire [`GHA_ADDR_W-1:0] s_req_addr,
+    input wire [`GHA_LINE_W-1:0] s_req_line,
 
     // snoop class
     input wire m_snp_valid,
     input wire [`GHA_SNP_OP_W-1:0] m_snp_opcode,
     input wire [`GHA_NODE_W-1:0] m_snp_tgt,
     input wire [`GHA_HTID_W-1:0] m_snp_htid,
-    input wire [`GHA_ADDR_W-1:0] m_snp_addr,
+    input wire [`GHA_LINE_W-1:0] m_snp_line,
     input wire [`GHA_NODE_W-1:0] m_snp_fwd_id,
     input wire m_snp_ack_to_req,
 
@@ -70,7 +70,7 @@ module gha_dbg_probe #(
     input wire m_axi_arvalid,
     input wire m_axi_arready,
     input wire [`GHA_HTID_W-1:0] m_axi_arid,
-    input wire [`GHA_ADDR_W-1:0] m_axi_araddr,
+    input wire [`GHA_LINE_W-1:0] m_axi_ar_line,
     input wire m_axi_rvalid,
     input wire m_axi_rready,
     input wire [`GHA_HTID_W-1:0] m_axi_rid,
@@ -79,7 +79,7 @@ module gha_dbg_probe #(
     input wire m_axi_awvalid,
     input wire m_axi_awready,
     input wire [`GHA_HTID_W-1:0] m_axi_awid,
-    input wire [`GHA_ADDR_W-1:0] m_axi_awaddr,
+    input wire [`GHA_LINE_W-1:0] m_axi_aw_line,
     input wire m_axi_bvalid,
     input wire m_axi_bready,
     input wire [`GHA_HTID_W-1:0] m_axi_bid,
@@ -111,7 +111,6 @@ module gha_dbg_probe #(
     input wire s3_chained,
     input wire rc_alloc,
     input wire [$clog2(N_TRK)-1:0] rc_trk,
-    input wire [`GHA_LINE_W-1:0] rc_line,
     input wire free_valid,
     input wire [$clog2(N_TRK)-1:0] free_trk,
 
@@ -158,14 +157,6 @@ module gha_dbg_probe #(
   localparam EVT_W = `GHA_EVT_W;
   localparam EVT_NUM = `GHA_EVT_NUM;
   localparam EVT_SPACE = 1 << EVT_W;
-
-  // byte offsets within the line carry nothing
-  wire unused_offsets = ^{
-    s_req_addr[`GHA_OFFSET_W-1:0],
-    m_snp_addr[`GHA_OFFSET_W-1:0],
-    m_axi_araddr[`GHA_OFFSET_W-1:0],
-    m_axi_awaddr[`GHA_OFFSET_W-1:0]
-  };
 
   // lane header fields sized by the build
   localparam NODE_LSB = 5;
@@ -283,12 +274,12 @@ module gha_dbg_probe #(
     req_opcode_tap <= s_req_opcode;
     req_src_tap <= s_req_src;
     req_qos_tap <= s_req_qos;
-    req_line_tap <= s_req_addr[`GHA_ADDR_W-1:`GHA_OFFSET_W];
+    req_line_tap <= s_req_line;
 
     snp_opcode_tap <= m_snp_opcode;
     snp_tgt_tap <= m_snp_tgt;
     snp_htid_tap <= m_snp_htid;
-    snp_line_tap <= m_snp_addr[`GHA_ADDR_W-1:`GHA_OFFSET_W];
+    snp_line_tap <= m_snp_line;
     snp_fwd_id_tap <= m_snp_fwd_id;
     snp_ack_to_req_tap <= m_snp_ack_to_req;
 
@@ -321,12 +312,12 @@ module gha_dbg_probe #(
     dat_out_state_tap <= m_dat_state;
 
     arid_tap <= m_axi_arid;
-    ar_line_tap <= m_axi_araddr[`GHA_ADDR_W-1:`GHA_OFFSET_W];
+    ar_line_tap <= m_axi_ar_line;
     rid_tap <= m_axi_rid;
     rresp_tap <= m_axi_rresp;
     rlast_tap <= m_axi_rlast;
     awid_tap <= m_axi_awid;
-    aw_line_tap <= m_axi_awaddr[`GHA_ADDR_W-1:`GHA_OFFSET_W];
+    aw_line_tap <= m_axi_aw_line;
     bid_tap <= m_axi_bid;
     bresp_tap <= m_axi_bresp;
   end
@@ -356,7 +347,6 @@ module gha_dbg_probe #(
   reg s3_chained_tap;
   reg rc_alloc_tap;
   reg [TRK_W-1:0] rc_trk_tap;
-  reg [LINE_W-1:0] rc_line_tap;
   reg free_valid_tap;
   reg [TRK_W-1:0] free_trk_tap;
 
@@ -435,7 +425,6 @@ module gha_dbg_probe #(
     s2_src_tap <= s2_src;
     s2_line_tap <= s2_line;
     rc_trk_tap <= rc_trk;
-    rc_line_tap <= rc_line;
     free_trk_tap <= free_trk;
 
     s5_type_tap <= s5_type;
@@ -475,25 +464,22 @@ module gha_dbg_probe #(
     alloc_line_reg <= s2_line_tap;
   end
 
-  // Copy of each tracker's opcode, requester and line, written from the allocation taps and read
-  // when the tracker is freed. The tracker frees an entry at least a few cycles after allocating
-  // it, so the copy is always written before it is read.
+  // Copy of each tracker's opcode and requester, written from the allocation taps and read when
+  // the tracker is freed. The tracker frees an entry at least a few cycles after allocating it,
+  // so the copy is always written before it is read.
   reg [OPC_W-1:0] copy_opcode[0:N_TRK-1];
   reg [REQ_W-1:0] copy_src[0:N_TRK-1];
-  reg [LINE_W-1:0] copy_line[0:N_TRK-1];
   reg copy_recall[0:N_TRK-1];
 
   always @(posedge clk) begin
     if (alloc_new) begin
       copy_opcode[s2_trk_tap] <= s2_opcode_tap;
       copy_src[s2_trk_tap] <= s2_src_tap;
-      copy_line[s2_trk_tap] <= s2_line_tap;
       copy_recall[s2_trk_tap] <= 1'b0;
     end
     if (rc_alloc_tap) begin
       copy_opcode[rc_trk_tap] <= `GHA_REQ_CLEAN_INVALID;
       copy_src[rc_trk_tap] <= {REQ_W{1'b0}};
-      copy_line[rc_trk_tap] <= rc_line_tap;
       copy_recall[rc_trk_tap] <= 1'b1;
     end
   end
@@ -623,7 +609,6 @@ module gha_dbg_probe #(
     group[`GHA_PRB_TRK_FREE][`GHA_LANE_OPCODE] = copy_opcode[free_trk_tap];
     group[`GHA_PRB_TRK_FREE][NODE_LSB+:REQ_W] = copy_src[free_trk_tap];
     group[`GHA_PRB_TRK_FREE][HTID_LSB+:TRK_W] = free_trk_tap;
-    group[`GHA_PRB_TRK_FREE][`GHA_LANE_LINE] = copy_line[free_trk_tap];
     group[`GHA_PRB_TRK_FREE][58] = copy_recall[free_trk_tap];
 
     group[`GHA_PRB_SF_LOOKUP][`GHA_LANE_VALID] = 1'b1;

@@ -265,13 +265,10 @@ module gha_dbg_regs (
   wire write_trace_cmd = write && (word == WORD_TRACE_CMD);
   wire write_rd_ptr = write && (word == WORD_TRACE_RD_PTR);
 
-  wire [31:0] evt_next = (trig_evt_image & ~write_mask) | write_ones;
   wire [31:0] cmp_next = (cmp_image & ~write_mask) | write_ones;
-  wire [31:0] post_image = {{(32 - PTR_W) {1'b0}}, post_reg};
-  wire [31:0] post_next = (post_image & ~write_mask) | write_ones;
-  wire [31:0] rd_ptr_image = {{(32 - PTR_W) {1'b0}}, trace_rd_ptr};
-  wire [31:0] rd_ptr_next = (rd_ptr_image & ~write_mask) | write_ones;
-  wire unused_next = ^{evt_next[31:13], evt_next[7:5], post_next[31:PTR_W], rd_ptr_next[31:PTR_W]};
+  wire [PTR_W-1:0] ptr_mask = write_mask[PTR_W-1:0];
+  wire [PTR_W-1:0] post_next = (post_reg & ~ptr_mask) | write_ones[PTR_W-1:0];
+  wire [PTR_W-1:0] rd_ptr_next = (trace_rd_ptr & ~ptr_mask) | write_ones[PTR_W-1:0];
   wire [31:0] cnt_cmp_next = (cnt_compare_reg[cnt_index] & ~write_mask) | write_ones;
   wire [31:0] branch_next = ((branch_reg[branch_index] & ~write_mask) | write_ones) & BRANCH_BITS;
   integer i;
@@ -308,9 +305,11 @@ module gha_dbg_regs (
       if (write_trig_ctrl) begin
         arm_reg <= dbg_reg_wdata[0];
       end
-      if (write_trig_evt) begin
-        evt0_reg <= evt_next[EVT_W-1:0];
-        evt1_reg <= evt_next[TRIG_EVT1+:EVT_W];
+      if (write_trig_evt && dbg_reg_strb[0]) begin
+        evt0_reg <= dbg_reg_wdata[EVT_W-1:0];
+      end
+      if (write_trig_evt && dbg_reg_strb[1]) begin
+        evt1_reg <= dbg_reg_wdata[TRIG_EVT1+:EVT_W];
       end
       if (write_cnt_cfg) begin
         cnt_mode_reg[cnt_index]  <= dbg_reg_wdata[0];
@@ -337,7 +336,7 @@ module gha_dbg_regs (
         qual_reg <= dbg_reg_wdata[TRACE_CTRL_QUAL+:LANES];
       end
       if (write_trace_post) begin
-        post_reg <= post_next[PTR_W-1:0];
+        post_reg <= post_next;
       end
     end
   end
@@ -348,7 +347,7 @@ module gha_dbg_regs (
   assign cmd_start = write_trace_cmd && write_ones[TRACE_CMD_START];
   assign cmd_stop = write_trace_cmd && write_ones[TRACE_CMD_STOP];
   assign rd_ptr_write = write_rd_ptr && |dbg_reg_strb[1:0];
-  assign rd_ptr_data = rd_ptr_next[PTR_W-1:0];
+  assign rd_ptr_data = rd_ptr_next;
   assign rd_advance = dbg_reg_read && in_rd_data && (rd_word == 2'd3);
 
   // outputs

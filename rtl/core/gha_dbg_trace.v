@@ -89,16 +89,15 @@ module gha_dbg_trace (
     end
   end
 
-  // entry, cycle t + 5
-  reg [USED_W-1:0] entry_reg;
+  // entry, cycle t + 5, less the trigger bit that the store fills in
+  reg [TRIGGER_BIT-1:0] entry_low_reg;
+  reg [USED_W-TRIGGER_BIT-2:0] entry_high_reg;
   reg entry_trigger_reg;
   reg entry_qual_reg;
 
-  // the trigger bit is filled in at the store
-  wire unused_entry_trigger = entry_reg[TRIGGER_BIT];
-
   always @(posedge clk) begin
-    entry_reg <= {sample_events, sample_hits, sample_match, 1'b0, sample_state, stamp_reg, lane_reg};
+    entry_low_reg  <= {sample_state, stamp_reg, lane_reg};
+    entry_high_reg <= {sample_events, sample_hits, sample_match};
   end
 
   always @(posedge clk) begin
@@ -198,9 +197,9 @@ module gha_dbg_trace (
   wire ptr_advance = rd_advance && !running_reg;
   wire [ENTRY_W-1:0] entry_data = {
     {(ENTRY_W - USED_W) {1'b0}},
-    entry_reg[USED_W-1:TRIGGER_BIT+1],
+    entry_high_reg,
     capture_trigger,
-    entry_reg[TRIGGER_BIT-1:0]
+    entry_low_reg
   };
 
   always @(posedge clk) begin

@@ -59,6 +59,12 @@ module gha_dbg_trigger (
   localparam CNT_W = `GHA_DBG_CNT_W;
   localparam ARM_DELAY = 4;
 
+  // lane header
+  localparam VALID_LSB = 0;
+  localparam OPCODE_LSB = 1;
+  localparam NODE_LSB = 5;
+  localparam LINE_LSB = 16;
+
   // branch fields
   localparam BR_MASK = 0;
   localparam BR_INVERT = 8;
@@ -72,25 +78,23 @@ module gha_dbg_trigger (
   // comparators
   reg [CMPS-1:0] match_reg;
   reg [1:0] events_reg;
-  reg [LANE_W-1:0] cmp_sample;
-  reg [CMPS-1:0] match_next;
-  integer m;
+  wire [CMPS-1:0] match_next;
 
-  always @* begin
-    cmp_sample = {LANE_W{1'b0}};
-    for (m = 0; m < CMPS; m = m + 1) begin
-      cmp_sample = lanes[cmp_lane[m*2+:2]*LANE_W+:LANE_W];
-      match_next[m] = cmp_sample[`GHA_LANE_VALID] &&
-          ~|((cmp_sample[`GHA_LANE_LINE] ^ cmp_line[m*LINE_W+:LINE_W]) &
-             cmp_line_mask[m*LINE_W+:LINE_W]) &&
-          ~|((cmp_sample[`GHA_LANE_OPCODE] ^ cmp_opcode[m*OPC_W+:OPC_W]) &
-             cmp_opcode_mask[m*OPC_W+:OPC_W]) &&
-          ~|((cmp_sample[`GHA_LANE_NODE] ^ cmp_node[m*NODE_W+:NODE_W]) &
-             cmp_node_mask[m*NODE_W+:NODE_W]);
+  genvar m;
+  generate
+    for (m = 0; m < CMPS; m = m + 1) begin : g_cmp
+      wire [1:0] lane = cmp_lane[m*2+:2];
+      wire sample_valid = lanes[lane*LANE_W+VALID_LSB];
+      wire [OPC_W-1:0] sample_opcode = lanes[lane*LANE_W+OPCODE_LSB+:OPC_W];
+      wire [NODE_W-1:0] sample_node = lanes[lane*LANE_W+NODE_LSB+:NODE_W];
+      wire [LINE_W-1:0] sample_line = lanes[lane*LANE_W+LINE_LSB+:LINE_W];
+
+      assign match_next[m] = sample_valid &&
+          ~|((sample_line ^ cmp_line[m*LINE_W+:LINE_W]) & cmp_line_mask[m*LINE_W+:LINE_W]) &&
+          ~|((sample_opcode ^ cmp_opcode[m*OPC_W+:OPC_W]) & cmp_opcode_mask[m*OPC_W+:OPC_W]) &&
+          ~|((sample_node ^ cmp_node[m*NODE_W+:NODE_W]) & cmp_node_mask[m*NODE_W+:NODE_W]);
     end
-  end
-
-  wire unused_sample_fields = ^{cmp_sample[`GHA_LANE_EXTRA], cmp_sample[`GHA_LANE_HTID]};
+  endgenerate
 
   always @(posedge clk) begin
     if (!rst_n) begin
