@@ -76,7 +76,7 @@ AXI4 master                      gha_axi      AR requests, memory write jobs, W 
 egress                           gha_egr      immediate and deferred messages, CompData beats                                                                    response and data flits, message sent
 APB registers and error log      gha_regs     APB, error records, ECC events, counter values and marks                                                           register values, overrides, injection, irq
 event counters                   gha_evc      event vector, queue levels                                                                                         counter values, high-water marks
-debug probe, trigger and trace   gha_dbg      probe groups                                                                                                       (not built)
+debug probe, trigger and trace   gha_dbg      flits and handshakes at the ports, S1 grants, S2 and S3 allocation, S5 record and decision, tracker free, events   register read data, TRIGGER, CHECKER_FAIL and TRACE_DONE pulses
 ===============================  ===========  =================================================================================================================  ======================================================================================================================================================
 
 The common pieces sit in the library: the set index, SECDED encode and decode (split so that S3 computes syndromes and S4 corrects), pseudo-LRU, the age matrix, a round-robin arbiter, a FIFO and the two RAM wrappers.
@@ -91,12 +91,39 @@ Array         Size (large build)                      Size (small build)        
 ============  ======================================  ==============================  ======================================================================================
 snoop filter  4 banks of 1,024 rows x 959 bits        4 banks of 256 rows x 383 bits  single-port SRAM macros, 16 of 256 x 256 a bank (large), 3 of 256 x 128 a bank (small)
 data buffer   2 banks (one a beat) of 128 x 256 bits  2 banks of 32 x 256 bits        1R1W register-file macros, 128 x 64 (large) or 32 x 46 (small)
-trace buffer  2,048 x 128 bits                        same                            single-port SRAM (not built)
+trace buffer  2,048 x 128 bits                        same                            single-port SRAM macros, 8 of 256 x 128
 ============  ======================================  ==============================  ======================================================================================
 
 A snoop filter row holds every way and then the pseudo-LRU tree bits (SF_WAYS - 1), which carry no ECC because a flipped bit only changes a victim. A way holds, from bit 0 up, the valid bit, the tag, the presence vector, the owner valid bit and the owner id, followed by 7 SECDED check bits. That is 52 plus 7 bits in the large build and 40 plus 7 in the small one. The wrappers keep arrays of 4,096 bits or fewer in flops. For simulation we use our own models of the macros behind the same wrappers.
 
 The data buffer has one line slot a tracker, so inbound data always has a place to land. A mesh write takes a bank ahead of an AXI R beat, which waits with RREADY low. A beat that has to be combined with bytes already in its slot (the requester's WrData and an owner's SnpRespData, in either order) goes through a small merge queue. It reads the stored beat, overlays the new one byte by byte under the requester's byte mask, which is kept in flops, and writes the result back, so no RAM write mask is needed. The merge queue holds that beat's data credit until it is done.
+
+Debug unit
+----------
+
+The debug unit watches the block and never drives it. Its only outputs are the read data of its own registers and three interrupt pulses into ``gha_regs``, and every net it watches gains one tap flop as its only new load, so arming it cannot change the timing or the logic of a functional path. ``gha_regs`` stays the one APB slave. In the first cycle of an access to the upper half of the window it raises ``dbg_reg_read`` with the word address, and the debug unit answers with read data and a mapped flag in the same cycle, in time for the registered read multiplexer. A write arrives as ``dbg_reg_write`` in the cycle the access completes, like every other write.
+
+A sample moves through a fixed pipeline, so every result has a fixed cycle.
+
+=======  =============================================================================================================
+Cycle    Work
+=======  =============================================================================================================
+t        signals at their source (port, S1 grant, S3 chain result, S5 record, tracker free)
+t + 1    tap flops, probe groups formed from them
+t + 2    first multiplexer level, one of four groups in each quarter of every lane
+t + 3    lane registers, events lined up and chosen
+t + 4    comparator matches registered, trigger engine step, trace entry built
+t + 5    entry stored, capture end decided
+t + 6    RUNNING low and DONE high when the capture ended on sample t
+=======  =============================================================================================================
+
+The lane select travels down the tree with its sample, so a change of DBG_LANE_SEL never splices two groups. Allocation happens at S2 but is shown at S3 with its chain result, so its fields wait one extra flop. A tracker free shows the opcode and requester of the freed entry, which we keep in a small copy (opcode, requester and a recall bit per tracker) written from the allocation taps. We left the line out of that copy because 128 lines would make it a memory of 5,376 bits, and TRK_ALLOC gives the line by HTID.
+
+The event vector of the event counters mixes events that are seen in their own cycle with events that come out of a register one cycle late. We give the early ones one more flop so that every event meets the sample of the cycle it happened in.
+
+The trigger engine has to finish one step per cycle, because its state and counters feed back into the next sample. The two counter hits are 32-bit compares and too slow to sit in front of the branch conditions. We evaluate the current state's four branches for all four values of the hits at once and choose among the four outcomes with the real hits at the end, so the compares run in parallel with the conditions. ARM is delayed by four flops so that it reaches the engine together with the first sample taken after the write.
+
+START and STOP each launch a marker into a five-stage shift register that reaches the store stage together with the sample of the cycle they apply to. A capture therefore ends exactly six cycles after its last sample whatever the reason, and the latency in DBG_INFO is a fixed property of the pipeline rather than a counter. The trace RAM is single-port and a write leaves its read port unchanged. When a store writes the entry that the read window shows, the window takes the entry from a bypass register, so the window is right from the cycle RUNNING falls without a read of the RAM. The window reads the RAM only while no capture runs, after a write of DBG_TRACE_RD_PTR or a read of the last window word.
 
 Budgets
 -------

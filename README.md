@@ -48,9 +48,13 @@ versions are listed in `tools/README.rst`.
 - AXI4 master with tracker-index IDs and the read limit; poisoned data and logged errors on SLVERR and
   DECERR. APB4 registers, error log, interrupt, what-if overrides, ECC injection, event counters and
   high-water marks.
+- Debug unit that only observes: four 64-bit probe lanes over 15 groups from the ports, the pipeline
+  and the trackers, four masked comparators, an 8-state trigger engine with two 32-bit counters, and
+  a 2,048 x 128 trace buffer (stop when full, or circular with a post-trigger count) whose capture
+  ends exactly 6 cycles after its last sample.
 
-Not built in this release: the debug unit (probe network, trigger engine, trace buffer) and the
-domain-exit walk. DomainExit is answered with a protocol-error Comp and logged.
+Not built in this release: the domain-exit walk. DomainExit is answered with a protocol-error Comp
+and logged.
 
 ## Measured results
 
@@ -73,8 +77,6 @@ The hot-line figure uses a 4-cycle memory in its test, so that the first miss co
 - `random_recall` (both builds) and `reset_mid_traffic` (large): the tracker chain checker fires when
   victim recalls are linked behind busy heads; the large `random_recall` run then forwards to a cache
   that no longer holds the line. Listed in `dv/known_issues.txt`.
-- The debug unit is not built, so the trigger and trace requirements and the cycle-identity check
-  with triggers armed are not met.
 - The domain-exit walk is not built (DomainExit is refused with an error).
 - The testbench builds under Verilator, but its runs there stop at reset on an event-counter checker
   assertion, so line and branch coverage is not measured yet.
