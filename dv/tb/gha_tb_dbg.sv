@@ -237,6 +237,26 @@ module gha_tb_dbg;
     end
   endtask
 
+  // Read so that the access phase begins in cycle `when`, which must be at
+  // least 3 cycles ahead.
+  task automatic read_at(logic [11:0] addr, longint when, output logic [31:0] value);
+    bit slverr;
+    longint seen_at;
+    if (now() > when - 3) tb_error($sformatf("read of %h for cycle %0d asked for in cycle %0d", addr, when, now()));
+    while (now() < when - 3) @(sampled);
+    read_checked(addr, value, slverr, seen_at);
+    if (seen_at != when) tb_error($sformatf("read of %h for cycle %0d saw cycle %0d", addr, when, seen_at));
+  endtask
+
+  // A program that triggers `cycles` samples after arming and then parks
+  // in state 1: counter 0 counts cycles in state 0 until it hits.
+  task automatic program_delay(int cycles);
+    clear_program();
+    set_counter(0, 0, 0, 32'(cycles - 1));
+    write(reg_dbg_branch(0, 0), dbg_branch_value(8'h10, 8'h0, 1, 2'b00, 2'b00, 1, 0));
+    write(reg_dbg_branch(0, 1), dbg_branch_value(8'h00, 8'h0, 0, 2'b00, 2'b01, 0, 0));
+  endtask
+
   // trace
 
   longint trace_start;

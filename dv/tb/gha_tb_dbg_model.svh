@@ -510,3 +510,26 @@
     end
     return mismatches;
   endfunction
+
+  // what a stretch exercised, for the log
+  function automatic string dbg_replay_summary(const ref dbg_replay_t replay);
+    bit [7:0] states;
+    int triggers;
+    int fails;
+    int moves;
+    int matched;
+    states = 0;
+    triggers = 0;
+    fails = 0;
+    moves = 0;
+    matched = 0;
+    foreach (replay.steps[i]) begin
+      states[replay.steps[i].state] = 1;
+      triggers += replay.steps[i].trigger;
+      fails += replay.steps[i].fail;
+      moves += replay.steps[i].state != replay.steps[i].state_before;
+      matched += replay.steps[i].cmp != 0;
+    end
+    return $sformatf("states visited %b, state changes %0d, samples with a match %0d, TRIGGER actions %0d, FAIL actions %0d",
+                     states, moves, matched, triggers, fails);
+  endfunction
