@@ -325,14 +325,17 @@ module gha_tb_dbg;
     string notes[$];
     int mismatches;
     dbg_replay(first, now(), replay);
-    mismatches = dbg_check_engine_reads(replay, first, notes);
+    mismatches = 0;
     if (with_trace) mismatches += dbg_check_capture(replay, entries, status, status_seen, notes);
+    mismatches += dbg_check_engine_reads(replay, first, notes);
     if (mismatches == 0) begin
       note($sformatf("%s: %0d trace entries and %0d engine reads match the model", what, entries.size(),
                      count_reads(first)));
     end else begin
       tb_error($sformatf("%s: %0d differences from the model", what, mismatches));
       foreach (notes[i]) tb_error($sformatf("%s: %s", what, notes[i]));
+      $display("%s: the program", what);
+      foreach (dbg_model.regs[addr]) if (dbg_model.regs[addr] != 0) $display("  %h = %h", addr, dbg_model.regs[addr]);
     end
   endtask
 

@@ -465,7 +465,7 @@
       expected = replay.buffer[(oldest + i) % DBG_DEPTH];
       if (entries[i].bits !== expected) begin
         mismatches++;
-        if (notes.size() < 8) begin
+        if (notes.size() < 4) begin
           notes.push_back($sformatf("entry %0d (tag %0d, port log cycle %0d)\n    expected %h\n    seen     %h", i,
                                     entries[i].when, longint'(expected[95:64]), expected, entries[i].bits));
         end

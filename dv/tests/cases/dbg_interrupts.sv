@@ -133,8 +133,10 @@ module gha_tb_test;
 
     // each source alone enabled: irq, INT_STATUS and the clear
     for (int source = INT_TRIGGER; source <= INT_TRACE_DONE; source++) begin
+      gha_tb.u_dbg.write(REG_INT_STATUS, DEBUG_BITS);
       gha_tb.u_dbg.write(REG_INT_ENABLE, 32'h5 | (32'h1 << source));
       prepare(first);
+      first = gha_tb.u_dbg.now();
       mark(trigger_at);
       wait_cycles(10);
       mark(fail_at);
@@ -153,6 +155,7 @@ module gha_tb_test;
     // no source while disabled raises irq; the raw bits still set
     gha_tb.u_dbg.write(REG_INT_ENABLE, 32'h5);
     prepare(first);
+    first = gha_tb.u_dbg.now();
     mark(trigger_at);
     wait_cycles(12);
     gha_tb.u_dbg.read(REG_INT_RAW, value);
