@@ -237,6 +237,26 @@ module gha_tb_dbg;
     end
   endtask
 
+  // Read so that the access phase begins in cycle `when`, which must be at
+  // least 3 cycles ahead.
+  task automatic read_at(logic [11:0] addr, longint when, output logic [31:0] value);
+    bit slverr;
+    longint seen_at;
+    if (now() > when - 3) tb_error($sformatf("read of %h for cycle %0d asked for in cycle %0d", addr, when, now()));
+    while (now() < when - 3) @(sampled);
+    read_checked(addr, value, slverr, seen_at);
+    if (seen_at != when) tb_error($sformatf("read of %h for cycle %0d saw cycle %0d", addr, when, seen_at));
+  endtask
+
+  // A program that triggers `cycles` samples after arming and then parks
+  // in state 1: counter 0 counts cycles in state 0 until it hits.
+  task automatic program_delay(int cycles);
+    clear_program();
+    set_counter(0, 0, 0, 32'(cycles - 1));
+    write(reg_dbg_branch(0, 0), dbg_branch_value(8'h10, 8'h0, 1, 2'b00, 2'b00, 1, 0));
+    write(reg_dbg_branch(0, 1), dbg_branch_value(8'h00, 8'h0, 0, 2'b00, 2'b01, 0, 0));
+  endtask
+
   // trace
 
   longint trace_start;
@@ -305,14 +325,17 @@ module gha_tb_dbg;
     string notes[$];
     int mismatches;
     dbg_replay(first, now(), replay);
-    mismatches = dbg_check_engine_reads(replay, first, notes);
+    mismatches = 0;
     if (with_trace) mismatches += dbg_check_capture(replay, entries, status, status_seen, notes);
+    mismatches += dbg_check_engine_reads(replay, first, notes);
     if (mismatches == 0) begin
       note($sformatf("%s: %0d trace entries and %0d engine reads match the model", what, entries.size(),
                      count_reads(first)));
     end else begin
       tb_error($sformatf("%s: %0d differences from the model", what, mismatches));
       foreach (notes[i]) tb_error($sformatf("%s: %s", what, notes[i]));
+      $display("%s: the program", what);
+      foreach (dbg_model.regs[addr]) if (dbg_model.regs[addr] != 0) $display("  %h = %h", addr, dbg_model.regs[addr]);
     end
   endtask
 

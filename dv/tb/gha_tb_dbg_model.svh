@@ -465,7 +465,7 @@
       expected = replay.buffer[(oldest + i) % DBG_DEPTH];
       if (entries[i].bits !== expected) begin
         mismatches++;
-        if (notes.size() < 8) begin
+        if (notes.size() < 4) begin
           notes.push_back($sformatf("entry %0d (tag %0d, port log cycle %0d)\n    expected %h\n    seen     %h", i,
                                     entries[i].when, longint'(expected[95:64]), expected, entries[i].bits));
         end
@@ -509,4 +509,27 @@
       end
     end
     return mismatches;
+  endfunction
+
+  // what a stretch exercised, for the log
+  function automatic string dbg_replay_summary(const ref dbg_replay_t replay);
+    bit [7:0] states;
+    int triggers;
+    int fails;
+    int moves;
+    int matched;
+    states = 0;
+    triggers = 0;
+    fails = 0;
+    moves = 0;
+    matched = 0;
+    foreach (replay.steps[i]) begin
+      states[replay.steps[i].state] = 1;
+      triggers += replay.steps[i].trigger;
+      fails += replay.steps[i].fail;
+      moves += replay.steps[i].state != replay.steps[i].state_before;
+      matched += replay.steps[i].cmp != 0;
+    end
+    return $sformatf("states visited %b, state changes %0d, samples with a match %0d, TRIGGER actions %0d, FAIL actions %0d",
+                     states, moves, matched, triggers, fails);
   endfunction
