@@ -410,7 +410,7 @@ module gha_egr #(
   assign dat_sent_trk = m_dat_trk_reg;
   assign queue_depth = queue_depth_reg;
   assign evt_rsp_sent = m_rsp_valid_reg;
-  assign evt_dat_sent = m_dat_valid_reg && m_dat_beat_reg;
+  assign evt_dat_sent = m_dat_valid_reg;
   assign evt_comp_stale = m_rsp_valid_reg && (m_rsp_opcode_reg == `GHA_RSP_COMP_STALE);
 
 endmodule
