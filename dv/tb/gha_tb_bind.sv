@@ -15,6 +15,7 @@ bind gha_dbg gha_dbg_checker u_dbg_checker (
     .clk(clk),
     .rst_n(rst_n),
     .dbg_reg_read(dbg_reg_read),
+    .window_read(u_regs.in_rd_data),
     .dbg_reg_rdata(dbg_reg_rdata),
     .int_trigger(int_trigger),
     .int_fail(int_fail),

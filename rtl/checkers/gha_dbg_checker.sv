@@ -7,6 +7,7 @@ module gha_dbg_checker (
 
     // outputs of the unit
     input logic dbg_reg_read,
+    input logic window_read,
     input logic [31:0] dbg_reg_rdata,
     input logic int_trigger,
     input logic int_fail,
@@ -49,9 +50,13 @@ module gha_dbg_checker (
   // outputs stay out of the way of the functional logic
   a_rdata_only_on_read :
   assert property (@(posedge clk) disable iff (!rst_n) !dbg_reg_read |-> dbg_reg_rdata == '0);
-  a_outputs_known :
+  a_interrupts_known :
+  assert property (@(posedge clk) disable iff (!rst_n) !$isunknown({int_trigger, int_fail, int_done}));
+
+  // An entry that no capture has written holds no defined value, so the window may read unknown.
+  a_rdata_known :
   assert property (@(posedge clk) disable iff (!rst_n)
-      !$isunknown({dbg_reg_rdata, int_trigger, int_fail, int_done}));
+      dbg_reg_read && !window_read |-> !$isunknown(dbg_reg_rdata));
   a_trigger_pulse :
   assert property (@(posedge clk) disable iff (!rst_n) int_trigger |-> $past(sample_trigger));
   a_done_pulse :
