@@ -145,6 +145,34 @@ module tb_regs;
   logic [TRK_W:0] snp_queue_depth = '0;
   logic [TRK_W+1:0] egr_queue_depth = '0;
 
+  // Debug port responder: word w reads {w, 16'hD0B6} and the last word of the window is unmapped.
+  logic dbg_reg_read;
+  logic dbg_reg_write;
+  logic [8:0] dbg_reg_addr;
+  logic [31:0] dbg_reg_wdata;
+  logic [3:0] dbg_reg_strb;
+  logic [31:0] dbg_reg_rdata;
+  logic dbg_reg_mapped;
+  logic [2:0] dbg_int = '0;
+  int dbg_reads;
+  int dbg_writes;
+  logic [8:0] dbg_last_addr;
+  logic [31:0] dbg_last_wdata;
+  logic [3:0] dbg_last_strb;
+
+  assign dbg_reg_rdata = dbg_reg_read ? {7'd0, dbg_reg_addr, 16'hD0B6} : 32'd0;
+  assign dbg_reg_mapped = (dbg_reg_addr != 9'h1FF);
+
+  always @(posedge clk) begin
+    if (dbg_reg_read) dbg_reads++;
+    if (dbg_reg_write) begin
+      dbg_writes++;
+      dbg_last_addr <= dbg_reg_addr;
+      dbg_last_wdata <= dbg_reg_wdata;
+      dbg_last_strb <= dbg_reg_strb;
+    end
+  end
+
   gha_regs #(
       .N_REQ(N_REQ),
       .N_TRK(N_TRK),
@@ -193,7 +221,17 @@ module tb_regs;
       .hwm_occupancy(hwm_occupancy),
       .hwm_rd_inflight(hwm_rd_inflight),
       .hwm_snp_queue(hwm_snp_queue),
-      .hwm_egr_queue(hwm_egr_queue)
+      .hwm_egr_queue(hwm_egr_queue),
+      .dbg_reg_read(dbg_reg_read),
+      .dbg_reg_write(dbg_reg_write),
+      .dbg_reg_addr(dbg_reg_addr),
+      .dbg_reg_wdata(dbg_reg_wdata),
+      .dbg_reg_strb(dbg_reg_strb),
+      .dbg_reg_rdata(dbg_reg_rdata),
+      .dbg_reg_mapped(dbg_reg_mapped),
+      .dbg_int_trigger(dbg_int[0]),
+      .dbg_int_fail(dbg_int[1]),
+      .dbg_int_done(dbg_int[2])
   );
 
   gha_evc #(
@@ -546,22 +584,55 @@ module tb_regs;
         12'h300,
         12'h7FC
     };
-    logic [11:0] debug[$] = '{12'h800, 12'h810, 12'h820, 12'h824, 12'h9A0, 12'hFFC};
     logic [31:0] data;
     foreach (unmapped[i]) begin
       apb_read(unmapped[i], data, 1'b1);
       check_value(data, 32'd0, $sformatf("unmapped read %h", unmapped[i]));
       apb_write(unmapped[i], 32'hFFFF_FFFF, 4'hF, 1'b1);
     end
-    foreach (debug[i]) begin
-      apb_write(debug[i], 32'hFFFF_FFFF);
-      apb_read(debug[i], data);
-      check_value(data, 32'd0, $sformatf("debug range read %h", debug[i]));
-    end
+    check(dbg_reads == 0 && dbg_writes == 0, "access below 0x800 reached the debug port");
     check_rw_all("after unmapped writes");
     check_outputs("after unmapped writes");
     expect_read(ERR_STATUS, 32'd0);
     expect_read(INT_RAW, 32'd0);
+  endtask
+
+  // The debug half is passed on: one read pulse per read, one write pulse per write, the
+  // responder's data and mapped flag, and the three debug interrupt sources.
+  task automatic test_debug_port();
+    logic [11:0] debug[$] = '{12'h800, 12'h810, 12'h824, 12'h9A0, 12'h9AC, 12'hFF8};
+    logic [31:0] data;
+    int reads;
+    int writes;
+    foreach (debug[i]) begin
+      logic [8:0] word = debug[i][10:2];
+      reads = dbg_reads;
+      writes = dbg_writes;
+      apb_read(debug[i], data);
+      repeat (2) @(posedge clk);
+      check_value(data, {7'd0, word, 16'hD0B6}, $sformatf("debug read %h", debug[i]));
+      check(dbg_reads == reads + 1 && dbg_writes == writes, $sformatf("debug read %h pulses", debug[i]));
+      apb_write(debug[i], 32'h1234_5678 ^ debug[i], 4'b1010);
+      repeat (2) @(posedge clk);
+      check(dbg_writes == writes + 1 && dbg_reads == reads + 1, $sformatf("debug write %h pulses", debug[i]));
+      check(dbg_last_addr == word && dbg_last_wdata == (32'h1234_5678 ^ debug[i]) && dbg_last_strb == 4'b1010,
+            $sformatf("debug write %h fields", debug[i]));
+    end
+    apb_read(12'hFFC, data, 1'b1);
+    check_value(data, 32'd0, "unmapped debug read");
+    apb_write(12'hFFC, 32'hFFFF_FFFF, 4'hF, 1'b1);
+    check_rw_all("after debug accesses");
+
+    for (int n = 0; n < 3; n++) begin
+      @(posedge clk);
+      dbg_int <= 3'b001 << n;
+      @(posedge clk);
+      dbg_int <= 3'b000;
+      repeat (4) @(posedge clk);
+      expect_read(INT_RAW, 32'h10 << n);
+      apb_write(INT_STATUS, 32'h10 << n);
+      expect_read(INT_RAW, 32'd0);
+    end
   endtask
 
   task automatic test_error_log();
@@ -855,7 +926,9 @@ module tb_regs;
     int first_cycle;
     longint value;
 
-    // CYCLE on counter 0 advances one a cycle between two reads
+    // CYCLE on counter 0 advances one a cycle between two reads, with the counters running
+    // whatever value the read-write test left in FREEZE
+    write_rw(EVC_CTRL, 32'h0);
     write_rw(evc_sel_offset(0), 32'(`GHA_EVT_CYCLE));
     apb_read(evc_lo_offset(0), first);
     first_cycle = access_cycle;
@@ -947,6 +1020,7 @@ module tb_regs;
     test_reset_values();
     test_read_write();
     test_unmapped();
+    test_debug_port();
     test_error_log();
     test_injection();
     test_online();
