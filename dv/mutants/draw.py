@@ -29,6 +29,7 @@ UNIT_TESTS = {
     "gha_ingress": "top:random_contention",
     "gha_egr": "top:random_traffic",
     "gha_axi": "top:axi_errors",
+    "gha_dbg": "test-unit-dbg",
     "gha_fifo": "test-unit-dbuf",
     "gha_ram_1r1w": "test-unit-dbuf",
     "gha_ram_sp": "test-unit-sf",
