@@ -77,6 +77,10 @@ The hot-line figure uses a 4-cycle memory in its test, so that the first miss co
 - `random_recall` (both builds) and `reset_mid_traffic` (large): the tracker chain checker fires when
   victim recalls are linked behind busy heads; the large `random_recall` run then forwards to a cache
   that no longer holds the line. Listed in `dv/known_issues.txt`.
+- `dbg_non_intrusion` (both builds) and `dbg_events`, `dbg_trace` and `dbg_random_programs` (large)
+  stop on the same tracker chain checker under their random traffic, and the large runs then hang.
+  The debug results compared before that point match the reference model, and the two homes of the
+  non-intrusion run showed no port difference before it stopped.
 - The domain-exit walk is not built (DomainExit is refused with an error).
 - The testbench builds under Verilator, but its runs there stop at reset on an event-counter checker
   assertion, so line and branch coverage is not measured yet.
