@@ -19,7 +19,7 @@ DV_TB_FILES = $(addprefix $(DV_TB_DIR)/, \
 	gha_tb.sv)
 
 DV_TESTS = $(sort $(basename $(notdir $(wildcard $(DV_CASE_DIR)/*.sv))))
-DV_FIGURE_TESTS = latency_figure throughput_cold throughput_full throughput_full_sf hot_line
+DV_FIGURE_TESTS = latency_figure throughput_cold throughput_full throughput_full_sf hot_line dbg_trace_latency
 DV_RANDOM_INIT_TESTS = random_init
 
 # fixed seed of each test; tests not listed run with seed 1
@@ -28,6 +28,10 @@ DV_SEED_random_contention = 23
 DV_SEED_random_recall = 37
 DV_SEED_random_init = 41
 DV_SEED_reset_mid_traffic = 53
+DV_SEED_dbg_random_programs = 61
+DV_SEED_dbg_trace = 67
+DV_SEED_dbg_non_intrusion = 71
+DV_SEED_dbg_events = 73
 dv_seed = $(or $(DV_SEED_$(1)),1)
 
 # testbench defines of a test: the second home of the cycle-identity check

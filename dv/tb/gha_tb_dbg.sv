@@ -6,7 +6,7 @@ module gha_tb_dbg;
 
   // cycle 0 of the specification as a testbench cycle
   longint released;
-  event sampled;
+  event   sampled;
 
   function automatic longint now();
     return longint'(cycle) - released;
@@ -26,31 +26,82 @@ module gha_tb_dbg;
     aw = gha_tb.m_axi_awvalid && gha_tb.m_axi_awready;
     b = gha_tb.m_axi_bvalid && gha_tb.m_axi_bready;
 
-    sample.group[`GHA_PRB_REQ_IN] = dbg_header(gha_tb.s_req_valid, gha_tb.s_req_opcode, gha_tb.s_req_src, 7'h0,
-                                               gha_tb.s_req_addr[`GHA_ADDR_W-1:`GHA_OFFSET_W],
-                                               {4'h0, gha_tb.s_req_qos});
-    sample.group[`GHA_PRB_SNP_OUT] = dbg_header(gha_tb.m_snp_valid, {1'b0, gha_tb.m_snp_opcode}, gha_tb.m_snp_tgt,
-                                                gha_tb.m_snp_htid, gha_tb.m_snp_addr[`GHA_ADDR_W-1:`GHA_OFFSET_W],
-                                                {1'b0, gha_tb.m_snp_fwd_id, gha_tb.m_snp_ack_to_req});
-    sample.group[`GHA_PRB_RSP_IN] = dbg_header(gha_tb.s_rsp_valid, {1'b0, gha_tb.s_rsp_opcode}, gha_tb.s_rsp_src,
-                                               gha_tb.s_rsp_htid, 42'h0,
-                                               {gha_tb.s_rsp_from_buf, gha_tb.s_rsp_pass_dirty,
-                                                gha_tb.s_rsp_with_data, gha_tb.s_rsp_state});
-    sample.group[`GHA_PRB_RSP_OUT] = dbg_header(gha_tb.m_rsp_valid, {1'b0, gha_tb.m_rsp_opcode}, gha_tb.m_rsp_tgt,
-                                                gha_tb.m_rsp_htid, 42'h0,
-                                                {gha_tb.m_rsp_err, gha_tb.m_rsp_fwd, gha_tb.m_rsp_state});
-    sample.group[`GHA_PRB_DAT_IN] = dbg_header(gha_tb.s_dat_valid, {2'b0, gha_tb.s_dat_opcode}, gha_tb.s_dat_src,
-                                               gha_tb.s_dat_htid, 42'h0,
-                                               {4'h0, gha_tb.s_dat_poison, gha_tb.s_dat_beat});
-    sample.group[`GHA_PRB_DAT_OUT] = dbg_header(gha_tb.m_dat_valid, {2'b0, gha_tb.m_dat_opcode}, gha_tb.m_dat_tgt,
-                                                gha_tb.m_dat_htid, 42'h0,
-                                                {1'b0, gha_tb.m_dat_state, gha_tb.m_dat_poison, gha_tb.m_dat_beat});
-    sample.group[`GHA_PRB_AXI_AR] = dbg_header(ar, 4'h0, 4'h0, gha_tb.m_axi_arid,
-                                               gha_tb.m_axi_araddr[`GHA_ADDR_W-1:`GHA_OFFSET_W], 6'h0);
-    sample.group[`GHA_PRB_AXI_R] = dbg_header(r, 4'h0, 4'h0, gha_tb.m_axi_rid, 42'h0,
-                                              {3'h0, gha_tb.m_axi_rlast, gha_tb.m_axi_rresp});
-    sample.group[`GHA_PRB_AXI_AW] = dbg_header(aw, 4'h0, 4'h0, gha_tb.m_axi_awid,
-                                               gha_tb.m_axi_awaddr[`GHA_ADDR_W-1:`GHA_OFFSET_W], 6'h0);
+    sample.group[`GHA_PRB_REQ_IN] = dbg_header(
+        gha_tb.s_req_valid,
+        gha_tb.s_req_opcode,
+        gha_tb.s_req_src,
+        7'h0,
+        gha_tb.s_req_addr[`GHA_ADDR_W-1:`GHA_OFFSET_W],
+        {
+          4'h0, gha_tb.s_req_qos
+        }
+    );
+    sample.group[`GHA_PRB_SNP_OUT] = dbg_header(
+        gha_tb.m_snp_valid,
+        {
+          1'b0, gha_tb.m_snp_opcode
+        },
+        gha_tb.m_snp_tgt,
+        gha_tb.m_snp_htid,
+        gha_tb.m_snp_addr[`GHA_ADDR_W-1:`GHA_OFFSET_W],
+        {
+          1'b0, gha_tb.m_snp_fwd_id, gha_tb.m_snp_ack_to_req
+        }
+    );
+    sample.group[`GHA_PRB_RSP_IN] = dbg_header(
+        gha_tb.s_rsp_valid,
+        {
+          1'b0, gha_tb.s_rsp_opcode
+        },
+        gha_tb.s_rsp_src,
+        gha_tb.s_rsp_htid,
+        42'h0,
+        {
+          gha_tb.s_rsp_from_buf, gha_tb.s_rsp_pass_dirty, gha_tb.s_rsp_with_data, gha_tb.s_rsp_state
+        }
+    );
+    sample.group[`GHA_PRB_RSP_OUT] = dbg_header(
+        gha_tb.m_rsp_valid,
+        {
+          1'b0, gha_tb.m_rsp_opcode
+        },
+        gha_tb.m_rsp_tgt,
+        gha_tb.m_rsp_htid,
+        42'h0,
+        {
+          gha_tb.m_rsp_err, gha_tb.m_rsp_fwd, gha_tb.m_rsp_state
+        }
+    );
+    sample.group[`GHA_PRB_DAT_IN] = dbg_header(
+        gha_tb.s_dat_valid,
+        {
+          2'b0, gha_tb.s_dat_opcode
+        },
+        gha_tb.s_dat_src,
+        gha_tb.s_dat_htid,
+        42'h0,
+        {
+          4'h0, gha_tb.s_dat_poison, gha_tb.s_dat_beat
+        }
+    );
+    sample.group[`GHA_PRB_DAT_OUT] = dbg_header(
+        gha_tb.m_dat_valid,
+        {
+          2'b0, gha_tb.m_dat_opcode
+        },
+        gha_tb.m_dat_tgt,
+        gha_tb.m_dat_htid,
+        42'h0,
+        {
+          1'b0, gha_tb.m_dat_state, gha_tb.m_dat_poison, gha_tb.m_dat_beat
+        }
+    );
+    sample.group[`GHA_PRB_AXI_AR] =
+        dbg_header(ar, 4'h0, 4'h0, gha_tb.m_axi_arid, gha_tb.m_axi_araddr[`GHA_ADDR_W-1:`GHA_OFFSET_W], 6'h0);
+    sample.group[`GHA_PRB_AXI_R] =
+        dbg_header(r, 4'h0, 4'h0, gha_tb.m_axi_rid, 42'h0, {3'h0, gha_tb.m_axi_rlast, gha_tb.m_axi_rresp});
+    sample.group[`GHA_PRB_AXI_AW] =
+        dbg_header(aw, 4'h0, 4'h0, gha_tb.m_axi_awid, gha_tb.m_axi_awaddr[`GHA_ADDR_W-1:`GHA_OFFSET_W], 6'h0);
     sample.group[`GHA_PRB_AXI_B] = dbg_header(b, 4'h0, 4'h0, gha_tb.m_axi_bid, 42'h0, {4'h0, gha_tb.m_axi_bresp});
 
     // events with a port view
@@ -85,11 +136,6 @@ module gha_tb_dbg;
     end
     ->sampled;
   end
-
-  // wait until the sample of cycle `when` is in the log
-  task automatic wait_sample(longint when);
-    while (dbg_samples.size() <= when) @(sampled);
-  endtask
 
   // register access
 
@@ -130,6 +176,8 @@ module gha_tb_dbg;
   task automatic read_checked(logic [11:0] addr, output logic [31:0] value, output bit slverr, output longint seen_at);
     gha_tb.u_apb.access(0, addr, 32'h0, value, slverr);
     seen_at = now() - gha_tb.u_apb.last_wait;
+    if ($isunknown(value))
+      tb_error($sformatf("read of %h in cycle %0d returned unknown bits %h", addr, seen_at, value));
     if (addr == REG_DBG_TRACE_STATUS && value[2] && !value[0]) trace_may_run = 0;
     if (addr == reg_dbg_rd_data(3) && !trace_may_run) begin
       dbg_model.regs[REG_DBG_TRACE_RD_PTR] = (dbg_model.regs[REG_DBG_TRACE_RD_PTR] + 1) % DBG_DEPTH;
@@ -207,13 +255,13 @@ module gha_tb_dbg;
     line_t lines[$];
     longint from;
     int index;
-    from = now();
+    from  = now();
     index = 0;
     for (int offset = 0; offset <= offsets[offsets.size()-1]; offset++) begin
       while (index < offsets.size() && offsets[index] == offset) begin
         line_t line;
         int cache;
-        line = {tags[index], 36'(pattern_serial)};
+        line  = {tags[index], 36'(pattern_serial)};
         cache = pattern_serial % cfg.n_req;
         pattern_serial++;
         lines.push_back(line);
@@ -259,13 +307,11 @@ module gha_tb_dbg;
 
   // trace
 
-  longint trace_start;
 
   task automatic start_trace(bit circular, int lane, logic [3:0] qual, int post);
     write(REG_DBG_TRACE_CTRL, 32'(circular) | (32'(lane) << 1) | (32'(qual) << 4));
     write(REG_DBG_TRACE_POST, 32'(post));
     write(REG_DBG_TRACE_CMD, 32'h1);
-    trace_start = last_effect();
   endtask
 
   task automatic stop_trace();
@@ -292,7 +338,7 @@ module gha_tb_dbg;
     entries.delete();
     read_checked(REG_DBG_TRACE_STATUS, status, slverr, status_seen);
     oldest = status[3] ? int'(status[26:16]) : 0;
-    total = status[3] ? DBG_DEPTH : int'(status[26:16]);
+    total  = status[3] ? DBG_DEPTH : int'(status[26:16]);
     write(REG_DBG_TRACE_RD_PTR, 32'(oldest));
     for (int i = 0; i < total; i++) begin
       dbg_entry_t entry;
@@ -329,8 +375,8 @@ module gha_tb_dbg;
     if (with_trace) mismatches += dbg_check_capture(replay, entries, status, status_seen, notes);
     mismatches += dbg_check_engine_reads(replay, first, notes);
     if (mismatches == 0) begin
-      note($sformatf("%s: %0d trace entries and %0d engine reads match the model", what, entries.size(),
-                     count_reads(first)));
+      note($sformatf(
+           "%s: %0d trace entries and %0d engine reads match the model", what, entries.size(), count_reads(first)));
     end else begin
       tb_error($sformatf("%s: %0d differences from the model", what, mismatches));
       foreach (notes[i]) tb_error($sformatf("%s: %s", what, notes[i]));

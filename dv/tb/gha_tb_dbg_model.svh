@@ -10,7 +10,6 @@
   localparam logic [11:0] REG_DBG_TRACE_CMD = 12'h988;
   localparam logic [11:0] REG_DBG_TRACE_STATUS = 12'h98C;
   localparam logic [11:0] REG_DBG_TRACE_RD_PTR = 12'h990;
-  localparam logic [11:0] REG_INT_STATUS_DBG = 12'h080;
 
   localparam logic [31:0] DBG_INFO_VALUE = 32'h0806_4800;
   localparam int DBG_DEPTH = 2048;
@@ -58,12 +57,12 @@
 
   // branch fields
   function automatic logic [31:0] dbg_branch_value(logic [7:0] mask, logic [7:0] invert, int next, logic [1:0] cnt_rst,
-                                                    logic [1:0] cnt_en, bit trigger, bit fail);
+                                                   logic [1:0] cnt_en, bit trigger, bit fail);
     return {1'b1, 6'b0, fail, trigger, cnt_en, cnt_rst, 3'(next), invert, mask};
   endfunction
 
   function automatic logic [31:0] dbg_cmp_cfg_value(logic [3:0] opcode, logic [3:0] op_mask, logic [3:0] node,
-                                                     logic [3:0] node_mask, int lane);
+                                                    logic [3:0] node_mask, int lane);
     return {14'b0, 2'(lane), node_mask, node, op_mask, opcode};
   endfunction
 
@@ -106,9 +105,6 @@
     logic [31:0] events;
     logic irq;
   } dbg_sample_t;
-
-  // events with a port view, the ones the tests may choose
-  localparam logic [31:0] DBG_PORT_EVENTS = 32'h0007_FE03;
 
   // samples by cycle since reset (cycle 0 is the first edge with reset released)
   dbg_sample_t dbg_samples[$];
@@ -233,7 +229,7 @@
     endfunction
 
     function logic [3:0] lane_group(int lane);
-      return reg_value(reg_dbg_lane_sel(lane))[3:0];
+      return reg_value(reg_dbg_lane_sel(lane)) [3:0];
     endfunction
 
     function logic [63:0] lane_value(dbg_sample_t sample, int lane);
@@ -248,10 +244,10 @@
       logic [63:0] lane;
       logic [41:0] line;
       logic [41:0] mask;
-      cfg = reg_value(reg_dbg_cmp(m, CMP_CFG));
+      cfg  = reg_value(reg_dbg_cmp(m, CMP_CFG));
       lane = lanes[cfg[17:16]];
-      line = {reg_value(reg_dbg_cmp(m, CMP_ADDR_HI))[9:0], reg_value(reg_dbg_cmp(m, CMP_ADDR_LO))};
-      mask = {reg_value(reg_dbg_cmp(m, CMP_MASK_HI))[9:0], reg_value(reg_dbg_cmp(m, CMP_MASK_LO))};
+      line = {reg_value(reg_dbg_cmp(m, CMP_ADDR_HI)) [9:0], reg_value(reg_dbg_cmp(m, CMP_ADDR_LO))};
+      mask = {reg_value(reg_dbg_cmp(m, CMP_MASK_HI)) [9:0], reg_value(reg_dbg_cmp(m, CMP_MASK_LO))};
       if (lane[`GHA_LANE_VALID] !== 1'b1) return 0;
       if (((lane[`GHA_LANE_LINE] ^ line) & mask) != 0) return 0;
       if (((lane[`GHA_LANE_OPCODE] ^ cfg[3:0]) & cfg[7:4]) != 0) return 0;
@@ -283,8 +279,8 @@
       result = '0;
       for (int m = 0; m < 4; m++) result.cmp[m] = compare(lanes, m);
       for (int c = 0; c < 2; c++) result.hit[c] = count[c] >= reg_value(reg_dbg_cnt_cmp(c));
-      result.evt[0] = sample.events[reg_value(REG_DBG_TRIG_EVT)[4:0]];
-      result.evt[1] = sample.events[reg_value(REG_DBG_TRIG_EVT)[12:8]];
+      result.evt[0] = sample.events[reg_value(REG_DBG_TRIG_EVT) [4:0]];
+      result.evt[1] = sample.events[reg_value(REG_DBG_TRIG_EVT) [12:8]];
       inputs = {result.evt, result.hit, result.cmp};
       result.state_before = state;
 
@@ -317,13 +313,21 @@
       trace_ctrl = reg_value(REG_DBG_TRACE_CTRL);
       qual = trace_ctrl[7:4];
       qualified = (qual == 0)
-          || |(qual & {lanes[3][`GHA_LANE_VALID], lanes[2][`GHA_LANE_VALID], lanes[1][`GHA_LANE_VALID],
-                       lanes[0][`GHA_LANE_VALID]});
+            || |(qual & {lanes[3][`GHA_LANE_VALID], lanes[2][`GHA_LANE_VALID], lanes[1][`GHA_LANE_VALID],
+                         lanes[0][`GHA_LANE_VALID]});
       if (running) begin
         first_trigger = result.trigger && !trigger_stored;
         if (qualified || first_trigger) begin
-          buffer[write_pointer] = {20'h0, result.evt, result.hit, result.cmp, first_trigger, result.state_before,
-                                   when[31:0], lanes[trace_ctrl[2:1]]};
+          buffer[write_pointer] = {
+            20'h0,
+            result.evt,
+            result.hit,
+            result.cmp,
+            first_trigger,
+            result.state_before,
+            when[31:0],
+            lanes[trace_ctrl[2:1]]
+          };
           write_pointer = (write_pointer + 1) % DBG_DEPTH;
           if (write_pointer == 0) wrapped = 1;
           stored++;
@@ -425,7 +429,7 @@
   endfunction
 
   function automatic dbg_step_t dbg_replay_at(const ref dbg_replay_t replay, input longint when);
-    return replay.steps[int'(when - replay.first)];
+    return replay.steps[int'(when-replay.first)];
   endfunction
 
   // DBG_TRACE_STATUS as a read in cycle `seen` returns it: the storing of
@@ -443,7 +447,7 @@
   // in cycle `seen`, with the replay. Returns the mismatches, the first few
   // described in `notes`.
   function automatic int dbg_check_capture(const ref dbg_replay_t replay, const ref dbg_entry_t entries[$],
-                                            input logic [31:0] status, input longint seen, ref string notes[$]);
+                                           input logic [31:0] status, input longint seen, ref string notes[$]);
     logic [31:0] expected_status;
     int oldest;
     int total;
@@ -455,19 +459,25 @@
       notes.push_back($sformatf("trace status in cycle %0d: read %h, expected %h", seen, status, expected_status));
     end
     oldest = expected_status[3] ? int'(expected_status[26:16]) : 0;
-    total = expected_status[3] ? DBG_DEPTH : int'(expected_status[26:16]);
+    total  = expected_status[3] ? DBG_DEPTH : int'(expected_status[26:16]);
     if (entries.size() != total) begin
       mismatches++;
       notes.push_back($sformatf("%0d entries read, the model stored %0d", entries.size(), total));
     end
     for (int i = 0; i < entries.size() && i < total; i++) begin
       logic [127:0] expected;
-      expected = replay.buffer[(oldest + i) % DBG_DEPTH];
+      expected = replay.buffer[(oldest+i)%DBG_DEPTH];
       if (entries[i].bits !== expected) begin
         mismatches++;
         if (notes.size() < 4) begin
-          notes.push_back($sformatf("entry %0d (tag %0d, port log cycle %0d)\n    expected %h\n    seen     %h", i,
-                                    entries[i].when, longint'(expected[95:64]), expected, entries[i].bits));
+          notes.push_back($sformatf(
+                          "entry %0d (tag %0d, port log cycle %0d)\n    expected %h\n    seen     %h",
+                          i,
+                          entries[i].when,
+                          longint'(expected[95:64]),
+                          expected,
+                          entries[i].bits
+                          ));
         end
       end
     end
@@ -483,8 +493,7 @@
 
   dbg_read_t dbg_engine_reads[$];
 
-  function automatic int dbg_check_engine_reads(const ref dbg_replay_t replay, input longint from,
-                                                 ref string notes[$]);
+  function automatic int dbg_check_engine_reads(const ref dbg_replay_t replay, input longint from, ref string notes[$]);
     int mismatches;
     mismatches = 0;
     foreach (dbg_engine_reads[i]) begin
@@ -502,9 +511,14 @@
       if (dbg_engine_reads[i].value !== expected) begin
         mismatches++;
         if (notes.size() < 8) begin
-          notes.push_back($sformatf("read of %h in cycle %0d gave %h, the model after the sample of cycle %0d %h",
-                                    dbg_engine_reads[i].addr, dbg_engine_reads[i].when, dbg_engine_reads[i].value,
-                                    sample, expected));
+          notes.push_back($sformatf(
+                          "read of %h in cycle %0d gave %h, the model after the sample of cycle %0d %h",
+                          dbg_engine_reads[i].addr,
+                          dbg_engine_reads[i].when,
+                          dbg_engine_reads[i].value,
+                          sample,
+                          expected
+                          ));
         end
       end
     end
@@ -530,6 +544,12 @@
       moves += replay.steps[i].state != replay.steps[i].state_before;
       matched += replay.steps[i].cmp != 0;
     end
-    return $sformatf("states visited %b, state changes %0d, samples with a match %0d, TRIGGER actions %0d, FAIL actions %0d",
-                     states, moves, matched, triggers, fails);
+    return $sformatf(
+        "states visited %b, state changes %0d, samples with a match %0d, TRIGGER actions %0d, FAIL actions %0d",
+        states,
+        moves,
+        matched,
+        triggers,
+        fails
+    );
   endfunction

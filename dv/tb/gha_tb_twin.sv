@@ -213,26 +213,32 @@ module gha_tb_twin #(
 
   always @(posedge gha_tb.clk) begin
     compared_cycles++;
-    if (gha_tb.s_req_crd_rtn !== s_req_crd_rtn) differ("s_req_crd_rtn", 256'(gha_tb.s_req_crd_rtn), 256'(s_req_crd_rtn));
+    if (gha_tb.s_req_crd_rtn !== s_req_crd_rtn)
+      differ("s_req_crd_rtn", 256'(gha_tb.s_req_crd_rtn), 256'(s_req_crd_rtn));
     if (gha_tb.m_snp_valid !== m_snp_valid) differ("m_snp_valid", 256'(gha_tb.m_snp_valid), 256'(m_snp_valid));
     if (gha_tb.m_snp_opcode !== m_snp_opcode) differ("m_snp_opcode", 256'(gha_tb.m_snp_opcode), 256'(m_snp_opcode));
     if (gha_tb.m_snp_tgt !== m_snp_tgt) differ("m_snp_tgt", 256'(gha_tb.m_snp_tgt), 256'(m_snp_tgt));
     if (gha_tb.m_snp_htid !== m_snp_htid) differ("m_snp_htid", 256'(gha_tb.m_snp_htid), 256'(m_snp_htid));
     if (gha_tb.m_snp_addr !== m_snp_addr) differ("m_snp_addr", 256'(gha_tb.m_snp_addr), 256'(m_snp_addr));
     if (gha_tb.m_snp_fwd_id !== m_snp_fwd_id) differ("m_snp_fwd_id", 256'(gha_tb.m_snp_fwd_id), 256'(m_snp_fwd_id));
-    if (gha_tb.m_snp_fwd_txn_id !== m_snp_fwd_txn_id) differ("m_snp_fwd_txn_id", 256'(gha_tb.m_snp_fwd_txn_id), 256'(m_snp_fwd_txn_id));
-    if (gha_tb.m_snp_ack_to_req !== m_snp_ack_to_req) differ("m_snp_ack_to_req", 256'(gha_tb.m_snp_ack_to_req), 256'(m_snp_ack_to_req));
-    if (gha_tb.s_rsp_crd_rtn !== s_rsp_crd_rtn) differ("s_rsp_crd_rtn", 256'(gha_tb.s_rsp_crd_rtn), 256'(s_rsp_crd_rtn));
+    if (gha_tb.m_snp_fwd_txn_id !== m_snp_fwd_txn_id)
+      differ("m_snp_fwd_txn_id", 256'(gha_tb.m_snp_fwd_txn_id), 256'(m_snp_fwd_txn_id));
+    if (gha_tb.m_snp_ack_to_req !== m_snp_ack_to_req)
+      differ("m_snp_ack_to_req", 256'(gha_tb.m_snp_ack_to_req), 256'(m_snp_ack_to_req));
+    if (gha_tb.s_rsp_crd_rtn !== s_rsp_crd_rtn)
+      differ("s_rsp_crd_rtn", 256'(gha_tb.s_rsp_crd_rtn), 256'(s_rsp_crd_rtn));
     if (gha_tb.m_rsp_valid !== m_rsp_valid) differ("m_rsp_valid", 256'(gha_tb.m_rsp_valid), 256'(m_rsp_valid));
     if (gha_tb.m_rsp_opcode !== m_rsp_opcode) differ("m_rsp_opcode", 256'(gha_tb.m_rsp_opcode), 256'(m_rsp_opcode));
     if (gha_tb.m_rsp_tgt !== m_rsp_tgt) differ("m_rsp_tgt", 256'(gha_tb.m_rsp_tgt), 256'(m_rsp_tgt));
     if (gha_tb.m_rsp_txn_id !== m_rsp_txn_id) differ("m_rsp_txn_id", 256'(gha_tb.m_rsp_txn_id), 256'(m_rsp_txn_id));
     if (gha_tb.m_rsp_htid !== m_rsp_htid) differ("m_rsp_htid", 256'(gha_tb.m_rsp_htid), 256'(m_rsp_htid));
     if (gha_tb.m_rsp_state !== m_rsp_state) differ("m_rsp_state", 256'(gha_tb.m_rsp_state), 256'(m_rsp_state));
-    if (gha_tb.m_rsp_ack_cnt !== m_rsp_ack_cnt) differ("m_rsp_ack_cnt", 256'(gha_tb.m_rsp_ack_cnt), 256'(m_rsp_ack_cnt));
+    if (gha_tb.m_rsp_ack_cnt !== m_rsp_ack_cnt)
+      differ("m_rsp_ack_cnt", 256'(gha_tb.m_rsp_ack_cnt), 256'(m_rsp_ack_cnt));
     if (gha_tb.m_rsp_fwd !== m_rsp_fwd) differ("m_rsp_fwd", 256'(gha_tb.m_rsp_fwd), 256'(m_rsp_fwd));
     if (gha_tb.m_rsp_err !== m_rsp_err) differ("m_rsp_err", 256'(gha_tb.m_rsp_err), 256'(m_rsp_err));
-    if (gha_tb.s_dat_crd_rtn !== s_dat_crd_rtn) differ("s_dat_crd_rtn", 256'(gha_tb.s_dat_crd_rtn), 256'(s_dat_crd_rtn));
+    if (gha_tb.s_dat_crd_rtn !== s_dat_crd_rtn)
+      differ("s_dat_crd_rtn", 256'(gha_tb.s_dat_crd_rtn), 256'(s_dat_crd_rtn));
     if (gha_tb.m_dat_valid !== m_dat_valid) differ("m_dat_valid", 256'(gha_tb.m_dat_valid), 256'(m_dat_valid));
     if (gha_tb.m_dat_opcode !== m_dat_opcode) differ("m_dat_opcode", 256'(gha_tb.m_dat_opcode), 256'(m_dat_opcode));
     if (gha_tb.m_dat_tgt !== m_dat_tgt) differ("m_dat_tgt", 256'(gha_tb.m_dat_tgt), 256'(m_dat_tgt));
@@ -242,16 +248,20 @@ module gha_tb_twin #(
     if (gha_tb.m_dat_data !== m_dat_data) differ("m_dat_data", 256'(gha_tb.m_dat_data), 256'(m_dat_data));
     if (gha_tb.m_dat_poison !== m_dat_poison) differ("m_dat_poison", 256'(gha_tb.m_dat_poison), 256'(m_dat_poison));
     if (gha_tb.m_dat_state !== m_dat_state) differ("m_dat_state", 256'(gha_tb.m_dat_state), 256'(m_dat_state));
-    if (gha_tb.m_dat_ack_cnt !== m_dat_ack_cnt) differ("m_dat_ack_cnt", 256'(gha_tb.m_dat_ack_cnt), 256'(m_dat_ack_cnt));
+    if (gha_tb.m_dat_ack_cnt !== m_dat_ack_cnt)
+      differ("m_dat_ack_cnt", 256'(gha_tb.m_dat_ack_cnt), 256'(m_dat_ack_cnt));
     if (gha_tb.m_dat_err !== m_dat_err) differ("m_dat_err", 256'(gha_tb.m_dat_err), 256'(m_dat_err));
-    if (gha_tb.m_axi_awvalid !== m_axi_awvalid) differ("m_axi_awvalid", 256'(gha_tb.m_axi_awvalid), 256'(m_axi_awvalid));
+    if (gha_tb.m_axi_awvalid !== m_axi_awvalid)
+      differ("m_axi_awvalid", 256'(gha_tb.m_axi_awvalid), 256'(m_axi_awvalid));
     if (gha_tb.m_axi_awid !== m_axi_awid) differ("m_axi_awid", 256'(gha_tb.m_axi_awid), 256'(m_axi_awid));
     if (gha_tb.m_axi_awaddr !== m_axi_awaddr) differ("m_axi_awaddr", 256'(gha_tb.m_axi_awaddr), 256'(m_axi_awaddr));
     if (gha_tb.m_axi_awlen !== m_axi_awlen) differ("m_axi_awlen", 256'(gha_tb.m_axi_awlen), 256'(m_axi_awlen));
     if (gha_tb.m_axi_awsize !== m_axi_awsize) differ("m_axi_awsize", 256'(gha_tb.m_axi_awsize), 256'(m_axi_awsize));
-    if (gha_tb.m_axi_awburst !== m_axi_awburst) differ("m_axi_awburst", 256'(gha_tb.m_axi_awburst), 256'(m_axi_awburst));
+    if (gha_tb.m_axi_awburst !== m_axi_awburst)
+      differ("m_axi_awburst", 256'(gha_tb.m_axi_awburst), 256'(m_axi_awburst));
     if (gha_tb.m_axi_awlock !== m_axi_awlock) differ("m_axi_awlock", 256'(gha_tb.m_axi_awlock), 256'(m_axi_awlock));
-    if (gha_tb.m_axi_awcache !== m_axi_awcache) differ("m_axi_awcache", 256'(gha_tb.m_axi_awcache), 256'(m_axi_awcache));
+    if (gha_tb.m_axi_awcache !== m_axi_awcache)
+      differ("m_axi_awcache", 256'(gha_tb.m_axi_awcache), 256'(m_axi_awcache));
     if (gha_tb.m_axi_awprot !== m_axi_awprot) differ("m_axi_awprot", 256'(gha_tb.m_axi_awprot), 256'(m_axi_awprot));
     if (gha_tb.m_axi_awqos !== m_axi_awqos) differ("m_axi_awqos", 256'(gha_tb.m_axi_awqos), 256'(m_axi_awqos));
     if (gha_tb.m_axi_wvalid !== m_axi_wvalid) differ("m_axi_wvalid", 256'(gha_tb.m_axi_wvalid), 256'(m_axi_wvalid));
@@ -259,19 +269,23 @@ module gha_tb_twin #(
     if (gha_tb.m_axi_wstrb !== m_axi_wstrb) differ("m_axi_wstrb", 256'(gha_tb.m_axi_wstrb), 256'(m_axi_wstrb));
     if (gha_tb.m_axi_wlast !== m_axi_wlast) differ("m_axi_wlast", 256'(gha_tb.m_axi_wlast), 256'(m_axi_wlast));
     if (gha_tb.m_axi_bready !== m_axi_bready) differ("m_axi_bready", 256'(gha_tb.m_axi_bready), 256'(m_axi_bready));
-    if (gha_tb.m_axi_arvalid !== m_axi_arvalid) differ("m_axi_arvalid", 256'(gha_tb.m_axi_arvalid), 256'(m_axi_arvalid));
+    if (gha_tb.m_axi_arvalid !== m_axi_arvalid)
+      differ("m_axi_arvalid", 256'(gha_tb.m_axi_arvalid), 256'(m_axi_arvalid));
     if (gha_tb.m_axi_arid !== m_axi_arid) differ("m_axi_arid", 256'(gha_tb.m_axi_arid), 256'(m_axi_arid));
     if (gha_tb.m_axi_araddr !== m_axi_araddr) differ("m_axi_araddr", 256'(gha_tb.m_axi_araddr), 256'(m_axi_araddr));
     if (gha_tb.m_axi_arlen !== m_axi_arlen) differ("m_axi_arlen", 256'(gha_tb.m_axi_arlen), 256'(m_axi_arlen));
     if (gha_tb.m_axi_arsize !== m_axi_arsize) differ("m_axi_arsize", 256'(gha_tb.m_axi_arsize), 256'(m_axi_arsize));
-    if (gha_tb.m_axi_arburst !== m_axi_arburst) differ("m_axi_arburst", 256'(gha_tb.m_axi_arburst), 256'(m_axi_arburst));
+    if (gha_tb.m_axi_arburst !== m_axi_arburst)
+      differ("m_axi_arburst", 256'(gha_tb.m_axi_arburst), 256'(m_axi_arburst));
     if (gha_tb.m_axi_arlock !== m_axi_arlock) differ("m_axi_arlock", 256'(gha_tb.m_axi_arlock), 256'(m_axi_arlock));
-    if (gha_tb.m_axi_arcache !== m_axi_arcache) differ("m_axi_arcache", 256'(gha_tb.m_axi_arcache), 256'(m_axi_arcache));
+    if (gha_tb.m_axi_arcache !== m_axi_arcache)
+      differ("m_axi_arcache", 256'(gha_tb.m_axi_arcache), 256'(m_axi_arcache));
     if (gha_tb.m_axi_arprot !== m_axi_arprot) differ("m_axi_arprot", 256'(gha_tb.m_axi_arprot), 256'(m_axi_arprot));
     if (gha_tb.m_axi_arqos !== m_axi_arqos) differ("m_axi_arqos", 256'(gha_tb.m_axi_arqos), 256'(m_axi_arqos));
     if (gha_tb.m_axi_rready !== m_axi_rready) differ("m_axi_rready", 256'(gha_tb.m_axi_rready), 256'(m_axi_rready));
     if (gha_tb.s_apb_pready !== s_apb_pready) differ("s_apb_pready", 256'(gha_tb.s_apb_pready), 256'(s_apb_pready));
-    if (gha_tb.s_apb_pslverr !== s_apb_pslverr) differ("s_apb_pslverr", 256'(gha_tb.s_apb_pslverr), 256'(s_apb_pslverr));
+    if (gha_tb.s_apb_pslverr !== s_apb_pslverr)
+      differ("s_apb_pslverr", 256'(gha_tb.s_apb_pslverr), 256'(s_apb_pslverr));
     if (gha_tb.dom_ack !== dom_ack) differ("dom_ack", 256'(gha_tb.dom_ack), 256'(dom_ack));
     if (gha_tb.irq !== irq) differ("irq", 256'(gha_tb.irq), 256'(irq));
   end

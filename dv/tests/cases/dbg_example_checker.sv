@@ -29,8 +29,13 @@ module gha_tb_test;
     gha_tb.u_dbg.send_pattern(offsets, tags, seen);
     foreach (seen[i]) begin
       if (seen[i] - seen[0] != offsets[i] - offsets[0]) begin
-        tb_error($sformatf("%s: request %0d reached the port at offset %0d, not %0d", name, i, seen[i] - seen[0],
-                           offsets[i] - offsets[0]));
+        tb_error($sformatf(
+                 "%s: request %0d reached the port at offset %0d, not %0d",
+                 name,
+                 i,
+                 seen[i] - seen[0],
+                 offsets[i] - offsets[0]
+                 ));
       end
     end
     wait_cycles(20);
@@ -47,8 +52,17 @@ module gha_tb_test;
     if (engine[8] !== 1'b0) tb_error($sformatf("%s: TRIGGERED set by a program with no TRIGGER action", name));
     closes = expect_hit ? seen[seen.size()-1] : seen[0] + 10;
     if (entry_state(entries, closes) != 1 || entry_state(entries, closes + 1) != 0) begin
-      tb_error($sformatf("%s: engine state %0d in cycle %0d and %0d after it, expected the window to close there",
-                         name, entry_state(entries, closes), closes, entry_state(entries, closes + 1)));
+      tb_error($sformatf(
+               "%s: engine state %0d in cycle %0d and %0d after it, expected the window to close there",
+               name,
+               entry_state(
+                   entries, closes
+               ),
+               closes,
+               entry_state(
+                   entries, closes + 1
+               )
+               ));
     end
   endtask
 
@@ -71,10 +85,10 @@ module gha_tb_test;
     cfg.capacity = 1000;
     wait_ready();
     gha_tb.u_dbg.set_lane(0, `GHA_PRB_REQ_IN);
-    gha_tb.u_dbg.set_comparator(0, {EVENT1, 36'h0}, {6'h3F, 36'h0},
-                                dbg_cmp_cfg_value(`GHA_REQ_READ_SHARED, 4'hF, 4'h0, 4'h0, 0));
-    gha_tb.u_dbg.set_comparator(1, {EVENT2, 36'h0}, {6'h3F, 36'h0},
-                                dbg_cmp_cfg_value(`GHA_REQ_READ_SHARED, 4'hF, 4'h0, 4'h0, 0));
+    gha_tb.u_dbg.set_comparator(0, {EVENT1, 36'h0}, {6'h3F, 36'h0}, dbg_cmp_cfg_value(
+                                `GHA_REQ_READ_SHARED, 4'hF, 4'h0, 4'h0, 0));
+    gha_tb.u_dbg.set_comparator(1, {EVENT2, 36'h0}, {6'h3F, 36'h0}, dbg_cmp_cfg_value(
+                                `GHA_REQ_READ_SHARED, 4'hF, 4'h0, 4'h0, 0));
     gha_tb.u_dbg.program_example(0, 1, 1);
 
     for (int last = 5; last <= 10; last++) hit_case(last);

@@ -22,8 +22,13 @@ module gha_tb_test;
     gha_tb.u_dbg.send_pattern(offsets, tags, seen);
     foreach (seen[i]) begin
       if (seen[i] - seen[0] != offsets[i] - offsets[0]) begin
-        tb_error($sformatf("%s: request %0d reached the port at offset %0d, not %0d", name, i, seen[i] - seen[0],
-                           offsets[i] - offsets[0]));
+        tb_error($sformatf(
+                 "%s: request %0d reached the port at offset %0d, not %0d",
+                 name,
+                 i,
+                 seen[i] - seen[0],
+                 offsets[i] - offsets[0]
+                 ));
       end
     end
     wait_idle();
@@ -45,8 +50,12 @@ module gha_tb_test;
       if (entries.size() == 0 || !entries[entries.size()-1].bits[99]) begin
         tb_error($sformatf("%s: the last trace entry is not the trigger sample", name));
       end else if (entries[entries.size()-1].when != seen[seen.size()-1]) begin
-        tb_error($sformatf("%s: trigger sample of cycle %0d, the fifth Event2 was in cycle %0d", name,
-                           entries[entries.size()-1].when, seen[seen.size()-1]));
+        tb_error($sformatf(
+                 "%s: trigger sample of cycle %0d, the fifth Event2 was in cycle %0d",
+                 name,
+                 entries[entries.size()-1].when,
+                 seen[seen.size()-1]
+                 ));
       end else begin
         note($sformatf("%s: trigger on the Event2 of cycle t + %0d", name, seen[seen.size()-1] - seen[0]));
       end
@@ -73,10 +82,10 @@ module gha_tb_test;
     cfg.capacity = 1000;
     wait_ready();
     gha_tb.u_dbg.set_lane(0, `GHA_PRB_REQ_IN);
-    gha_tb.u_dbg.set_comparator(0, {EVENT1, 36'h0}, {6'h3F, 36'h0},
-                                dbg_cmp_cfg_value(`GHA_REQ_READ_SHARED, 4'hF, 4'h0, 4'h0, 0));
-    gha_tb.u_dbg.set_comparator(1, {EVENT2, 36'h0}, {6'h3F, 36'h0},
-                                dbg_cmp_cfg_value(`GHA_REQ_READ_SHARED, 4'hF, 4'h0, 4'h0, 0));
+    gha_tb.u_dbg.set_comparator(0, {EVENT1, 36'h0}, {6'h3F, 36'h0}, dbg_cmp_cfg_value(
+                                `GHA_REQ_READ_SHARED, 4'hF, 4'h0, 4'h0, 0));
+    gha_tb.u_dbg.set_comparator(1, {EVENT2, 36'h0}, {6'h3F, 36'h0}, dbg_cmp_cfg_value(
+                                `GHA_REQ_READ_SHARED, 4'hF, 4'h0, 4'h0, 0));
     gha_tb.u_dbg.program_example(0, 1, 0);
 
     // A fifth Event2 needs five samples after Event1, so t + 5 is the first

@@ -59,8 +59,8 @@ module gha_tb_test;
           while (!marked_since(first, second_mark)) @(gha_tb.u_dbg.sampled);
           gha_tb.u_dbg.read_at(REG_INT_RAW, last_mark(first) + delay - early, value);
           if (value[bit_index] !== !early) begin
-            tb_error($sformatf("%s: INT_RAW bit %0d is %b in cycle t + %0d", what, bit_index, value[bit_index],
-                               delay - early));
+            tb_error($sformatf(
+                     "%s: INT_RAW bit %0d is %b in cycle t + %0d", what, bit_index, value[bit_index], delay - early));
           end
         end
       join
@@ -107,8 +107,9 @@ module gha_tb_test;
     cleared = gha_tb.u_dbg.now();
     wait_cycles(8);
     if (irq_last_high(cleared) > cleared + 4) begin
-      tb_error($sformatf("%s: irq still high in cycle %0d, the clear completed in cycle %0d", what,
-                         irq_last_high(cleared), cleared));
+      tb_error(
+          $sformatf(
+          "%s: irq still high in cycle %0d, the clear completed in cycle %0d", what, irq_last_high(cleared), cleared));
     end
     gha_tb.u_dbg.read(REG_INT_RAW, value);
     if ((value & bits) != 0) tb_error($sformatf("%s: INT_RAW %h after clearing %h", what, value, bits));
@@ -145,8 +146,8 @@ module gha_tb_test;
       expect_equal($sformatf("INT_RAW debug bits, source %0d enabled", source), value & DEBUG_BITS, DEBUG_BITS);
       gha_tb.u_dbg.read(REG_INT_STATUS, value);
       expect_equal($sformatf("INT_STATUS, source %0d enabled", source), value, 32'h1 << source);
-      expect_irq($sformatf("source %0d", source), (source == INT_CHECKER_FAIL ? fail_at : trigger_at)
-                 + (source == INT_TRACE_DONE ? 7 : 6), first);
+      expect_irq($sformatf("source %0d", source),
+                 (source == INT_CHECKER_FAIL ? fail_at : trigger_at) + (source == INT_TRACE_DONE ? 7 : 6), first);
       clear_and_check($sformatf("source %0d", source), 32'h1 << source);
       if (irq_rise(gha_tb.u_dbg.now() - 2) >= 0) tb_error("irq high with its source cleared");
       gha_tb.u_dbg.write(REG_INT_STATUS, DEBUG_BITS);

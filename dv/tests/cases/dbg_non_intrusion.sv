@@ -2,9 +2,9 @@
 `include "gha_defs.vh"
 
 // Built with the second home, which gets every input of the first except
-// that its APB accesses are reads of ID. Traffic crowds a few snoop filter
-// sets so that victims are recalled, hits lines whose memory accesses fail,
-// and runs with credit and ready stalls. Meanwhile the engine stays armed
+// that its APB accesses are reads of ID. Random traffic hits lines whose
+// memory accesses fail and runs with credit and ready stalls, while reads
+// through one crowded set recall victims. Meanwhile the engine stays armed
 // on comparators that match, captures run back to back, and random writes
 // go to every debug register. The second home compares every port but
 // PRDATA in every cycle.
@@ -12,6 +12,8 @@ module gha_tb_test;
   import gha_tb_pkg::*;
 
   localparam int TRAFFIC_CYCLES = 20000;
+  // event counter 6 counts RECALL from reset
+  localparam logic [11:0] REG_EVC_LO_RECALL = 12'h264;
 
   line_t pool[$];
 
@@ -57,9 +59,10 @@ module gha_tb_test;
       case ($urandom % 10)
         0: begin
           gha_tb.u_dbg.read(REG_DBG_TRACE_STATUS, value);
-          if (value[2]) begin
+          // only stored entries are read, the rest hold no defined value
+          if (value[2] && (value[3] || value[26:16] != 0)) begin
             captures++;
-            gha_tb.u_dbg.write(REG_DBG_TRACE_RD_PTR, $urandom % DBG_DEPTH);
+            gha_tb.u_dbg.write(REG_DBG_TRACE_RD_PTR, $urandom % (value[3] ? DBG_DEPTH : int'(value[26:16])));
             for (int w = 0; w < 4; w++) gha_tb.u_dbg.read(reg_dbg_rd_data(w), value);
             gha_tb.u_dbg.write(REG_DBG_TRACE_CMD, 32'h1);
           end
@@ -81,21 +84,32 @@ module gha_tb_test;
     note($sformatf("debug activity: %0d captures read, %0d times TRIGGERED seen", captures, triggers));
   endtask
 
-  task automatic run();
+  // Reads one at a time through the lines of one snoop filter set, which
+  // no other traffic touches, so that every miss past the set's ways
+  // recalls a victim that no transaction holds.
+  task automatic recall_driver(ref bit stop);
     int ways;
+    int index;
+    ways  = (cfg.n_req > 4) ? 16 : 8;
+    index = 0;
+    while (!stop) begin
+      read_line(index % cfg.n_req, same_set_line(42'h20_0000, index % (3 * ways)));
+      index++;
+      wait_cycles(int'($urandom % 20));
+    end
+  endtask
+
+  task automatic run();
     bit stop;
-    ways = (cfg.n_req > 4) ? 16 : 8;
-    for (int set = 0; set < 2; set++) begin
-      for (int i = 0; i < ways + 4; i++) pool.push_back(same_set_line(42'h20_0000 + set * 7, i));
-    end
-    for (int i = 0; i < 40; i++) pool.push_back(42'h30_0000 + i * 3);
+    logic [31:0] recalls;
+    for (int i = 0; i < 60; i++) pool.push_back(42'h30_0000 + i * 3);
     for (int i = 0; i < 3; i++) begin
-      mem_read_err[pool[pool.size()-1-i]] = (i % 2) ? `GHA_AXI_RESP_DECERR : `GHA_AXI_RESP_SLVERR;
-      unchecked[pool[pool.size()-1-i]] = 1'b1;
+      mem_read_err[pool[i]] = (i % 2) ? `GHA_AXI_RESP_DECERR : `GHA_AXI_RESP_SLVERR;
+      unchecked[pool[i]] = 1'b1;
     end
-    mem_write_err[pool[pool.size()-4]] = `GHA_AXI_RESP_SLVERR;
-    unchecked[pool[pool.size()-4]] = 1'b1;
-    cfg.capacity = 20;
+    mem_write_err[pool[3]] = `GHA_AXI_RESP_SLVERR;
+    unchecked[pool[3]] = 1'b1;
+    cfg.capacity = 1000;
     cfg.home_in_stall_pct = 15;
     cfg.crd_stall_pct = 25;
     cfg.out_credits = 4;
@@ -105,12 +119,13 @@ module gha_tb_test;
     stop = 0;
     fork
       debug_activity(stop);
+      recall_driver(stop);
       begin
         for (int cycle_count = 0; cycle_count < TRAFFIC_CYCLES; cycle_count++) begin
           for (int r = 0; r < cfg.n_req; r++) begin
-            if (chance(15)) begin
+            if (chance(10)) begin
               line_t line;
-              line = pool[$urandom % pool.size()];
+              line = pool[$urandom%pool.size()];
               if (chance(8)) void'(caches[r].evict(line, 0));
               else if (chance(35)) void'(caches[r].store(line));
               else void'(caches[r].load(line));
@@ -122,6 +137,9 @@ module gha_tb_test;
       end
     join
     wait_idle();
+    gha_tb.u_apb.read(REG_EVC_LO_RECALL, recalls);
+    note($sformatf("victim recalls: %0d", recalls));
+    if (recalls == 0) tb_error("the traffic recalled no victim");
     finish_test();
     note($sformatf("ports compared with the second home in %0d cycles", gha_tb.u_twin.compared_cycles));
     if (gha_tb.u_twin.compared_cycles < TRAFFIC_CYCLES) tb_error("the second home was compared in too few cycles");

@@ -66,8 +66,11 @@ module gha_tb_test;
     gha_tb.u_dbg.check_run($sformatf("stop %0d cycles after the last sample", distance), first, 1, entries,
                            final_status);
     if (entries.size() == 0 || entries[entries.size()-1].when != last) begin
-      tb_error($sformatf("last entry of cycle %0d, the last request was on the port in cycle %0d",
-                         entries.size() > 0 ? entries[entries.size()-1].when : -1, last));
+      tb_error($sformatf(
+               "last entry of cycle %0d, the last request was on the port in cycle %0d",
+               entries.size() > 0 ? entries[entries.size()-1].when : -1,
+               last
+               ));
     end
   endtask
 
