@@ -1,7 +1,7 @@
 # Debug unit: its top-level tests on the small build, one after another, stopping at the first
 # failure. The debug unit's mutant rows run this target.
 BUILD_DIR ?= build
-DBG_UNIT_TESTS ?= dbg_registers dbg_internal_groups dbg_trace_latency dbg_trace dbg_random_programs
+DBG_UNIT_TESTS ?= dbg_registers dbg_internal_groups dbg_trace_latency dbg_events dbg_random_programs
 
 .PHONY: test-unit-dbg
 test-unit-dbg:
