@@ -68,7 +68,11 @@ Figures come from `make figures` (top-level testbench in the simulator, fixed se
 | the same with full caches (32 lines a cache, filter not full) | reported | 99.9% | 28.8% |
 | the same with full caches and a full snoop filter (every miss recalls a victim) | reported | 99.5% | 29.7% |
 | 16 ReadUnique to one line, worst latency in single handoffs | at most 16 | 15.24 (single handoff 21 cycles) | 4.24 |
+| trace capture, last sample to RUNNING low | fixed and documented | 6 cycles | 6 cycles |
 
+The test `dbg_non_intrusion` runs random traffic into two homes, one with the trigger engine armed and
+a capture running and one whose debug unit is never accessed, and finds every functional port
+identical in every cycle (21,908 cycles in the large build, 20,929 in the small one).
 The small build's R-channel figures are bounded by its 24 reads in flight against a 150-cycle memory.
 The hot-line figure uses a 4-cycle memory in its test, so that the first miss costs about one handoff.
 
@@ -77,16 +81,20 @@ The hot-line figure uses a 4-cycle memory in its test, so that the first miss co
 - `random_recall` (both builds) and `reset_mid_traffic` (large): the tracker chain checker fires when
   victim recalls are linked behind busy heads; the large `random_recall` run then forwards to a cache
   that no longer holds the line. Listed in `dv/known_issues.txt`.
-- `dbg_non_intrusion` (both builds) and `dbg_events`, `dbg_trace` and `dbg_random_programs` (large)
-  stop on the same tracker chain checker under their random traffic, and the large runs then hang.
-  The debug results compared before that point match the reference model, and the two homes of the
-  non-intrusion run showed no port difference before it stopped.
+- `dbg_events` and `dbg_random_programs` (large) and `dbg_trace` (small) stop on the same tracker
+  chain checker (an append that finds no tail) under their random traffic, and the runs then hang. The
+  debug results compared before that point match the reference model.
 - The domain-exit walk is not built (DomainExit is refused with an error).
 - The testbench builds under Verilator, but its runs there stop at reset on an event-counter checker
   assertion, so line and branch coverage is not measured yet.
 - The mutant rows of the ingress, egress and AXI units run against top-level tests and are not in CI
   yet: a trial run killed 6 of 8, and M11 (AXI read queue, needs AR backpressure in its test) and M23
   (ingress age promotion, which no top-level test programs) survived and need new tests.
+- The debug unit's mutant rows (M37 to M44) run against `test-unit-dbg`, the debug tests on the small
+  build, and are not in CI yet. A run killed 6 of 8. M42 and M43 survive because they only change the
+  reset value of a trace qualifier register and of a lane select stage, which no port can observe
+  (the qualifier is not used while QUAL is at its reset value 0, and the select is reloaded in the
+  first cycle after reset). They need an equivalence proof, and both allowed waivers are taken.
 - Coverage and formal targets are not in CI yet. `make formal` proves the FIFO, ingress order and
   credits and the filter's issue rules, but its ingress offer proof takes about 8 minutes, and the data
   buffer merge and tracker chain proofs are not written. Synthesis of the whole design has not been run.
