@@ -1,4 +1,4 @@
-// Pipeline and tracker probe groups on single requests with no contention
+// Pipeline and tracker probe groups and op events on single requests with no contention
 `include "gha_defs.vh"
 
 // Every run traces one group on lane 0 while one ReadShared goes through an
@@ -189,11 +189,60 @@ module gha_tb_test;
     note($sformatf("recall free: %0d trackers freed, %0d of them recalls", entries.size(), recalls));
   endtask
 
+  // OP_ISSUE and SF_MISS on a miss, with every sample stored: OP_ISSUE comes with every PIPE_ISSUE
+  // sample and SF_MISS in the S4 cycle of the miss, t + 4.
+  task automatic events_on_miss(int cache);
+    longint first;
+    longint seen;
+    logic [31:0] status;
+    dbg_entry_t entries[$];
+    line_t line;
+    int issues;
+    gha_tb.u_dbg.begin_stretch(first);
+    gha_tb.u_dbg.clear_program();
+    gha_tb.u_dbg.set_lane(0, `GHA_PRB_PIPE_ISSUE);
+    gha_tb.u_dbg.write(REG_DBG_TRIG_EVT, 32'(`GHA_EVT_OP_ISSUE) | (32'(`GHA_EVT_SF_MISS) << 8));
+    wait_cycles(8);
+    gha_tb.u_dbg.start_trace(0, 0, 4'b0000, 0);
+    wait_cycles(8);
+    line = fresh_line();
+    if (!caches[cache].load(line)) tb_error("cache refused the load of the event run");
+    wait_idle();
+    wait_cycles(20);
+    gha_tb.u_dbg.stop_trace();
+    gha_tb.u_dbg.wait_trace_done(200, status);
+    gha_tb.u_dbg.read_trace(entries, status);
+    seen = find_port(first, `GHA_PRB_REQ_IN, line, 7'h0, 4'h0);
+    if (seen < 0 || entries.size() == 0 || entries[0].when >= seen || entries[entries.size()-1].when <= seen + 4) begin
+      tb_error($sformatf("event run: request in cycle %0d, %0d entries", seen, entries.size()));
+      return;
+    end
+    issues = 0;
+    foreach (entries[i]) begin
+      logic [63:0] lane;
+      logic [1:0] evt;
+      lane = entries[i].bits[63:0];
+      evt = entries[i].bits[107:106];
+      if (evt[0] !== lane[`GHA_LANE_VALID]) begin
+        tb_error($sformatf("event run: sample %0d has OP_ISSUE %b and PIPE_ISSUE valid %b", entries[i].when, evt[0],
+                           lane[`GHA_LANE_VALID]));
+      end
+      issues += evt[0];
+      if (evt[1] !== (entries[i].when == seen + 4)) begin
+        tb_error($sformatf("event run: sample %0d has SF_MISS %b, the miss was at S4 in cycle %0d", entries[i].when,
+                           evt[1], seen + 4));
+      end
+    end
+    if (issues == 0 || entry_at(entries, seen + 1) == 64'h0) tb_error("event run: the request's issue was not seen");
+    note($sformatf("event run: %0d ops issued in %0d samples, request in cycle %0d", issues, entries.size(), seen));
+  endtask
+
   task automatic run();
     quiet_mesh(4);
     cfg.capacity = 1000;
     wait_ready();
     miss_and_hit(1, 2);
+    events_on_miss(1);
     recall_free(3);
   endtask
 
