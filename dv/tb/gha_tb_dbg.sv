@@ -335,6 +335,10 @@ module gha_tb_dbg;
     int oldest;
     int total;
     bit slverr;
+    bit traffic_was_on;
+    // random traffic pauses during the 8,192 reads, which keeps runs short
+    traffic_was_on = traffic_on;
+    traffic_on = 0;
     entries.delete();
     read_checked(REG_DBG_TRACE_STATUS, status, slverr, status_seen);
     oldest = status[3] ? int'(status[26:16]) : 0;
@@ -350,6 +354,7 @@ module gha_tb_dbg;
       entry.when = longint'(entry.bits[95:64]);
       entries.push_back(entry);
     end
+    traffic_on = traffic_was_on;
   endtask
 
   // A stretch of a test that the model checks: the engine disarmed, any

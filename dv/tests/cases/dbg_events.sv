@@ -18,14 +18,21 @@ module gha_tb_test;
   };
 
   task automatic run();
-    // A wide pool in the large build keeps same-line chains short, because
-    // long chains trip the tracker chain checker (a known issue).
-    cfg.line_pool = cfg.n_req > 4 ? 400 : 48;
+    // The traffic mix of the random_traffic test. Other mixes trip the
+    // tracker chain checker in the large build, a known issue that is not
+    // the debug unit's.
+    cfg.line_pool = 48;
     cfg.capacity = 12;
     cfg.traffic_pct = 25;
     cfg.pct_evict = 12;
-    cfg.home_in_stall_pct = 10;
-    cfg.crd_stall_pct = 10;
+    cfg.pct_io_write = 4;
+    cfg.pct_clean = 4;
+    cfg.home_in_stall_pct = 25;
+    cfg.crd_stall_pct = 25;
+    cfg.out_credits = 4;
+    cfg.snp_delay_max = 12;
+    gha_tb.u_axi.ready_stall_pct = 25;
+    gha_tb.u_axi.read_latency = 30;
     wait_ready();
     traffic_on = 1;
     foreach (EVENT_PAIRS[p]) begin

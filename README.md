@@ -64,6 +64,7 @@ Figures come from `make figures` (top-level testbench in the simulator, fixed se
 | the same with full caches (32 lines a cache, filter not full) | reported | 99.9% | 28.8% |
 | the same with full caches and a full snoop filter (every miss recalls a victim) | reported | 99.5% | 29.7% |
 | 16 ReadUnique to one line, worst latency in single handoffs | at most 16 | 15.24 (single handoff 21 cycles) | 4.24 |
+| trace trigger-to-stop latency, measured from the trigger sample's cycle | fixed and documented (6 cycles) | 6 cycles | 6 cycles |
 
 The small build's R-channel figures are bounded by its 24 reads in flight against a 150-cycle memory.
 The hot-line figure uses a 4-cycle memory in its test, so that the first miss costs about one handoff.
@@ -73,8 +74,9 @@ The hot-line figure uses a 4-cycle memory in its test, so that the first miss co
 - `random_recall` (both builds) and `reset_mid_traffic` (large): the tracker chain checker fires when
   victim recalls are linked behind busy heads; the large `random_recall` run then forwards to a cache
   that no longer holds the line. Listed in `dv/known_issues.txt`.
-- The debug unit is not built, so the trigger and trace requirements and the cycle-identity check
-  with triggers armed are not met.
+- `dbg_events` and `dbg_random_programs` (both builds): the trigger engine sees the DAT_SENT event one sample
+  after the data beat on `m_dat`, where the specification puts it in the beat's own sample. Listed in
+  `dv/known_issues.txt`.
 - The domain-exit walk is not built (DomainExit is refused with an error).
 - The testbench builds under Verilator, but its runs there stop at reset on an event-counter checker
   assertion, so line and branch coverage is not measured yet.
