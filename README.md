@@ -74,8 +74,8 @@ The hot-line figure uses a 4-cycle memory in its test, so that the first miss co
 - `random_recall` (both builds) and `reset_mid_traffic` (large): the tracker chain checker fires when
   victim recalls are linked behind busy heads; the large `random_recall` run then forwards to a cache
   that no longer holds the line. Listed in `dv/known_issues.txt`.
-- `dbg_events` and `dbg_random_programs` (both builds): the trigger engine sees the DAT_SENT event one sample
-  after the data beat on `m_dat`, where the specification puts it in the beat's own sample. Listed in
+- `dbg_events` and `dbg_random_programs` (both builds): the trigger engine sees the DAT_SENT event only on
+  beat 1 of a CompData on `m_dat`, where the specification counts every beat in its own sample. Listed in
   `dv/known_issues.txt`.
 - The domain-exit walk is not built (DomainExit is refused with an error).
 - The testbench builds under Verilator, but its runs there stop at reset on an event-counter checker
