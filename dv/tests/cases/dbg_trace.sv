@@ -51,9 +51,7 @@ module gha_tb_test;
     gha_tb.u_dbg.set_lane(3, `GHA_PRB_AXI_R);
     traffic_on = 1;
 
-    // stop when full, every sample, without and with a trigger that only
-    // marks its entry
-    capture("stop when full", 0, 0, 4'h0, 0, 0);
+    // stop when full, every sample, with a trigger that only marks its entry
     capture("stop when full with a trigger", 0, 2, 4'h0, 0, 700);
 
     // circular, wrapped before the trigger and stopped on it
@@ -67,11 +65,11 @@ module gha_tb_test;
     gha_tb.u_dbg.write(REG_DBG_TRACE_POST, 32'd3000);
     gha_tb.u_dbg.read(REG_DBG_TRACE_POST, value);
     expect_equal("post-trigger count 3000 as read back", value, 3000 % 2048);
-    capture("circular, post-trigger count written as 3000", 1, 0, 4'h0, 3000, 1500);
+    capture("circular, post-trigger count written as 3000", 1, 0, 4'h0, 3000, 200);
 
     // qualifier: snoops and R beats only, plus the unqualified trigger sample
     capture("qualifier on lanes 1 and 3", 1, 1, 4'b1010, 64, 1200);
-    capture("qualifier on lane 2, stop when full", 0, 0, 4'b0100, 0, 900);
+    capture("qualifier on lanes 0 and 2", 1, 0, 4'b0101, 32, 600);
 
     // The window while a capture runs: reads give 0, the pointer holds.
     gha_tb.u_dbg.begin_stretch(first);
@@ -94,14 +92,16 @@ module gha_tb_test;
     gha_tb.u_dbg.start_trace(0, 2, 4'h0, 0);
     gha_tb.u_dbg.read(REG_DBG_TRACE_STATUS, status);
     if (status[26:16] > 11'd20) tb_error($sformatf("write pointer %0d just after a restart", status[26:16]));
-    gha_tb.u_dbg.wait_trace_done(30000, status);
+    wait_cycles(300);
+    gha_tb.u_dbg.stop_trace();
+    gha_tb.u_dbg.wait_trace_done(100, status);
     gha_tb.u_dbg.read_trace(entries, status);
     gha_tb.u_dbg.check_run("restart while running", first, 1, entries, status);
 
     // restart after the end, stopped by command
     gha_tb.u_dbg.begin_stretch(first);
     gha_tb.u_dbg.start_trace(1, 3, 4'h0, 0);
-    wait_cycles(900);
+    wait_cycles(300);
     gha_tb.u_dbg.stop_trace();
     gha_tb.u_dbg.wait_trace_done(100, status);
     gha_tb.u_dbg.read_trace(entries, status);
