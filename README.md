@@ -68,7 +68,7 @@ Figures come from `make figures` (top-level testbench in the simulator, fixed se
 | the same with full caches (32 lines a cache, filter not full) | reported | 99.9% | 28.8% |
 | the same with full caches and a full snoop filter (every miss recalls a victim) | reported | 99.5% | 29.7% |
 | 16 ReadUnique to one line, worst latency in single handoffs | at most 16 | 15.24 (single handoff 21 cycles) | 4.24 |
-| trace capture, last sample to RUNNING low | fixed and documented | 6 cycles | 6 cycles |
+| trace trigger-to-stop latency, measured from the trigger sample's cycle | fixed and documented (6 cycles) | 6 cycles | 6 cycles |
 
 The test `dbg_non_intrusion` runs random traffic into two homes, one with the trigger engine armed and
 a capture running and one whose debug unit is never accessed, and finds every functional port
