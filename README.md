@@ -78,9 +78,6 @@ The hot-line figure uses a 4-cycle memory in its test, so that the first miss co
 
 ## Known issues
 
-- `random_recall` (both builds) and `reset_mid_traffic` (large): the tracker chain checker fires when
-  victim recalls are linked behind busy heads; the large `random_recall` run then forwards to a cache
-  that no longer holds the line. Listed in `dv/known_issues.txt`.
 - `dbg_events` and `dbg_random_programs` (large) and `dbg_trace` (small) stop on the same tracker
   chain checker (an append that finds no tail) under their random traffic, and the runs then hang. The
   debug results compared before that point match the reference model.
