@@ -78,9 +78,6 @@ The hot-line figure uses a 4-cycle memory in its test, so that the first miss co
 
 ## Known issues
 
-- `dbg_events` and `dbg_random_programs` (large) and `dbg_trace` (small) stop on the same tracker
-  chain checker (an append that finds no tail) under their random traffic, and the runs then hang. The
-  debug results compared before that point match the reference model.
 - The domain-exit walk is not built (DomainExit is refused with an error).
 - The testbench builds under Verilator, but its runs there stop at reset on an event-counter checker
   assertion, so line and branch coverage is not measured yet.
