@@ -14,10 +14,12 @@ DV_TB_FILES = $(addprefix $(DV_TB_DIR)/, \
 	gha_tb_mesh_port.sv \
 	gha_tb_axi_mem.sv \
 	gha_tb_apb_master.sv \
+	gha_tb_dbg.sv \
+	gha_tb_twin.sv \
 	gha_tb.sv)
 
 DV_TESTS = $(sort $(basename $(notdir $(wildcard $(DV_CASE_DIR)/*.sv))))
-DV_FIGURE_TESTS = latency_figure throughput_cold throughput_full throughput_full_sf hot_line
+DV_FIGURE_TESTS = latency_figure throughput_cold throughput_full throughput_full_sf hot_line dbg_trace_latency
 DV_RANDOM_INIT_TESTS = random_init
 
 # fixed seed of each test; tests not listed run with seed 1
@@ -30,7 +32,14 @@ DV_SEED_axi_backpressure = 59
 DV_SEED_axi_backpressure_pool = 59
 DV_SEED_what_if_traffic = 61
 DV_SEED_hot_line_mixed = 67
+DV_SEED_dbg_random_programs = 61
+DV_SEED_dbg_trace = 67
+DV_SEED_dbg_non_intrusion = 71
+DV_SEED_dbg_events = 73
 dv_seed = $(or $(DV_SEED_$(1)),1)
+
+# testbench defines of a test: the second home of the cycle-identity check
+DV_DEFINES_dbg_non_intrusion = GHA_TB_TWIN
 
 # tests that run on several fixed seeds, each its own result (TEST.seedN)
 DV_SEEDS_random_recall = 37 1 2 3 4 5 6 7 8 9
@@ -43,6 +52,7 @@ SEED ?= $(call dv_seed,$(TEST))
 dv_sim = $(SIM) $(SIM_INCDIR) rtl/include $(SIM_INCDIR) $(DV_TB_DIR) \
 	$(SIM_FILELIST) rtl/gha_$(1).f $(DV_TB_FILES) $(DV_CASE_DIR)/$(2).sv \
 	$(if $(filter $(2),$(DV_RANDOM_INIT_TESTS)),$(call SIM_RANDOM_INIT,$(3),gha_top)) \
+	$(addprefix $(SIM_DEFINE),$(DV_DEFINES_$(2))) \
 	$(SIM_TOP) gha_tb $(SIM_SEED) $(3)
 
 dv_results = $(if $(DV_SEEDS_$(2)),$(foreach s,$(DV_SEEDS_$(2)),$(DV_OUT)/$(1)/$(2).seed$(s).result),$(DV_OUT)/$(1)/$(2).result)

@@ -1258,6 +1258,18 @@ module gha_top #(
       .hwm_egr_queue(hwm_egr_queue)
   );
 
+  // debug unit register port and interrupt sources
+  wire dbg_reg_read;
+  wire dbg_reg_write;
+  wire [8:0] dbg_reg_addr;
+  wire [31:0] dbg_reg_wdata;
+  wire [3:0] dbg_reg_strb;
+  wire [31:0] dbg_reg_rdata;
+  wire dbg_reg_mapped;
+  wire dbg_int_trigger;
+  wire dbg_int_fail;
+  wire dbg_int_done;
+
   // APB4 registers, error log and overrides
   gha_regs #(
       .N_REQ(N_REQ),
@@ -1307,7 +1319,138 @@ module gha_top #(
       .hwm_occupancy(hwm_occupancy),
       .hwm_rd_inflight(hwm_rd_inflight),
       .hwm_snp_queue(hwm_snp_queue),
-      .hwm_egr_queue(hwm_egr_queue)
+      .hwm_egr_queue(hwm_egr_queue),
+      .dbg_reg_read(dbg_reg_read),
+      .dbg_reg_write(dbg_reg_write),
+      .dbg_reg_addr(dbg_reg_addr),
+      .dbg_reg_wdata(dbg_reg_wdata),
+      .dbg_reg_strb(dbg_reg_strb),
+      .dbg_reg_rdata(dbg_reg_rdata),
+      .dbg_reg_mapped(dbg_reg_mapped),
+      .dbg_int_trigger(dbg_int_trigger),
+      .dbg_int_fail(dbg_int_fail),
+      .dbg_int_done(dbg_int_done)
+  );
+
+  // debug probe, trigger and trace
+  gha_dbg #(
+      .N_REQ(N_REQ),
+      .N_TRK(N_TRK),
+      .SF_WAYS(SF_WAYS)
+  ) u_dbg (
+      .clk(clk),
+      .rst_n(rst_n),
+      .dbg_reg_read(dbg_reg_read),
+      .dbg_reg_write(dbg_reg_write),
+      .dbg_reg_addr(dbg_reg_addr),
+      .dbg_reg_wdata(dbg_reg_wdata),
+      .dbg_reg_strb(dbg_reg_strb),
+      .dbg_reg_rdata(dbg_reg_rdata),
+      .dbg_reg_mapped(dbg_reg_mapped),
+      .int_trigger(dbg_int_trigger),
+      .int_fail(dbg_int_fail),
+      .int_done(dbg_int_done),
+      .s_req_valid(s_req_valid),
+      .s_req_opcode(s_req_opcode),
+      .s_req_src(s_req_src),
+      .s_req_qos(s_req_qos),
+      .s_req_line(s_req_addr[`GHA_ADDR_W-1:`GHA_OFFSET_W]),
+      .m_snp_valid(m_snp_valid),
+      .m_snp_opcode(m_snp_opcode),
+      .m_snp_tgt(m_snp_tgt),
+      .m_snp_htid(m_snp_htid),
+      .m_snp_line(m_snp_addr[`GHA_ADDR_W-1:`GHA_OFFSET_W]),
+      .m_snp_fwd_id(m_snp_fwd_id),
+      .m_snp_ack_to_req(m_snp_ack_to_req),
+      .s_rsp_valid(s_rsp_valid),
+      .s_rsp_opcode(s_rsp_opcode),
+      .s_rsp_src(s_rsp_src),
+      .s_rsp_htid(s_rsp_htid),
+      .s_rsp_state(s_rsp_state),
+      .s_rsp_with_data(s_rsp_with_data),
+      .s_rsp_pass_dirty(s_rsp_pass_dirty),
+      .s_rsp_from_buf(s_rsp_from_buf),
+      .m_rsp_valid(m_rsp_valid),
+      .m_rsp_opcode(m_rsp_opcode),
+      .m_rsp_tgt(m_rsp_tgt),
+      .m_rsp_htid(m_rsp_htid),
+      .m_rsp_state(m_rsp_state),
+      .m_rsp_fwd(m_rsp_fwd),
+      .m_rsp_err(m_rsp_err),
+      .s_dat_valid(s_dat_valid),
+      .s_dat_opcode(s_dat_opcode),
+      .s_dat_src(s_dat_src),
+      .s_dat_htid(s_dat_htid),
+      .s_dat_beat(s_dat_beat),
+      .s_dat_poison(s_dat_poison),
+      .m_dat_valid(m_dat_valid),
+      .m_dat_opcode(m_dat_opcode),
+      .m_dat_tgt(m_dat_tgt),
+      .m_dat_htid(m_dat_htid),
+      .m_dat_beat(m_dat_beat),
+      .m_dat_poison(m_dat_poison),
+      .m_dat_state(m_dat_state),
+      .m_axi_arvalid(m_axi_arvalid),
+      .m_axi_arready(m_axi_arready),
+      .m_axi_arid(m_axi_arid),
+      .m_axi_ar_line(m_axi_araddr[`GHA_ADDR_W-1:`GHA_OFFSET_W]),
+      .m_axi_rvalid(m_axi_rvalid),
+      .m_axi_rready(m_axi_rready),
+      .m_axi_rid(m_axi_rid),
+      .m_axi_rresp(m_axi_rresp),
+      .m_axi_rlast(m_axi_rlast),
+      .m_axi_awvalid(m_axi_awvalid),
+      .m_axi_awready(m_axi_awready),
+      .m_axi_awid(m_axi_awid),
+      .m_axi_aw_line(m_axi_awaddr[`GHA_ADDR_W-1:`GHA_OFFSET_W]),
+      .m_axi_bvalid(m_axi_bvalid),
+      .m_axi_bready(m_axi_bready),
+      .m_axi_bid(m_axi_bid),
+      .m_axi_bresp(m_axi_bresp),
+      .new_grant(new_grant),
+      .new_src(new_src),
+      .new_line(new_line),
+      .hf_grant(hf_grant),
+      .hf_type(hf_type),
+      .hf_trk(hf_trk),
+      .hf_line(hf_line),
+      .wake_grant(wake_grant),
+      .wake_trk(wake_trk),
+      .wake_line(wake_line),
+      .bi_grant(bi_grant),
+      .bi_type(bi_type),
+      .bi_trk(bi_trk),
+      .bi_line(bi_line),
+      .s2_valid(s2_valid),
+      .s2_type(s2_type),
+      .s2_alloc_trk(s2_alloc_trk),
+      .s2_opcode(s2_opcode),
+      .s2_src(s2_src),
+      .s2_line(s2_line),
+      .s3_chained(s3_chained),
+      .rc_alloc(rc_alloc),
+      .rc_trk(rc_trk),
+      .free_valid(slot_clear_valid),
+      .free_trk(slot_clear_trk),
+      .s5_valid(s5_valid),
+      .s5_type(s5_type),
+      .s5_trk(s5_trk),
+      .s5_line(s5_line),
+      .s5_hit(s5_hit),
+      .s5_hit_way(s5_hit_way),
+      .s5_way_valid(s5_way_valid),
+      .s5_way(s5_way),
+      .s5_a_opcode(s5_a_opcode),
+      .s5_a_src(s5_a_src),
+      .s5_b_opcode(s5_b_opcode),
+      .s5_b_src(s5_b_src),
+      .ecc_corr_valid(ecc_corr_valid),
+      .ecc_uncorr_valid(ecc_uncorr_valid),
+      .upd_valid(upd_valid),
+      .upd_trk(upd_trk),
+      .sj_valid(sj_valid),
+      .ar_valid(ar_valid),
+      .events(events)
   );
 
 endmodule
