@@ -71,9 +71,6 @@ The hot-line figure uses a 4-cycle memory in its test, so that the first miss co
 
 ## Known issues
 
-- `random_recall` (both builds) and `reset_mid_traffic` (large): the tracker chain checker fires when
-  victim recalls are linked behind busy heads; the large `random_recall` run then forwards to a cache
-  that no longer holds the line. Listed in `dv/known_issues.txt`.
 - `dbg_events` and `dbg_random_programs` (both builds): the trigger engine sees the DAT_SENT event only on
   beat 1 of a CompData on `m_dat`, where the specification counts every beat in its own sample. Listed in
   `dv/known_issues.txt`.
