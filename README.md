@@ -48,9 +48,13 @@ versions are listed in `tools/README.rst`.
 - AXI4 master with tracker-index IDs and the read limit; poisoned data and logged errors on SLVERR and
   DECERR. APB4 registers, error log, interrupt, what-if overrides, ECC injection, event counters and
   high-water marks.
+- Debug unit that only observes: four 64-bit probe lanes over 15 groups from the ports, the pipeline
+  and the trackers, four masked comparators, an 8-state trigger engine with two 32-bit counters, and
+  a 2,048 x 128 trace buffer (stop when full, or circular with a post-trigger count) whose capture
+  ends exactly 6 cycles after its last sample.
 
-Not built in this release: the debug unit (probe network, trigger engine, trace buffer) and the
-domain-exit walk. DomainExit is answered with a protocol-error Comp and logged.
+Not built in this release: the domain-exit walk. DomainExit is answered with a protocol-error Comp
+and logged.
 
 ## Measured results
 
@@ -66,6 +70,9 @@ Figures come from `make figures` (top-level testbench in the simulator, fixed se
 | 16 ReadUnique to one line, worst latency in single handoffs | at most 16 | 15.24 (single handoff 21 cycles) | 4.24 |
 | trace trigger-to-stop latency, measured from the trigger sample's cycle | fixed and documented (6 cycles) | 6 cycles | 6 cycles |
 
+The test `dbg_non_intrusion` runs random traffic into two homes, one with the trigger engine armed and
+a capture running and one whose debug unit is never accessed, and finds every functional port
+identical in every cycle (21,908 cycles in the large build, 20,929 in the small one).
 The small build's R-channel figures are bounded by its 24 reads in flight against a 150-cycle memory.
 The hot-line figure uses a 4-cycle memory in its test, so that the first miss costs about one handoff.
 
@@ -80,6 +87,11 @@ The hot-line figure uses a 4-cycle memory in its test, so that the first miss co
 - The mutant rows of the ingress, egress and AXI units run against top-level tests and are not in CI
   yet: a trial run killed 6 of 8, and M11 (AXI read queue, needs AR backpressure in its test) and M23
   (ingress age promotion, which no top-level test programs) survived and need new tests.
+- The debug unit's mutant rows (M37 to M44) run against `test-unit-dbg`, the debug tests on the small
+  build, and are not in CI yet. A run killed 6 of 8. M42 and M43 survive because they only change the
+  reset value of a trace qualifier register and of a lane select stage, which no port can observe
+  (the qualifier is not used while QUAL is at its reset value 0, and the select is reloaded in the
+  first cycle after reset). They need an equivalence proof, and both allowed waivers are taken.
 - Coverage and formal targets are not in CI yet. `make formal` proves the FIFO, ingress order and
   credits and the filter's issue rules, but its ingress offer proof takes about 8 minutes, and the data
   buffer merge and tracker chain proofs are not written. Synthesis of the whole design has not been run.
