@@ -78,9 +78,6 @@ The hot-line figure uses a 4-cycle memory in its test, so that the first miss co
 
 ## Known issues
 
-- `dbg_events` and `dbg_random_programs` (both builds): the trigger engine sees the DAT_SENT event only on
-  beat 1 of a CompData on `m_dat`, where the specification counts every beat in its own sample. Listed in
-  `dv/known_issues.txt`.
 - The domain-exit walk is not built (DomainExit is refused with an error).
 - The testbench builds under Verilator, but its runs there stop at reset on an event-counter checker
   assertion, so line and branch coverage is not measured yet.
