@@ -196,7 +196,7 @@ A reset in mid-traffic loses every transaction in flight. The caches, the mesh a
 Flow control
 ------------
 
-Request credits belong to each requester. When requester r enters the domain, the home returns four request credits to it by pulsing ``s_req_crd_rtn[r]`` once a cycle for four cycles. A requester spends one credit on each request, and the home returns it with one more pulse when that request leaves its buffer. A request from a requester that is not online is dropped and logged (class REQ_OFFLINE), and so is a request from an online requester that holds no credit (class REQ_CREDIT). Neither returns a credit. A source id at or above N_REQ is never online. The credit throttle (register WI_THROTTLE) can hold a requester below four credits.
+Request credits belong to each requester. When requester r enters the domain, the home returns four request credits to it by pulsing ``s_req_crd_rtn[r]`` once a cycle for four cycles. A requester spends one credit on each request, and the home returns it with one more pulse when that request leaves its buffer. A request from a requester that is not online, or from one whose DomainExit has been accepted, is dropped and logged (class REQ_OFFLINE), and so is a request from an online requester that holds no credit (class REQ_CREDIT). Neither returns a credit. A source id at or above N_REQ is never online. The credit throttle (register WI_THROTTLE) can hold a requester below four credits.
 
 The home grants the mesh 8 response credits and 8 data credits after the reset sweep, and returns one credit of a class for each flit of that class it takes. It takes one response and one data flit every cycle whatever its internal state, so responses and data always sink. A flit sent without a credit is a protocol violation with an undefined result.
 
@@ -205,7 +205,7 @@ The home's outbound credit counters (snoop, response and data) start at 0 after 
 Coherence domain
 ~~~~~~~~~~~~~~~~
 
-A requester is online while its ``dom_ack`` bit is high. It enters the domain by raising ``dom_req[r]``. After the reset sweep, a rising ``dom_req[r]``, or one that is already high when the sweep ends, raises ``dom_ack[r]`` within 4 cycles and returns the four request credits. The first credit pulse comes no earlier than the cycle in which ``dom_ack[r]`` rises. The home snoops only online requesters. A requester leaves with DomainExit (see that section), and it may lower ``dom_req[r]`` only after ``dom_ack[r]`` has fallen. A ``dom_req`` that falls earlier is ignored, and ``dom_ack`` stays high.
+A requester is online while its ``dom_ack`` bit is high. It enters the domain by raising ``dom_req[r]``. After the reset sweep, a rising ``dom_req[r]``, or one that is already high when the sweep ends, raises ``dom_ack[r]`` within 4 cycles and returns the four request credits. The first credit pulse comes no earlier than the cycle in which ``dom_ack[r]`` rises. The home snoops only online requesters. A requester leaves with DomainExit (see that section), and it may lower ``dom_req[r]`` only after ``dom_ack[r]`` has fallen. A ``dom_req`` that falls earlier is ignored, and ``dom_ack`` stays high until the exit ends. After an exit the requester enters again only when ``dom_req[r]`` has been low for at least one cycle and rises, and it then gets ``dom_ack[r]`` and four credits as for a first entry.
 
 Messages
 --------
@@ -250,7 +250,7 @@ Request opcodes 0xA to 0xF are illegal, and so are the unused snoop and response
 Identifiers
 ~~~~~~~~~~~
 
-The requester's transaction id (``txn_id``) is chosen by the requester and returned unchanged in every Comp, DBIDResp, CompStale, CompData, FwdData and InvAck for that request. The home does not check it. The home transaction id (HTID) is the index of the tracker that serves the transaction, 0 to N_TRK - 1. Every snoop, Comp, DBIDResp, CompStale and CompData carries it, and every SnpResp, SnpRespData, CompAck and WrData sent for that transaction must return it. An HTID names one transaction from its first message to its last, and the home reuses it afterwards. HTIDs 0 to N_REQ - 1 are each requester's reserved tracker, N_REQ to N_REQ + 3 belong to victim recalls, and the rest form the shared pool.
+The requester's transaction id (``txn_id``) is chosen by the requester and returned unchanged in every Comp, DBIDResp, CompStale, CompData, FwdData and InvAck for that request. The home does not check it. The home transaction id (HTID) is the index of the tracker that serves the transaction, 0 to N_TRK - 1. Every snoop, Comp, DBIDResp, CompStale and CompData carries it, and every SnpResp, SnpRespData, CompAck and WrData sent for that transaction must return it. An HTID names one transaction from its first message to its last, and the home reuses it afterwards. HTIDs 0 to N_REQ - 1 are each requester's reserved tracker, N_REQ to N_REQ + 3 belong to recalls (victim recalls and the recalls of the exit walk), and the rest form the shared pool.
 
 Fields of each message
 ~~~~~~~~~~~~~~~~~~~~~~
@@ -405,6 +405,7 @@ Event                                               Seen at the ports           
 read from the recorded owner                        Comp with err PROTOCOL                                           READ_FROM_OWNER
 illegal request opcode                              Comp with err PROTOCOL                                           ILLEGAL_OPCODE
 request from a requester that is not online         dropped, no credit returned                                      REQ_OFFLINE
+request after the requester's DomainExit            dropped, no credit returned                                      REQ_OFFLINE
 request beyond the requester's credits              dropped, no credit returned                                      REQ_CREDIT
 unexpected response or data                         dropped, credit returned                                         UNEXPECTED_RSP, UNEXPECTED_DAT
 AXI read error (SLVERR or DECERR on either R beat)  both CompData beats poisoned with err DATA                       AXI_READ
@@ -420,12 +421,20 @@ Domain exit
 
 A requester leaves the domain in four steps.
 
-1. It writes back or evicts every E, M and O line it holds (rule 6) and then sends DomainExit as its last request. The home returns no more request credits to it and sets its bit in DOM_EXIT.
-2. The home walks every set of the snoop filter alongside normal traffic. Each line that still shows the requester's bit gets a recall that sends SnpCleanInv to that requester alone, with its answer to the home, writes any dirty data to memory and removes the bit (and the ownership if it was the owner).
-3. A write that sets the requester's bit while the exit runs starts another pass of the walk. The exit ends when a pass finds no such line and no transaction in progress names the requester as requester or snoop target.
-4. The home then sends Comp for the DomainExit, clears the DOM_EXIT bit and lowers ``dom_ack``. The requester lowers ``dom_req`` and is offline until it enters again with an empty cache.
+1. It writes back or evicts every E, M and O line it holds (rule 6) and then sends DomainExit as its last request. DomainExit needs a credit like any request. From the cycle after it is accepted on ``s_req``, the home returns no more request credits to the requester, not even for its requests still buffered, and DOM_EXIT bit r is set. Any later request from the requester, a second DomainExit included, is dropped and logged as REQ_OFFLINE and returns no credit.
+2. The home walks every set of the snoop filter alongside normal traffic. Each line that shows the requester's bit gets a recall, a transaction with an HTID from the recall or shared pool. The recall sends SnpCleanInv to the requester alone, with its answer to the home, writes any dirty data to memory as a full line, and then removes the requester's bit from the entry, and the ownership if the requester was the owner. The other holders keep their copies. A recall of a line with a transaction in progress is ordered directly behind that transaction and ahead of any request waiting for the line, as for a busy victim, and it sends no snoop when the line no longer shows the requester's bit by its turn. The walk waits for a free tracker rather than skip a line.
+3. A pass that finds a line is followed by another pass, and so is a pass during which a snoop filter write left the requester's bit set in an entry. The exit ends when a pass finds no line, every request that the requester sent before DomainExit has ended, and every recall of the walk has ended.
+4. The home then stops snooping the requester, broadcasts included, and waits until every transaction that was in progress at that moment has ended, so that no transaction still names the requester as a snoop target. It then lowers ``dom_ack[r]`` and clears DOM_EXIT bit r in the same cycle, and sends Comp for the DomainExit after that (state I, ``ack_cnt`` 0, ``err`` OK, the HTID of the tracker that took the DomainExit). The requester sends nothing in reply. It lowers ``dom_req`` and is offline until it enters again with an empty cache.
 
-The exit walk is not built in this release. DomainExit is answered at once with Comp and err PROTOCOL and logged as class ILLEGAL_OPCODE, the requester receives no more request credits, and ``dom_ack`` stays high. Tests send DomainExit only to check that answer.
+A requester that is offline when it sends DomainExit is refused like any other request from it (REQ_OFFLINE).
+
+A wildcard way met by the walk may hide a line of the requester, so the walk recalls it by broadcast. It rebuilds the line from the way's stored tag and serves it like a request that meets an uncorrectable entry: SnpCleanInv to every online requester, the exiting one included, with acks to home, and any dirty data written to memory. The way stays a wildcard, and it does not count as a line found by the pass. When the double-bit error hit the tag itself, the rebuilt line is not the one the way held, and only rule 6 protects that line's data.
+
+Exits run one at a time, in the order in which their DomainExit messages were accepted. A second exiting requester gets its DOM_EXIT bit and loses its credits at once, and its walk starts when the first exit has ended. The walk does not depend on WI_WAY_DISABLE, because it reads every way, and WI_SNOOP does not change the recalls of the walk, because they send no SnpInv. Forced broadcasts of other transactions still reach an exiting requester until step 4.
+
+A pass reads the sets in order from set 0 and uses issue slots that no other op takes, and at least one slot in four while other ops wait. With no other traffic a pass takes about SF_SETS cycles, so an exit with nothing to recall ends a little over SF_SETS cycles after its DomainExit.
+
+A reset during an exit ends it. The requester is offline after the reset and enters again as after any reset.
 
 Ordering
 --------
@@ -585,7 +594,7 @@ ERR_ADDR_HI  9:0    LINE       RO      line address bits 41:32
 ERR_COUNT    31:0   COUNT      RO      error events counted
 ===========  =====  =========  ======  ========================================================================================================
 
-A field that does not apply to a class is captured as 0. The requester of a memory access made for a victim recall is captured as 0.
+A field that does not apply to a class is captured as 0. The requester of a memory access made for a victim recall is captured as 0, and that of a walk recall is the exiting requester.
 
 =====  ================  ========================================================  ====================================
 Class  Name              Event                                                     Fields captured
@@ -594,9 +603,9 @@ Class  Name              Event                                                  
 0x2    SF_UNCORRECTABLE  double-bit error in a way read by an op                   SET, WAY, SYNDROME
 0x3    AXI_READ          R beat with SLVERR or DECERR                              REQ, LINE
 0x4    AXI_WRITE         B with SLVERR or DECERR                                   REQ, LINE
-0x5    REQ_OFFLINE       request from a requester that is not online               REQ, LINE
+0x5    REQ_OFFLINE       request from a requester not online or after DomainExit   REQ, LINE
 0x6    REQ_CREDIT        request from an online requester holding no credit        REQ, LINE
-0x7    ILLEGAL_OPCODE    request opcode 0xA to 0xF, or DomainExit in this release  REQ, LINE
+0x7    ILLEGAL_OPCODE    request opcode 0xA to 0xF                                 REQ, LINE
 0x8    READ_FROM_OWNER   ReadShared or ReadUnique from the recorded owner          REQ, LINE
 0x9    UNEXPECTED_RSP    response that no tracker expects                          REQ (the source), LINE not specified
 0xA    UNEXPECTED_DAT    data beat that no tracker expects                         REQ (the source), LINE not specified
@@ -660,7 +669,7 @@ The inversion is applied to the next write of row SET by an op (the reset sweep 
 Domain state
 ~~~~~~~~~~~~
 
-DOM_ONLINE bits 15:0 mirror ``dom_ack``. DOM_EXIT bit r is set while requester r has a DomainExit in progress.
+DOM_ONLINE bits 15:0 mirror ``dom_ack``. DOM_EXIT bit r is set from the cycle after requester r's DomainExit is accepted until the cycle in which ``dom_ack[r]`` falls.
 
 High-water marks
 ~~~~~~~~~~~~~~~~
@@ -690,7 +699,7 @@ Event  Name               Counted in a cycle with
 3      SF_HIT             a lookup that finds its line in a good way
 4      SF_MISS            a lookup that finds no good way holding its line
 5      SF_VICTIM          a victim way chosen for a miss
-6      RECALL             a victim recall started
+6      RECALL             a victim recall or a walk recall started
 7      CHAIN_APPEND       a request appended to a same-line chain
 8      HANDOFF            a handoff op issued
 9      SNP_SENT           a flit on ``m_snp``
