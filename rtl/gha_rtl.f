@@ -12,6 +12,7 @@ rtl/core/gha_ingress.v
 rtl/core/gha_sf_issue.v
 rtl/core/gha_sf_lookup.v
 rtl/core/gha_sf_victim.v
+rtl/core/gha_sf_walk.v
 rtl/core/gha_sf.v
 rtl/core/gha_trk_alloc.v
 rtl/core/gha_trk_chain.v
@@ -24,6 +25,7 @@ rtl/core/gha_dec_table.v
 rtl/core/gha_dec.v
 rtl/core/gha_snp.v
 rtl/core/gha_bie.v
+rtl/core/gha_bie_walk.v
 rtl/core/gha_dbuf.v
 rtl/core/gha_axi.v
 rtl/core/gha_egr.v

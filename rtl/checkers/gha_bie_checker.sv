@@ -18,6 +18,7 @@ module gha_bie_checker #(
     input wire sweep_done,
     input wire [N_REQ-1:0] dom_ack,
     input wire [N_REQ-1:0] dom_req,
+    input wire [N_REQ-1:0] exit_done,
     input wire [N_REQ-1:0] credit_grant
 );
 
@@ -41,12 +42,15 @@ module gha_bie_checker #(
   assert property (@(posedge clk) disable iff (!rst_n)
       bi_valid && (bi_type == `GHA_OP_RETRY) |-> rc_avail && !retry_busy_reg);
 
-  // domain entry: one credit pulse when dom_ack rises, never before the sweep
+  // domain entry: one credit pulse when dom_ack rises, never before the sweep;
+  // dom_ack falls only at the end of an exit
   genvar r;
   generate
     for (r = 0; r < N_REQ; r = r + 1) begin : g_dom
       a_ack_stays :
-      assert property (@(posedge clk) disable iff (!rst_n) dom_ack[r] |=> dom_ack[r]);
+      assert property (@(posedge clk) disable iff (!rst_n) dom_ack[r] && !exit_done[r] |=> dom_ack[r]);
+      a_done_online :
+      assert property (@(posedge clk) disable iff (!rst_n) exit_done[r] |-> dom_ack[r]);
       a_grant_rise :
       assert property (@(posedge clk) disable iff (!rst_n) credit_grant[r] |-> dom_ack[r] && !$past(
           dom_ack[r]
@@ -85,5 +89,6 @@ bind gha_bie gha_bie_checker #(
     .sweep_done(sweep_done),
     .dom_ack(dom_ack),
     .dom_req(dom_req),
+    .exit_done(exit_done),
     .credit_grant(credit_grant)
 );

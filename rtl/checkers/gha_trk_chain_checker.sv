@@ -8,6 +8,7 @@ module gha_trk_chain_checker #(
     input wire clk,
     input wire rst_n,
     input wire [N_TRK-1:0] busy,
+    input wire [N_TRK-1:0] linked,
     input wire [N_TRK*`GHA_LINE_W-1:0] line_flat,
     input wire [N_TRK-1:0] first_live,
     input wire [N_TRK-1:0] closing,
@@ -67,7 +68,8 @@ module gha_trk_chain_checker #(
 
   // Every member starts exactly once: as a new head at S3, as a recall that
   // starts at once, or by a wake or a handoff. A free never wakes a started
-  // member, and nothing is freed without having started.
+  // member, and nothing linked is freed without having started. A DomainExit
+  // request is never linked.
   reg [N_TRK-1:0] started_reg;
   reg start_twice;
   reg free_unstarted;
@@ -99,7 +101,7 @@ module gha_trk_chain_checker #(
         started_reg[hf_trk2] <= 1'b1;
       end
       if (free_valid) begin
-        free_unstarted <= !started_reg[free_trk];
+        free_unstarted <= !started_reg[free_trk] && linked[free_trk];
         started_reg[free_trk] <= 1'b0;
       end
     end
@@ -140,6 +142,7 @@ bind gha_trk_chain gha_trk_chain_checker #(
     .clk(clk),
     .rst_n(rst_n),
     .busy(busy),
+    .linked(linked),
     .line_flat(line_flat),
     .first_live(first_live),
     .closing(closing),

@@ -26,6 +26,7 @@ module gha_trk_checker #(
     input wire head_done_valid,
     input wire [$clog2(N_TRK)-1:0] head_done_trk,
     input wire s4_valid,
+    input wire [`GHA_OP_TYPE_W-1:0] s4_type,
     input wire [$clog2(N_TRK)-1:0] s4_trk,
     input wire mw_valid,
     input wire mw_ready,
@@ -89,7 +90,7 @@ module gha_trk_checker #(
   a_head_done_live :
   assert property (head_done_valid |-> busy[head_done_trk]);
   a_s4_live :
-  assert property (s4_valid |-> busy[s4_trk]);
+  assert property (s4_valid && (s4_type != `GHA_OP_WALK) |-> busy[s4_trk]);
   a_mw_live :
   assert property (mw_valid |-> busy[mw_trk]);
   a_egr2_live :
@@ -162,6 +163,7 @@ bind gha_trk gha_trk_checker #(
     .head_done_valid(head_done_valid),
     .head_done_trk(head_done_trk),
     .s4_valid(s4_valid),
+    .s4_type(s4_type),
     .s4_trk(s4_trk),
     .mw_valid(mw_valid),
     .mw_ready(mw_ready),

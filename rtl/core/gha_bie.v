@@ -4,8 +4,9 @@
 // trackers, so neither can overflow. Only one retry is
 // in the pipeline at a time, and it stays at the head of its queue until
 // it has passed S5 without coming back, so waiting misses are served in
-// age order. Domain entry returns the credits and raises dom_ack; the
-// exit walk is not built and dom_ack stays high once raised.
+// age order. Domain entry returns the credits and raises dom_ack, and the
+// end of an exit lowers it. After an exit, dom_req must be seen low before
+// it can enter again.
 `include "gha_defs.vh"
 
 module gha_bie #(
@@ -40,6 +41,7 @@ module gha_bie #(
     // domain membership
     input wire sweep_done,
     input wire [N_REQ-1:0] dom_req,
+    input wire [N_REQ-1:0] exit_done,
     output wire [N_REQ-1:0] dom_ack,
     output wire [N_REQ-1:0] online,
     output wire [N_REQ-1:0] credit_grant
@@ -148,18 +150,21 @@ module gha_bie #(
   assign bi_line  = pick_fill ? fill_head[SET_W+:LINE_W] : retry_head[SET_W+:LINE_W];
   assign bi_set   = pick_fill ? fill_head[SET_W-1:0] : retry_head[SET_W-1:0];
 
-  // domain entry
+  // domain entry and exit
   reg  [N_REQ-1:0] dom_ack_reg;
   reg  [N_REQ-1:0] credit_grant_reg;
-  wire [N_REQ-1:0] entering = dom_req & ~dom_ack_reg & {N_REQ{sweep_done}};
+  reg  [N_REQ-1:0] left_reg;
+  wire [N_REQ-1:0] entering = dom_req & ~dom_ack_reg & ~left_reg & {N_REQ{sweep_done}};
 
   always @(posedge clk) begin
     if (!rst_n) begin
       dom_ack_reg <= {N_REQ{1'b0}};
       credit_grant_reg <= {N_REQ{1'b0}};
+      left_reg <= {N_REQ{1'b0}};
     end else begin
-      dom_ack_reg <= dom_ack_reg | entering;
+      dom_ack_reg <= (dom_ack_reg | entering) & ~exit_done;
       credit_grant_reg <= entering;
+      left_reg <= (left_reg & dom_req) | exit_done;
     end
   end
 

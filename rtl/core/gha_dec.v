@@ -37,6 +37,9 @@ module gha_dec #(
     input wire s5_victim_owner_valid,
     input wire [$clog2(N_REQ)-1:0] s5_victim_owner,
     input wire s5_victim_busy,
+    input wire s5_walk_found,
+    input wire [$clog2(SF_WAYS)-1:0] s5_walk_way,
+    input wire [`GHA_LINE_W-1:0] s5_walk_line,
 
     // S5 fields of the op's trackers
     input wire s5_a_kind_recall,
@@ -107,6 +110,8 @@ module gha_dec #(
     output wire [$clog2(N_TRK)-1:0] rc_miss_trk,
     output wire rc_snp_sent,
     output wire rc_chain,
+    output wire rc_walk,
+    output wire [$clog2(N_REQ)-1:0] rc_walk_src,
     output wire fill_done_valid,
     output wire [$clog2(N_TRK)-1:0] fill_miss_trk,
     output wire [$clog2(N_TRK)-1:0] fill_recall_trk,
@@ -158,6 +163,7 @@ module gha_dec #(
   wire op_final = s5_valid && (s5_type == `GHA_OP_FINAL);
   wire op_fill = s5_valid && (s5_type == `GHA_OP_FILL);
   wire op_recall = (s5_type == `GHA_OP_RECALL);
+  wire op_walk = s5_valid && (s5_type == `GHA_OP_WALK);
   wire op_decide = s5_valid && ((s5_type == `GHA_OP_NEW) || (s5_type == `GHA_OP_WAKE)
       || (s5_type == `GHA_OP_RETRY) || op_recall || (s5_type == `GHA_OP_HANDOFF));
 
@@ -173,7 +179,8 @@ module gha_dec #(
   wire head_free = (s5_a_opcode == `GHA_REQ_WRITE_UNIQUE_FULL)
       || (s5_a_opcode == `GHA_REQ_WRITE_UNIQUE_PTL) || (s5_a_opcode == `GHA_REQ_CLEAN_INVALID);
   wire head_cs = (s5_a_opcode == `GHA_REQ_CLEAN_SHARED);
-  wire head_leave = (s5_a_opcode == `GHA_REQ_WRITE_BACK) || (s5_a_opcode == `GHA_REQ_EVICT);
+  wire head_leave = (s5_a_opcode == `GHA_REQ_WRITE_BACK) || (s5_a_opcode == `GHA_REQ_EVICT)
+      || (s5_a_opcode == `GHA_REQ_DOMAIN_EXIT);
   wire head_owner_other = fresh_owner_valid && (s5_owner != s5_a_src);
 
   // a forwarding owner that answered from its buffer has left the line
@@ -263,6 +270,10 @@ module gha_dec #(
   wire table_wr_owner_valid;
   wire [REQ_W-1:0] table_wr_owner;
   wire table_rc_alloc;
+  wire [`GHA_LINE_W-1:0] table_rc_line;
+  wire [WAY_W-1:0] table_rc_way;
+  wire table_rc_snp_sent;
+  wire table_rc_chain;
   wire table_sj_valid;
   wire table_ar_valid;
   wire table_egr1_valid;
@@ -331,12 +342,12 @@ module gha_dec #(
       .upd_rsp_now(upd_rsp_now),
       .upd_done_now(upd_done_now),
       .rc_alloc(table_rc_alloc),
-      .rc_line(rc_line),
+      .rc_line(table_rc_line),
       .rc_set(rc_set),
-      .rc_way(rc_way),
+      .rc_way(table_rc_way),
       .rc_miss_trk(rc_miss_trk),
-      .rc_snp_sent(rc_snp_sent),
-      .rc_chain(rc_chain),
+      .rc_snp_sent(table_rc_snp_sent),
+      .rc_chain(table_rc_chain),
       .sj_valid(table_sj_valid),
       .sj_trk(sj_trk),
       .sj_line(sj_line),
@@ -365,10 +376,20 @@ module gha_dec #(
       .err_class(table_err_class)
   );
 
+  // A walk recall is always linked through the chain, which wakes it at once when its line is idle,
+  // so it decides in a later op like a recall of a busy victim.
+  wire walk_alloc = op_walk && s5_walk_found && rc_avail;
+  assign rc_walk = op_walk;
+  assign rc_walk_src = s5_trk[REQ_W-1:0];
+  assign rc_line = op_walk ? s5_walk_line : table_rc_line;
+  assign rc_way = op_walk ? s5_walk_way : table_rc_way;
+  assign rc_snp_sent = !op_walk && table_rc_snp_sent;
+  assign rc_chain = op_walk || table_rc_chain;
+
   // decisions
   assign upd_valid = op_decide;
   assign upd_trk = dec_trk;
-  assign rc_alloc = op_decide && table_rc_alloc;
+  assign rc_alloc = (op_decide && table_rc_alloc) || walk_alloc;
   assign sj_valid = op_decide && table_sj_valid;
   assign ar_valid = op_decide && table_ar_valid;
   assign egr1_valid = op_decide && table_egr1_valid;

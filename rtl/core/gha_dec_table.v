@@ -143,20 +143,23 @@ module gha_dec_table #(
   wire op_wup = (dec_opcode == `GHA_REQ_WRITE_UNIQUE_PTL);
   wire op_cs = (dec_opcode == `GHA_REQ_CLEAN_SHARED);
   wire op_ci = (dec_opcode == `GHA_REQ_CLEAN_INVALID);
-
-  // DomainExit is answered with a protocol error because the exit walk is not built in this release.
-  wire op_bad = (dec_opcode > `GHA_REQ_CLEAN_INVALID);
+  wire op_exit = (dec_opcode == `GHA_REQ_DOMAIN_EXIT);
+  wire op_bad = (dec_opcode > `GHA_REQ_DOMAIN_EXIT);
 
   // an Upgrade that lost its copy is served as ReadUnique
   wire read_unique = op_ru || (op_upg && !present);
   wire read_any = op_rs || read_unique;
 
-  // flows
+  // Flows. A recall of the exit walk carries the DomainExit opcode and the exiting requester, and
+  // it meets a wildcard like a request does. The DomainExit request itself only waits for its walk.
   wire recall_flow = dec_recall;
+  wire walk_flow = dec_recall && op_exit;
   wire bad_flow = !dec_recall && op_bad;
-  wire wild_flow = !dec_recall && !op_bad && !in_way && uncorrectable && !dec_wildcard_done
+  wire wild_kind = dec_recall ? op_exit : !op_exit;
+  wire wild_flow = wild_kind && !op_bad && !in_way && uncorrectable && !dec_wildcard_done
       && (|online);
   wire request = !dec_recall && !op_bad && !wild_flow;
+  wire f_exit = request && op_exit;
 
   wire f_err_owner = request && read_any && owner_is_req;
   wire f_miss = request && read_any && !ent_valid;
@@ -172,7 +175,8 @@ module gha_dec_table #(
   wire f_cs_now = request && op_cs && !ent_owner_valid;
   wire f_ci_snp = request && op_ci && ent_valid;
   wire f_ci_now = request && op_ci && !ent_valid;
-  wire recall_holds = recall_flow && in_way && (hit_way == dec_way) && ent_valid;
+  wire recall_holds = recall_flow && !op_exit && in_way && (hit_way == dec_way) && ent_valid;
+  wire walk_holds = walk_flow && !wild_flow && in_way && present;
 
   // victim recall from a miss
   wire miss_way_here = in_way || (way_valid && way_free);
@@ -201,8 +205,8 @@ module gha_dec_table #(
   wire [N_REQ-1:0] exclude = (ack_to_req ? req_bit : {N_REQ{1'b0}})
       | (first_valid ? snoop_owner_bit : {N_REQ{1'b0}});
   wire [N_REQ-1:0] target_pool = force_bcast ? online : snoop_presence;
-  wire [N_REQ-1:0] inv_mask = wild_flow ? online
-      : (inv_row ? (target_pool & ~exclude) : {N_REQ{1'b0}});
+  wire [N_REQ-1:0] inv_mask = wild_flow ? online : (walk_holds ? req_bit
+      : (inv_row ? (target_pool & ~exclude) : {N_REQ{1'b0}}));
   wire inv_any = |inv_mask;
 
   // Counts. The owner of a first snoop is always in the pool, so a row answered at home expects
@@ -237,6 +241,8 @@ module gha_dec_table #(
   always @(*) begin
     if (wild_flow) begin
       home_count = online_count;
+    end else if (walk_holds) begin
+      home_count = {{(HOME_CNT_W - 1) {1'b0}}, 1'b1};
     end else if (ack_to_req || f_cs_snp) begin
       home_count = {{(HOME_CNT_W - 1) {1'b0}}, first_valid};
     end else if (inv_row) begin
@@ -268,7 +274,7 @@ module gha_dec_table #(
   assign sj_fwd_opcode = first_opcode;
   assign sj_fwd_tgt = snoop_owner;
   assign sj_inv_mask = inv_mask;
-  assign sj_inv_opcode = wild_flow ? `GHA_SNP_CLEAN_INV : `GHA_SNP_INV;
+  assign sj_inv_opcode = (wild_flow || walk_holds) ? `GHA_SNP_CLEAN_INV : `GHA_SNP_INV;
   assign sj_ack_to_req = ack_to_req;
   assign sj_home_cnt = home_count;
 
@@ -353,15 +359,15 @@ module gha_dec_table #(
   assign upd_wrdata_pend = dbid;
   assign upd_rd_issued = read_flow;
   assign upd_snp_pend = f_fwd || (f_wu && ent_valid) || f_cs_snp || f_ci_snp || wild_flow
-      || recall_holds;
+      || recall_holds || walk_holds;
   assign upd_final_pend = f_fwd || ((f_ru_mem || f_upg) && inv_any) || (f_wu && ent_valid)
-      || f_cs_snp || f_ci_snp;
+      || f_cs_snp || f_ci_snp || walk_holds;
   assign upd_fill_pend = miss_recall;
   assign upd_retry_pend = miss_retry;
   assign upd_wildcard = wild_flow;
-  assign upd_comp_deferred = f_wu || f_cs_snp || f_ci_snp;
+  assign upd_comp_deferred = f_wu || f_cs_snp || f_ci_snp || f_exit;
   assign upd_compdata = read_flow;
-  assign upd_dat_state = f_rs_mem ? `GHA_ST_S : `GHA_ST_E;
+  assign upd_dat_state = f_rs_mem ? `GHA_ST_S : (f_exit ? `GHA_ST_I : `GHA_ST_E);
   assign upd_ack_cnt = f_ru_mem ? ack_count : {`GHA_ACKCNT_W{1'b0}};
   assign upd_err = egr1_err;
   assign upd_fwd = f_fwd;

@@ -51,6 +51,11 @@ module gha_ingress #(
     output reg [$clog2(SF_SETS)-1:0] new_set,
     input wire new_grant,
 
+    // domain exit
+    output wire exit_accept,
+    output wire [$clog2(N_REQ)-1:0] exit_src,
+    output reg [N_REQ-1:0] req_pending,
+
     // error log and event
     output wire err_valid,
     output wire [`GHA_ERRC_W-1:0] err_class,
@@ -131,7 +136,9 @@ module gha_ingress #(
     end
   endgenerate
 
-  wire arrival_online = arrival_src_ok && online[arrival_src];
+  // A requester whose DomainExit was accepted has left the domain as far as new requests go.
+  wire arrival_online = arrival_src_ok && online[arrival_src] &&
+      (member_reg[arrival_src] || credit_grant[arrival_src]);
   // state of the arriving requester
   reg [COUNT_W-1:0] arrival_credit;
   reg [SLOT_W-1:0] arrival_write_ptr;
@@ -412,6 +419,15 @@ module gha_ingress #(
       entry_qos_reg[accept_entry] <= s_req_qos;
       entry_line_reg[accept_entry] <= arrival_line;
       entry_set_reg[accept_entry] <= arrival_set;
+    end
+  end
+
+  assign exit_accept = accept_exit;
+  assign exit_src = arrival_src;
+
+  always @(*) begin
+    for (req = 0; req < N_REQ; req = req + 1) begin
+      req_pending[req] = (count_reg[req*COUNT_W+:COUNT_W] != {COUNT_W{1'b0}});
     end
   end
 

@@ -41,6 +41,7 @@ module gha_regs #(
     input wire [`GHA_ECC_W-1:0] ecc_syndrome,
 
     input wire [N_REQ-1:0] online,
+    input wire [N_REQ-1:0] exiting,
 
     // overrides
     output wire [SF_WAYS-1:0] way_disable,
@@ -238,6 +239,7 @@ module gha_regs #(
   reg [31:0] throttle_image;
   reg [31:0] inject_image;
   reg [31:0] online_image;
+  reg [31:0] exiting_image;
   reg [31:0] hwm_trk_image;
   reg [31:0] hwm_rd_image;
   reg [31:0] hwm_snpq_image;
@@ -283,6 +285,8 @@ module gha_regs #(
 
     online_image = 32'd0;
     online_image[N_REQ-1:0] = online;
+    exiting_image = 32'd0;
+    exiting_image[N_REQ-1:0] = exiting;
 
     hwm_trk_image = 32'd0;
     hwm_trk_image[TRK_W:0] = hwm_occupancy;
@@ -335,7 +339,7 @@ module gha_regs #(
         WORD_QOS_AGE: read_data[7:0] = age_limit_reg;
         WORD_SF_INJECT: read_data = inject_image;
         WORD_DOM_ONLINE: read_data = online_image;
-        WORD_DOM_EXIT: read_data = 32'd0;
+        WORD_DOM_EXIT: read_data = exiting_image;
         WORD_HWM_TRK: read_data = hwm_trk_image;
         WORD_HWM_RD: read_data = hwm_rd_image;
         WORD_HWM_SNPQ: read_data = hwm_snpq_image;

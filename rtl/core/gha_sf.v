@@ -54,6 +54,13 @@ module gha_sf #(
     input  wire [$clog2(SF_SETS)-1:0] bi_set,
     output wire                       bi_grant,
 
+    // exit walk
+    input  wire                       walk_valid,
+    input  wire [$clog2(SF_SETS)-1:0] walk_set,
+    input  wire [  $clog2(N_REQ)-1:0] walk_req,
+    input  wire [$clog2(SF_WAYS)-1:0] walk_cursor,
+    output wire                       walk_grant,
+
     // issue masks for ingress
     output wire [                      `GHA_SF_BANKS-1:0] issue_bank_ok,
     output wire [                `GHA_SF_LOCK_STAGES-1:0] pipe_set_valid,
@@ -113,6 +120,11 @@ module gha_sf #(
     output wire                       s5_victim_owner_valid,
     output wire [  $clog2(N_REQ)-1:0] s5_victim_owner,
     output wire                       s5_victim_busy,
+    output wire                       s5_walk_found,
+    output wire                       s5_walk_wild,
+    output wire                       s5_walk_more,
+    output wire [$clog2(SF_WAYS)-1:0] s5_walk_way,
+    output wire [    `GHA_LINE_W-1:0] s5_walk_line,
 
     // S5 write command
     input wire                       wr_en,
@@ -280,6 +292,11 @@ module gha_sf #(
       .new_line      (new_line),
       .new_set       (new_set),
       .new_grant     (new_grant),
+      .walk_valid    (walk_valid),
+      .walk_set      (walk_set),
+      .walk_req      (walk_req),
+      .walk_cursor   ({{(TRK_W - WAY_W) {1'b0}}, walk_cursor}),
+      .walk_grant    (walk_grant),
       .pipe_set_valid(pipe_set_valid),
       .pipe_set      (pipe_set),
       .s3_drop       (s3_drop),
@@ -453,6 +470,28 @@ module gha_sf #(
       .victim_owner      (s4_victim_owner)
   );
 
+  // exit walk pick
+  gha_sf_walk #(
+      .N_REQ  (N_REQ),
+      .SF_WAYS(SF_WAYS),
+      .SF_SETS(SF_SETS)
+  ) u_walk (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .s4_walk      (s4_valid_reg && (s4_type_reg == `GHA_OP_WALK)),
+      .s4_req       (s4_trk_reg[REQ_W-1:0]),
+      .s4_cursor    (s4_trk2_reg[WAY_W-1:0]),
+      .s4_set       (s4_set_reg),
+      .s4_fixed_row (s4_fixed_row),
+      .s4_way_valid (s4_way_valid),
+      .s4_way_uncorr(s4_way_uncorr),
+      .s5_walk_found(s5_walk_found),
+      .s5_walk_wild (s5_walk_wild),
+      .s5_walk_more (s5_walk_more),
+      .s5_walk_way  (s5_walk_way),
+      .s5_walk_line (s5_walk_line)
+  );
+
   // S5 record
   reg [  TYPE_W-1:0] s5_type_reg;
   reg [   TRK_W-1:0] s5_trk_reg;
@@ -487,6 +526,9 @@ module gha_sf #(
   reg                evt_victim_reg;
   reg                evt_bank_block_reg;
 
+  // a walk op looks up no line of its own
+  wire s4_lookup = s4_valid_reg && (s4_type_reg != `GHA_OP_WALK);
+
   always @(posedge clk) begin
     if (!rst_n) begin
       s5_valid_reg <= 1'b0;
@@ -502,9 +544,9 @@ module gha_sf #(
       ecc_corr_reg <= s4_valid_reg && s4_ecc_corr;
       ecc_uncorr_reg <= s4_valid_reg && s4_ecc_uncorr;
       evt_op_issue_reg <= issue_valid;
-      evt_hit_reg <= s4_valid_reg && s4_hit;
-      evt_miss_reg <= s4_valid_reg && !s4_hit;
-      evt_victim_reg <= s4_valid_reg && !s4_hit && s4_victim_valid && !s4_victim_free;
+      evt_hit_reg <= s4_lookup && s4_hit;
+      evt_miss_reg <= s4_lookup && !s4_hit;
+      evt_victim_reg <= s4_lookup && !s4_hit && s4_victim_valid && !s4_victim_free;
       evt_bank_block_reg <= bank_block;
     end
     s5_type_reg <= s4_type_reg;

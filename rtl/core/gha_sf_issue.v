@@ -3,7 +3,9 @@
 `include "gha_sf.vh"
 
 // One op issues a cycle, from the first source in the order handoff/finalize,
-// wake, back-invalidation, new request whose bank and set are both free. An
+// wake, back-invalidation, new request, exit walk whose bank and set are both
+// free. A walk op that has been passed over three times takes the next slot
+// ahead of every other source, so the walk keeps one slot in four. An
 // op reads its bank in S2 and writes it four cycles later in S6, so each bank
 // keeps a shift register of the write slots it has promised. A bank is free
 // for a new op unless the op now in S5 will write it next cycle. The set check
@@ -53,6 +55,13 @@ module gha_sf_issue #(
     input  wire [$clog2(SF_SETS)-1:0] new_set,
     output wire                       new_grant,
 
+    // exit walk
+    input  wire                       walk_valid,
+    input  wire [$clog2(SF_SETS)-1:0] walk_set,
+    input  wire [  $clog2(N_REQ)-1:0] walk_req,
+    input  wire [  $clog2(N_TRK)-1:0] walk_cursor,
+    output wire                       walk_grant,
+
     // pipeline occupancy
     input  wire [                `GHA_SF_LOCK_STAGES-1:0] pipe_set_valid,
     input  wire [`GHA_SF_LOCK_STAGES*$clog2(SF_SETS)-1:0] pipe_set,
@@ -87,7 +96,9 @@ module gha_sf_issue #(
   localparam SRC_WAKE = 1;
   localparam SRC_BI = 2;
   localparam SRC_NEW = 3;
-  localparam SOURCES = 4;
+  localparam SRC_WALK = 4;
+  localparam SOURCES = 5;
+  localparam [1:0] WALK_PASSED_MAX = 2'd3;
 
   // write slot shift registers, one a bank, S2 first
   reg  [SLOTS-1:0] slot_reg  [0:BANKS-1];
@@ -104,8 +115,8 @@ module gha_sf_issue #(
   assign issue_bank_ok = bank_free;
 
   // candidate checks
-  wire [SOURCES-1:0] source_valid = {new_valid, bi_valid, wake_valid, hf_valid};
-  wire [SOURCES*SET_W-1:0] source_set = {new_set, bi_set, wake_set, hf_set};
+  wire [SOURCES-1:0] source_valid = {walk_valid, new_valid, bi_valid, wake_valid, hf_valid};
+  wire [SOURCES*SET_W-1:0] source_set = {walk_set, new_set, bi_set, wake_set, hf_set};
   wire [SOURCES-1:0] source_bank_ok;
   wire [SOURCES-1:0] source_set_ok;
   wire [SOURCES-1:0] candidate;
@@ -126,18 +137,33 @@ module gha_sf_issue #(
     end
   endgenerate
 
-  // fixed priority pick
+  // fixed priority pick, with the walk's turn on top
+  reg [1:0] walk_passed_reg;
+  wire walk_turn = candidate[SRC_WALK] && (walk_passed_reg == WALK_PASSED_MAX);
   wire [SOURCES-1:0] grant;
-  assign grant[SRC_HF] = candidate[SRC_HF];
-  assign grant[SRC_WAKE] = candidate[SRC_WAKE] && !candidate[SRC_HF];
-  assign grant[SRC_BI] = candidate[SRC_BI] && !candidate[SRC_HF] && !candidate[SRC_WAKE];
+  assign grant[SRC_HF] = candidate[SRC_HF] && !walk_turn;
+  assign grant[SRC_WAKE] = candidate[SRC_WAKE] && !candidate[SRC_HF] && !walk_turn;
+  assign grant[SRC_BI] = candidate[SRC_BI] && !candidate[SRC_HF] && !candidate[SRC_WAKE] &&
+      !walk_turn;
   assign grant[SRC_NEW] = candidate[SRC_NEW] && !candidate[SRC_HF] && !candidate[SRC_WAKE] &&
-      !candidate[SRC_BI];
+      !candidate[SRC_BI] && !walk_turn;
+  assign grant[SRC_WALK] = candidate[SRC_WALK] && (walk_turn || !(|candidate[SRC_NEW:SRC_HF]));
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      walk_passed_reg <= 2'd0;
+    end else if (!candidate[SRC_WALK] || grant[SRC_WALK]) begin
+      walk_passed_reg <= 2'd0;
+    end else begin
+      walk_passed_reg <= walk_passed_reg + 2'd1;
+    end
+  end
 
   assign hf_grant = grant[SRC_HF];
   assign wake_grant = grant[SRC_WAKE];
   assign bi_grant = grant[SRC_BI];
   assign new_grant = grant[SRC_NEW];
+  assign walk_grant = grant[SRC_WALK];
   assign issue_valid = |grant;
   assign bank_block = sweep_done && |(source_valid & ~source_bank_ok);
 
@@ -164,6 +190,12 @@ module gha_sf_issue #(
       issue_trk2 = bi_trk2;
       issue_line = bi_line;
       issue_set  = bi_set;
+    end else if (grant[SRC_WALK]) begin
+      issue_type = `GHA_OP_WALK;
+      issue_trk  = {{(TRK_W - $clog2(N_REQ)) {1'b0}}, walk_req};
+      issue_trk2 = walk_cursor;
+      issue_line = {`GHA_LINE_W{1'b0}};
+      issue_set  = walk_set;
     end
   end
 

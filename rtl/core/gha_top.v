@@ -151,6 +151,32 @@ module gha_top #(
   wire [N_REQ-1:0] online;
   wire [N_REQ-1:0] credit_grant;
 
+  // domain exit
+  wire exit_accept;
+  wire [REQ_W-1:0] exit_src;
+  wire [N_REQ-1:0] req_pending;
+  wire [N_REQ-1:0] req_live;
+  wire [N_TRK-1:0] busy_live;
+  wire [N_REQ-1:0] exiting;
+  wire [N_REQ-1:0] quiet;
+  wire [N_REQ-1:0] exit_release;
+  wire [N_REQ-1:0] exit_done;
+  wire walk_valid;
+  wire [SET_W-1:0] walk_set;
+  wire [REQ_W-1:0] walk_req;
+  wire [WAY_W-1:0] walk_cursor;
+  wire walk_grant;
+  wire s5_walk_found;
+  wire s5_walk_wild;
+  wire s5_walk_more;
+  wire [WAY_W-1:0] s5_walk_way;
+  wire [LINE_W-1:0] s5_walk_line;
+  wire rc_walk;
+  wire [REQ_W-1:0] rc_walk_src;
+
+  // An exiting requester is left out of every decision once its walk is clean.
+  wire [N_REQ-1:0] dec_online = online & ~quiet;
+
   // register overrides
   wire throttle_en;
   wire [REQ_W-1:0] throttle_req;
@@ -549,6 +575,9 @@ module gha_top #(
       .new_line(new_line),
       .new_set(new_set),
       .new_grant(new_grant),
+      .exit_accept(exit_accept),
+      .exit_src(exit_src),
+      .req_pending(req_pending),
       .err_valid(ingress_err_valid),
       .err_class(ingress_err_class),
       .err_src(ingress_err_src),
@@ -593,6 +622,11 @@ module gha_top #(
       .bi_line(bi_line),
       .bi_set(bi_set),
       .bi_grant(bi_grant),
+      .walk_valid(walk_valid),
+      .walk_set(walk_set),
+      .walk_req(walk_req),
+      .walk_cursor(walk_cursor),
+      .walk_grant(walk_grant),
       .issue_bank_ok(issue_bank_ok),
       .pipe_set_valid(pipe_set_valid),
       .pipe_set(pipe_set),
@@ -641,6 +675,11 @@ module gha_top #(
       .s5_victim_owner_valid(s5_victim_owner_valid),
       .s5_victim_owner(s5_victim_owner),
       .s5_victim_busy(s5_victim_busy),
+      .s5_walk_found(s5_walk_found),
+      .s5_walk_wild(s5_walk_wild),
+      .s5_walk_more(s5_walk_more),
+      .s5_walk_way(s5_walk_way),
+      .s5_walk_line(s5_walk_line),
       .wr_en(wr_en),
       .wr_way(wr_way),
       .wr_valid(wr_valid),
@@ -738,6 +777,8 @@ module gha_top #(
       .rc_miss_trk(rc_miss_trk),
       .rc_snp_sent(rc_snp_sent),
       .rc_chain(rc_chain),
+      .rc_walk(rc_walk),
+      .rc_walk_src(rc_walk_src),
       .fill_done_valid(fill_done_valid),
       .fill_miss_trk(fill_miss_trk),
       .fill_recall_trk(fill_recall_trk),
@@ -803,6 +844,9 @@ module gha_top #(
       .retry_trk(retry_trk),
       .retry_line(retry_line),
       .retry_set(retry_set),
+      .exit_release(exit_release),
+      .req_live(req_live),
+      .busy_live(busy_live),
       .occupancy(occupancy),
       .err_valid(trk_err_valid),
       .err_class(trk_err_class),
@@ -841,6 +885,9 @@ module gha_top #(
       .s5_victim_owner_valid(s5_victim_owner_valid),
       .s5_victim_owner(s5_victim_owner),
       .s5_victim_busy(s5_victim_busy),
+      .s5_walk_found(s5_walk_found),
+      .s5_walk_way(s5_walk_way),
+      .s5_walk_line(s5_walk_line),
       .s5_a_kind_recall(s5_a_kind_recall),
       .s5_a_opcode(s5_a_opcode),
       .s5_a_src(s5_a_src),
@@ -862,7 +909,7 @@ module gha_top #(
       .s5_b_way(s5_b_way),
       .rc_avail(rc_avail),
       .rc_trk(rc_trk),
-      .online(online),
+      .online(dec_online),
       .force_bcast(force_bcast),
       .wr_en(wr_en),
       .wr_way(wr_way),
@@ -899,6 +946,8 @@ module gha_top #(
       .rc_miss_trk(rc_miss_trk),
       .rc_snp_sent(rc_snp_sent),
       .rc_chain(rc_chain),
+      .rc_walk(rc_walk),
+      .rc_walk_src(rc_walk_src),
       .fill_done_valid(fill_done_valid),
       .fill_miss_trk(fill_miss_trk),
       .fill_recall_trk(fill_recall_trk),
@@ -1015,9 +1064,45 @@ module gha_top #(
       .bi_set(bi_set),
       .bi_grant(bi_grant),
       .dom_req(dom_req),
+      .exit_done(exit_done),
       .dom_ack(dom_ack),
       .online(online),
       .credit_grant(credit_grant)
+  );
+
+  // domain exit walk
+  wire [N_REQ-1:0] wr_bits = (s5_valid && wr_en && wr_valid) ? wr_presence : {N_REQ{1'b0}};
+
+  gha_bie_walk #(
+      .N_REQ(N_REQ),
+      .N_TRK(N_TRK),
+      .SF_WAYS(SF_WAYS),
+      .SF_SETS(SF_SETS)
+  ) u_walk (
+      .clk(clk),
+      .rst_n(rst_n),
+      .exit_accept(exit_accept),
+      .exit_src(exit_src),
+      .req_pending(req_pending),
+      .req_live(req_live),
+      .busy_live(busy_live),
+      .walk_valid(walk_valid),
+      .walk_set(walk_set),
+      .walk_req(walk_req),
+      .walk_cursor(walk_cursor),
+      .walk_grant(walk_grant),
+      .s5_walk(s5_valid && (s5_type == `GHA_OP_WALK)),
+      .s5_set(s5_set),
+      .s5_walk_found(s5_walk_found),
+      .s5_walk_wild(s5_walk_wild),
+      .s5_walk_more(s5_walk_more),
+      .s5_walk_way(s5_walk_way),
+      .rc_avail(rc_avail),
+      .wr_bits(wr_bits),
+      .exiting(exiting),
+      .quiet(quiet),
+      .exit_release(exit_release),
+      .exit_done(exit_done)
   );
 
   // data buffer and partial-write merge
@@ -1287,6 +1372,7 @@ module gha_top #(
       .ecc_way(ecc_way),
       .ecc_syndrome(ecc_syndrome),
       .online(online),
+      .exiting(exiting),
       .way_disable(way_disable),
       .force_bcast(force_bcast),
       .throttle_en(throttle_en),

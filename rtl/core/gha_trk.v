@@ -111,6 +111,8 @@ module gha_trk #(
     input wire [$clog2(N_TRK)-1:0] rc_miss_trk,
     input wire rc_snp_sent,
     input wire rc_chain,
+    input wire rc_walk,
+    input wire [$clog2(N_REQ)-1:0] rc_walk_src,
     input wire fill_done_valid,
     input wire [$clog2(N_TRK)-1:0] fill_miss_trk,
     input wire [$clog2(N_TRK)-1:0] fill_recall_trk,
@@ -188,6 +190,11 @@ module gha_trk #(
     output wire [$clog2(N_TRK)-1:0] retry_trk,
     output wire [`GHA_LINE_W-1:0] retry_line,
     output wire [$clog2(SF_SETS)-1:0] retry_set,
+
+    // domain exit
+    input wire [N_REQ-1:0] exit_release,
+    output reg [N_REQ-1:0] req_live,
+    output wire [N_TRK-1:0] busy_live,
 
     // status
     output wire [$clog2(N_TRK):0] occupancy,
@@ -272,7 +279,7 @@ module gha_trk #(
       wire new_hit = new_alloc && (new_trk == index);
       wire rc_hit = rc_alloc && (rc_trk == index);
       wire upd_hit = upd_valid && (upd_trk == index);
-      wire miss_hit = rc_alloc && (rc_miss_trk == index);
+      wire miss_hit = rc_alloc && !rc_walk && (rc_miss_trk == index);
       wire inherit_hit = inherit_valid && (inherit_trk == index);
 
       reg way_valid_reg;
@@ -320,8 +327,8 @@ module gha_trk #(
         end else if (rc_hit) begin
           line_reg <= rc_line;
           set_reg <= rc_set;
-          opcode_reg <= `GHA_REQ_CLEAN_INVALID;
-          src_reg <= {REQ_W{1'b0}};
+          opcode_reg <= rc_walk ? `GHA_REQ_DOMAIN_EXIT : `GHA_REQ_CLEAN_INVALID;
+          src_reg <= rc_walk ? rc_walk_src : {REQ_W{1'b0}};
           txn_reg <= {TXN_W{1'b0}};
           qos_reg <= {QOS_W{1'b0}};
         end
@@ -423,9 +430,11 @@ module gha_trk #(
       .rc_trk(rc_trk),
       .rc_snp_sent(rc_snp_sent),
       .rc_chain(rc_chain),
+      .rc_walk(rc_walk),
       .fill_done_valid(fill_done_valid),
       .fill_miss_trk(fill_miss_trk),
       .fill_recall_trk(fill_recall_trk),
+      .exit_release(exit_release),
       .hf_req_a(hf_req_a),
       .hf_req_a_trk(hf_req_a_trk),
       .hf_req_b(hf_req_b),
@@ -496,6 +505,9 @@ module gha_trk #(
   );
 
   // chains, close and free, op sources
+  // A DomainExit request names no line, so it joins no chain and takes no part in the compare.
+  wire s2_exit = (s2_opcode == `GHA_REQ_DOMAIN_EXIT);
+  wire [`GHA_OP_TYPE_W-1:0] s2_chain_type = s2_exit ? `GHA_OP_WALK : s2_type;
   gha_trk_chain #(
       .N_TRK  (N_TRK),
       .SF_SETS(SF_SETS)
@@ -503,7 +515,7 @@ module gha_trk #(
       .clk(clk),
       .rst_n(rst_n),
       .s2_valid(s2_valid),
-      .s2_type(s2_type),
+      .s2_type(s2_chain_type),
       .s2_line(s2_line),
       .new_trk(new_trk),
       .s3_chained(s3_chained),
@@ -551,6 +563,39 @@ module gha_trk #(
       .evt_append(evt_append),
       .evt_handoff(evt_handoff)
   );
+
+  // Transactions that name each requester, for the end of its exit. A DomainExit request waits for
+  // the exit itself and a victim recall names no requester, so both are left out.
+  wire [N_TRK-1:0] exit_request;
+  wire [N_TRK-1:0] victim_recall;
+  genvar x;
+  generate
+    for (x = 0; x < N_TRK; x = x + 1) begin : g_exit_kind
+      wire opcode_exit = (opcode_arr[x] == `GHA_REQ_DOMAIN_EXIT);
+      assign exit_request[x] = !kind_recall[x] && opcode_exit;
+      assign victim_recall[x] = kind_recall[x] && !opcode_exit;
+    end
+  endgenerate
+  assign busy_live = busy & ~exit_request;
+
+  reg [N_REQ-1:0] req_live_next;
+  integer n;
+  always @(*) begin
+    req_live_next = {N_REQ{1'b0}};
+    for (n = 0; n < N_TRK; n = n + 1) begin
+      if (busy_live[n] && !victim_recall[n]) begin
+        req_live_next[src_arr[n]] = 1'b1;
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      req_live <= {N_REQ{1'b0}};
+    end else begin
+      req_live <= req_live_next;
+    end
+  end
 
   // Data slots are cleared as trackers are freed. Two trackers can be
   // allocated in one cycle but only one is freed, and a slot is always

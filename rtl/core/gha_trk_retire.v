@@ -46,9 +46,11 @@ module gha_trk_retire #(
     input wire [$clog2(N_TRK)-1:0] rc_trk,
     input wire rc_snp_sent,
     input wire rc_chain,
+    input wire rc_walk,
     input wire fill_done_valid,
     input wire [$clog2(N_TRK)-1:0] fill_miss_trk,
     input wire [$clog2(N_TRK)-1:0] fill_recall_trk,
+    input wire [N_REQ-1:0] exit_release,
 
     // handoff and finalize requests
     input wire hf_req_a,
@@ -292,6 +294,8 @@ module gha_trk_retire #(
 
       // memory write once its data is in
       wire is_ptl = (opcode == `GHA_REQ_WRITE_UNIQUE_PTL);
+      wire is_exit = (opcode == `GHA_REQ_DOMAIN_EXIT);
+      wire exit_held = is_exit && !kind_recall[e] && !exit_release[src_arr[e]];
       wire snoops_ok = !snp_pend_reg && (!with_data_reg || snpdata_got_reg);
       wire by_wrdata = wrdata_exp_reg && !kind_recall[e];
       wire mw_fire = decided_reg && !mw_started_reg &&
@@ -300,12 +304,14 @@ module gha_trk_retire #(
       wire mw_all_done = (!mw_needed || mw_started_reg) && !mw_fire && !mw_req_reg && !wr_pend_reg;
 
       // deferred messages
-      wire comp_fire = comp_deferred_reg && decided_reg && !wrdata_pend_reg && snoops_ok && mw_all_done;
+      wire comp_fire = comp_deferred_reg && decided_reg && !wrdata_pend_reg && snoops_ok && mw_all_done &&
+          !exit_held;
       wire compdata_fire = compdata_reg && !rd_pend_reg && !fill_pend_reg && !retry_pend_reg;
       wire egr2_fire = comp_fire || compdata_fire;
 
       // recall done, wildcard broadcast done
-      wire rc_fire = kind_recall[e] && decided_reg && !rc_done_sent_reg && snoops_ok && mw_all_done;
+      wire rc_fire = kind_recall[e] && !is_exit && decided_reg && !rc_done_sent_reg && snoops_ok &&
+          mw_all_done;
       wire wc_fire = wildcard_reg && !wildcard_done_reg && decided_reg && snoops_ok && mw_all_done;
 
       wire [ERR_W-1:0] data_err = (err_reg == `GHA_ERR_OK) ? `GHA_ERR_DATA : err_reg;
@@ -354,7 +360,7 @@ module gha_trk_retire #(
           end
           if (rc_hit) begin
             decided_reg   <= !rc_chain;
-            fill_pend_reg <= 1'b1;
+            fill_pend_reg <= !rc_walk;
           end
 
           if ((upd_hit && upd_snp_pend) || (rc_hit && rc_snp_sent)) begin

@@ -183,7 +183,7 @@ class dec_model;
           e = make_entry(p, 1'b0, 0);
         end
       end
-      `GHA_REQ_WRITE_BACK, `GHA_REQ_EVICT: begin
+      `GHA_REQ_WRITE_BACK, `GHA_REQ_EVICT, `GHA_REQ_DOMAIN_EXIT: begin
         e = make_entry(now.presence & ~bit_of(req), now.owner_valid && now.owner != req,
                        now.owner);
       end
@@ -334,9 +334,17 @@ class dec_model;
     o.upd_valid = 1'b1;
     o.upd_trk = trk;
 
-    // illegal opcodes and DomainExit
-    if (opcode > `GHA_REQ_CLEAN_INVALID) begin
+    // illegal opcodes
+    if (opcode > `GHA_REQ_DOMAIN_EXIT) begin
       protocol_error(o, in, trk, req, txn, `GHA_ERRC_ILLEGAL_OPCODE);
+      finish_upd(o);
+      return;
+    end
+
+    // DomainExit: its Comp waits for the end of the exit
+    if (opcode == `GHA_REQ_DOMAIN_EXIT) begin
+      o.upd_comp_deferred = 1'b1;
+      o.upd_dat_state = `GHA_ST_I;
       finish_upd(o);
       return;
     end
@@ -489,12 +497,25 @@ class dec_model;
 
   // recall tracker at the head of the victim's chain
   static function void decide_recall(inout dec_out_t o, input dec_in_t in, int trk, int req,
-                                     int txn, bit way_valid, int way, entry_t e, bit holds);
+                                     int txn, bit way_valid, int way, entry_t e, bit holds,
+                                     int opcode, bit in_way, bit wildcard_done);
     o.upd_valid = 1'b1;
     o.upd_trk = trk;
     o.upd_way_valid = way_valid;
     o.upd_way = way;
-    if (holds && e.valid) begin
+    if (opcode == `GHA_REQ_DOMAIN_EXIT) begin
+      // recall of the exit walk: the exiting requester alone, or every online one for a line
+      // that a wildcard may hide
+      if (!in_way && in.uncorrectable && !wildcard_done && in.online != '0) begin
+        send_job(o, trk, in.line, req, txn, 1'b0, 0, 0, in.online, `GHA_SNP_CLEAN_INV, 1'b0);
+        o.upd_wildcard = 1'b1;
+        o.upd_snp_pend = 1'b1;
+      end else if (in_way && e.valid && e.presence[req]) begin
+        send_job(o, trk, in.line, req, txn, 1'b0, 0, 0, bit_of(req), `GHA_SNP_CLEAN_INV, 1'b0);
+        o.upd_snp_pend = 1'b1;
+        o.upd_final_pend = 1'b1;
+      end
+    end else if (holds && e.valid) begin
       recall_snoops(o, trk, in.line, req, txn, e, in.online, in.force_bcast);
       o.upd_snp_pend = o.sj_valid;
     end
@@ -513,7 +534,8 @@ class dec_model;
       `GHA_OP_NEW, `GHA_OP_WAKE, `GHA_OP_RETRY, `GHA_OP_RECALL: begin
         if (in.a_recall || in.op_type == `GHA_OP_RECALL) begin
           decide_recall(o, in, in.trk, in.a_src, in.a_txn, in.a_way_valid, in.a_way, fresh,
-                        in.hit && in.hit_way == in.a_way);
+                        in.hit && in.hit_way == in.a_way, in.a_opcode, in.hit,
+                        in.a_wildcard_done);
         end else begin
           decide_request(o, in, in.trk, in.a_opcode, in.a_src, in.a_txn, in.a_rd_issued,
                          in.a_wildcard_done, fresh, in.hit, in.hit_way);
@@ -536,7 +558,8 @@ class dec_model;
                                           in.a_pass_dirty) : fresh;
         if (in.b_recall) begin
           decide_recall(succ, in, in.trk2, in.b_src, in.b_txn, 1'b1, in.b_way, head_final,
-                        in.hit && in.hit_way == in.b_way);
+                        in.hit && in.hit_way == in.b_way, in.b_opcode, in.hit,
+                        in.b_wildcard_done);
         end else begin
           decide_request(succ, in, in.trk2, in.b_opcode, in.b_src, in.b_txn, in.b_rd_issued,
                          in.b_wildcard_done, head_final, in.hit, in.hit_way);

@@ -174,6 +174,7 @@ module tb_regs;
       .ecc_way(ecc_way),
       .ecc_syndrome(ecc_syndrome),
       .online(online),
+      .exiting('0),
       .way_disable(way_disable),
       .force_bcast(force_bcast),
       .throttle_en(throttle_en),

@@ -8,6 +8,7 @@ rtl/lib/models/fakeram_256x128.v
 rtl/core/gha_sf_issue.v
 rtl/core/gha_sf_lookup.v
 rtl/core/gha_sf_victim.v
+rtl/core/gha_sf_walk.v
 rtl/core/gha_sf.v
 rtl/checkers/gha_sf_checker.sv
 dv/unit/sf/tb_gha_sf.sv

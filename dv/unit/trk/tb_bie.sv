@@ -61,6 +61,7 @@ module tb_bie;
       .bi_grant(bi_grant),
       .sweep_done(sweep_done),
       .dom_req(dom_req),
+      .exit_done('0),
       .dom_ack(dom_ack),
       .online(online),
       .credit_grant(credit_grant)
