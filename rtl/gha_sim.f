@@ -10,6 +10,7 @@ rtl/checkers/gha_trk_chain_checker.sv
 rtl/checkers/gha_dec_checker.sv
 rtl/checkers/gha_snp_checker.sv
 rtl/checkers/gha_bie_checker.sv
+rtl/checkers/gha_bie_walk_checker.sv
 rtl/checkers/gha_dbuf_checker.sv
 rtl/checkers/gha_axi_checker.sv
 rtl/checkers/gha_egr_checker.sv
