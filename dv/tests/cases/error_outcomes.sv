@@ -1,4 +1,4 @@
-// Illegal opcode and DomainExit: Comp with err PROTOCOL, logged
+// Illegal opcodes: Comp with err PROTOCOL, logged; DomainExit: a clean Comp
 `include "gha_defs.vh"
 
 module gha_tb_test;
@@ -45,13 +45,14 @@ module gha_tb_test;
     write_line(1, line);
     read_line(2, line);
 
-    // DomainExit is refused in this release
+    // DomainExit is no error: it ends with a clean Comp and the requester offline
     while (!caches[3].raw_request(`GHA_REQ_DOMAIN_EXIT, 42'h0)) wait_cycles(1);
     wait_line(3, 42'h0);
-    expect_equal("DomainExit: err", last_done(3, 42'h0).err, `GHA_ERR_PROTOCOL);
-    check_log(ERRC_ILLEGAL_OPCODE, 3);
+    expect_equal("DomainExit: err", last_done(3, 42'h0).err, `GHA_ERR_OK);
     gha_tb.u_apb.read(REG_DOM_ONLINE, value);
-    expect_equal("requester still online", value[3], 1);
+    expect_equal("requester offline", value[3], 0);
+    gha_tb.u_apb.read(REG_DOM_EXIT, value);
+    expect_equal("exit over", value[3], 0);
     finish_test();
   endtask
 endmodule
