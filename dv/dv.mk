@@ -17,7 +17,7 @@ DV_TB_FILES = $(addprefix $(DV_TB_DIR)/, \
 	gha_tb.sv)
 
 DV_TESTS = $(sort $(basename $(notdir $(wildcard $(DV_CASE_DIR)/*.sv))))
-DV_FIGURE_TESTS = latency_figure throughput_cold throughput_full throughput_full_sf hot_line
+DV_FIGURE_TESTS = latency_figure throughput_cold throughput_full throughput_full_sf hot_line dom_exit_idle
 DV_RANDOM_INIT_TESTS = random_init
 
 # fixed seed of each test; tests not listed run with seed 1
@@ -27,6 +27,12 @@ DV_SEED_random_recall = 37
 DV_SEED_random_init = 41
 DV_SEED_reset_mid_traffic = 53
 dv_seed = $(or $(DV_SEED_$(1)),1)
+
+# tests run on several fixed seeds, one result a seed, named test-seed
+DV_SEEDS_dom_exit_traffic = 61 67 71
+dv_runs = $(foreach t,$(1),$(if $(DV_SEEDS_$(t)),$(addprefix $(t)-,$(DV_SEEDS_$(t))),$(t)))
+dv_test_of = $(firstword $(subst -, ,$(1)))
+dv_seed_of = $(or $(word 2,$(subst -, ,$(1))),$(call dv_seed,$(1)))
 
 TEST ?= smoke
 BUILD ?= large
@@ -38,7 +44,7 @@ dv_sim = $(SIM) $(SIM_INCDIR) rtl/include $(SIM_INCDIR) $(DV_TB_DIR) \
 	$(if $(filter $(2),$(DV_RANDOM_INIT_TESTS)),$(call SIM_RANDOM_INIT,$(3),gha_top)) \
 	$(SIM_TOP) gha_tb $(SIM_SEED) $(3)
 
-DV_RESULTS = $(foreach b,$(DV_BUILDS),$(foreach t,$(DV_TESTS),$(DV_OUT)/$(b)/$(t).result))
+DV_RESULTS = $(foreach b,$(DV_BUILDS),$(foreach t,$(call dv_runs,$(DV_TESTS)),$(DV_OUT)/$(b)/$(t).result))
 
 .PHONY: test-top test-top-one figures dv-force tb-verilator
 
@@ -49,7 +55,7 @@ dv-force:
 $(DV_OUT)/%.result: dv-force
 	@mkdir -p $(dir $@)
 	@build=$(word 1,$(subst /, ,$*)); test=$(notdir $*); \
-	if $(call dv_sim,$(word 1,$(subst /, ,$*)),$(notdir $*),$(call dv_seed,$(notdir $*))) \
+	if $(call dv_sim,$(word 1,$(subst /, ,$*)),$(call dv_test_of,$(notdir $*)),$(call dv_seed_of,$(notdir $*))) \
 		> $(DV_OUT)/$*.log 2>&1 && grep -q "^TEST PASSED" $(DV_OUT)/$*.log; then \
 		echo PASS > $@; echo "PASS $$build $$test"; \
 	else \
@@ -57,6 +63,7 @@ $(DV_OUT)/%.result: dv-force
 	fi
 
 # Known issues are listed as "test build reason", build being large, small or both.
+# A test listed without a seed covers every seed it runs on.
 test-top: $(DV_RESULTS)
 	@passed=0; failed=0; known=0; \
 	for result in $(DV_RESULTS); do \
@@ -64,7 +71,7 @@ test-top: $(DV_RESULTS)
 		build=$$(basename $$(dirname $$result)); \
 		if grep -q PASS $$result; then \
 			passed=$$((passed + 1)); \
-		elif [ -f $(DV_KNOWN_ISSUES) ] && grep -Eq "^$$test +($$build|both) " $(DV_KNOWN_ISSUES); then \
+		elif [ -f $(DV_KNOWN_ISSUES) ] && grep -Eq "^($$test|$${test%%-*}) +($$build|both) " $(DV_KNOWN_ISSUES); then \
 			known=$$((known + 1)); echo "known issue: $$build $$test"; \
 		else \
 			failed=$$((failed + 1)); echo "failed: $$build $$test"; \

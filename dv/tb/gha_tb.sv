@@ -156,6 +156,10 @@ module gha_tb #(
   logic [N_REQ-1:0] dom_ack;
   logic irq;
 
+  // the models see the domain pins through the package
+  assign dom_ack_pins = MAX_REQ'(dom_ack);
+  assign dom_req_pins = MAX_REQ'(dom_req);
+
   gha_top #(
       .N_REQ(N_REQ),
       .SF_WAYS(SF_WAYS),

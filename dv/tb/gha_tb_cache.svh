@@ -51,6 +51,27 @@
   done_record_t done_log[$];
   bit keep_done_log;
 
+  // Domain phases of a requester. A cache starts in PHASE_ONLINE and enters
+  // once the home gives it credits.
+  typedef enum int {
+    PHASE_ONLINE,
+    PHASE_FLUSH,
+    PHASE_EXIT_SENT,
+    PHASE_OFFLINE,
+    PHASE_ENTERING
+  } dom_phase_t;
+
+  // The home ignores the address of a DomainExit. Each requester sends its
+  // own line here, so that two exits never share a line in the port checks.
+  localparam line_t EXIT_LINE_BASE = 42'h3ff_ffff_ff00;
+
+  // online requesters as seen on dom_ack and dom_req, set from the pins
+  logic [MAX_REQ-1:0] dom_ack_pins;
+  logic [MAX_REQ-1:0] dom_req_pins;
+
+  // cycles a DomainExit may take before the test fails
+  int exit_limit = 400000;
+
   class gha_tb_cache;
 
     int id;
@@ -78,6 +99,23 @@
     int error_completions;
     int poisoned_fills;
 
+    // no random traffic of this cache while set
+    bit paused;
+
+    // domain exit
+    dom_phase_t phase;
+    int exit_keep_pct;
+    bit exit_early;
+    bit exit_keep[line_t];
+    logic [`GHA_TXN_W-1:0] exit_txn;
+    bit exit_comp;
+    logic [1:0] exit_err;
+    longint exit_start;
+    longint exit_sent;
+    longint exit_done;
+    int exit_count;
+    int lines_at_exit;
+
     function new(int index);
       id = index;
       reset();
@@ -101,6 +139,16 @@
       buffer_answers = 0;
       error_completions = 0;
       poisoned_fills = 0;
+      paused = 0;
+      phase = PHASE_ONLINE;
+      exit_keep.delete();
+      exit_comp = 0;
+      exit_err = '0;
+      exit_start = -1;
+      exit_sent = -1;
+      exit_done = -1;
+      exit_count = 0;
+      lines_at_exit = 0;
     endfunction
 
     function string name();
@@ -208,7 +256,7 @@
     endfunction
 
     function bit load(line_t line);
-      if (line_busy(line)) return 0;
+      if (phase != PHASE_ONLINE || line_busy(line)) return 0;
       if (state.exists(line)) begin
         check_line_data(line, data[line], $sformatf("%s load", name()));
         stat_loads_checked++;
@@ -221,7 +269,7 @@
 
     function bit store(line_t line);
       logic [2:0] current;
-      if (line_busy(line)) return 0;
+      if (phase != PHASE_ONLINE || line_busy(line)) return 0;
       current = get_state(line);
       if (current == `GHA_ST_M || current == `GHA_ST_E) begin
         check_line_data(line, data[line], $sformatf("%s store", name()));
@@ -241,6 +289,7 @@
       evict_buffer_t buffer;
       current = get_state(line);
       if (current == `GHA_ST_I || line_busy(line)) return 0;
+      if (phase != PHASE_ONLINE && phase != PHASE_FLUSH) return 0;
       if (current == `GHA_ST_S && !force_noisy && chance(cfg.pct_silent_drop)) begin
         set_state(line, `GHA_ST_I);
         return 1;
@@ -259,6 +308,7 @@
     // I/O write of a line this cache does not hold
     function bit write_unique(line_t line, bit full);
       logic [63:0] strobe;
+      if (phase != PHASE_ONLINE) return 0;
       if (get_state(line) != `GHA_ST_I || !can_issue(line)) return 0;
       if (full) begin
         strobe = '1;
@@ -272,6 +322,7 @@
     endfunction
 
     function bit clean(line_t line, bit invalidate);
+      if (phase != PHASE_ONLINE) return 0;
       if (get_state(line) != `GHA_ST_I || !can_issue(line)) return 0;
       return send_request(invalidate ? `GHA_REQ_CLEAN_INVALID : `GHA_REQ_CLEAN_SHARED, line, 0, '0, '0);
     endfunction
@@ -279,7 +330,7 @@
     // A request the cache state does not call for, to provoke the home's
     // protocol error answers.
     function bit raw_request(logic [3:0] op, line_t line);
-      if (line_busy(line)) return 0;
+      if (phase != PHASE_ONLINE || line_busy(line)) return 0;
       return send_request(op, line, 0, '0, '0);
     endfunction
 
@@ -464,6 +515,10 @@
     // Responses and data
 
     function bit find_pending(logic [`GHA_TXN_W-1:0] txn, string what, output line_t line);
+      if (exit_live(txn)) begin
+        tb_error($sformatf("%s got %s for txn %0d, which is its DomainExit", name(), what, txn));
+        return 0;
+      end
       if (!by_txn.exists(int'(txn))) begin
         tb_error($sformatf("%s got %s for txn %0d, which it does not wait for", name(), what, txn));
         return 0;
@@ -574,6 +629,10 @@
           try_complete_read(line);
         end
         `GHA_RSP_COMP: begin
+          if (exit_live(f.txn)) begin
+            exit_completion(f);
+            return;
+          end
           if (!find_pending(f.txn, "Comp", line)) return;
           pending[line].htid = f.htid;
           case (pending[line].op)
@@ -702,6 +761,7 @@
       line_t line;
       if (!by_txn.exists(int'(f.txn))) return;
       line = by_txn[int'(f.txn)];
+      if (!pending.exists(line)) return;
       if (pending[line].op == `GHA_REQ_CLEAN_SHARED || pending[line].op == `GHA_REQ_CLEAN_INVALID) begin
         if (f.err != `GHA_ERR_OK) unchecked[line] = 1'b1;
         return;
@@ -715,6 +775,11 @@
     endfunction
 
     function void receive(flit_t f);
+      if (phase == PHASE_OFFLINE) begin
+        tb_error($sformatf("%s got a class %0d flit (opcode %0d, txn %0d, htid %0d) while offline", name(), f.cls,
+                           f.opcode, f.txn, f.htid));
+        return;
+      end
       case (f.cls)
         CLS_SNP: receive_snoop(f);
         CLS_RSP: receive_rsp(f);
@@ -742,6 +807,7 @@
     function void random_step();
       int roll;
       line_t line;
+      if (phase != PHASE_ONLINE || paused) return;
       if (!chance(cfg.traffic_pct)) return;
       roll = $urandom % 100;
       if (roll < cfg.pct_evict) begin
@@ -763,6 +829,146 @@
       end
     endfunction
 
+    // Domain exit
+
+    function bit exit_live(logic [`GHA_TXN_W-1:0] txn);
+      return phase == PHASE_EXIT_SENT && !exit_comp && txn == exit_txn;
+    endfunction
+
+    // Leave the domain. keep_pct of the S lines stay in the cache for the
+    // walk to recall; with early set, DomainExit goes out while reads of
+    // lines not yet held are still in flight.
+    function void start_exit(int keep_pct, bit early);
+      if (phase != PHASE_ONLINE) begin
+        tb_error($sformatf("%s asked to exit in phase %s", name(), phase.name()));
+        return;
+      end
+      phase = PHASE_FLUSH;
+      exit_keep_pct = keep_pct;
+      exit_early = early;
+      exit_keep.delete();
+      exit_comp = 0;
+      exit_err = '0;
+      exit_start = cycle;
+      exit_sent = -1;
+      exit_done = -1;
+      note($sformatf("%s starts its exit holding %0d lines", name(), state.num()));
+    endfunction
+
+    // Rule 6: every E, M and O line is written back or evicted before
+    // DomainExit. An S line is kept, dropped silently or evicted.
+    function void flush_for_exit();
+      line_t held[$];
+      bit ready;
+      ready = 1;
+      foreach (state[line]) held.push_back(line);
+      foreach (held[i]) begin
+        line_t line;
+        line = held[i];
+        if (line_busy(line)) begin
+          ready = 0;
+          continue;
+        end
+        if (state[line] == `GHA_ST_S) begin
+          if (!exit_keep.exists(line)) exit_keep[line] = chance(exit_keep_pct);
+          if (!exit_keep[line] && !evict(line, 0)) ready = 0;
+        end else if (!evict(line, 1)) begin
+          ready = 0;
+        end
+      end
+      foreach (pending[line]) begin
+        if (pending[line].op == `GHA_REQ_UPGRADE) ready = 0;
+        if (!exit_early && pending[line].needs_data) ready = 0;
+      end
+      if (ready) send_exit();
+    endfunction
+
+    function void send_exit();
+      flit_t f;
+      logic [`GHA_TXN_W-1:0] txn;
+      if (!alloc_txn(txn)) return;
+      exit_txn = txn;
+      by_txn[int'(txn)] = EXIT_LINE_BASE + line_t'(id);
+      f = '0;
+      f.cls = CLS_REQ;
+      f.opcode = `GHA_REQ_DOMAIN_EXIT;
+      f.src = 4'(id);
+      f.txn = txn;
+      f.qos = 2'($urandom % 4);
+      f.addr = {EXIT_LINE_BASE + line_t'(id), 6'h0};
+      out_req.push_back(f);
+      lines_at_exit = state.num();
+      phase = PHASE_EXIT_SENT;
+      exit_sent = cycle;
+      stat_requests++;
+      note($sformatf("%s sends DomainExit txn %0d holding %0d S lines, %0d reads in flight", name(), txn,
+                     lines_at_exit, pending_reads));
+    endfunction
+
+    function void exit_completion(flit_t f);
+      exit_comp = 1;
+      exit_err = f.err;
+      by_txn.delete(int'(exit_txn));
+      stat_completions++;
+      last_progress = cycle;
+      note($sformatf("%s gets Comp of its DomainExit", name()));
+      if (f.err != `GHA_ERR_OK) begin
+        // a refused exit leaves the requester online
+        tb_error($sformatf("%s: DomainExit answered with err %0d", name(), f.err));
+        phase = PHASE_ONLINE;
+      end
+    endfunction
+
+    // Both the Comp and the fall of dom_ack are in: the cache must be empty
+    // and nothing of it may be left in the mesh.
+    function void leave_domain();
+      line_t held[$];
+      foreach (state[line]) held.push_back(line);
+      foreach (held[i]) begin
+        tb_error($sformatf("%s still holds line %h in %s after its exit completed", name(), held[i],
+                           state_name(state[held[i]])));
+        set_state(held[i], `GHA_ST_I);
+      end
+      foreach (buffers[line]) tb_error($sformatf("%s still has an eviction buffer of line %h after its exit", name(), line));
+      foreach (pending[line]) begin
+        tb_error($sformatf("%s still waits for opcode %0d on line %h after its exit", name(), pending[line].op, line));
+      end
+      if (snoop_queue.size() > 0) tb_error($sformatf("%s has %0d snoops unanswered after its exit", name(), snoop_queue.size()));
+      if (!mesh.requester_quiet(id)) tb_error($sformatf("%s has flits in the mesh after its exit completed", name()));
+      buffers.delete();
+      pending.delete();
+      cfg.online_mask[id] = 1'b0;
+      mesh.req_credits[id] = 0;
+      phase = PHASE_OFFLINE;
+      exit_done = cycle;
+      exit_count++;
+      note($sformatf("%s is offline, exit took %0d cycles from DomainExit", name(), exit_done - exit_sent));
+    endfunction
+
+    // Come back with an empty cache.
+    function void enter();
+      if (phase != PHASE_OFFLINE) begin
+        tb_error($sformatf("%s asked to enter in phase %s", name(), phase.name()));
+        return;
+      end
+      exit_keep.delete();
+      phase = PHASE_ENTERING;
+      cfg.online_mask[id] = 1'b1;
+    endfunction
+
+    function void exit_step();
+      case (phase)
+        PHASE_FLUSH: flush_for_exit();
+        PHASE_EXIT_SENT: if (exit_comp && dom_ack_pins[id] !== 1'b1) leave_domain();
+        PHASE_ENTERING: if (dom_ack_pins[id] === 1'b1) phase = PHASE_ONLINE;
+        default: ;
+      endcase
+      if ((phase == PHASE_FLUSH || phase == PHASE_EXIT_SENT) && cycle - exit_start == longint'(exit_limit)) begin
+        tb_error($sformatf("%s: exit not complete %0d cycles after it started", name(), exit_limit));
+        dump();
+      end
+    endfunction
+
     function void dump();
       foreach (pending[line]) begin
         $display("  %s: opcode %0d line %h txn %0d issued %0d comp %0d fwd %0d beats %b acks %0d/%0d htid %0d",
@@ -771,6 +977,9 @@
                  pending[line].htid);
       end
       if (snoop_queue.size() > 0) $display("  %s: %0d snoops waiting", name(), snoop_queue.size());
+      if (phase != PHASE_ONLINE) begin
+        $display("  %s: %s, DomainExit txn %0d sent %0d, Comp %0d", name(), phase.name(), exit_txn, exit_sent, exit_comp);
+      end
     endfunction
 
   endclass

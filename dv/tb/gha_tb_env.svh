@@ -6,6 +6,13 @@
   int reset_hold = 8;
   longint max_cycles = 3000000;
 
+  // domain pins of the last cycle, and the cycle dom_req last rose
+  logic [MAX_REQ-1:0] dom_ack_last;
+  logic [MAX_REQ-1:0] dom_req_last;
+  longint dom_req_rise[MAX_REQ];
+  // cycles from each requester's last DomainExit on the port to the fall of dom_ack
+  longint exit_walk_cycles[MAX_REQ];
+
   function automatic void env_build(int n_req, int set_w);
     set_defaults(n_req, set_w);
     mesh = new();
@@ -15,6 +22,7 @@
     error_count = 0;
     traffic_on = 0;
     keep_done_log = 0;
+    domain_reset();
     if ($value$plusargs("trace_line=%h", trace_line)) trace_enable = 1;
   endfunction
 
@@ -26,6 +34,63 @@
     for (int r = 0; r < MAX_REQ; r++) caches[r].reset();
     clear_models_state();
     last_progress = cycle;
+    domain_reset();
+  endfunction
+
+  function automatic void domain_reset();
+    dom_ack_last = '0;
+    dom_req_last = '0;
+    for (int r = 0; r < MAX_REQ; r++) begin
+      dom_req_rise[r] = -1;
+      exit_walk_cycles[r] = -1;
+    end
+  endfunction
+
+  // At the fall of dom_ack the home must hold nothing of the requester:
+  // no request but the DomainExit, and no snoop waiting for its answer.
+  function automatic void exit_port_check(int r);
+    foreach (port_check.live[key]) begin
+      if (key / 256 == r && port_check.live[key].op != `GHA_REQ_DOMAIN_EXIT) begin
+        tb_error($sformatf("dom_ack of requester %0d fell while its txn %0d (opcode %0d, line %h) is live", r, key % 256,
+                           port_check.live[key].op, port_check.live[key].line));
+      end
+    end
+    foreach (port_check.snoop_wait[skey]) begin
+      if (skey % 16 == r) begin
+        tb_error($sformatf("dom_ack of requester %0d fell while a snoop of tracker %0d to it is unanswered", r, skey / 16));
+      end
+    end
+  endfunction
+
+  // Entry within 4 cycles of a rising dom_req, and a fall only at the end of an exit.
+  function automatic void domain_step();
+    for (int r = 0; r < cfg.n_req; r++) begin
+      bit ack;
+      bit req;
+      ack = (dom_ack_pins[r] === 1'b1);
+      req = (dom_req_pins[r] === 1'b1);
+      if (req && !dom_req_last[r] && !ack) dom_req_rise[r] = cycle;
+      if (ack && !dom_ack_last[r]) begin
+        if (!req) tb_error($sformatf("dom_ack of requester %0d rose while its dom_req is low", r));
+        mesh.exit_on_port[r] = -1;
+        dom_req_rise[r] = -1;
+      end
+      if (!ack && dom_req_rise[r] >= 0 && cycle - dom_req_rise[r] > 4) begin
+        tb_error($sformatf("dom_ack of requester %0d not high 4 cycles after dom_req rose", r));
+        dom_req_rise[r] = -1;
+      end
+      if (!ack && dom_ack_last[r]) begin
+        if (mesh.exit_on_port[r] < 0) begin
+          tb_error($sformatf("dom_ack of requester %0d fell with no DomainExit sent", r));
+        end else begin
+          exit_walk_cycles[r] = cycle - mesh.exit_on_port[r];
+          note($sformatf("dom_ack of requester %0d fell %0d cycles after its DomainExit", r, exit_walk_cycles[r]));
+        end
+        exit_port_check(r);
+      end
+      dom_ack_last[r] = ack;
+      dom_req_last[r] = req;
+    end
   endfunction
 
   function automatic bit caches_idle();
@@ -44,9 +109,11 @@
 
   // One cycle of the models, after the ports were sampled.
   function automatic void env_step();
+    domain_step();
     mesh.deliver();
     for (int r = 0; r < cfg.n_req; r++) begin
       caches[r].step();
+      caches[r].exit_step();
       if (traffic_on) caches[r].random_step();
     end
     mesh.collect();
@@ -209,6 +276,47 @@
     compare_memory();
     port_check.final_check();
     tb_done = 1;
+  endtask
+
+  // Domain exit and entry
+
+  task automatic start_exit(int cache, int keep_pct = 50, bit early = 0);
+    caches[cache].start_exit(keep_pct, early);
+  endtask
+
+  // Wait until the requester is offline. A refused or hung exit ends the
+  // test, because the requester is left without request credits.
+  task automatic wait_exit(int cache);
+    while (caches[cache].phase == PHASE_FLUSH || caches[cache].phase == PHASE_EXIT_SENT) begin
+      if (cycle - caches[cache].exit_start > longint'(exit_limit)) break;
+      @(tick);
+    end
+    if (caches[cache].phase != PHASE_OFFLINE) begin
+      tb_error($sformatf("requester %0d did not leave the domain", cache));
+      dump_state();
+      $display("TEST FAILED: stopped at an exit that did not complete");
+      $finish;
+    end
+  endtask
+
+  task automatic exit_domain(int cache, int keep_pct = 50, bit early = 0);
+    start_exit(cache, keep_pct, early);
+    wait_exit(cache);
+  endtask
+
+  // Enter again and wait for dom_ack and the request credits.
+  task automatic enter_domain(int cache, int limit = 100);
+    int waited;
+    caches[cache].enter();
+    waited = 0;
+    while ((caches[cache].phase != PHASE_ONLINE || mesh.req_credits[cache] != `GHA_REQ_CREDITS) && waited < limit) begin
+      @(tick);
+      waited++;
+    end
+    if (caches[cache].phase != PHASE_ONLINE || mesh.req_credits[cache] != `GHA_REQ_CREDITS) begin
+      tb_error($sformatf("requester %0d: no dom_ack and %0d credits within %0d cycles of entering", cache,
+                         `GHA_REQ_CREDITS, limit));
+    end
   endtask
 
   // Checks for directed tests

@@ -60,6 +60,24 @@ module gha_tb_inclusion_check #(
     end
   endfunction
 
+  // No way may name a requester that is offline. Ways of a set with an
+  // injected uncorrectable error are skipped, because their bits are corrupt.
+  function automatic void check_offline_row(int set, logic [N_REQ-1:0] offline);
+    row_t value;
+    if (offline == '0 || sf_wildcard_sets.exists(set)) return;
+    value = read_row(set % `GHA_SF_BANKS, set / `GHA_SF_BANKS);
+    for (int w = 0; w < SF_WAYS; w++) begin
+      logic [EW-1:0] way;
+      logic [N_REQ-1:0] present;
+      way = value[w*EW+:EW];
+      present = way[1+TAG_W+:N_REQ];
+      if (way[0] === 1'b1 && (present & offline) != '0) begin
+        tb_error($sformatf("snoop filter set %0d way %0d (tag %h) holds presence %b with offline requesters %b", set, w,
+                           way[1+:TAG_W], present, offline));
+      end
+    end
+  endfunction
+
   logic [3:0] bank_written;
   logic [$clog2(DEPTH)-1:0] bank_row[4];
 
@@ -85,6 +103,24 @@ module gha_tb_inclusion_check #(
         entry = newly_valid.pop_front();
         if (state_of(entry.cache, entry.line) != `GHA_ST_I) check_line(entry.cache, entry.line);
       end
+    end
+  end
+
+  logic [N_REQ-1:0] online_last;
+  logic [N_REQ-1:0] online_now;
+  assign online_now = gha_tb.dom_ack;
+
+  always @(negedge clk) begin
+    if (!rst_n || !enable || !mesh.home_ready) begin
+      online_last <= '0;
+    end else begin
+      if ((online_last & ~online_now) != '0) begin
+        for (int set = 0; set < SF_SETS; set++) check_offline_row(set, online_last & ~online_now);
+      end
+      for (int b = 0; b < `GHA_SF_BANKS; b++) begin
+        if (bank_written[b]) check_offline_row(int'(bank_row[b]) * `GHA_SF_BANKS + b, ~online_now);
+      end
+      online_last <= online_now;
     end
   end
 

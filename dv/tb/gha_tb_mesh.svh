@@ -32,6 +32,9 @@
     int out_given[4];
     int out_owed[4];
 
+    // cycle each requester's DomainExit was on the request port, -1 when none
+    longint exit_on_port[MAX_REQ];
+
     function new();
       reset();
     endfunction
@@ -55,6 +58,7 @@
         direct_ready[r].delete();
         direct_last[r] = 0;
         req_credits[r] = 0;
+        exit_on_port[r] = -1;
       end
       rsp_credits = 0;
       dat_credits = 0;
@@ -122,6 +126,8 @@
       source = candidates[$urandom % candidates.size()];
       f = to_home[cls][source].pop_front();
       void'(to_home_ready[cls][source].pop_front());
+      if (dom_ack_pins[source] !== 1'b1) tb_error($sformatf("requester %0d sends on class %0d while offline", source, cls));
+      if (cls == CLS_REQ && f.opcode == `GHA_REQ_DOMAIN_EXIT) exit_on_port[source] = cycle + 1;
       case (cls)
         CLS_REQ: req_credits[source]--;
         CLS_RSP: rsp_credits--;
@@ -151,7 +157,15 @@
       home_ready = 1;
       case (cls)
         CLS_REQ: begin
-          if (!cfg.online_mask[source]) tb_error($sformatf("home returned a request credit to offline requester %0d", source));
+          if (dom_ack_pins[source] !== 1'b1) begin
+            tb_error($sformatf("home returned a request credit to requester %0d while its dom_ack is low", source));
+          end
+          // A pulse one cycle after the DomainExit's can belong to a request
+          // that left the buffer as the DomainExit arrived.
+          if (exit_on_port[source] >= 0 && cycle > exit_on_port[source] + 1) begin
+            tb_error($sformatf("home returned a request credit to requester %0d after its DomainExit (cycle %0d)", source,
+                               exit_on_port[source]));
+          end
           req_credits[source]++;
           if (req_credits[source] > `GHA_REQ_CREDITS) begin
             tb_error($sformatf("home returned request credit %0d to requester %0d", req_credits[source], source));
@@ -177,6 +191,12 @@
       if (f.tgt >= cfg.n_req) begin
         tb_error($sformatf("home sent class %0d flit to requester %0d", f.cls, f.tgt));
         return;
+      end
+      // the Comp of a DomainExit may follow the fall of dom_ack
+      if (dom_ack_pins[f.tgt] !== 1'b1
+          && !(f.cls == CLS_RSP && f.opcode == {1'b0, `GHA_RSP_COMP} && caches[f.tgt].exit_live(f.txn))) begin
+        tb_error($sformatf("home sent class %0d opcode %0d (htid %0d) to requester %0d while its dom_ack is low", f.cls,
+                           f.opcode, f.htid, f.tgt));
       end
       ready = latency_from(to_cache_last[f.cls][f.tgt]);
       to_cache_last[f.cls][f.tgt] = ready;
@@ -211,6 +231,18 @@
           caches[r].receive(f);
         end
       end
+    endfunction
+
+    // nothing in the mesh from or to one requester
+    function bit requester_quiet(int id);
+      for (int c = 0; c < 4; c++) begin
+        if (to_home[c][id].size() > 0 || to_cache[c][id].size() > 0) return 0;
+      end
+      if (direct[id].size() > 0) return 0;
+      for (int r = 0; r < MAX_REQ; r++) begin
+        for (int i = 0; i < direct[r].size(); i++) if (direct[r][i].src == id) return 0;
+      end
+      return 1;
     endfunction
 
     function bit idle();

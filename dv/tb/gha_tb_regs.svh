@@ -14,6 +14,7 @@
   localparam logic [11:0] REG_INT_RAW = 12'h088;
   localparam logic [11:0] REG_SF_INJECT = 12'h100;
   localparam logic [11:0] REG_DOM_ONLINE = 12'h140;
+  localparam logic [11:0] REG_DOM_EXIT = 12'h144;
 
   localparam logic [31:0] ID_VALUE = 32'h4748_4100;
 
