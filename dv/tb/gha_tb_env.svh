@@ -10,8 +10,10 @@
   logic [MAX_REQ-1:0] dom_ack_last;
   logic [MAX_REQ-1:0] dom_req_last;
   longint dom_req_rise[MAX_REQ];
-  // cycles from each requester's last DomainExit on the port to the fall of dom_ack
+  // cycles from each requester's last DomainExit on the port to the fall of
+  // dom_ack, and the cycle of that fall
   longint exit_walk_cycles[MAX_REQ];
+  longint dom_ack_fall[MAX_REQ];
 
   function automatic void env_build(int n_req, int set_w);
     set_defaults(n_req, set_w);
@@ -43,6 +45,7 @@
     for (int r = 0; r < MAX_REQ; r++) begin
       dom_req_rise[r] = -1;
       exit_walk_cycles[r] = -1;
+      dom_ack_fall[r] = -1;
     end
   endfunction
 
@@ -80,6 +83,7 @@
         dom_req_rise[r] = -1;
       end
       if (!ack && dom_ack_last[r]) begin
+        dom_ack_fall[r] = cycle;
         if (mesh.exit_on_port[r] < 0) begin
           tb_error($sformatf("dom_ack of requester %0d fell with no DomainExit sent", r));
         end else begin

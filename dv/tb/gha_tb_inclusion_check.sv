@@ -51,6 +51,22 @@ module gha_tb_inclusion_check #(
                        cache, line, state_name(state_of(cache, line)), set));
   endfunction
 
+  // way of the line's set that holds it, -1 when none
+  function automatic int way_of(line_t line);
+    int set;
+    row_t value;
+    logic [TAG_W-1:0] tag;
+    set = set_of(line);
+    tag = TAG_W'(line >> SET_W);
+    value = read_row(set % `GHA_SF_BANKS, set / `GHA_SF_BANKS);
+    for (int w = 0; w < SF_WAYS; w++) begin
+      logic [EW-1:0] way;
+      way = value[w*EW+:EW];
+      if (way[0] === 1'b1 && way[1+:TAG_W] == tag) return w;
+    end
+    return -1;
+  endfunction
+
   function automatic void check_set(int set);
     line_set_t lines;
     if (!set_lines.exists(set)) return;

@@ -160,9 +160,7 @@
           if (dom_ack_pins[source] !== 1'b1) begin
             tb_error($sformatf("home returned a request credit to requester %0d while its dom_ack is low", source));
           end
-          // A pulse one cycle after the DomainExit's can belong to a request
-          // that left the buffer as the DomainExit arrived.
-          if (exit_on_port[source] >= 0 && cycle > exit_on_port[source] + 1) begin
+          if (exit_on_port[source] >= 0 && cycle > exit_on_port[source]) begin
             tb_error($sformatf("home returned a request credit to requester %0d after its DomainExit (cycle %0d)", source,
                                exit_on_port[source]));
           end
@@ -192,9 +190,15 @@
         tb_error($sformatf("home sent class %0d flit to requester %0d", f.cls, f.tgt));
         return;
       end
-      // the Comp of a DomainExit may follow the fall of dom_ack
-      if (dom_ack_pins[f.tgt] !== 1'b1
-          && !(f.cls == CLS_RSP && f.opcode == {1'b0, `GHA_RSP_COMP} && caches[f.tgt].exit_live(f.txn))) begin
+      // The Comp of a DomainExit comes after the fall of dom_ack, and
+      // nothing else may reach an offline requester.
+      if (f.cls == CLS_RSP && f.opcode == {1'b0, `GHA_RSP_COMP} && caches[f.tgt].exit_live(f.txn)) begin
+        if (dom_ack_pins[f.tgt] === 1'b1) tb_error($sformatf("Comp of the DomainExit of requester %0d while its dom_ack is high", f.tgt));
+        if (f.state != `GHA_ST_I || f.ack_cnt != 0 || f.fwd) begin
+          tb_error($sformatf("Comp of the DomainExit of requester %0d with state %0d, ack_cnt %0d, fwd %0d", f.tgt, f.state,
+                             f.ack_cnt, f.fwd));
+        end
+      end else if (dom_ack_pins[f.tgt] !== 1'b1) begin
         tb_error($sformatf("home sent class %0d opcode %0d (htid %0d) to requester %0d while its dom_ack is low", f.cls,
                            f.opcode, f.htid, f.tgt));
       end
