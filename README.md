@@ -75,7 +75,8 @@ The hot-line figure uses a 4-cycle memory in its test, so that the first miss co
   that no longer holds the line. Listed in `dv/known_issues.txt`.
 - The debug unit is not built, so the trigger and trace requirements and the cycle-identity check
   with triggers armed are not met.
-- The domain-exit walk is not built (DomainExit is refused with an error).
+- The domain-exit walk is not built (DomainExit is refused with an error), so the `dom_exit_*` tests fail
+  on both builds and are listed in `dv/known_issues.txt`.
 - The testbench builds under Verilator, but its runs there stop at reset on an event-counter checker
   assertion, so line and branch coverage is not measured yet.
 - The mutant rows of the ingress, egress and AXI units run against top-level tests and are not in CI
