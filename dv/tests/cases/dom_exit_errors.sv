@@ -5,7 +5,9 @@
 module gha_tb_test;
   import gha_tb_pkg::*;
 
-  task automatic expect_log(string what, logic [3:0] expected_class, int requester, line_t line);
+  // The line is checked only for requests that carry one, because the
+  // address of a DomainExit is ignored.
+  task automatic expect_log(string what, logic [3:0] expected_class, int requester, line_t line, bit has_line);
     logic [31:0] value;
     gha_tb.u_apb.read(REG_ERR_STATUS, value);
     expect_equal({what, ": error log valid"}, value[0], 1);
@@ -13,7 +15,7 @@ module gha_tb_test;
     expect_equal({what, ": class"}, value[3:0], expected_class);
     expect_equal({what, ": requester"}, value[7:4], requester);
     gha_tb.u_apb.read(REG_ERR_ADDR_LO, value);
-    expect_equal({what, ": line"}, value, line[31:0]);
+    if (has_line) expect_equal({what, ": line"}, value, line[31:0]);
     gha_tb.u_apb.write(REG_ERR_STATUS, 32'h3);
   endtask
 
@@ -49,7 +51,7 @@ module gha_tb_test;
     gha_tb.u_apb.read(REG_ERR_COUNT, count_before);
     mesh.rogue[CLS_REQ].push_back(request_flit(`GHA_REQ_DOMAIN_EXIT, offline, 8'd7, line));
     wait_cycles(40);
-    expect_log("DomainExit while offline", `GHA_ERRC_REQ_OFFLINE, offline, line);
+    expect_log("DomainExit while offline", `GHA_ERRC_REQ_OFFLINE, offline, line, 0);
     expect_bit("DOM_EXIT", REG_DOM_EXIT, offline, 0);
     expect_bit("DOM_ONLINE", REG_DOM_ONLINE, offline, 0);
     gha_tb.u_apb.read(REG_ERR_COUNT, value);
@@ -92,11 +94,11 @@ module gha_tb_test;
     mesh.req_credits[0]--;
     mesh.rogue[CLS_REQ].push_back(request_flit(`GHA_REQ_READ_SHARED, 0, 8'd200, line));
     wait_cycles(30);
-    expect_log("ReadShared after DomainExit", `GHA_ERRC_REQ_OFFLINE, 0, line);
+    expect_log("ReadShared after DomainExit", `GHA_ERRC_REQ_OFFLINE, 0, line, 1);
     mesh.req_credits[0]--;
     mesh.rogue[CLS_REQ].push_back(request_flit(`GHA_REQ_DOMAIN_EXIT, 0, 8'd201, line + 1));
     wait_cycles(30);
-    expect_log("second DomainExit", `GHA_ERRC_REQ_OFFLINE, 0, line + 1);
+    expect_log("second DomainExit", `GHA_ERRC_REQ_OFFLINE, 0, line + 1, 0);
     wait_exit(0);
     gha_tb.u_apb.read(REG_ERR_COUNT, value);
     expect_equal("errors counted after DomainExit", value - count_before, 2);

@@ -16,7 +16,7 @@ module gha_tb_test;
     figure_info("exit_walk_empty", real'(exit_walk_cycles[leaving]), "cycles");
     enter_domain(leaving);
 
-    // sixteen S lines in sixteen banks and sets, kept for the walk to recall
+    // sixteen S lines in sixteen sets, kept for the walk to recall
     for (int i = 0; i < 16; i++) begin
       line = 42'h40_0000 + i * 263;
       read_line(0, line);

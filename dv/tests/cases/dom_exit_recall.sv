@@ -53,6 +53,7 @@ module gha_tb_test;
     int victim_snoops;
     leaving = 1;
     owner = 0;
+    cfg.capacity = 64;
     quiet_mesh(4);
     wait_ready();
 
