@@ -432,7 +432,7 @@ A wildcard way met by the walk may hide a line of the requester, so the walk rec
 
 Exits run one at a time, in the order in which their DomainExit messages were accepted. A second exiting requester gets its DOM_EXIT bit and loses its credits at once, and its walk starts when the first exit has ended. The walk does not depend on WI_WAY_DISABLE, because it reads every way, and WI_SNOOP does not change the recalls of the walk, because they send no SnpInv. Forced broadcasts of other transactions still reach an exiting requester until step 4.
 
-A pass reads the sets in order from set 0 and uses issue slots that no other op takes, and at least one slot in four while other ops wait. With no other traffic a pass takes about SF_SETS cycles, so an exit with nothing to recall ends a little over SF_SETS cycles after its DomainExit.
+A pass reads the sets in order from set 0 and uses issue slots that no other op takes, and at least one slot in four while other ops wait. The first pass starts once every earlier request of the requester has left the request buffer. With no other traffic a pass takes about five cycles for every four sets, so an exit with nothing to recall takes one pass (about 5,200 cycles in the large build and 1,300 in the small one), and an exit that recalls lines takes at least two.
 
 A reset during an exit ends it. The requester is offline after the reset and enters again as after any reset.
 

@@ -138,7 +138,8 @@ module gha_bie_walk #(
   wire pass_clean = !found_reg && !mark_reg && drained_reg;
   wire wait_state = (state_reg == ST_WAIT);
   wire quiet_state = (state_reg == ST_QUIET);
-  wire start = (state_reg == ST_IDLE) && !queue_empty;
+  // The first pass waits for the requester's buffered requests to issue, so that it can be the last.
+  wire start = (state_reg == ST_IDLE) && !queue_empty && !req_pending[queue_head];
   wire restart = (pass_over && !pass_clean) || (wait_state && mark_reg);
   wire settled = wait_state && !mark_reg && (settle_reg == SETTLE);
   wire done = quiet_state && !snap_first_reg && (snap_reg == {N_TRK{1'b0}});
