@@ -28,6 +28,7 @@ module gha_dec_checker #(
     input logic rc_alloc,
     input logic rc_snp_sent,
     input logic rc_chain,
+    input logic rc_walk,
     input logic fill_done_valid,
 
     input logic sj_valid,
@@ -107,7 +108,7 @@ module gha_dec_checker #(
   // recall start
   a_recall_needs_miss :
   assert property (@(posedge clk) disable iff (!rst_n)
-      rc_alloc |-> upd_valid && upd_fill_pend && upd_way_valid && !upd_retry_pend);
+      (rc_alloc && !rc_walk) |-> upd_valid && upd_fill_pend && upd_way_valid && !upd_retry_pend);
   a_recall_chain_no_snoop :
   assert property (@(posedge clk) disable iff (!rst_n) (rc_alloc && rc_chain) |-> !rc_snp_sent);
   a_recall_snoop_sent :
@@ -152,6 +153,7 @@ bind gha_dec gha_dec_checker #(
     .rc_alloc(rc_alloc),
     .rc_snp_sent(rc_snp_sent),
     .rc_chain(rc_chain),
+    .rc_walk(rc_walk),
     .fill_done_valid(fill_done_valid),
     .sj_valid(sj_valid),
     .sj_trk(sj_trk),

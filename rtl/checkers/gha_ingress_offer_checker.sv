@@ -8,6 +8,7 @@ module gha_ingress_offer_checker #(
     input wire clk,
     input wire rst_n,
     input wire s_req_valid,
+    input wire [`GHA_REQ_OP_W-1:0] s_req_opcode,
     input wire [`GHA_NODE_W-1:0] s_req_src,
     input wire [`GHA_ADDR_W-1:0] s_req_addr,
     input wire [N_REQ-1:0] s_req_crd_rtn,
@@ -49,13 +50,14 @@ module gha_ingress_offer_checker #(
   int model_head[N_REQ];
   int model_tail[N_REQ];
   int model_held[N_REQ];
+  logic [N_REQ-1:0] model_left;
   logic model_accept_last;
   logic started;
 
   wire src_in_range = (int'(s_req_src) < N_REQ);
   wire [REQ_W-1:0] src = s_req_src[REQ_W-1:0];
   wire [LINE_W-1:0] accept_line = s_req_addr[`GHA_ADDR_W-1:`GHA_OFFSET_W];
-  wire accept = s_req_valid && src_in_range && online[src] && !credit_grant[src] &&
+  wire accept = s_req_valid && src_in_range && online[src] && !credit_grant[src] && !model_left[src] &&
       (model_held[src] + int'(s_req_crd_rtn[src]) > 0);
   wire [31:0] accept_entry = src * DEPTH + model_tail[src];
   wire issue = new_valid && new_grant;
@@ -66,6 +68,7 @@ module gha_ingress_offer_checker #(
       model_valid <= '0;
       model_released <= '0;
       model_accept_last <= 1'b0;
+      model_left <= '0;
       started <= 1'b0;
       for (int req = 0; req < N_REQ; req++) begin
         model_head[req] <= 0;
@@ -75,6 +78,14 @@ module gha_ingress_offer_checker #(
     end else begin
       started <= 1'b1;
       model_accept_last <= accept;
+      // a requester stops sending once its DomainExit is taken, until it enters again
+      for (int req = 0; req < N_REQ; req++) begin
+        if (credit_grant[req]) begin
+          model_left[req] <= 1'b0;
+        end else if (accept && src == req && s_req_opcode == `GHA_REQ_DOMAIN_EXIT) begin
+          model_left[req] <= 1'b1;
+        end
+      end
       for (int req = 0; req < N_REQ; req++) begin
         if (credit_grant[req]) begin
           model_held[req] <= 0;
@@ -139,6 +150,7 @@ bind gha_ingress gha_ingress_offer_checker #(
     .clk(clk),
     .rst_n(rst_n),
     .s_req_valid(s_req_valid),
+    .s_req_opcode(s_req_opcode),
     .s_req_src(s_req_src),
     .s_req_addr(s_req_addr),
     .s_req_crd_rtn(s_req_crd_rtn),

@@ -23,6 +23,7 @@ module gha_sf_checker #(
     input wire                       new_valid,
     input wire [$clog2(SF_SETS)-1:0] new_set,
     input wire                       new_grant,
+    input wire                       walk_grant,
 
     input wire [                  3:0] issue_bank_ok,
     input wire [                  3:0] pipe_set_valid,
@@ -59,7 +60,7 @@ module gha_sf_checker #(
 
   localparam SET_W = $clog2(SF_SETS);
 
-  wire [3:0] grants = {new_grant, bi_grant, wake_grant, hf_grant};
+  wire [4:0] grants = {walk_grant, new_grant, bi_grant, wake_grant, hf_grant};
 
   // Every operand is an argument, so that the assertions see sampled values.
   function automatic logic locked(input logic [3:0] lock_valid, input logic [4*SET_W-1:0] lock_set,
@@ -92,19 +93,19 @@ module gha_sf_checker #(
   assert property (@(posedge clk) disable iff (!rst_n)
       (hf_valid && issue_bank_ok[hf_set[1:0]] && !locked(
       pipe_set_valid, pipe_set, hf_set
-  )) |-> hf_grant);
+  ) && !walk_grant) |-> hf_grant);
 
   a_wake_before_bi_and_new :
   assert property (@(posedge clk) disable iff (!rst_n)
       (wake_valid && issue_bank_ok[wake_set[1:0]] && !locked(
       pipe_set_valid, pipe_set, wake_set
-  ) && !hf_grant) |-> wake_grant);
+  ) && !hf_grant && !walk_grant) |-> wake_grant);
 
   a_bi_before_new :
   assert property (@(posedge clk) disable iff (!rst_n)
       (bi_valid && issue_bank_ok[bi_set[1:0]] && !locked(
       pipe_set_valid, pipe_set, bi_set
-  ) && !hf_grant && !wake_grant) |-> bi_grant);
+  ) && !hf_grant && !wake_grant && !walk_grant) |-> bi_grant);
 
   a_hf_slot :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -132,7 +133,7 @@ module gha_sf_checker #(
 
   // reset sweep
   a_no_issue_in_sweep :
-  assert property (@(posedge clk) disable iff (!rst_n) !sweep_done |-> grants == 4'd0 && issue_bank_ok == 4'd0);
+  assert property (@(posedge clk) disable iff (!rst_n) !sweep_done |-> grants == 5'd0 && issue_bank_ok == 4'd0);
 
   a_sweep_alone :
   assert property (@(posedge clk) disable iff (!rst_n) sweeping |-> !s2_valid && !s6_write);
@@ -255,6 +256,7 @@ bind gha_sf gha_sf_checker #(
     .new_valid       (new_valid),
     .new_set         (new_set),
     .new_grant       (new_grant),
+    .walk_grant      (walk_grant),
     .issue_bank_ok   (issue_bank_ok),
     .pipe_set_valid  (pipe_set_valid),
     .pipe_set        (pipe_set),
