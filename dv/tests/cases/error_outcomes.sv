@@ -45,10 +45,8 @@ module gha_tb_test;
     write_line(1, line);
     read_line(2, line);
 
-    // DomainExit is no error: it ends with a clean Comp and the requester offline
-    while (!caches[3].raw_request(`GHA_REQ_DOMAIN_EXIT, 42'h0)) wait_cycles(1);
-    wait_line(3, 42'h0);
-    expect_equal("DomainExit: err", last_done(3, 42'h0).err, `GHA_ERR_OK);
+    // DomainExit is no error: the requester leaves the domain
+    exit_domain(3);
     gha_tb.u_apb.read(REG_DOM_ONLINE, value);
     expect_equal("requester offline", value[3], 0);
     gha_tb.u_apb.read(REG_DOM_EXIT, value);
