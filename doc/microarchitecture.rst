@@ -22,7 +22,7 @@ S6     row written back, snoop or AR flit on the port
 
 A request accepted in cycle t reaches ``m_snp`` or AR in cycle t + 6 when nothing else is queued, because the snoop and AR output registers are loaded straight from S5 when their queues are empty. The RAM read, the ECC check and the decision each have their own stage so that none of them has to share a cycle.
 
-The op sources, highest priority first, are handoff and finalize ops from the tracker, wake ops from the tracker, recall, fill and retry ops from the back-invalidation engine, and new requests from ingress. Walk ops for the domain exit would sit below new requests with one issue slot in four, but they are not built yet. The pick masks every candidate that fails its bank slot or set interlock before it chooses, so a blocked source never holds up the others.
+The op sources, highest priority first, are handoff and finalize ops from the tracker, wake ops from the tracker, recall, fill and retry ops from the back-invalidation engine, new requests from ingress, and walk ops for the domain exit. A walk op that has been passed over in three cycles in a row takes the fourth ahead of every other source, so a busy pipeline cannot starve an exit. The pick masks every candidate that fails its bank slot or set interlock before it chooses, so a blocked source never holds up the others.
 
 =======  =============================================================================================================
 Op       What it does
@@ -34,7 +34,7 @@ FINAL    writes a finished head's final entry when it has no successor
 RECALL   a recall of a busy victim line, ordered directly behind that line's current head
 FILL     writes a waiting miss's entry into its reserved way once the recall is done
 RETRY    a miss that waited for a recall tracker, or whose wildcard broadcast is done
-WALK     domain exit walk (not built)
+WALK     reads one set for the exit walk and starts a recall for the first line, from a given way on, that shows the exiting requester
 =======  =============================================================================================================
 
 The snoop filter RAMs are single-port and have no write mask, so every op reads its whole set at S2 and writes the whole row back at S6. Two rules keep that safe without any forwarding path.
@@ -57,27 +57,41 @@ Ending takes two steps. The entry first closes, which takes it out of the addres
 
 The decision at S5 writes the final entry whenever the flow sends no snoop. Otherwise it only adds the requester's presence bit, and one later op writes the rest. When a head with a successor gets the last answer it waits for, the tracker raises a HANDOFF request in the same cycle, straight from the response port. For a forwarded read that is the later of the CompAck and the owner's SnpResp, which can come in either order, and the protocol model showed that a handoff on CompAck alone loses the owner's answer. The op writes the head's final entry and decides for the successor, so the successor's snoop leaves at most 5 cycles after that answer was on the port. A hot line therefore costs one op a handoff.
 
+Domain exit
+-----------
+
+An exit is run by ``gha_bie_walk`` beside the pipeline. Ingress takes DomainExit into the requester's buffer like any request, stops its credit returns and refuses anything it sends later. The DomainExit issues as a NEW op and gets a tracker, but it names no line, so it joins no chain and matches nothing. Its decision only marks a deferred Comp, which the tracker holds back until the walk releases it.
+
+Exits queue in a small FIFO of requester ids and are walked one at a time. Once the requester's earlier requests have left its buffer, the walk issues one WALK op a set, from set 0 up, and it carries the requester in the op's tracker field and a starting way in the second one. At S4, ``gha_sf_walk`` picks the first way from the starting way on that shows the requester's bit or is a wildcard, and rebuilds its line from the stored tag. The decision at S5 allocates a recall tracker for it from the recall pool or the shared pool, with the DomainExit opcode and the exiting requester as its source. A set that has a second such way, or whose recall found no free tracker, goes into a redo queue of eight entries with the way to restart from, and redo reads go ahead of new sets. The queue cannot fill because it only grows when a read leaves S5, and at most four walk reads are in the pipeline.
+
+Every walk recall is linked through the chain logic of a busy victim's recall, even when its line is idle. The link step then finds no live member and wakes the recall at once, so the recall decides in its own WAKE op on a fresh read of the set. That keeps a single path for the case where the line has a transaction in progress, and the recall then waits behind it. The decision sends SnpCleanInv to the exiting requester when the entry still shows it, and the FINAL op after the answer removes the bit as for an Evict. A line that misses every good way of a set with a wildcard (the case of a recall for a wildcard way) goes through the usual wildcard broadcast and retry instead.
+
+A pass ends when every set has been read, the redo queue is empty and no walk op is left in the pipeline. We run another pass when this one started a recall for a good line, or when any S5 row write left the requester's bit set. After a clean pass we wait until no tracker other than the DomainExit names the requester, and a write of its bit in that time sends us back to a new pass. Then the requester is taken out of the online mask that the decision sees, so no later decision snoops it, and we wait until every tracker that was live at that point has been freed. The snapshot is taken one cycle after the mask changes, because a recall allocated by the last decision that saw the requester online becomes busy only then. Finally ``dom_ack`` falls, DOM_EXIT clears and the DomainExit tracker sends its Comp.
+
+The tracker reports the requesters that live transactions name as a registered vector of N_REQ bits, reduced from every entry. It is one cycle late, and that is covered by the four cycles for which the requester must stay idle before we leave it out of the decisions.
+
 Units
 -----
 
 ``gha_top`` instantiates the units and nothing else.
 
-===============================  ===========  =================================================================================================================  ======================================================================================================================================================
-Unit                             Module       Takes                                                                                                              Gives
-===============================  ===========  =================================================================================================================  ======================================================================================================================================================
-request ingress and QoS arbiter  gha_ingress  request flits, online mask, credit grants, throttle and age limit, bank and interlock state, tracker availability  new request candidates, request credits, offline and credit errors
-snoop filter pipeline            gha_sf       op candidates from every source, busy and reserved ways, the S5 row write, way disable, injection                  issue grants, the S2 and S4 op records, the S5 record with entry, hit, victim and wildcard, ECC events, sweep done
-tracker and ordered queue        gha_trk      the S2 to S5 op records, decision updates, snoop, data, memory and egress completions                              allocation, chain append, busy and reserved ways, handoff, finalize and wake ops, memory write jobs, deferred messages, recall done and retry requests
-coherence decision               gha_dec      the S5 record and the tracker's fields                                                                             the row write, tracker updates, snoop jobs, AR requests, immediate messages, protocol errors
-snoop fan-out and gather         gha_snp      snoop jobs, response flits, online mask                                                                            snoop flits, response credits, snoop done with gathered flags, CompAck
-back-invalidation and domain     gha_bie      recall done, retry and chained-recall requests, dom_req                                                            recall, fill and retry ops, dom_ack, online mask, credit grants
-data buffer and merge            gha_dbuf     inbound data beats, R beats, slot clear and expect masks                                                           data done, CompData beats for egress, W beats with strobes for AXI
-AXI4 master                      gha_axi      AR requests, memory write jobs, W data                                                                             AXI4 traffic, R beats, read and write done with errors
-egress                           gha_egr      immediate and deferred messages, CompData beats                                                                    response and data flits, message sent
-APB registers and error log      gha_regs     APB, error records, ECC events, counter values and marks                                                           register values, overrides, injection, irq
-event counters                   gha_evc      event vector, queue levels                                                                                         counter values, high-water marks
-debug probe, trigger and trace   gha_dbg      probe groups                                                                                                       (not built)
-===============================  ===========  =================================================================================================================  ======================================================================================================================================================
+===============================  ============  =================================================================================================================  ======================================================================================================================================================
+Unit                             Module        Takes                                                                                                              Gives
+===============================  ============  =================================================================================================================  ======================================================================================================================================================
+request ingress and QoS arbiter  gha_ingress   request flits, online mask, credit grants, throttle and age limit, bank and interlock state, tracker availability  new request candidates, request credits, offline and credit errors
+snoop filter pipeline            gha_sf        op candidates from every source, busy and reserved ways, the S5 row write, way disable, injection                  issue grants, the S2 and S4 op records, the S5 record with entry, hit, victim and wildcard, ECC events, sweep done
+tracker and ordered queue        gha_trk       the S2 to S5 op records, decision updates, snoop, data, memory and egress completions                              allocation, chain append, busy and reserved ways, handoff, finalize and wake ops, memory write jobs, deferred messages, recall done and retry requests
+coherence decision               gha_dec       the S5 record and the tracker's fields                                                                             the row write, tracker updates, snoop jobs, AR requests, immediate messages, protocol errors
+snoop fan-out and gather         gha_snp       snoop jobs, response flits, online mask                                                                            snoop flits, response credits, snoop done with gathered flags, CompAck
+back-invalidation and domain     gha_bie       recall done, retry and chained-recall requests, dom_req, end of an exit                                            recall, fill and retry ops, dom_ack, online mask, credit grants
+domain exit walk                 gha_bie_walk  accepted DomainExit, buffered and live requests a requester, walk results, row writes                               walk ops, DOM_EXIT, requesters left out of decisions, release of the DomainExit Comp, end of an exit
+data buffer and merge            gha_dbuf      inbound data beats, R beats, slot clear and expect masks                                                           data done, CompData beats for egress, W beats with strobes for AXI
+AXI4 master                      gha_axi       AR requests, memory write jobs, W data                                                                             AXI4 traffic, R beats, read and write done with errors
+egress                           gha_egr       immediate and deferred messages, CompData beats                                                                    response and data flits, message sent
+APB registers and error log      gha_regs      APB, error records, ECC events, counter values and marks                                                           register values, overrides, injection, irq
+event counters                   gha_evc       event vector, queue levels                                                                                         counter values, high-water marks
+debug probe, trigger and trace   gha_dbg       probe groups                                                                                                       (not built)
+===============================  ============  =================================================================================================================  ======================================================================================================================================================
 
 The common pieces sit in the library: the set index, SECDED encode and decode (split so that S3 computes syndromes and S4 corrects), pseudo-LRU, the age matrix, a round-robin arbiter, a FIFO and the two RAM wrappers.
 
