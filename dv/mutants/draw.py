@@ -40,6 +40,12 @@ UNIT_TESTS = {
     "gha_age_matrix": "top:random_contention",
 }
 
+# files whose logic only a top-level test reaches, ahead of their unit's test
+FILE_TESTS = {
+    "rtl/core/gha_bie_walk.v": "top:dom_exit_idle",
+    "rtl/core/gha_sf_walk.v": "top:dom_exit_idle",
+}
+
 # operators, in the order in which they are preferred on a tie
 OPERATORS = [
     "invert_condition",
@@ -569,7 +575,7 @@ def main():
             "operator": operator,
             "class": candidate.klass,
             "unit": unit,
-            "test": UNIT_TESTS.get(unit, "top:smoke"),
+            "test": FILE_TESTS.get(candidate.path, UNIT_TESTS.get(unit, "top:smoke")),
         })
 
     header = "# draw %d seed %d files: %s" % (number, seed, " ".join(new_files))
