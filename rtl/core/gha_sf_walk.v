@@ -1,9 +1,10 @@
 // Snoop filter walk pick at S4
 //
 // A walk op names an exiting requester and a starting way. At S4 we take the first way from there
-// on that shows the requester's bit, or that is a wildcard, rebuild its line from the stored tag
-// and register it for S5 together with whether a later way also qualifies. Disabled ways are
-// walked like any other, because lines stay in them until they leave.
+// on that shows the requester's bit, or that is a wildcard, and register its stored tag for S5
+// together with whether a later way also qualifies. The line is rebuilt from the tag at S5, which
+// keeps the XOR fold off the S4 path behind the correction. Disabled ways are walked like any
+// other, because lines stay in them until they leave.
 `include "gha_defs.vh"
 
 module gha_sf_walk #(
@@ -32,7 +33,7 @@ N_REQ
     output reg s5_walk_wild,
     output reg s5_walk_more,
     output reg [$clog2(SF_WAYS)-1:0] s5_walk_way,
-    output reg [`GHA_LINE_W-1:0] s5_walk_line
+    output wire [`GHA_LINE_W-1:0] s5_walk_line
 );
 
   localparam REQ_W = $clog2(N_REQ);
@@ -81,20 +82,8 @@ N_REQ
     end
   end
 
-  wire [      SET_W-1:0] set_unused;
-  wire [      TAG_W-1:0] tag_unused;
-  wire [`GHA_LINE_W-1:0] first_line;
-
-  gha_set_index #(
-      .SF_SETS(SF_SETS)
-  ) u_rebuild (
-      .line        ({`GHA_LINE_W{1'b0}}),
-      .set         (set_unused),
-      .tag         (tag_unused),
-      .rebuild_set (s4_set),
-      .rebuild_tag (first_tag),
-      .rebuild_line(first_line)
-  );
+  reg [SET_W-1:0] s5_set_reg;
+  reg [TAG_W-1:0] s5_tag_reg;
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -105,8 +94,24 @@ N_REQ
     s5_walk_wild <= first_wild;
     s5_walk_more <= more;
     s5_walk_way  <= first_way;
-    s5_walk_line <= first_line;
+    s5_set_reg   <= s4_set;
+    s5_tag_reg   <= first_tag;
   end
+
+  // line of the picked way
+  wire [SET_W-1:0] set_unused;
+  wire [TAG_W-1:0] tag_unused;
+
+  gha_set_index #(
+      .SF_SETS(SF_SETS)
+  ) u_rebuild (
+      .line        ({`GHA_LINE_W{1'b0}}),
+      .set         (set_unused),
+      .tag         (tag_unused),
+      .rebuild_set (s5_set_reg),
+      .rebuild_tag (s5_tag_reg),
+      .rebuild_line(s5_walk_line)
+  );
 
   // verilator lint_off UNUSEDSIGNAL
   // Only the rebuild half of the index is used.
