@@ -48,9 +48,11 @@ versions are listed in `tools/README.rst`.
 - AXI4 master with tracker-index IDs and the read limit; poisoned data and logged errors on SLVERR and
   DECERR. APB4 registers, error log, interrupt, what-if overrides, ECC injection, event counters and
   high-water marks.
+- Domain exit: DomainExit stops the requester's credits, and a walk of every snoop filter set recalls
+  its lines (SnpCleanInv to it alone, dirty data to memory) alongside traffic, repeating passes until
+  one is clean. Exits run one at a time, and dom_ack falls once no transaction names the requester.
 
-Not built in this release: the debug unit (probe network, trigger engine, trace buffer) and the
-domain-exit walk. DomainExit is answered with a protocol-error Comp and logged.
+Not built in this release: the debug unit (probe network, trigger engine, trace buffer).
 
 ## Measured results
 
@@ -64,6 +66,8 @@ Figures come from `make figures` (top-level testbench in the simulator, fixed se
 | the same with full caches (32 lines a cache, filter not full) | reported | 99.9% | 28.8% |
 | the same with full caches and a full snoop filter (every miss recalls a victim) | reported | 99.5% | 29.7% |
 | 16 ReadUnique to one line, worst latency in single handoffs | at most 16 | 15.24 (single handoff 21 cycles) | 4.24 |
+| DomainExit to the fall of dom_ack, no traffic, no line held | reported | 5,135 cycles | 1,294 cycles |
+| the same with 16 lines to recall | reported | 10,279 cycles | 2,595 cycles |
 
 The small build's R-channel figures are bounded by its 24 reads in flight against a 150-cycle memory.
 The hot-line figure uses a 4-cycle memory in its test, so that the first miss costs about one handoff.
@@ -72,8 +76,6 @@ The hot-line figure uses a 4-cycle memory in its test, so that the first miss co
 
 - The debug unit is not built, so the trigger and trace requirements and the cycle-identity check
   with triggers armed are not met.
-- The domain-exit walk is not built (DomainExit is refused with an error), so the `dom_exit_*` tests fail
-  on both builds and are listed in `dv/known_issues.txt`.
 - The testbench builds under Verilator, but its runs there stop at reset on an event-counter checker
   assertion, so line and branch coverage is not measured yet.
 - The mutant rows of the ingress, egress and AXI units run against top-level tests and are not in CI
