@@ -32,6 +32,21 @@ module gha_tb_test;
     end
     figure_info("exit_walk_16_lines", real'(exit_walk_cycles[leaving]), "cycles");
     enter_domain(leaving);
+
+    // three S lines in the last set, which a pass reads last: each must still be recalled
+    for (int i = 0; i < 3; i++) begin
+      line = same_set_line((line_t'(1) << cfg.set_w) - 1, 16'h300 + i);
+      read_line(0, line);
+      read_line(leaving, line);
+      expect_state(leaving, line, `GHA_ST_S);
+    end
+    clear_logs();
+    exit_domain(leaving, 100);
+    for (int i = 0; i < 3; i++) begin
+      line = same_set_line((line_t'(1) << cfg.set_w) - 1, 16'h300 + i);
+      expect_equal($sformatf("walk snoops of line %h", line), snoops_seen(line, `GHA_SNP_CLEAN_INV, leaving, 0), 1);
+    end
+    enter_domain(leaving);
     read_line(leaving, 42'h40_0000);
     finish_test();
   endtask
