@@ -43,6 +43,7 @@ DV_DEFINES_dbg_non_intrusion = GHA_TB_TWIN
 
 # tests that run on several fixed seeds, each its own result (TEST.seedN)
 DV_SEEDS_random_recall = 37 1 2 3 4 5 6 7 8 9
+DV_SEEDS_dom_exit_traffic = 61 67 71
 
 TEST ?= smoke
 BUILD ?= large

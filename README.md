@@ -52,9 +52,9 @@ versions are listed in `tools/README.rst`.
   and the trackers, four masked comparators, an 8-state trigger engine with two 32-bit counters, and
   a 2,048 x 128 trace buffer (stop when full, or circular with a post-trigger count) whose capture
   ends exactly 6 cycles after its last sample.
-
-Not built in this release: the domain-exit walk. DomainExit is answered with a protocol-error Comp
-and logged.
+- Domain exit: DomainExit stops the requester's credits, and a walk of every snoop filter set recalls
+  its lines (SnpCleanInv to it alone, dirty data to memory) alongside traffic, repeating passes until
+  one is clean. Exits run one at a time, and dom_ack falls once no transaction names the requester.
 
 ## Measured results
 
@@ -69,6 +69,8 @@ Figures come from `make figures` (top-level testbench in the simulator, fixed se
 | the same with full caches and a full snoop filter (every miss recalls a victim) | reported | 99.5% | 29.7% |
 | 16 ReadUnique to one line, worst latency in single handoffs | at most 16 | 15.24 (single handoff 21 cycles) | 4.24 |
 | trace trigger-to-stop latency, measured from the trigger sample's cycle | fixed and documented (6 cycles) | 6 cycles | 6 cycles |
+| DomainExit to the fall of dom_ack, no traffic, no line held | reported | 5,135 cycles | 1,294 cycles |
+| the same with 16 lines to recall | reported | 10,279 cycles | 2,595 cycles |
 
 The test `dbg_non_intrusion` runs random traffic into two homes, one with the trigger engine armed and
 a capture running and one whose debug unit is never accessed, and finds every functional port
@@ -82,7 +84,6 @@ The hot-line figure uses a 4-cycle memory in its test, so that the first miss co
   shared trackers have been freed.
 - `reset_first_cycle` (both): an APB access that waited for the reset sweep completes two cycles after
   its first cycle allowed.
-- The domain-exit walk is not built (DomainExit is refused with an error).
 - The testbench builds under Verilator, but its runs there stop at reset on an event-counter checker
   assertion, so line and branch coverage is not measured yet.
 - The debug unit's mutant rows (M37 to M44) run against `test-unit-dbg`, the debug tests on the small
