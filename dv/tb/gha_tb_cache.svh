@@ -835,6 +835,15 @@
       return phase == PHASE_EXIT_SENT && !exit_comp && txn == exit_txn;
     endfunction
 
+    // a DomainExit of this cache waits for txn, sent by an exit or as a raw request
+    function bit exit_waits(logic [`GHA_TXN_W-1:0] txn);
+      line_t line;
+      if (exit_live(txn)) return 1;
+      if (!by_txn.exists(int'(txn))) return 0;
+      line = by_txn[int'(txn)];
+      return pending.exists(line) && pending[line].op == `GHA_REQ_DOMAIN_EXIT;
+    endfunction
+
     // Leave the domain. keep_pct of the S lines stay in the cache for the
     // walk to recall; with early set, DomainExit goes out while reads of
     // lines not yet held are still in flight.

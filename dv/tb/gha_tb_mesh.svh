@@ -192,7 +192,7 @@
       end
       // The Comp of a DomainExit comes after the fall of dom_ack, and
       // nothing else may reach an offline requester.
-      if (f.cls == CLS_RSP && f.opcode == {1'b0, `GHA_RSP_COMP} && caches[f.tgt].exit_live(f.txn)) begin
+      if (f.cls == CLS_RSP && f.opcode == {1'b0, `GHA_RSP_COMP} && caches[f.tgt].exit_waits(f.txn)) begin
         if (dom_ack_pins[f.tgt] === 1'b1) tb_error($sformatf("Comp of the DomainExit of requester %0d while its dom_ack is high", f.tgt));
         if (f.state != `GHA_ST_I || f.ack_cnt != 0 || f.fwd) begin
           tb_error($sformatf("Comp of the DomainExit of requester %0d with state %0d, ack_cnt %0d, fwd %0d", f.tgt, f.state,
