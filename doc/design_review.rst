@@ -15,8 +15,8 @@ No.  Failing case                                                               
 4    Requester 2's older ReadUnique of a line waits behind a head blocked on its bank, and requester 9's later ReadUnique of the same line is an eligible head and overtakes it. QoS promotion does the same.                                                                major     On arrival a request notes every older buffered request for its line and waits until they have issued. The pick masks blocked heads before it applies age.                                                                                                                      the arrival-order check in every top-level test, dv/tests/cases/hot_line; a blocked head with an exhausted shared pool is not yet tested
 5    A WriteUniqueFull invalidates sharers 4 and 6 with acks to the home. B returns and Comp reaches the writer while cache 6 still holds the old line, so a flag written next is seen before the new data.                                                                  major     The Comp of a WriteUnique or a clean request leaves only when B and the last snoop answer are both in.                                                                                                                                                                          dv/tests/cases/write_unique_outcomes; a slow snooper with a flag-then-data reader is not yet tested
 6    The snoop filter RAM keeps old rows through a reset, or random bits at power-on. After a mid-traffic reset a request is forwarded to a cache that no longer holds the line, and random rows become permanent wildcards.                                                 critical  A reset sweep writes every row empty with valid check bits, and no port takes a transfer before it ends.                                                                                                                                                                        dv/tests/cases/reset_mid_traffic (known issue in the large build), dv/tests/cases/random_init
-7    An exiting requester still holds a credit and sends ReadShared after the last clean pass of the walk. Its new E line survives the exit, and later forwards go to an offline cache.                                                                                      critical  DomainExit is the requester's last request, any write of its bit during the exit starts another pass, and the exit ends only when no live tracker names it.                                                                                                                     dv/tests/cases/dom_exit_traffic (reads still in flight at DomainExit, three seeds) and dom_exit_errors (requests after DomainExit), both known issues
-8    An uncorrectable way hides an exiting requester's dirty line. The walk cannot name the line and the wildcard broadcast skips offline requesters, so the dirty data is lost.                                                                                             critical  Rule 6: an exiting requester writes back or evicts its E, M and O lines first, so its WriteBack into a wildcard set triggers the broadcast while it is still online.                                                                                                            dv/tests/cases/dom_exit_ecc, a known issue
+7    An exiting requester still holds a credit and sends ReadShared after the last clean pass of the walk. Its new E line survives the exit, and later forwards go to an offline cache.                                                                                      critical  DomainExit is the requester's last request, any write of its bit during the exit starts another pass, and the exit ends only when no live tracker names it.                                                                                                                     dv/tests/cases/dom_exit_traffic (reads still in flight at DomainExit, three seeds) and dom_exit_errors (requests after DomainExit)
+8    An uncorrectable way hides an exiting requester's dirty line. The walk cannot name the line and the wildcard broadcast skips offline requesters, so the dirty data is lost.                                                                                             critical  Rule 6: an exiting requester writes back or evicts its E, M and O lines first, so its WriteBack into a wildcard set triggers the broadcast while it is still online.                                                                                                            dv/tests/cases/dom_exit_ecc
 9    Every way of a set holds a line with a live tracker, or 15 ways are disabled and the last is busy. The miss retries forever and its requester starves.                                                                                                                  major     The oldest waiting miss takes a busy way anyway, through a recall ordered behind that line's head. The disable mask is ignored in a set with no enabled good way, and waiting misses are served in age order.                                                                   dv/tests/cases/recall_same_cycle, dv/tests/cases/random_recall (known issue); all-ways-busy and 15-ways-disabled tests are not yet written
 10   With a full snoop filter every miss needs a recall. Four recall trackers and two banks cap the R channel near 50%, and the plan's bank arithmetic was off by a factor of two.                                                                                           major     Four banks, a recall of an idle victim starts from the miss's own S5, recalls may use the shared pool, and the budget is counted in ops a miss.                                                                                                                                 dv/tests/cases/throughput_cold and throughput_full_sf (make figures)
 11   On a hot line each handoff cost a finalize pass and a wake pass, and appended requests held the set interlock. The 16th ReadUnique took 234 + 16D cycles against a limit of 144 + 16D.                                                                                  critical  One handoff op writes the head's final entry and decides for the successor. It issues straight from the response port on the last of CompAck and the owner's SnpResp, so the next snoop leaves within 5 cycles of that answer, and appended requests drop the interlock at S3.  dv/tests/cases/hot_line (make figures)

@@ -64,7 +64,7 @@ Figures come from `make figures` (top-level testbench in the simulator, fixed se
 | the same with full caches (32 lines a cache, filter not full) | reported | 99.9% | 28.8% |
 | the same with full caches and a full snoop filter (every miss recalls a victim) | reported | 99.5% | 29.7% |
 | 16 ReadUnique to one line, worst latency in single handoffs | at most 16 | 15.24 (single handoff 21 cycles) | 4.24 |
-| domain exit with nothing to recall, DomainExit to the fall of dom_ack | reported | 10,257 cycles | 2,577 cycles |
+| domain exit with nothing to recall, DomainExit to the fall of dom_ack | reported | 5,135 cycles | 1,294 cycles |
 
 The small build's R-channel figures are bounded by its 24 reads in flight against a 150-cycle memory.
 The hot-line figure uses a 4-cycle memory in its test, so that the first miss costs about one handoff.
@@ -73,10 +73,6 @@ The hot-line figure uses a 4-cycle memory in its test, so that the first miss co
 
 - The debug unit is not built, so the trigger and trace requirements and the cycle-identity check
   with triggers armed are not met.
-- The `dom_exit_*` tests fail on both builds. Their testbench checks hold except for hangs under traffic
-  (`dom_exit_traffic`, `dom_exit_two`), but the decision, filter and ingress checkers fire during the
-  walk, and the walk with nothing to recall takes about 2.5 x SF_SETS cycles rather than about SF_SETS.
-  Listed in `dv/known_issues.txt`.
 - The testbench builds under Verilator, but its runs there stop at reset on an event-counter checker
   assertion, so line and branch coverage is not measured yet.
 - The mutant rows of the ingress, egress and AXI units run against top-level tests and are not in CI
