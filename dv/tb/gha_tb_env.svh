@@ -72,7 +72,7 @@
       bit req;
       ack = (dom_ack_pins[r] === 1'b1);
       req = (dom_req_pins[r] === 1'b1);
-      if (req && !dom_req_last[r] && !ack) dom_req_rise[r] = cycle;
+      if (req && !dom_req_last[r] && !ack && mesh.home_ready) dom_req_rise[r] = cycle;
       if (ack && !dom_ack_last[r]) begin
         if (!req) tb_error($sformatf("dom_ack of requester %0d rose while its dom_req is low", r));
         mesh.exit_on_port[r] = -1;
