@@ -22,22 +22,18 @@ module gha_evc_checker #(
 );
 
   // Every shown value must be a whole count, so it moves by at most one a cycle, carry included.
+  // We name the slices in place rather than through a wire of the generate block, because every
+  // iteration would share one $past and $stable of such a wire under Verilator.
   for (genvar n = 0; n < 16; n++) begin : g_counter
-    wire [47:0] value = evc_values[n*48+:48];
-
     a_zero_after_clear :
-    assert property (@(posedge clk) disable iff (!rst_n) evc_clear |=> value == 48'd0);
+    assert property (@(posedge clk) disable iff (!rst_n) evc_clear |=> evc_values[n*48+:48] == 48'd0);
     a_steps_by_one :
-    assert property (@(posedge clk) disable iff (!rst_n) !evc_clear |=> value == $past(
-        value
-    ) || value == $past(
-        value
-    ) + 48'd1);
+    assert property (@(posedge clk) disable iff (!rst_n)
+        !evc_clear |=> evc_values[n*48+:48] == $past(evc_values[n*48+:48]) ||
+            evc_values[n*48+:48] == $past(evc_values[n*48+:48]) + 48'd1);
     a_frozen_holds :
     assert property (@(posedge clk) disable iff (!rst_n)
-        evc_freeze && !evc_clear ##1 !evc_clear |=> $stable(
-        value
-    ));
+        evc_freeze && !evc_clear ##1 !evc_clear |=> $stable(evc_values[n*48+:48]));
   end
 
   // marks cover the level and only fall on a clear
