@@ -89,8 +89,8 @@ figures: $(foreach b,$(DV_BUILDS),$(foreach t,$(DV_FIGURE_TESTS),$(DV_OUT)/$(b)/
 
 # The testbench must also build under Verilator, where coverage is measured.
 VERILATOR ?= verilator
-DV_VERILATOR_FLAGS = --binary --timing -Wno-fatal -Wno-lint -Wno-style --top-module gha_tb \
-	-Irtl/include -I$(DV_TB_DIR)
+DV_VERILATOR_FLAGS = --binary --timing --assert -j $(shell nproc) -Wno-fatal -Wno-lint -Wno-style \
+	--top-module gha_tb -Irtl/include -I$(DV_TB_DIR)
 
 tb-verilator:
 	@mkdir -p $(DV_OUT)/verilator-$(BUILD)
@@ -98,3 +98,5 @@ tb-verilator:
 		-f rtl/gha_$(BUILD).f $(DV_TB_FILES) $(DV_CASE_DIR)/$(TEST).sv -o gha_tb
 	$(DV_OUT)/verilator-$(BUILD)/gha_tb +verilator+seed+$(SEED) | tee $(DV_OUT)/verilator-$(BUILD)/$(TEST).log
 	@grep -q "^TEST PASSED" $(DV_OUT)/verilator-$(BUILD)/$(TEST).log
+
+include dv/coverage.mk

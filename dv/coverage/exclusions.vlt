@@ -1,0 +1,12 @@
+`verilator_config
+// Coverage exclusions. Every line gives its reason above it.
+
+// Only the RTL of rtl/core and rtl/lib is measured. The testbenches, the bound checkers and the
+// simulation models of the PDK's RAM macros are not part of the design.
+coverage_off -file "dv/*"
+coverage_off -file "*gha_tb_cases.sv"
+coverage_off -file "rtl/checkers/*"
+coverage_off -file "rtl/lib/models/*"
+
+// the standard package that the simulator itself supplies
+coverage_off -file "*verilated_std.sv"

@@ -1,0 +1,191 @@
+#!/usr/bin/env python3
+"""Merge the coverage runs, print line and branch coverage by module and the cover points."""
+
+import os
+import re
+import subprocess
+import sys
+from collections import defaultdict
+from pathlib import Path
+
+KINDS = ("line", "branch")
+
+
+def merge(out, inputs):
+    subprocess.run(["verilator_coverage", "--write", str(out)] + [str(p) for p in inputs],
+                   check=True, stdout=subprocess.DEVNULL)
+
+
+def read_points(path):
+    """Points of one data file, keyed by their fields without the instance."""
+    points = {}
+    for line in Path(path).read_text().splitlines():
+        match = re.match(r"C '(.*)' (\d+)$", line)
+        if not match:
+            continue
+        fields = dict(item.split("\x02", 1) for item in match.group(1).split("\x01") if item)
+        count = int(match.group(2))
+        fields.pop("h", None)
+        key = tuple(sorted(fields.items()))
+        points[key] = points.get(key, 0) + count
+    return [(dict(key), count) for key, count in points.items()]
+
+
+def module_table(points):
+    """hit and total points of each module and kind, a code point counted once over instances"""
+    table = defaultdict(lambda: {kind: [0, 0] for kind in KINDS})
+    for fields, count in points:
+        kind = fields.get("t")
+        if kind not in KINDS:
+            continue
+        module = fields["page"].split("/", 1)[1]
+        table[module][kind][1] += 1
+        if count > 0:
+            table[module][kind][0] += 1
+    return table
+
+
+def percent(hit, total):
+    return 100.0 * hit / total if total else 100.0
+
+
+def print_table(title, table, minimum):
+    print(f"\n{title}")
+    print(f"  {'module':24} {'lines':>17} {'branches':>17}")
+    totals = {kind: [0, 0] for kind in KINDS}
+    for module in sorted(table):
+        cells = []
+        low = False
+        for kind in KINDS:
+            hit, total = table[module][kind]
+            totals[kind][0] += hit
+            totals[kind][1] += total
+            cells.append(f"{hit:5}/{total:<5} {percent(hit, total):5.1f}%")
+            low = low or percent(hit, total) < minimum
+        print(f"  {module:24} {cells[0]:>17} {cells[1]:>17}{'  below' if low else ''}")
+    cells = [f"{totals[k][0]:5}/{totals[k][1]:<5} {percent(*totals[k]):5.1f}%" for k in KINDS]
+    print(f"  {'total':24} {cells[0]:>17} {cells[1]:>17}")
+    return {kind: percent(*totals[kind]) for kind in KINDS}, totals
+
+
+def uncovered(points, path):
+    """every point never hit, for the reader who wants to close a gap"""
+    rows = []
+    for fields, count in points:
+        if fields.get("t") in KINDS and count == 0:
+            rows.append((fields["f"], int(fields["l"]), fields.get("o", ""), fields["page"]))
+    with open(path, "w") as out:
+        for row in sorted(rows):
+            out.write(f"{row[0]}:{row[1]} {row[2]} {row[3]}\n")
+
+
+def read_cover_names(path):
+    """cover points with their instance names, which read_points drops"""
+    names = []
+    for line in Path(path).read_text().splitlines():
+        match = re.match(r"C '(.*)' (\d+)$", line)
+        if not match:
+            continue
+        fields = dict(item.split("\x02", 1) for item in match.group(1).split("\x01") if item)
+        if fields.get("t") in ("covergroup", "user"):
+            names.append((fields.get("h", ""), int(match.group(2))))
+    merged = defaultdict(int)
+    for name, count in names:
+        merged[name] += count
+    return sorted(merged.items())
+
+
+def known_issue(known, test, build):
+    for line in known:
+        words = line.split()
+        if len(words) >= 2 and words[0] == test and words[1] in (build, "both"):
+            return True
+    return False
+
+
+def main():
+    out = Path(sys.argv[1])
+    builds = sys.argv[2:]
+    minimum = float(os.environ.get("COV_MIN", "90"))
+    known_path = os.environ.get("KNOWN_ISSUES", "")
+    known = Path(known_path).read_text().splitlines() if known_path and Path(known_path).exists() else []
+    failed = False
+
+    # run results
+    groups = {build: out / build for build in builds}
+    groups["unit"] = out / "unit"
+    data = {}
+    unexpected = []
+    for group, folder in groups.items():
+        results = sorted(folder.glob("*.result"))
+        files = [p for p in sorted(folder.glob("*.dat")) if p.stat().st_size > 0]
+        if not results:
+            print(f"coverage: no runs found for {group}")
+            failed = True
+        for result in results:
+            name = result.stem
+            if "PASS" in result.read_text():
+                continue
+            if group in builds and known_issue(known, name, group):
+                print(f"coverage: known issue {group} {name} (log {folder / (name + '.log')})")
+            else:
+                unexpected.append(f"{group} {name}")
+                print(f"coverage: failed {group} {name} (log {folder / (name + '.log')})")
+        missing = [r.stem for r in results if not (folder / (r.stem + ".dat")).stat().st_size]
+        for name in missing:
+            print(f"coverage: {group} {name} left no coverage data")
+        data[group] = files
+
+    # merged figures, by build and over every run
+    merged = {}
+    for group, files in data.items():
+        if not files:
+            continue
+        merged[group] = out / f"{group}.dat"
+        merge(merged[group], files)
+    every = [f for files in data.values() for f in files]
+    if not every:
+        print("coverage: no coverage data")
+        return 1
+    merged["all"] = out / "all.dat"
+    merge(merged["all"], every)
+
+    summary = {}
+    for group in builds + ["unit", "all"]:
+        if group not in merged:
+            continue
+        points = read_points(merged[group])
+        title = {"unit": "unit testbenches", "all": "all runs"}.get(group, f"{group} build, top level")
+        summary[group], _ = print_table(f"Coverage of the RTL, {title}", module_table(points), minimum)
+    uncovered(read_points(merged["all"]), out / "uncovered.txt")
+
+    print("\nCover points (all runs)")
+    bins = read_cover_names(merged["all"])
+    if not bins:
+        print("  none: the testbench has no covergroup or cover property")
+    for name, count in bins:
+        print(f"  {name:60} {count:8}  {'hit' if count else 'MISSED'}")
+    missed_bins = [name for name, count in bins if count == 0]
+
+    print()
+    for group in builds:
+        if group in summary:
+            figures = summary[group]
+            print(f"coverage {group} build: lines {figures['line']:.1f}%, branches {figures['branch']:.1f}%")
+    figures = summary["all"]
+    print(f"coverage total: lines {figures['line']:.1f}%, branches {figures['branch']:.1f}%, "
+          f"minimum {minimum:.0f}%")
+    print(f"cover points: {len(bins) - len(missed_bins)} hit, {len(missed_bins)} missed")
+    print(f"uncovered points listed in {out / 'uncovered.txt'}")
+    if figures["line"] < minimum or figures["branch"] < minimum:
+        print("coverage: below the minimum")
+        failed = True
+    if missed_bins:
+        failed = True
+    if unexpected:
+        failed = True
+    return 1 if failed else 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())
