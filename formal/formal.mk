@@ -1,20 +1,37 @@
-# formal: SymbiYosys proofs at small sizes, one .sby file a proof
+# formal: SymbiYosys proofs at small sizes, one .sby file a unit and one task a proof
 #
-# Every proof is unbounded (PDR on the bit-level model). sby exits non-zero on a failed, undecided
-# or timed-out proof, so any of those fails the target.
+# The proofs run side by side, one a core. sby exits non-zero on a failed, undecided or timed-out
+# proof, so any of those fails the target.
 
 BUILD_DIR ?= build
 FORMAL_DIR = $(BUILD_DIR)/formal
-FORMAL_PROOFS = gha_fifo gha_ingress gha_sf
+FORMAL_JOBS ?= $(shell nproc)
 
-.PHONY: formal $(addprefix formal-,$(FORMAL_PROOFS))
+# unit.task, or the unit alone for a file without tasks
+FORMAL_PROOFS = gha_fifo.depth3 gha_fifo.depth4 gha_ingress.order gha_ingress.credit \
+	gha_ingress.offer gha_sf
 
-formal: $(addprefix formal-,$(FORMAL_PROOFS))
+formal_unit = $(word 1,$(subst ., ,$(1)))
+formal_task = $(word 2,$(subst ., ,$(1)))
 
-$(addprefix formal-,$(FORMAL_PROOFS)): formal-%: formal/%.sby
+.PHONY: formal formal-proofs $(addprefix formal-,$(FORMAL_PROOFS))
+
+formal:
+	@rm -f $(FORMAL_DIR)/*.result
+	@$(MAKE) --no-print-directory -k -j $(FORMAL_JOBS) formal-proofs; \
+	passed=$$(grep -l PASS $(FORMAL_DIR)/*.result 2>/dev/null | wc -l); \
+	failed=$$(( $(words $(FORMAL_PROOFS)) - passed )); \
+	echo "$$passed passed, $$failed failed"; \
+	[ $$failed -eq 0 ]
+
+formal-proofs: $(addprefix formal-,$(FORMAL_PROOFS))
+
+$(addprefix formal-,$(FORMAL_PROOFS)): formal-%:
 	@mkdir -p $(FORMAL_DIR)
-	@start=$$(date +%s); \
-	sby -f --prefix $(abspath $(FORMAL_DIR))/$* $< > $(FORMAL_DIR)/$*.log 2>&1; rc=$$?; \
-	grep -h "DONE" $(FORMAL_DIR)/$*.log; \
-	echo "formal $*: unbounded proof, $$(( $$(date +%s) - start )) s, exit $$rc"; \
-	exit $$rc
+	@unit=$(call formal_unit,$*); task=$(call formal_task,$*); start=$$(date +%s); \
+	sby -f -d $(FORMAL_DIR)/$* formal/$$unit.sby $$task > $(FORMAL_DIR)/$*.log 2>&1; rc=$$?; \
+	status=$$(grep -ho "DONE ([A-Z]*" $(FORMAL_DIR)/$*.log | tail -n 1 | cut -c7-); \
+	mode=$$(grep -ho "^mode [a-z]*\|^depth [0-9]*" formal/$$unit.sby | tr '\n' ' '); \
+	echo "formal $*: $${status:-NO RESULT}, $$mode$$(( $$(date +%s) - start )) s, exit $$rc"; \
+	if [ $$rc -eq 0 ] && [ "$$status" = "PASS" ]; then echo PASS > $(FORMAL_DIR)/$*.result; \
+	else echo FAIL > $(FORMAL_DIR)/$*.result; exit 1; fi
