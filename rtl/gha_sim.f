@@ -11,6 +11,7 @@ rtl/checkers/gha_dec_checker.sv
 rtl/checkers/gha_snp_checker.sv
 rtl/checkers/gha_bie_checker.sv
 rtl/checkers/gha_dbuf_checker.sv
+rtl/checkers/gha_dbuf_merge_checker.sv
 rtl/checkers/gha_axi_checker.sv
 rtl/checkers/gha_egr_checker.sv
 rtl/checkers/gha_evc_checker.sv

@@ -5,4 +5,5 @@ rtl/lib/models/fakeregfile_64x64.v
 rtl/lib/models/fakeregfile_32x46.v
 rtl/core/gha_dbuf.v
 rtl/checkers/gha_dbuf_checker.sv
+rtl/checkers/gha_dbuf_merge_checker.sv
 dv/unit/dbuf/tb_dbuf.sv

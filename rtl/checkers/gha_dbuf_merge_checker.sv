@@ -1,0 +1,170 @@
+// Bound assertions for the data buffer merge
+`include "gha_defs.vh"
+
+module gha_dbuf_merge_checker #(
+    parameter N_TRK = 128
+) (
+    input logic clk,
+    input logic rst_n,
+    input logic s_dat_valid,
+    input logic [`GHA_DAT_OP_W-1:0] s_dat_opcode,
+    input logic [`GHA_HTID_W-1:0] s_dat_htid,
+    input logic s_dat_beat,
+    input logic [`GHA_DATA_W-1:0] s_dat_data,
+    input logic [`GHA_BE_W-1:0] s_dat_be,
+    input logic r_wr_valid,
+    input logic r_wr_ready,
+    input logic [$clog2(N_TRK)-1:0] r_wr_trk,
+    input logic r_wr_beat,
+    input logic slot_clear_valid,
+    input logic [$clog2(N_TRK)-1:0] slot_clear_trk,
+    input logic [N_TRK-1:0] expect_wrdata,
+    input logic [N_TRK-1:0] expect_snpdata,
+    input logic wrdata_done_valid,
+    input logic [$clog2(N_TRK)-1:0] wrdata_done_trk,
+    input logic snpdata_done_valid,
+    input logic [$clog2(N_TRK)-1:0] snpdata_done_trk,
+    input logic rdb_valid,
+    input logic rdb_ready,
+    input logic [$clog2(N_TRK)-1:0] rdb_trk,
+    input logic rdb_beat,
+    input logic rdb_data_valid,
+    input logic [`GHA_DATA_W-1:0] rdb_data,
+    input logic [`GHA_BE_W-1:0] rdb_strb
+);
+
+  localparam TRK_W = $clog2(N_TRK);
+  localparam DATA_W = `GHA_DATA_W;
+  localparam BE_W = `GHA_BE_W;
+
+  // Our own copy of the first WrData and SnpRespData beats that each slot expects, taken one cycle
+  // after the port as the buffer decodes them.
+  logic port_valid;
+  logic [`GHA_DAT_OP_W-1:0] port_opcode;
+  logic [`GHA_HTID_W-1:0] port_htid;
+  logic port_beat;
+  logic [DATA_W-1:0] port_data;
+  logic [BE_W-1:0] port_be;
+
+  logic [1:0] wr_got[N_TRK];
+  logic [1:0] snp_got[N_TRK];
+  logic [1:0] memory_written[N_TRK];
+  logic [DATA_W-1:0] wr_data[N_TRK][2];
+  logic [BE_W-1:0] wr_be[N_TRK][2];
+  logic [DATA_W-1:0] snp_data[N_TRK][2];
+  logic [N_TRK-1:0] wr_done;
+  logic [N_TRK-1:0] snp_done;
+
+  wire port_in_range = port_htid < N_TRK;
+  wire [TRK_W-1:0] port_slot = port_htid[TRK_W-1:0];
+  wire port_wr = port_valid && port_in_range && port_opcode == `GHA_DAT_WR_DATA &&
+      expect_wrdata[port_slot];
+  wire port_snp = port_valid && port_in_range && port_opcode == `GHA_DAT_SNP_RESP_DATA &&
+      expect_snpdata[port_slot];
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      port_valid <= 1'b0;
+      wr_done <= '0;
+      snp_done <= '0;
+      for (int slot = 0; slot < N_TRK; slot++) begin
+        wr_got[slot] <= '0;
+        snp_got[slot] <= '0;
+        memory_written[slot] <= '0;
+      end
+    end else begin
+      port_valid <= s_dat_valid;
+      port_opcode <= s_dat_opcode;
+      port_htid <= s_dat_htid;
+      port_beat <= s_dat_beat;
+      port_data <= s_dat_data;
+      port_be <= s_dat_be;
+
+      if (port_wr && !wr_got[port_slot][port_beat]) begin
+        wr_got[port_slot][port_beat] <= 1'b1;
+        wr_data[port_slot][port_beat] <= port_data;
+        wr_be[port_slot][port_beat] <= port_be;
+      end
+      if (port_snp && !snp_got[port_slot][port_beat]) begin
+        snp_got[port_slot][port_beat] <= 1'b1;
+        snp_data[port_slot][port_beat] <= port_data;
+      end
+      if (r_wr_valid && r_wr_ready) memory_written[r_wr_trk][r_wr_beat] <= 1'b1;
+      if (wrdata_done_valid) wr_done[wrdata_done_trk] <= 1'b1;
+      if (snpdata_done_valid) snp_done[snpdata_done_trk] <= 1'b1;
+
+      if (slot_clear_valid) begin
+        wr_got[slot_clear_trk] <= '0;
+        snp_got[slot_clear_trk] <= '0;
+        memory_written[slot_clear_trk] <= '0;
+        wr_done[slot_clear_trk] <= 1'b0;
+        snp_done[slot_clear_trk] <= 1'b0;
+      end
+    end
+  end
+
+  // expected beat of a read on client B
+  logic [DATA_W-1:0] merged;
+  always_comb begin
+    for (int index = 0; index < BE_W; index++) begin
+      merged[index*8+:8] = wr_be[rdb_trk][rdb_beat][index] ? wr_data[rdb_trk][rdb_beat][index*8+:8] :
+          snp_data[rdb_trk][rdb_beat][index*8+:8];
+    end
+  end
+
+  wire read = rdb_valid && rdb_ready && !memory_written[rdb_trk][rdb_beat];
+  wire read_merged = read && wr_done[rdb_trk] && snp_done[rdb_trk];
+  wire read_alone = read && wr_done[rdb_trk] && !snp_got[rdb_trk][rdb_beat] &&
+      !(port_snp && port_slot == rdb_trk && port_beat == rdb_beat);
+  wire [BE_W-1:0] alone_be = wr_be[rdb_trk][rdb_beat];
+  wire [DATA_W-1:0] alone_data = wr_data[rdb_trk][rdb_beat];
+
+  logic [DATA_W-1:0] alone_mask;
+  always_comb begin
+    for (int index = 0; index < BE_W; index++) alone_mask[index*8+:8] = {8{alone_be[index]}};
+  end
+
+  // owner data under the requester's bytes, in either order
+  a_merged_line :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      read_merged |=> rdb_data_valid && rdb_data == $past(merged) && rdb_strb == '1);
+
+  // requester bytes alone, written with their strobes
+  a_requester_bytes :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      read_alone |=> rdb_data_valid && rdb_strb == $past(alone_be) &&
+          (rdb_data & $past(alone_mask)) == ($past(alone_data) & $past(alone_mask)));
+
+endmodule
+
+bind gha_dbuf gha_dbuf_merge_checker #(
+    .N_TRK(N_TRK)
+) u_merge_checker (
+    .clk(clk),
+    .rst_n(rst_n),
+    .s_dat_valid(s_dat_valid),
+    .s_dat_opcode(s_dat_opcode),
+    .s_dat_htid(s_dat_htid),
+    .s_dat_beat(s_dat_beat),
+    .s_dat_data(s_dat_data),
+    .s_dat_be(s_dat_be),
+    .r_wr_valid(r_wr_valid),
+    .r_wr_ready(r_wr_ready),
+    .r_wr_trk(r_wr_trk),
+    .r_wr_beat(r_wr_beat),
+    .slot_clear_valid(slot_clear_valid),
+    .slot_clear_trk(slot_clear_trk),
+    .expect_wrdata(expect_wrdata),
+    .expect_snpdata(expect_snpdata),
+    .wrdata_done_valid(wrdata_done_valid),
+    .wrdata_done_trk(wrdata_done_trk),
+    .snpdata_done_valid(snpdata_done_valid),
+    .snpdata_done_trk(snpdata_done_trk),
+    .rdb_valid(rdb_valid),
+    .rdb_ready(rdb_ready),
+    .rdb_trk(rdb_trk),
+    .rdb_beat(rdb_beat),
+    .rdb_data_valid(rdb_data_valid),
+    .rdb_data(rdb_data),
+    .rdb_strb(rdb_strb)
+);
