@@ -49,8 +49,9 @@ COV_UNIT_DATA = $(foreach u,$(COV_UNIT_RUNS),$(COV_OUT)/unit/$(u).dat)
 # The runs go in parallel in a make of their own, so that a plain "make coverage" uses every core.
 coverage:
 	@rm -f $(COV_OUT)/*/*.dat $(COV_OUT)/*/*.result
-	@$(MAKE) --no-print-directory -j $(COV_JOBS) coverage-runs
-	@$(MAKE) --no-print-directory coverage-report
+	@$(MAKE) --no-print-directory -k -j $(COV_JOBS) coverage-runs; runs=$$?; \
+	$(MAKE) --no-print-directory coverage-report; report=$$?; \
+	[ $$runs -eq 0 ] && [ $$report -eq 0 ]
 
 # the top-level builds take longest, so they start first
 coverage-runs: $(foreach b,$(DV_BUILDS),$(COV_OUT)/$(b)/obj/gha_tb) $(COV_TOP_DATA) $(COV_UNIT_DATA)
@@ -120,5 +121,5 @@ $(COV_OUT)/unit/%.dat: $(COV_OUT)/unit/%/obj/tb
 	touch $@
 
 coverage-report:
-	@COV_MIN=$(COV_MIN) KNOWN_ISSUES=$(DV_KNOWN_ISSUES) python3 dv/coverage/report.py $(COV_OUT) \
+	@COV_MIN=$(COV_MIN) KNOWN_ISSUES=$(DV_KNOWN_ISSUES) COV_TESTS="$(DV_TESTS)" COV_UNITS="$(COV_UNIT_RUNS)" python3 dv/coverage/report.py $(COV_OUT) \
 		$(DV_BUILDS)

@@ -118,6 +118,10 @@ def main():
     unexpected = []
     for group, folder in groups.items():
         results = sorted(folder.glob("*.result"))
+        wanted = os.environ.get("COV_UNITS" if group == "unit" else "COV_TESTS", "").split()
+        for name in sorted(set(wanted) - {r.stem for r in results}):
+            print(f"coverage: {group} {name} did not run")
+            failed = True
         files = [p for p in sorted(folder.glob("*.dat")) if p.stat().st_size > 0]
         if not results:
             print(f"coverage: no runs found for {group}")
@@ -131,9 +135,11 @@ def main():
             else:
                 unexpected.append(f"{group} {name}")
                 print(f"coverage: failed {group} {name} (log {folder / (name + '.log')})")
-        missing = [r.stem for r in results if not (folder / (r.stem + ".dat")).stat().st_size]
-        for name in missing:
-            print(f"coverage: {group} {name} left no coverage data")
+        for result in results:
+            data_file = folder / (result.stem + ".dat")
+            if "PASS" in result.read_text() and not (data_file.exists() and data_file.stat().st_size):
+                print(f"coverage: {group} {result.stem} passed but left no coverage data")
+                failed = True
         data[group] = files
 
     # merged figures, by build and over every run
