@@ -1,9 +1,9 @@
 Formal proofs
 =============
 
-We prove with SymbiYosys the properties that random simulation reaches least easily: same-line order, that nothing is lost or duplicated, that credits and stages are never shared, and that a ready request is offered. Each proof wraps one unit at a small size in a harness under ``formal/``, with its own model of what the unit should do, written from the interface specification. The unit's inputs are free apart from the few assumptions listed below. Every proof is unbounded (PDR on the bit-level model), so no depth is given. ``make formal`` runs them all and fails on any failed, undecided or timed-out proof (each has a time limit).
+We prove with SymbiYosys the properties that random simulation reaches least easily: same-line order, that nothing is lost or duplicated, that credits and stages are never shared, and that a ready request is offered. Each proof wraps one unit at a small size in a harness under ``formal/``, with its own model of what the unit should do, written from the interface specification. The unit's inputs are free apart from the few assumptions listed below. Every proof is unbounded (PDR on the bit-level model), so no depth is given. ``make formal`` runs every proof as a make job of its own, all of them side by side with one core each, prints one line a proof and closes with the count of passed and failed proofs. It fails on any failed, undecided or timed-out proof. Each proof has its own time limit, so with a core for every proof the target takes no longer than the largest limit (900 s) plus the set-up.
 
-The same properties run in simulation as concurrent assertions in bound checkers (``gha_fifo_checker``, ``gha_ingress_offer_checker`` and ``gha_sf_stage_checker``), next to the units' own checkers, which already hold same-line order and the credit bound of ingress.
+The same properties run in simulation as concurrent assertions in bound checkers (``gha_fifo_checker``, ``gha_ingress_offer_checker``, ``gha_sf_stage_checker`` and ``gha_dbuf_merge_checker``), next to the units' own checkers, which already hold same-line order and the credit bound of ingress.
 
 Proofs
 ------
@@ -46,6 +46,7 @@ Assumptions
 * FIFO: no push while full. A pop of an empty FIFO is allowed and ignored.
 * Ingress: line addresses stay below 4 (below 2 for the offer proof), so a line's set is the line itself. Transaction ids use one bit, opcodes are limited to ReadShared, ReadUnique, CleanInvalid and DomainExit, and QOS_AGE stays below 8. ``new_grant`` comes only with ``new_valid``.
 * Snoop filter: none beyond reset. The op sources, the tracker's chain flag and the decision's write command are free.
+* Data buffer merge: senders use only the data credits that the buffer returned, and ``sweep_done`` stays set once set. One watched slot serves a single WriteUniquePtl for the whole run, so it expects both WrData and SnpRespData, is never cleared and receives no AXI R beat. The other slot, the read clients and every data field are free.
 
 Findings
 --------
@@ -55,4 +56,6 @@ The S5 entry of the set interlock is redundant. The bank slot already keeps any 
 Not proved yet
 --------------
 
-The data buffer merge (requester bytes kept in either arrival order) and the tracker chains (freed once, one head a line, woken once, heads in arrival order) have no proof in this release.
+The data buffer merge has a harness (``formal/gha_dbuf_formal.sv``, N_TRK 2) but no result yet, so it is not part of ``make formal``. It follows one byte of one beat of the watched slot (byte 0 of beat 0, and byte 31 of beat 1) and checks that a read on client B after both done reports gives the requester's byte where its strobe is set and the owner's byte elsewhere, with the full strobe, and that a read after the WrData alone gives the requester's strobe and byte. The proofs can be run by hand with ``make formal-gha_dbuf.beat0`` and ``make formal-gha_dbuf.beat1``. On a heavily shared machine the beat 0 proof was undecided at its 600 s limit (PDR at frame 14), and a bounded check with the same harness found no counterexample up to 15 cycles before the same limit. Its simulation twin, ``gha_dbuf_merge_checker``, holds the same two rules over every slot, beat and byte, and runs in the unit and top-level tests. It fired on two planted faults in a copy of the unit (the overlay inverted, and one strobe bit forced).
+
+The tracker chains (freed once, one head a line, woken once, heads in arrival order) have no proof in this release.

@@ -11,10 +11,13 @@ FORMAL_JOBS ?= $(shell nproc)
 FORMAL_PROOFS = gha_fifo.depth3 gha_fifo.depth4 gha_ingress.order gha_ingress.credit \
 	gha_ingress.offer gha_sf
 
+# written but undecided within their limit so far, so left out of the formal target
+FORMAL_UNDECIDED = gha_dbuf.beat0 gha_dbuf.beat1
+
 formal_unit = $(word 1,$(subst ., ,$(1)))
 formal_task = $(word 2,$(subst ., ,$(1)))
 
-.PHONY: formal formal-proofs $(addprefix formal-,$(FORMAL_PROOFS))
+.PHONY: formal formal-proofs $(addprefix formal-,$(FORMAL_PROOFS) $(FORMAL_UNDECIDED))
 
 formal:
 	@rm -f $(FORMAL_DIR)/*.result
@@ -26,7 +29,7 @@ formal:
 
 formal-proofs: $(addprefix formal-,$(FORMAL_PROOFS))
 
-$(addprefix formal-,$(FORMAL_PROOFS)): formal-%:
+$(addprefix formal-,$(FORMAL_PROOFS) $(FORMAL_UNDECIDED)): formal-%:
 	@mkdir -p $(FORMAL_DIR)
 	@unit=$(call formal_unit,$*); task=$(call formal_task,$*); start=$$(date +%s); \
 	sby -f -d $(FORMAL_DIR)/$* formal/$$unit.sby $$task > $(FORMAL_DIR)/$*.log 2>&1; rc=$$?; \
