@@ -12,3 +12,4 @@ Galago-HA is a directory home agent for a 16-requester coherent mesh, with an in
    protocol_models
    mutants
    formal
+   verification

@@ -28,6 +28,7 @@ make lint elab test mutants   # the CI command: lint, design read-in check, unit
                               # top-level tests, one-line RTL faults against the unit tests
 make model                    # the Murphi protocol models (rumur), outside CI
 make formal                   # SymbiYosys proofs at small sizes, outside CI
+make coverage                 # line and branch coverage under Verilator, outside CI
 make figures                  # the performance figures
 make synth                    # synthesis and timing of the large build
 ```
@@ -76,11 +77,12 @@ The hot-line figure uses a 4-cycle memory in its test, so that the first miss co
 - The debug unit is not built, so the trigger and trace requirements and the cycle-identity check
   with triggers armed are not met.
 - The domain-exit walk is not built (DomainExit is refused with an error).
-- The testbench builds under Verilator, but its runs there stop at reset on an event-counter checker
-  assertion, so line and branch coverage is not measured yet.
 - The mutant rows of the ingress, egress and AXI units run against top-level tests and are not in CI
   yet: a trial run killed 6 of 8, and M11 (AXI read queue, needs AR backpressure in its test) and M23
   (ingress age promotion, which no top-level test programs) survived and need new tests.
-- Coverage and formal targets are not in CI yet. `make formal` proves the FIFO, ingress order and
-  credits and the filter's issue rules, but its ingress offer proof takes about 8 minutes, and the data
-  buffer merge and tracker chain proofs are not written. Synthesis of the whole design has not been run.
+- Coverage and formal targets are not in CI yet. `make coverage` is written but has no figures yet:
+  its first run, on a heavily shared machine, did not get past compiling the top-level testbenches.
+  `make formal` runs its proofs side by side; the ingress offer proof alone takes about 8 minutes.
+  The data buffer merge proof is written but undecided within its limit, so only its simulation
+  checker runs, and the tracker chain proofs are not written. Synthesis of the whole design has not
+  been run.
