@@ -113,7 +113,7 @@ module gha_tb_mesh_port #(
         tb_error("response flit has unknown bits");
       end
       port_check.on_home_out(f, cycle);
-      if (f.opcode == {1'b0, `GHA_RSP_COMP} && f.tgt < cfg.n_req) caches[f.tgt].home_comp_seen(f);
+      if (f.opcode == {1'b0, `GHA_RSP_COMP} && f.tgt < cfg.n_req) caches[f.tgt].home_comp_seen(mesh.poison_rule(f));
       mesh.from_home(f);
     end
     if (m_dat_valid) begin
@@ -148,9 +148,9 @@ module gha_tb_mesh_port #(
       s_req_valid <= 1'b0;
       s_rsp_valid <= 1'b0;
       s_dat_valid <= 1'b0;
-      m_snp_crd_rtn <= 1'b0;
-      m_rsp_crd_rtn <= 1'b0;
-      m_dat_crd_rtn <= 1'b0;
+      m_snp_crd_rtn <= mesh.credit_pulses_in_reset;
+      m_rsp_crd_rtn <= mesh.credit_pulses_in_reset;
+      m_dat_crd_rtn <= mesh.credit_pulses_in_reset;
       dom_req <= '0;
       mesh.reset();
       mesh.released = cycle + 1;
@@ -217,7 +217,7 @@ module gha_tb_mesh_port #(
       m_dat_crd_rtn <= mesh.credit_pulse(CLS_DAT);
 
       // domain entry once the sweep is over
-      if (mesh.home_ready) begin
+      if (mesh.home_ready || mesh.dom_req_early) begin
         for (int r = 0; r < N_REQ; r++) dom_req[r] <= cfg.online_mask[r];
       end
     end

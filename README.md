@@ -71,15 +71,20 @@ The hot-line figure uses a 4-cycle memory in its test, so that the first miss co
 
 ## Known issues
 
-- `random_recall` (both builds) and `reset_mid_traffic` (large): the tracker chain checker fires when
-  victim recalls are linked behind busy heads; the large `random_recall` run then forwards to a cache
-  that no longer holds the line. Listed in `dv/known_issues.txt`.
+- `all_ways_busy` (small), `ways_disabled_busy` (both, where the large build leaves a sharer with no
+  snoop filter entry) and `recall_behind_head` (both, whose read behind the recall never completes):
+  directed recall tests that fail on the tracker chain checker or hang.
+- `axi_backpressure_pool` (large): the chain checker fires on an append with no tail and six requests
+  of one line hang, with no reset or recall involved.
+- `blocked_head_pool` (both): a shared tracker freed while requests wait is not taken until two more
+  shared trackers have been freed.
+- `reset_first_cycle` (both): an APB access that waited for the reset sweep completes two cycles after
+  its first cycle allowed.
+- `stray_comp_ack` (both): a stray CompAck is logged with the tracker's requester rather than the
+  CompAck's source as REQ.
 - The debug unit is not built, so the trigger and trace requirements and the cycle-identity check
   with triggers armed are not met.
 - The domain-exit walk is not built (DomainExit is refused with an error).
-- The mutant rows of the ingress, egress and AXI units run against top-level tests and are not in CI
-  yet: a trial run killed 6 of 8, and M11 (AXI read queue, needs AR backpressure in its test) and M23
-  (ingress age promotion, which no top-level test programs) survived and need new tests.
 - Coverage and formal targets are not in CI yet. `make coverage` is written but has no figures yet:
   its first run, on a heavily shared machine, did not get past compiling the top-level testbenches.
   `make formal` runs its proofs side by side; the ingress offer proof alone takes about 8 minutes.
