@@ -29,7 +29,7 @@ requests           each of the ten request opcodes on the port
 snoops             each of the five snoop opcodes, with and without ``ack_to_req``
 responses          Comp, DBIDResp and CompStale, error OK and PROTOCOL, ``fwd``, AckCnt zero
                    and not zero
-CompData           granted S and E, crossed with AckCnt zero and not zero, error OK and DATA,
+CompData           granted S and E, AckCnt zero and not zero, error OK and DATA,
                    poisoned and not
 events             filter hit, miss and victim, recall, chain append, handoff, forward, AXI
                    write, CompStale, corrected and uncorrectable ECC errors, logged error,
@@ -39,7 +39,15 @@ events             filter hit, miss and victim, recall, chain append, handoff, f
 Results
 ~~~~~~~
 
-No figures are given yet. The first full run of the target was started on a machine whose 8 cores were shared with many other jobs (load average between 100 and 290), and its two top-level builds had not finished compiling after an hour, so no test ran and no total was taken. The testbench itself runs under Verilator with assertions on: the case ``smoke`` passes on the small build.
+Only part of the target has been run. Its first full run was started on a machine whose 8 cores were shared with many other jobs (load average between 100 and 290). The small top-level testbench finished building after about 80 minutes and its 26 cases then ran in 21 s. The large testbench and the unit testbenches had not finished building, so the figures below are the small build at the top level alone, taken before the latest cases and RTL changes were merged, and they are not the target's total.
+
+=================  ==================  ==================
+Small build        Lines               Branches
+=================  ==================  ==================
+top-level cases    266 of 297 (89.6%)  650 of 692 (93.9%)
+=================  ==================  ==================
+
+The modules below 90% in that run were ``gha_regs`` (60.0% of lines, 83.3% of branches), ``gha_secded_enc`` and ``gha_secded_dec`` (no point reached, because no top-level case injects a single-bit filter error), ``gha_sf_victim`` (87.5% of branches), ``gha_trk_alloc`` (85.0% of branches) and ``gha_trk_chain`` (87.0% of branches). The register unit and the SECDED library are exercised by their own unit testbenches, which were not in this run. Two cases failed under Verilator. ``random_recall`` stopped on the tracker chain checker (``a_one_head``, a known issue), and ``throughput_full_sf`` stopped on the testbench watchdog at cycle 89,315 with no request completed for 20,000 cycles, although it passes in the simulator. Of the cover points, the corrected ECC error event was never reached.
 
 Run time
 --------

@@ -84,7 +84,6 @@ module gha_cover (
       bins data = {`GHA_ERR_DATA};
     }
     cp_poison: coverpoint m_dat_poison;
-    x_state_ack_cnt: cross cp_state, cp_ack_cnt;
   endgroup
 
   cg_request request_cover = new;

@@ -26,6 +26,10 @@ def read_points(path):
         fields = dict(item.split("\x02", 1) for item in match.group(1).split("\x01") if item)
         count = int(match.group(2))
         fields.pop("h", None)
+        # Verilator names each parameter set of a module apart (gha_fifo__W39_D20).
+        if "page" in fields:
+            kind, _, module = fields["page"].partition("/")
+            fields["page"] = f"{kind}/{module.split('__')[0]}"
         key = tuple(sorted(fields.items()))
         points[key] = points.get(key, 0) + count
     return [(dict(key), count) for key, count in points.items()]
