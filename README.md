@@ -85,8 +85,10 @@ The hot-line figure uses a 4-cycle memory in its test, so that the first miss co
 - The debug unit is not built, so the trigger and trace requirements and the cycle-identity check
   with triggers armed are not met.
 - The domain-exit walk is not built (DomainExit is refused with an error).
-- Coverage and formal targets are not in CI yet. `make coverage` is written but has no figures yet:
-  its first run, on a heavily shared machine, did not get past compiling the top-level testbenches.
+- Coverage and formal targets are not in CI yet. `make coverage` has only a partial first run: the
+  small build's top-level cases reach 89.6% of lines and 93.9% of branches, below the 90% target, and
+  the large build and unit testbenches were not measured. Under Verilator `throughput_full_sf` (small)
+  stops on the testbench watchdog although it passes in the simulator.
   `make formal` runs its proofs side by side; the ingress offer proof alone takes about 8 minutes.
   The data buffer merge proof is written but undecided within its limit, so only its simulation
   checker runs, and the tracker chain proofs are not written. Synthesis of the whole design has not
