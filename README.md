@@ -28,6 +28,7 @@ make lint elab test mutants   # the CI command: lint, design read-in check, unit
                               # top-level tests, one-line RTL faults against the unit tests
 make model                    # the Murphi protocol models (rumur), outside CI
 make formal                   # SymbiYosys proofs at small sizes, outside CI
+make coverage                 # line and branch coverage under Verilator, outside CI
 make figures                  # the performance figures
 make synth                    # synthesis and timing of the large build
 ```
@@ -84,13 +85,16 @@ The hot-line figure uses a 4-cycle memory in its test, so that the first miss co
   shared trackers have been freed.
 - `reset_first_cycle` (both): an APB access that waited for the reset sweep completes two cycles after
   its first cycle allowed.
-- The testbench builds under Verilator, but its runs there stop at reset on an event-counter checker
-  assertion, so line and branch coverage is not measured yet.
 - The debug unit's mutant rows (M37 to M44) run against `test-unit-dbg`, the debug tests on the small
   build, and are not in CI yet. A run killed 6 of 8. M42 and M43 survive because they only change the
   reset value of a trace qualifier register and of a lane select stage, which no port can observe
   (the qualifier is not used while QUAL is at its reset value 0, and the select is reloaded in the
   first cycle after reset). They need an equivalence proof, and both allowed waivers are taken.
-- Coverage and formal targets are not in CI yet. `make formal` proves the FIFO, ingress order and
-  credits and the filter's issue rules, but its ingress offer proof takes about 8 minutes, and the data
-  buffer merge and tracker chain proofs are not written. Synthesis of the whole design has not been run.
+- Coverage and formal targets are not in CI yet. `make coverage` has only a partial first run: the
+  small build's top-level cases reach 89.6% of lines and 93.9% of branches, below the 90% target, and
+  the large build and unit testbenches were not measured. Under Verilator `throughput_full_sf` (small)
+  stops on the testbench watchdog although it passes in the simulator.
+  `make formal` runs its proofs side by side; the ingress offer proof alone takes about 8 minutes.
+  The data buffer merge proof is written but undecided within its limit, so only its simulation
+  checker runs, and the tracker chain proofs are not written. Synthesis of the whole design has not
+  been run.
