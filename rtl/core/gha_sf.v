@@ -84,6 +84,7 @@ module gha_sf #(
     input  wire [        SF_WAYS-1:0] s4_busy_ways,
     input  wire [        SF_WAYS-1:0] s4_reserved_ways,
     input  wire [        SF_WAYS-1:0] way_disable,
+    input  wire                       force_bcast,
 
     // error injection
     input  wire                       inj_arm,
@@ -113,6 +114,7 @@ module gha_sf #(
     output wire                       s5_victim_owner_valid,
     output wire [  $clog2(N_REQ)-1:0] s5_victim_owner,
     output wire                       s5_victim_busy,
+    output wire                       s5_force_bcast,
 
     // S5 write command
     input wire                       wr_en,
@@ -206,6 +208,15 @@ module gha_sf #(
   reg  [        REQ_W-1:0] s2_src_reg;
   reg  [   `GHA_TXN_W-1:0] s2_txn_id_reg;
   reg  [   `GHA_QOS_W-1:0] s2_qos_reg;
+
+  // what-if overrides, taken at issue and carried with the op
+  reg  [      SF_WAYS-1:0] s2_way_disable_reg;
+  reg                      s2_force_bcast_reg;
+  reg  [      SF_WAYS-1:0] s3_way_disable_reg;
+  reg                      s3_force_bcast_reg;
+  reg  [      SF_WAYS-1:0] s4_way_disable_reg;
+  reg                      s4_force_bcast_reg;
+  reg                      s5_force_bcast_reg;
 
   reg                      s3_valid_reg;
   reg  [       TYPE_W-1:0] s3_type_reg;
@@ -326,6 +337,29 @@ module gha_sf #(
   assign s2_txn_id = s2_txn_id_reg;
   assign s2_qos = s2_qos_reg;
 
+  // override copies
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      s2_way_disable_reg <= {SF_WAYS{1'b0}};
+      s2_force_bcast_reg <= 1'b0;
+      s3_way_disable_reg <= {SF_WAYS{1'b0}};
+      s3_force_bcast_reg <= 1'b0;
+      s4_way_disable_reg <= {SF_WAYS{1'b0}};
+      s4_force_bcast_reg <= 1'b0;
+      s5_force_bcast_reg <= 1'b0;
+    end else begin
+      s2_way_disable_reg <= way_disable;
+      s2_force_bcast_reg <= force_bcast;
+      s3_way_disable_reg <= s2_way_disable_reg;
+      s3_force_bcast_reg <= s2_force_bcast_reg;
+      s4_way_disable_reg <= s3_way_disable_reg;
+      s4_force_bcast_reg <= s3_force_bcast_reg;
+      s5_force_bcast_reg <= s4_force_bcast_reg;
+    end
+  end
+
+  assign s5_force_bcast = s5_force_bcast_reg;
+
   // S3 syndromes
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -441,7 +475,7 @@ module gha_sf #(
       .way_uncorr        (s4_way_uncorr),
       .busy_ways         (s4_busy_ways),
       .reserved_ways     (s4_reserved_ways),
-      .way_disable       (way_disable),
+      .way_disable       (s4_way_disable_reg),
       .set               (s4_set_reg),
       .victim_valid      (s4_victim_valid),
       .victim_way        (s4_victim_way),

@@ -241,6 +241,7 @@ module gha_top #(
   wire s5_victim_owner_valid;
   wire [REQ_W-1:0] s5_victim_owner;
   wire s5_victim_busy;
+  wire s5_force_bcast;
 
   // tracker fields at S5
   wire s5_a_kind_recall;
@@ -616,6 +617,7 @@ module gha_top #(
       .s4_busy_ways(s4_busy_ways),
       .s4_reserved_ways(s4_reserved_ways),
       .way_disable(way_disable),
+      .force_bcast(force_bcast),
       .inj_arm(inj_arm),
       .inj_double(inj_double),
       .inj_set(inj_set),
@@ -641,6 +643,7 @@ module gha_top #(
       .s5_victim_owner_valid(s5_victim_owner_valid),
       .s5_victim_owner(s5_victim_owner),
       .s5_victim_busy(s5_victim_busy),
+      .s5_force_bcast(s5_force_bcast),
       .wr_en(wr_en),
       .wr_way(wr_way),
       .wr_valid(wr_valid),
@@ -863,7 +866,7 @@ module gha_top #(
       .rc_avail(rc_avail),
       .rc_trk(rc_trk),
       .online(online),
-      .force_bcast(force_bcast),
+      .force_bcast(s5_force_bcast),
       .wr_en(wr_en),
       .wr_way(wr_way),
       .wr_valid(wr_valid),

@@ -100,6 +100,8 @@ module tb_gha_sf;
   logic [TRK_W-1:0] s4_trk, s4_trk2;
   logic [SET_W-1:0] s4_set;
   logic [SF_WAYS-1:0] s4_busy_ways = 0, s4_reserved_ways = 0, way_disable = 0;
+  logic force_bcast = 0;
+  logic s5_force_bcast;
   logic inj_arm = 0, inj_double = 0;
   logic [SET_W-1:0] inj_set = 0;
   logic [WAY_W-1:0] inj_way = 0;
@@ -190,6 +192,7 @@ module tb_gha_sf;
       .s4_busy_ways         (s4_busy_ways),
       .s4_reserved_ways     (s4_reserved_ways),
       .way_disable          (way_disable),
+      .force_bcast          (force_bcast),
       .inj_arm              (inj_arm),
       .inj_double           (inj_double),
       .inj_set              (inj_set),
@@ -215,6 +218,7 @@ module tb_gha_sf;
       .s5_victim_owner_valid(s5_victim_owner_valid),
       .s5_victim_owner      (s5_victim_owner),
       .s5_victim_busy       (s5_victim_busy),
+      .s5_force_bcast       (s5_force_bcast),
       .wr_en                (wr_en),
       .wr_way               (wr_way),
       .wr_valid             (wr_valid),
@@ -409,6 +413,9 @@ module tb_gha_sf;
     logic [REQ_W-1:0]    src;
     logic [7:0]          txn_id;
     logic [1:0]          qos;
+    // overrides as they were at issue
+    logic [SF_WAYS-1:0]  way_disable;
+    logic                force_bcast;
     // expected record
     logic                hit;
     logic [WAY_W-1:0]    hit_way;
@@ -442,6 +449,7 @@ module tb_gha_sf;
   // coverage of the interesting cases
   int cov_hit, cov_miss, cov_free, cov_clean, cov_owned, cov_busy, cov_none, cov_wildcard;
   int cov_corr, cov_uncorr, cov_inj_single, cov_inj_double, cov_disable_ignored, cov_chained;
+  int cov_override_changed;
   int cov_bank_block, cov_set_block, cov_grant[4], cov_reserved_skip, cov_fixed_writeback;
 
   // expected S5 record of an op at S4
@@ -642,6 +650,7 @@ module tb_gha_sf;
         default: way_disable = '0;
       endcase
     end
+    if ($urandom_range(49) == 0) force_bcast = !force_bcast;
 
     // decision: a random but legal write command
     wr_en = 0;
@@ -785,6 +794,8 @@ module tb_gha_sf;
       next_op = empty_op;
       if (grant_want != 0) begin
         next_op.valid = 1;
+        next_op.way_disable = way_disable;
+        next_op.force_bcast = force_bcast;
         if (grant_want[0]) begin
           next_op.op_type = hf_type;
           next_op.trk = hf_trk;
@@ -847,7 +858,9 @@ module tb_gha_sf;
         expect_eq("s4_trk", s4_trk, st4.trk);
         expect_eq("s4_trk2", s4_trk2, st4.trk2);
         expect_eq("s4_set", s4_set, st4.set);
-        predict(st4, s4_busy_ways, s4_reserved_ways, way_disable);
+        // the op keeps the disable mask of its issue cycle
+        if (st4.way_disable != way_disable) cov_override_changed++;
+        predict(st4, s4_busy_ways, s4_reserved_ways, st4.way_disable);
 `ifdef GHA_TB_TRACE
         $display("%0d: dut s5 %0d set %0h wr_en %0d way %0d valid %0d s6 entry %0h s6 wr_en %0d",
                  cycle, s5_valid, s5_set, wr_en, wr_way, wr_valid, dut.s6_entry_reg,
@@ -868,6 +881,8 @@ module tb_gha_sf;
         expect_eq("s5_type", s5_type, st5.op_type);
         expect_eq("s5_trk", s5_trk, st5.trk);
         expect_eq("s5_trk2", s5_trk2, st5.trk2);
+        expect_eq("s5_force_bcast", s5_force_bcast, st5.force_bcast);
+        if (st5.force_bcast != force_bcast) cov_override_changed++;
         expect_eq("s5_line", s5_line, st5.line);
         expect_eq("s5_set", s5_set, st5.set);
         expect_eq("s5_hit", s5_hit, st5.hit);
@@ -1042,12 +1057,14 @@ module tb_gha_sf;
              cov_wildcard, cov_corr, cov_uncorr, cov_fixed_writeback);
     $display("coverage: injected single %0d double %0d disable ignored %0d reserved skipped %0d",
              cov_inj_single, cov_inj_double, cov_disable_ignored, cov_reserved_skip);
+    $display("coverage: overrides changed under an op in flight %0d", cov_override_changed);
     $display("coverage: chained %0d bank blocked %0d set blocked %0d grants %0d %0d %0d %0d",
              cov_chained, cov_bank_block, cov_set_block, cov_grant[0], cov_grant[1], cov_grant[2],
              cov_grant[3]);
     if (cov_hit == 0 || cov_miss == 0 || cov_free == 0 || cov_clean == 0 || cov_owned == 0 ||
         cov_busy == 0 || cov_none == 0 || cov_wildcard == 0 || cov_corr == 0 || cov_uncorr == 0 ||
         cov_inj_single == 0 || cov_inj_double == 0 || cov_disable_ignored == 0 ||
+        cov_override_changed == 0 ||
         cov_chained == 0 || cov_bank_block == 0 || cov_set_block == 0 || cov_fixed_writeback == 0 ||
         cov_grant[0] == 0 || cov_grant[1] == 0 || cov_grant[2] == 0 || cov_grant[3] == 0)
       fail("a case of the test plan was never reached");
