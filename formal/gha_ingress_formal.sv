@@ -117,6 +117,7 @@ module gha_ingress_formal #(
   reg [`GHA_TXN_W-1:0] model_txn_id[0:N_ENTRY-1];
   reg [`GHA_QOS_W-1:0] model_qos[0:N_ENTRY-1];
   reg [N_ENTRY-1:0] model_released;
+  reg [N_ENTRY-1:0] model_fresh;
   reg [N_ENTRY*N_ENTRY-1:0] model_before;
   reg [SLOT_W-1:0] model_head[0:N_REQ-1];
   reg [SLOT_W-1:0] model_tail[0:N_REQ-1];
@@ -150,6 +151,7 @@ module gha_ingress_formal #(
         model_held[req] <= 0;
       end
       model_released <= 0;
+      model_fresh <= 0;
     end else begin
       model_accept_last <= accept;
 
@@ -172,6 +174,11 @@ module gha_ingress_formal #(
         model_released[entry] <= issue && (model_line[issue_entry] == (accept && accept_entry == entry ?
             accept_line : model_line[entry])) && ((model_valid[entry] && model_before[issue_entry*N_ENTRY+entry]) ||
             (accept && accept_entry == entry));
+      end
+
+      // An arrival that found any request buffered waits one cycle for its same-line compare.
+      for (entry = 0; entry < N_ENTRY; entry = entry + 1) begin
+        model_fresh[entry] <= accept && accept_entry == entry && (|model_valid);
       end
 
       if (issue) model_valid[issue_entry] <= 1'b0;
@@ -224,7 +231,7 @@ module gha_ingress_formal #(
           head_set_busy = 1'b1;
         end
       end
-      head_open[req] = model_valid[head] && !model_released[head] && !head_set_busy &&
+      head_open[req] = model_valid[head] && !model_released[head] && !model_fresh[head] && !head_set_busy &&
           issue_bank_ok[head_set[`GHA_SF_BANK_W-1:0]] && trk_can_alloc[req];
       for (other = 0; other < N_ENTRY; other = other + 1) begin
         if (model_valid[other] && model_before[other*N_ENTRY+head] && model_line[other] == model_line[head]) begin

@@ -46,6 +46,7 @@ module gha_ingress_offer_checker #(
   logic [LINE_W-1:0] model_line[N_ENTRY];
   logic [N_ENTRY-1:0] model_before[N_ENTRY];
   logic [N_ENTRY-1:0] model_released;
+  logic [N_ENTRY-1:0] model_fresh;
   int model_head[N_REQ];
   int model_tail[N_REQ];
   int model_held[N_REQ];
@@ -65,6 +66,7 @@ module gha_ingress_offer_checker #(
     if (!rst_n) begin
       model_valid <= '0;
       model_released <= '0;
+      model_fresh <= '0;
       model_accept_last <= 1'b0;
       started <= 1'b0;
       for (int req = 0; req < N_REQ; req++) begin
@@ -92,6 +94,11 @@ module gha_ingress_offer_checker #(
             (accept && accept_entry == entry && accept_line == model_line[issue_entry]));
       end
 
+      // An arrival that found any request buffered waits one cycle for its same-line compare.
+      for (int entry = 0; entry < N_ENTRY; entry++) begin
+        model_fresh[entry] <= accept && accept_entry == entry && (|model_valid);
+      end
+
       if (issue) model_valid[issue_entry] <= 1'b0;
       if (accept) begin
         model_valid[accept_entry] <= 1'b1;
@@ -114,7 +121,7 @@ module gha_ingress_offer_checker #(
       for (int stage = 0; stage < `GHA_SF_BANKS; stage++) begin
         if (pipe_set_valid[stage] && pipe_set[stage*SET_W+:SET_W] == set) busy = 1'b1;
       end
-      head_open[req] = model_valid[head] && !model_released[head] && !busy &&
+      head_open[req] = model_valid[head] && !model_released[head] && !model_fresh[head] && !busy &&
           issue_bank_ok[set[`GHA_SF_BANK_W-1:0]] && trk_can_alloc[req];
       for (int other = 0; other < N_ENTRY; other++) begin
         if (model_valid[other] && model_before[head][other] && model_line[other] == model_line[head]) begin

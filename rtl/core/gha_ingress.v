@@ -3,8 +3,10 @@
 // Each requester has its own buffer of request-credit entries, filled from the single request
 // port and drained in order from its head. An arriving request records every buffered request of
 // the same line as a dependency and stays ineligible until all of them have issued, so one line's
-// requests reach the pipeline in port order. Among the eligible heads that pass their bank, set
-// and tracker checks we offer the highest QoS class first and the oldest request within it.
+// requests reach the pipeline in port order. We make that compare from a registered copy of the
+// line in the cycle after arrival (P0), and a request that found the buffers empty skips it and is
+// offered at once. Among the eligible heads that pass their bank, set and tracker checks we offer
+// the highest QoS class first and the oldest request within it.
 `include "gha_defs.vh"
 
 module gha_ingress #(
@@ -93,6 +95,11 @@ module gha_ingress #(
   reg issued_valid_reg;
   reg [ENTRY_W-1:0] issued_entry_reg;
 
+  // P0 capture of the last arrival
+  reg fresh_valid_reg;
+  reg [ENTRY_W-1:0] fresh_entry_reg;
+  reg [`GHA_LINE_W-1:0] fresh_line_reg;
+
   // per-requester state
   reg [N_REQ*SLOT_W-1:0] read_ptr_reg;
   reg [N_REQ*SLOT_W-1:0] read_ptr_next;
@@ -170,11 +177,15 @@ module gha_ingress #(
       .rebuild_line(rebuild_unused)
   );
 
-  // same-line compare against every buffered request
-  reg [N_ENTRY-1:0] arrival_match;
+  // same-line compare of the P0 request against every other buffered request
+  wire [N_ENTRY-1:0] fresh_onehot = fresh_valid_reg ? ({{(N_ENTRY - 1) {1'b0}}, 1'b1} << fresh_entry_reg) :
+      {N_ENTRY{1'b0}};
+  wire any_buffered = |entry_valid_reg;
+  reg [N_ENTRY-1:0] fresh_match;
   always @(*) begin
     for (entry = 0; entry < N_ENTRY; entry = entry + 1) begin
-      arrival_match[entry] = entry_valid_reg[entry] && (entry_line_reg[entry] == arrival_line);
+      fresh_match[entry] = entry_valid_reg[entry] && !fresh_onehot[entry] &&
+          (entry_line_reg[entry] == fresh_line_reg);
     end
   end
 
@@ -235,13 +246,34 @@ module gha_ingress #(
     end
   end
 
+  // Age order between two heads. Only the two read pointers select, so we cut the slice of the
+  // matrix that belongs to the pair first and keep each read a small multiplexer.
+  reg [DEPTH*DEPTH-1:0] pair_older;
+  reg [N_REQ*N_REQ-1:0] head_pair_older;
+  integer slot;
+  integer other_slot;
+  always @(*) begin
+    for (req = 0; req < N_REQ; req = req + 1) begin
+      for (other = 0; other < N_REQ; other = other + 1) begin
+        for (slot = 0; slot < DEPTH; slot = slot + 1) begin
+          for (other_slot = 0; other_slot < DEPTH; other_slot = other_slot + 1) begin
+            pair_older[slot*DEPTH+other_slot] =
+                entry_older[(req*DEPTH+slot)*N_ENTRY+other*DEPTH+other_slot];
+          end
+        end
+        head_pair_older[req*N_REQ+other] =
+            pair_older[{read_ptr_reg[req*SLOT_W+:SLOT_W], read_ptr_reg[other*SLOT_W+:SLOT_W]}];
+      end
+    end
+  end
+
   // highest class first, oldest within the class
   always @(*) begin
     for (req = 0; req < N_REQ; req = req + 1) begin
       class_req = head_class[req*`GHA_QOS_W+:`GHA_QOS_W];
       for (other = 0; other < N_REQ; other = other + 1) begin
         class_other = head_class[other*`GHA_QOS_W+:`GHA_QOS_W];
-        head_older  = entry_older[{head_entry[req], head_entry[other]}];
+        head_older  = head_pair_older[req*N_REQ+other];
         if (other == req) begin
           beats[other] = 1'b1;
         end else begin
@@ -322,23 +354,30 @@ module gha_ingress #(
     end
   end
 
-  // Age promotion counts the cycles since the request was on the port, saturating.
-  reg [WAIT_W-1:0] wait_now;
+  // Age promotion counts the cycles since the request was on the port, saturating. Both outcomes
+  // are formed before the arrival select, which keeps the port off the compare.
+  reg [WAIT_W-1:0] wait_step;
+  wire promote_first = (age_limit == {{(WAIT_W - 1) {1'b0}}, 1'b1});
   always @(*) begin
     for (entry = 0; entry < N_ENTRY; entry = entry + 1) begin
-      wait_now = wait_reg[entry*WAIT_W+:WAIT_W];
-      if (accept && (accept_entry == entry[ENTRY_W-1:0])) begin
-        wait_now = {{(WAIT_W - 1) {1'b0}}, 1'b1};
-      end else if (wait_now != WAIT_MAX) begin
-        wait_now = wait_now + 1'b1;
+      wait_step = wait_reg[entry*WAIT_W+:WAIT_W];
+      if (wait_step != WAIT_MAX) begin
+        wait_step = wait_step + 1'b1;
       end
-      wait_next[entry*WAIT_W+:WAIT_W] = wait_now;
-      promoted_next[entry] = (age_limit != 8'd0) && (wait_now >= age_limit);
+      if (accept && (accept_entry == entry[ENTRY_W-1:0])) begin
+        wait_next[entry*WAIT_W+:WAIT_W] = {{(WAIT_W - 1) {1'b0}}, 1'b1};
+        promoted_next[entry] = promote_first;
+      end else begin
+        wait_next[entry*WAIT_W+:WAIT_W] = wait_step;
+        promoted_next[entry] = (age_limit != 8'd0) && (wait_step >= age_limit);
+      end
     end
   end
 
   // Dependencies on an issued entry are cleared one cycle late to keep the grant off this path. That
   // costs nothing because a same-line successor is held by the set interlock for longer anyway.
+  // An arrival is held through P0 while its compare runs, unless every buffer was empty, in which
+  // case no request can be ahead of it. Its dependency row is only written at P0.
   reg [N_ENTRY-1:0] clear_column;
   always @(*) begin
     clear_column = issued_valid_reg ? ({{(N_ENTRY - 1) {1'b0}}, 1'b1} << issued_entry_reg) : {N_ENTRY{1'b0}};
@@ -350,12 +389,16 @@ module gha_ingress #(
       entry_valid_next[accept_entry] = 1'b1;
     end
     for (entry = 0; entry < N_ENTRY; entry = entry + 1) begin
-      if (accept && (accept_entry == entry[ENTRY_W-1:0])) begin
-        depend_next[entry*N_ENTRY+:N_ENTRY] = arrival_match;
+      if (fresh_onehot[entry]) begin
+        depend_next[entry*N_ENTRY+:N_ENTRY] = fresh_match;
       end else begin
         depend_next[entry*N_ENTRY+:N_ENTRY] = depend_reg[entry*N_ENTRY+:N_ENTRY] & ~clear_column;
       end
-      entry_blocked_next[entry] = |depend_next[entry*N_ENTRY+:N_ENTRY];
+      if (accept && (accept_entry == entry[ENTRY_W-1:0])) begin
+        entry_blocked_next[entry] = any_buffered;
+      end else begin
+        entry_blocked_next[entry] = |depend_next[entry*N_ENTRY+:N_ENTRY];
+      end
     end
   end
 
@@ -367,6 +410,8 @@ module gha_ingress #(
       depend_reg <= {(N_ENTRY * N_ENTRY) {1'b0}};
       issued_valid_reg <= 1'b0;
       issued_entry_reg <= {ENTRY_W{1'b0}};
+      fresh_valid_reg <= 1'b0;
+      fresh_entry_reg <= {ENTRY_W{1'b0}};
       read_ptr_reg <= {(N_REQ * SLOT_W) {1'b0}};
       write_ptr_reg <= {(N_REQ * SLOT_W) {1'b0}};
       count_reg <= {(N_REQ * COUNT_W) {1'b0}};
@@ -386,6 +431,8 @@ module gha_ingress #(
       depend_reg <= depend_next;
       issued_valid_reg <= issue;
       issued_entry_reg <= issue_entry;
+      fresh_valid_reg <= accept;
+      fresh_entry_reg <= accept_entry;
       read_ptr_reg <= read_ptr_next;
       write_ptr_reg <= write_ptr_next;
       count_reg <= count_next;
@@ -413,6 +460,10 @@ module gha_ingress #(
       entry_line_reg[accept_entry] <= arrival_line;
       entry_set_reg[accept_entry] <= arrival_set;
     end
+  end
+
+  always @(posedge clk) begin
+    fresh_line_reg <= arrival_line;
   end
 
   assign s_req_crd_rtn = credit_return_reg;
