@@ -165,9 +165,22 @@ module gha_regs #(
   // PPROT and the byte offset carry nothing the block uses
   wire unused_apb = ^{s_apb_pprot, s_apb_paddr[1:0]};
 
-  // access decode
-  wire [9:0] word = s_apb_paddr[11:2];
-  wire in_debug = s_apb_paddr[11];
+  // Address decode. PADDR is held from the setup phase to the end of the access, so we register
+  // the word in the setup phase and keep the late APB inputs off the read multiplexer and the
+  // write strobes.
+  reg [9:0] word_reg;
+  wire setup = s_apb_psel && !s_apb_penable;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      word_reg <= 10'd0;
+    end else if (setup) begin
+      word_reg <= s_apb_paddr[11:2];
+    end
+  end
+
+  wire [9:0] word = word_reg;
+  wire in_debug = word[9];
   wire in_evc = (word[9:6] == EVC_BLOCK);
   wire [3:0] evc_index = word[5:2];
   wire [1:0] evc_word = word[1:0];
@@ -473,7 +486,9 @@ module gha_regs #(
   wire log_open = !log_valid_reg || clear_valid;
   wire capture = pick_valid_reg && log_open;
   wire missed = (pick_count_reg > {{(ERR_CNT_W - 1) {1'b0}}, capture});
-  wire [32:0] count_sum = {1'b0, clear_count ? 32'd0 : err_count_reg} + {{(33 - ERR_CNT_W) {1'b0}}, pick_count_reg};
+  wire [32:0] count_sum = {1'b0, err_count_reg} + {{(33 - ERR_CNT_W) {1'b0}}, pick_count_reg};
+  wire [31:0] count_saturated = count_sum[32] ? 32'hFFFF_FFFF : count_sum[31:0];
+  wire [31:0] count_restart = {{(32 - ERR_CNT_W) {1'b0}}, pick_count_reg};
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -511,7 +526,7 @@ module gha_regs #(
         log_overflow_reg <= 1'b0;
       end
 
-      err_count_reg <= count_sum[32] ? 32'hFFFF_FFFF : count_sum[31:0];
+      err_count_reg <= clear_count ? count_restart : count_saturated;
     end
   end
 
