@@ -616,17 +616,21 @@ module gha_sf #(
       {wr_owner, wr_owner_valid, wr_presence, s5_line_reg[LINE_W-1:SET_W], 1'b1} :
       {EN_W{1'b0}};
 
+  // The row and write enable are zero without an op, so the sweep can write s6_wdata as its
+  // empty row. A sweep multiplexer on the write data would load one net with every data pin of
+  // every bank.
   always @(posedge clk) begin
     if (!rst_n) begin
       s6_write_reg <= 1'b0;
       s6_inj_reg   <= 1'b0;
+      s6_wr_en_reg <= 1'b0;
     end else begin
       s6_write_reg <= s6_write_next;
       s6_inj_reg   <= inj_arm && s6_write_next && (s5_set_reg == inj_set);
+      s6_wr_en_reg <= s5_valid_reg && wr_en;
     end
     s6_set_reg        <= s5_set_reg;
-    s6_row_reg        <= s5_row_reg;
-    s6_wr_en_reg      <= wr_en;
+    s6_row_reg        <= s5_valid_reg ? s5_row_reg : EMPTY_ROW;
     s6_wr_way_reg     <= wr_way;
     s6_entry_reg      <= wr_entry;
     s6_inj_double_reg <= inj_double;
@@ -691,7 +695,7 @@ module gha_sf #(
       wire we = sweeping || write;
       wire [ROW_W-1:0] addr = sweeping ? sweep_row_reg :
                               write ? s6_set_reg[SET_W-1:BANK_W] : s2_set_reg[SET_W-1:BANK_W];
-      wire [ROW_BITS-1:0] wdata = sweeping ? EMPTY_ROW : s6_wdata;
+      wire [ROW_BITS-1:0] wdata = s6_wdata;
 
       gha_ram_sp #(
           .DEPTH(DEPTH),

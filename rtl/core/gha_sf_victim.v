@@ -81,22 +81,43 @@ N_REQ
   assign victim_free = any_free;
   assign victim_busy = victim_valid && !any_free && !any_idle;
 
+  // Each way's line is rebuilt beside the pick, so the pick only has to select it.
+  wire [SF_WAYS*`GHA_LINE_W-1:0] way_line;
+  wire [  SF_WAYS*SET_W-1:0] set_unused;
+  wire [  SF_WAYS*TAG_W-1:0] tag_unused;
+
+  genvar way;
+  generate
+    for (way = 0; way < SF_WAYS; way = way + 1) begin : g_rebuild
+      gha_set_index #(
+          .SF_SETS(SF_SETS)
+      ) u_rebuild (
+          .line        ({`GHA_LINE_W{1'b0}}),
+          .set         (set_unused[way*SET_W+:SET_W]),
+          .tag         (tag_unused[way*TAG_W+:TAG_W]),
+          .rebuild_set (set),
+          .rebuild_tag (fixed_row[way*CW+F_TAG+:TAG_W]),
+          .rebuild_line(way_line[way*`GHA_LINE_W+:`GHA_LINE_W])
+      );
+    end
+  endgenerate
+
   // victim fields
-  reg     [TAG_W-1:0] victim_tag;
-  reg     [N_REQ-1:0] presence;
-  reg                 owner_valid;
-  reg     [REQ_W-1:0] owner;
-  integer             index;
+  reg     [`GHA_LINE_W-1:0] line;
+  reg     [      N_REQ-1:0] presence;
+  reg                       owner_valid;
+  reg     [      REQ_W-1:0] owner;
+  integer                   index;
   always @(*) begin
     victim_way = {WAY_W{1'b0}};
-    victim_tag = {TAG_W{1'b0}};
+    line = {`GHA_LINE_W{1'b0}};
     presence = {N_REQ{1'b0}};
     owner_valid = 1'b0;
     owner = {REQ_W{1'b0}};
     for (index = 0; index < SF_WAYS; index = index + 1) begin
       if (victim[index]) begin
         victim_way = victim_way | index[WAY_W-1:0];
-        victim_tag = victim_tag | fixed_row[index*CW+F_TAG+:TAG_W];
+        line = line | way_line[index*`GHA_LINE_W+:`GHA_LINE_W];
         presence = presence | fixed_row[index*CW+F_PRESENCE+:N_REQ];
         owner_valid = owner_valid | fixed_row[index*CW+F_OWNER_VALID];
         owner = owner | fixed_row[index*CW+F_OWNER+:REQ_W];
@@ -105,21 +126,7 @@ N_REQ
   end
 
   // A free way carries no line, so its fields read as zero.
-  wire                   victim_held = victim_valid && !any_free;
-  wire [      SET_W-1:0] set_unused;
-  wire [      TAG_W-1:0] tag_unused;
-  wire [`GHA_LINE_W-1:0] line;
-
-  gha_set_index #(
-      .SF_SETS(SF_SETS)
-  ) u_rebuild (
-      .line        ({`GHA_LINE_W{1'b0}}),
-      .set         (set_unused),
-      .tag         (tag_unused),
-      .rebuild_set (set),
-      .rebuild_tag (victim_tag),
-      .rebuild_line(line)
-  );
+  wire victim_held = victim_valid && !any_free;
 
   assign victim_line = victim_held ? line : {`GHA_LINE_W{1'b0}};
   assign victim_presence = victim_held ? presence : {N_REQ{1'b0}};
