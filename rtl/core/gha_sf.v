@@ -3,9 +3,9 @@
 `include "gha_sf.vh"
 
 // Every snoop filter access is an op that issues at S1, reads its whole set at
-// S2, gets the row and its syndromes at S3, is corrected, matched and given a
-// victim at S4, presents its record to the decision at S5 and writes the row
-// back at S6. The pipeline never stalls, and an op that the tracker chains at
+// S2, gets the row with its syndromes and corrections at S3, is matched and
+// given a victim at S4, presents its record to the decision at S5 and writes
+// the row back at S6. The pipeline never stalls, and an op that the tracker chains at
 // S3 turns into a bubble. After reset a sweep writes every row empty, one row a
 // cycle in all four banks, before the first op may issue.
 module gha_sf #(
@@ -233,6 +233,8 @@ module gha_sf #(
   reg  [        SET_W-1:0] s4_set_reg;
   reg  [     ROW_BITS-1:0] s4_row_reg;
   reg  [SF_WAYS*ECC_W-1:0] s4_syndrome_reg;
+  reg  [      SF_WAYS-1:0] s4_way_fixed_reg;
+  reg  [      SF_WAYS-1:0] s4_way_uncorr_reg;
 
   reg                      s5_valid_reg;
 
@@ -360,7 +362,7 @@ module gha_sf #(
 
   assign s5_force_bcast = s5_force_bcast_reg;
 
-  // S3 syndromes
+  // S3 syndromes and correction
   always @(posedge clk) begin
     if (!rst_n) begin
       s3_valid_reg <= 1'b0;
@@ -377,11 +379,17 @@ module gha_sf #(
   wire [ROW_BITS-1:0] bank_rdata[0:BANKS-1];
   wire [ROW_BITS-1:0] s3_row = bank_rdata[s3_set_reg[BANK_W-1:0]];
   wire [SF_WAYS*ECC_W-1:0] s3_syndrome;
+  wire [ROW_BITS-1:0] s3_fixed_row;
+  wire [SF_WAYS-1:0] s3_way_fixed;
+  wire [SF_WAYS-1:0] s3_way_uncorr;
 
+  // The RAM output has most of the cycle to spare, so correction sits here
+  // rather than ahead of the tag match and victim choice at S4.
   genvar way;
   generate
     for (way = 0; way < SF_WAYS; way = way + 1) begin : g_syndrome
       wire [ECC_W-1:0] check;
+      wire [ECC_W-1:0] syndrome;
 
       gha_secded_enc #(
           .DATA_W(EN_W)
@@ -390,9 +398,24 @@ module gha_sf #(
           .check(check)
       );
 
-      assign s3_syndrome[way*ECC_W+:ECC_W] = check ^ s3_row[way*CW+EN_W+:ECC_W];
+      assign syndrome = check ^ s3_row[way*CW+EN_W+:ECC_W];
+      assign s3_syndrome[way*ECC_W+:ECC_W] = syndrome;
+
+      gha_secded_dec #(
+          .DATA_W(EN_W)
+      ) u_dec (
+          .data         (s3_row[way*CW+:EN_W]),
+          .check        (s3_row[way*CW+EN_W+:ECC_W]),
+          .syndrome     (syndrome),
+          .data_fixed   (s3_fixed_row[way*CW+:EN_W]),
+          .check_fixed  (s3_fixed_row[way*CW+EN_W+:ECC_W]),
+          .corrected    (s3_way_fixed[way]),
+          .uncorrectable(s3_way_uncorr[way])
+      );
     end
   endgenerate
+
+  assign s3_fixed_row[ROW_BITS-1:SF_WAYS*CW] = s3_row[ROW_BITS-1:SF_WAYS*CW];
 
   // S4 lookup
   always @(posedge clk) begin
@@ -406,8 +429,10 @@ module gha_sf #(
     s4_trk2_reg     <= s3_trk2_reg;
     s4_line_reg     <= s3_line_reg;
     s4_set_reg      <= s3_set_reg;
-    s4_row_reg      <= s3_row;
-    s4_syndrome_reg <= s3_syndrome;
+    s4_row_reg        <= s3_fixed_row;
+    s4_syndrome_reg   <= s3_syndrome;
+    s4_way_fixed_reg  <= s3_way_fixed;
+    s4_way_uncorr_reg <= s3_way_uncorr;
   end
 
   assign s4_valid = s4_valid_reg;
@@ -416,10 +441,10 @@ module gha_sf #(
   assign s4_trk2  = s4_trk2_reg;
   assign s4_set   = s4_set_reg;
 
-  wire [ROW_BITS-1:0] s4_fixed_row;
+  wire [ROW_BITS-1:0] s4_fixed_row = s4_row_reg;
   wire [ SF_WAYS-1:0] s4_way_valid;
   wire [ SF_WAYS-1:0] s4_way_owner_valid;
-  wire [ SF_WAYS-1:0] s4_way_uncorr;
+  wire [ SF_WAYS-1:0] s4_way_uncorr = s4_way_uncorr_reg;
   wire                s4_any_fixed;
   wire                s4_hit;
   wire [   WAY_W-1:0] s4_hit_way;
@@ -436,13 +461,13 @@ module gha_sf #(
       .SF_WAYS(SF_WAYS),
       .SF_SETS(SF_SETS)
   ) u_lookup (
-      .row            (s4_row_reg),
+      .row            (s4_fixed_row),
       .syndrome       (s4_syndrome_reg),
+      .way_fixed      (s4_way_fixed_reg),
+      .way_uncorr     (s4_way_uncorr_reg),
       .tag            (s4_line_reg[LINE_W-1:SET_W]),
-      .fixed_row      (s4_fixed_row),
       .way_valid      (s4_way_valid),
       .way_owner_valid(s4_way_owner_valid),
-      .way_uncorr     (s4_way_uncorr),
       .any_fixed      (s4_any_fixed),
       .hit            (s4_hit),
       .hit_way        (s4_hit_way),

@@ -1,31 +1,30 @@
-// Snoop filter S4 lookup: SECDED correction, tag match and error report
+// Snoop filter S4 lookup: tag match and error report
 `include "gha_defs.vh"
 
-// Every way of the row read at S2 is corrected with the syndrome formed at
-// S3. Ways with an uncorrectable syndrome keep their stored bits, never match
-// and are reported as wildcards. The error report names the lowest
-// uncorrectable way, or failing that the lowest corrected way.
+// The row arrives corrected from S3 with a corrected and an uncorrectable
+// flag for each way. Ways with an uncorrectable syndrome keep their stored
+// bits, never match and are reported as wildcards. The error report names the
+// lowest uncorrectable way, or failing that the lowest corrected way.
 module gha_sf_lookup #(
     parameter N_REQ   = 16,
     parameter SF_WAYS = 16,
     parameter SF_SETS = 4096
 ) (
+    // verilator lint_off UNUSEDSIGNAL
+    // The check bits and the tree bits of the row are not read here.
     input wire [SF_WAYS*(`GHA_LINE_W-$clog2(
 SF_SETS
 )+N_REQ+$clog2(
 N_REQ
 )+2+`GHA_ECC_W)+SF_WAYS-2:0] row,
+    // verilator lint_on UNUSEDSIGNAL
     input wire [SF_WAYS*`GHA_ECC_W-1:0] syndrome,
+    input wire [SF_WAYS-1:0] way_fixed,
+    input wire [SF_WAYS-1:0] way_uncorr,
     input wire [`GHA_LINE_W-$clog2(SF_SETS)-1:0] tag,
 
-    output wire [SF_WAYS*(`GHA_LINE_W-$clog2(
-SF_SETS
-)+N_REQ+$clog2(
-N_REQ
-)+2+`GHA_ECC_W)+SF_WAYS-2:0] fixed_row,
     output wire [SF_WAYS-1:0] way_valid,
     output wire [SF_WAYS-1:0] way_owner_valid,
-    output wire [SF_WAYS-1:0] way_uncorr,
     output wire any_fixed,
 
     output wire                       hit,
@@ -54,40 +53,18 @@ N_REQ
   localparam F_OWNER = F_OWNER_VALID + 1;
   localparam EN_W = F_OWNER + REQ_W;
   localparam CW = EN_W + ECC_W;
-  localparam PLRU_W = SF_WAYS - 1;
-  localparam ROW_BITS = SF_WAYS * CW + PLRU_W;
 
-  wire [SF_WAYS-1:0] way_fixed;
   wire [SF_WAYS-1:0] way_match;
 
   genvar way;
   generate
     for (way = 0; way < SF_WAYS; way = way + 1) begin : g_way
-      wire [ EN_W-1:0] data_fixed;
-      wire [ECC_W-1:0] check_fixed;
-      wire             uncorr;
-
-      gha_secded_dec #(
-          .DATA_W(EN_W)
-      ) u_dec (
-          .data         (row[way*CW+:EN_W]),
-          .check        (row[way*CW+EN_W+:ECC_W]),
-          .syndrome     (syndrome[way*ECC_W+:ECC_W]),
-          .data_fixed   (data_fixed),
-          .check_fixed  (check_fixed),
-          .corrected    (way_fixed[way]),
-          .uncorrectable(uncorr)
-      );
-
-      assign fixed_row[way*CW+:CW] = {check_fixed, data_fixed};
-      assign way_uncorr[way] = uncorr;
-      assign way_valid[way] = data_fixed[F_VALID] && !uncorr;
-      assign way_owner_valid[way] = data_fixed[F_OWNER_VALID];
-      assign way_match[way] = way_valid[way] && (data_fixed[F_TAG+:TAG_W] == tag);
+      assign way_valid[way] = row[way*CW+F_VALID] && !way_uncorr[way];
+      assign way_owner_valid[way] = row[way*CW+F_OWNER_VALID];
+      assign way_match[way] = way_valid[way] && (row[way*CW+F_TAG+:TAG_W] == tag);
     end
   endgenerate
 
-  assign fixed_row[ROW_BITS-1:SF_WAYS*CW] = row[ROW_BITS-1:SF_WAYS*CW];
   assign any_fixed = |way_fixed;
   assign hit = |way_match;
 
@@ -101,9 +78,9 @@ N_REQ
     for (index = 0; index < SF_WAYS; index = index + 1) begin
       if (way_match[index]) begin
         hit_way = hit_way | index[WAY_W-1:0];
-        hit_presence = hit_presence | fixed_row[index*CW+F_PRESENCE+:N_REQ];
-        hit_owner_valid = hit_owner_valid | fixed_row[index*CW+F_OWNER_VALID];
-        hit_owner = hit_owner | fixed_row[index*CW+F_OWNER+:REQ_W];
+        hit_presence = hit_presence | row[index*CW+F_PRESENCE+:N_REQ];
+        hit_owner_valid = hit_owner_valid | row[index*CW+F_OWNER_VALID];
+        hit_owner = hit_owner | row[index*CW+F_OWNER+:REQ_W];
       end
     end
   end

@@ -1,7 +1,7 @@
 // SECDED correction of one snoop filter entry
 `include "gha_defs.vh"
 
-// The syndrome is formed a stage earlier as the stored check bits XOR the
+// The syndrome comes in as the stored check bits XOR the
 // check bits that gha_secded_enc computes from the stored data. Here we only
 // decode it: a syndrome equal to a data column flips that data bit, a
 // weight-one syndrome flips its check bit, and any other nonzero syndrome is
