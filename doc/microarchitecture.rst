@@ -11,16 +11,16 @@ Pipeline
 =====  ==========================================================================================================
 Stage  Work
 =====  ==========================================================================================================
-P0     request captured in its requester's ingress buffer, compared with every buffered request for the same line
+P0     request written to its requester's ingress buffer, then compared from a register with every buffered request for the same line
 S1     issue pick among the op sources that pass their bank slot and set interlock
 S2     tracker allocated for a new request, snoop filter set read, line address compared with every tracker
-S3     RAM data registered, SECDED syndromes, address match reduced, chain append
-S4     correction, tag match, victim choice
+S3     RAM data registered, SECDED syndromes and correction, address match reduced, chain append
+S4     tag match, victim choice
 S5     coherence decision, tracker update, snoop, memory and egress jobs queued, row write command
 S6     row written back, snoop or AR flit on the port
 =====  ==========================================================================================================
 
-A request accepted in cycle t reaches ``m_snp`` or AR in cycle t + 6 when nothing else is queued, because the snoop and AR output registers are loaded straight from S5 when their queues are empty. The RAM read, the ECC check and the decision each have their own stage so that none of them has to share a cycle.
+A request accepted in cycle t reaches ``m_snp`` or AR in cycle t + 6 when nothing else is queued, because the snoop and AR output registers are loaded straight from S5 when their queues are empty. A request that arrives while any other request is buffered waits one cycle in P0 for its same-line compare and is offered at t + 2 at the earliest. One that finds every buffer empty cannot be behind a request of its line, so it skips the compare and is offered at t + 1. The RAM read, the ECC check and the decision each have their own stage so that none of them has to share a cycle.
 
 The op sources, highest priority first, are handoff and finalize ops from the tracker, wake ops from the tracker, recall, fill and retry ops from the back-invalidation engine, and new requests from ingress. Walk ops for the domain exit would sit below new requests with one issue slot in four, but they are not built yet. The pick masks every candidate that fails its bank slot or set interlock before it chooses, so a blocked source never holds up the others.
 
@@ -79,7 +79,7 @@ event counters                   gha_evc      event vector, queue levels        
 debug probe, trigger and trace   gha_dbg      probe groups                                                                                                       (not built)
 ===============================  ===========  =================================================================================================================  ======================================================================================================================================================
 
-The common pieces sit in the library: the set index, SECDED encode and decode (split so that S3 computes syndromes and S4 corrects), pseudo-LRU, the age matrix, a round-robin arbiter, a FIFO and the two RAM wrappers.
+The common pieces sit in the library: the set index, SECDED encode and decode (both used at S3), pseudo-LRU, the age matrix, a round-robin arbiter, a FIFO and the two RAM wrappers.
 
 A read miss shows how they work together. Ingress buffers the request and offers it when its bank and set are free and a tracker is available. The snoop filter issues it at S1, the tracker allocates an entry at S2, and at S3 the tracker finds no live entry for the line, so the op carries on as head. At S4 the snoop filter misses and picks a free way. At S5 the decision sends the AR job to the AXI master, whose AR register loads directly, writes the new entry for S6, and tells the tracker to wait for the read. R beats land in the data buffer slot of the tracker. After the last beat the tracker hands a CompData job to egress, which reads the slot and sends both beats. The tracker ends on CompAck.
 
@@ -101,7 +101,7 @@ The data buffer has one line slot a tracker, so inbound data always has a place 
 Budgets
 -------
 
-Cycle time. The target is 480 MHz on ASAP7 at the slow corner (2,083 ps), which holds about 12 logic levels or two 32-bit adds. The widest jobs are split across stages: the address compare against every tracker at S2 with its reduction at S3, the syndromes at S3 on the RAM outputs, and correction with tag match and victim choice at S4. The 48-bit event counters are built as two 24-bit halves with a registered carry.
+Cycle time. The target is 480 MHz on ASAP7 at the slow corner (2,083 ps), which holds about 12 logic levels or two 32-bit adds. The widest jobs are split across stages: the address compare against every tracker at S2 with its reduction at S3, the syndromes and correction at S3 on the RAM outputs, and tag match with victim choice at S4. The 48-bit event counters are built as two 24-bit halves with a registered carry.
 
 Ops. A read miss needs one op from a cold snoop filter. In steady state every miss brings one line into the caches, so one line must leave, either by an Evict op (which frees its way) or by a victim recall (whose fill op writes the new entry). A miss therefore costs two ops on average, never three, and at 0.5 misses a cycle the single pipeline carries one op a cycle. The full-filter test throughput_full_sf, run by make figures, measures the R channel 99.5% busy in the large build.
 
