@@ -214,11 +214,20 @@ module gha_dbuf #(
       .count    (merge_count)
   );
 
-  wire [TRK_W-1:0] m_slot = merge_head[M_SLOT_LSB+:TRK_W];
-  wire m_beat = merge_head[M_BEAT_BIT];
-  wire m_kind = merge_head[M_KIND_BIT];
-  wire m_poison = merge_head[M_POISON_BIT];
+  wire [TRK_W-1:0] head_slot = merge_head[M_SLOT_LSB+:TRK_W];
+  wire head_beat = merge_head[M_BEAT_BIT];
   wire [BE_W-1:0] m_keep = merge_head[M_KEEP_LSB+:BE_W];
+
+  // The head stays put until its write, so we hold its control fields from the read on. That
+  // keeps the queue's read multiplexer off the written flags and the write arbitration.
+  reg [TRK_W-1:0] m_slot_reg;
+  reg m_beat_reg;
+  reg m_kind_reg;
+  reg m_poison_reg;
+  wire [TRK_W-1:0] m_slot = m_slot_reg;
+  wire m_beat = m_beat_reg;
+  wire m_kind = m_kind_reg;
+  wire m_poison = m_poison_reg;
   wire [DATA_W-1:0] m_data = merge_head[M_DATA_LSB+:DATA_W];
   wire [IDX_W-1:0] m_idx = {m_slot, m_beat};
   wire [IDX_W-1:0] m_other_idx = {m_slot, ~m_beat};
@@ -272,6 +281,12 @@ module gha_dbuf #(
   end
 
   always @(posedge clk) begin
+    if (merge_rd) begin
+      m_slot_reg <= head_slot;
+      m_beat_reg <= head_beat;
+      m_kind_reg <= merge_head[M_KIND_BIT];
+      m_poison_reg <= merge_head[M_POISON_BIT];
+    end
     if (merge_state_reg == MERGE_READ) begin
       merged_reg <= merged_next;
     end
@@ -301,13 +316,13 @@ module gha_dbuf #(
       wire [TRK_W-1:0] wr_addr = c_hit ? c_slot_reg : m_hit ? m_slot : r_wr_trk;
       wire [DATA_W-1:0] wr_data = c_hit ? c_data_reg : m_hit ? merged_reg : r_wr_data;
 
-      wire m_rd = merge_rd && (m_beat == BANK_ID);
+      wire m_rd = merge_rd && (head_beat == BANK_ID);
       wire a_req = rda_valid && (rda_beat == BANK_ID);
       wire b_req = rdb_valid && (rdb_beat == BANK_ID);
       assign a_grant[bank] = a_req && !m_rd && (!b_req || !prio_b_reg[bank]);
       assign b_grant[bank] = b_req && !m_rd && (!a_req || prio_b_reg[bank]);
       wire rd_en = m_rd || a_grant[bank] || b_grant[bank];
-      wire [TRK_W-1:0] rd_addr = m_rd ? m_slot : a_grant[bank] ? rda_trk : rdb_trk;
+      wire [TRK_W-1:0] rd_addr = m_rd ? head_slot : a_grant[bank] ? rda_trk : rdb_trk;
 
       // client A and B take turns on a conflict
       always @(posedge clk) begin
