@@ -48,11 +48,15 @@ set_output_delay -min 0 -clock clk $data_outputs
 
 # memory bus
 # The AXI ports cross the system interconnect, so its side gets 40% each way.
+# The minimum delays are those of the mesh ports, restated so that every
+# group carries its own pair.
 if {[llength $axi_inputs] > 0} {
   set_input_delay -max [expr {0.40 * $clk_period}] -clock clk $axi_inputs
+  set_input_delay -min [expr {0.05 * $clk_period}] -clock clk $axi_inputs
 }
 if {[llength $axi_outputs] > 0} {
   set_output_delay -max [expr {0.40 * $clk_period}] -clock clk $axi_outputs
+  set_output_delay -min 0 -clock clk $axi_outputs
 }
 
 # register bus and interrupt
@@ -61,9 +65,11 @@ if {[llength $axi_outputs] > 0} {
 # registered, which leaves plenty of room.
 if {[llength $apb_inputs] > 0} {
   set_input_delay -max [expr {0.50 * $clk_period}] -clock clk $apb_inputs
+  set_input_delay -min [expr {0.05 * $clk_period}] -clock clk $apb_inputs
 }
 if {[llength $apb_outputs] > 0} {
   set_output_delay -max [expr {0.50 * $clk_period}] -clock clk $apb_outputs
+  set_output_delay -min 0 -clock clk $apb_outputs
 }
 
 # reset
@@ -72,6 +78,7 @@ if {[llength $apb_outputs] > 0} {
 # 20% of the period, which leaves the rest for its buffer tree.
 if {[llength $reset_input] > 0} {
   set_input_delay -max [expr {0.20 * $clk_period}] -clock clk $reset_input
+  set_input_delay -min [expr {0.05 * $clk_period}] -clock clk $reset_input
 }
 
 # drive and load
