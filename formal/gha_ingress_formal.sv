@@ -176,9 +176,9 @@ module gha_ingress_formal #(
             (accept && accept_entry == entry));
       end
 
-      // An arrival that found any request buffered waits one cycle for its same-line compare.
+      // An arrival spends one cycle in P0, where it is only offered with every other buffer empty.
       for (entry = 0; entry < N_ENTRY; entry = entry + 1) begin
-        model_fresh[entry] <= accept && accept_entry == entry && (|model_valid);
+        model_fresh[entry] <= accept && accept_entry == entry;
       end
 
       if (issue) model_valid[issue_entry] <= 1'b0;
@@ -231,7 +231,8 @@ module gha_ingress_formal #(
           head_set_busy = 1'b1;
         end
       end
-      head_open[req] = model_valid[head] && !model_released[head] && !model_fresh[head] && !head_set_busy &&
+      head_open[req] = model_valid[head] && !model_released[head] && !head_set_busy &&
+          !(model_fresh[head] && ((model_valid & ~({{(N_ENTRY - 1) {1'b0}}, 1'b1} << head)) != 0)) &&
           issue_bank_ok[head_set[`GHA_SF_BANK_W-1:0]] && trk_can_alloc[req];
       for (other = 0; other < N_ENTRY; other = other + 1) begin
         if (model_valid[other] && model_before[other*N_ENTRY+head] && model_line[other] == model_line[head]) begin

@@ -94,9 +94,9 @@ module gha_ingress_offer_checker #(
             (accept && accept_entry == entry && accept_line == model_line[issue_entry]));
       end
 
-      // An arrival that found any request buffered waits one cycle for its same-line compare.
+      // An arrival spends one cycle in P0, where it is only offered with every other buffer empty.
       for (int entry = 0; entry < N_ENTRY; entry++) begin
-        model_fresh[entry] <= accept && accept_entry == entry && (|model_valid);
+        model_fresh[entry] <= accept && accept_entry == entry;
       end
 
       if (issue) model_valid[issue_entry] <= 1'b0;
@@ -121,7 +121,8 @@ module gha_ingress_offer_checker #(
       for (int stage = 0; stage < `GHA_SF_BANKS; stage++) begin
         if (pipe_set_valid[stage] && pipe_set[stage*SET_W+:SET_W] == set) busy = 1'b1;
       end
-      head_open[req] = model_valid[head] && !model_released[head] && !model_fresh[head] && !busy &&
+      head_open[req] = model_valid[head] && !model_released[head] && !busy &&
+          !(model_fresh[head] && ((model_valid & ~(N_ENTRY'(1) << head)) != '0)) &&
           issue_bank_ok[set[`GHA_SF_BANK_W-1:0]] && trk_can_alloc[req];
       for (int other = 0; other < N_ENTRY; other++) begin
         if (model_valid[other] && model_before[head][other] && model_line[other] == model_line[head]) begin

@@ -3,10 +3,11 @@
 // Each requester has its own buffer of request-credit entries, filled from the single request
 // port and drained in order from its head. An arriving request records every buffered request of
 // the same line as a dependency and stays ineligible until all of them have issued, so one line's
-// requests reach the pipeline in port order. We make that compare from a registered copy of the
-// line in the cycle after arrival (P0), and a request that found the buffers empty skips it and is
-// offered at once. Among the eligible heads that pass their bank, set and tracker checks we offer
-// the highest QoS class first and the oldest request within it.
+// requests reach the pipeline in port order. The port only settles credits and the error log in
+// the arrival cycle, and registers the request in P0. From there it is compared, written to its
+// buffer and entered in the age order, or, when every buffer is empty, offered at once. Among the
+// eligible heads that pass their bank, set and tracker checks we offer the highest QoS class first
+// and the oldest request within it.
 `include "gha_defs.vh"
 
 module gha_ingress #(
@@ -95,10 +96,14 @@ module gha_ingress #(
   reg issued_valid_reg;
   reg [ENTRY_W-1:0] issued_entry_reg;
 
-  // P0 capture of the last arrival
-  reg fresh_valid_reg;
-  reg [ENTRY_W-1:0] fresh_entry_reg;
-  reg [`GHA_LINE_W-1:0] fresh_line_reg;
+  // P0 capture of the accepted request
+  reg p0_valid_reg;
+  reg [ENTRY_W-1:0] p0_entry_reg;
+  reg [`GHA_REQ_OP_W-1:0] p0_opcode_reg;
+  reg [`GHA_TXN_W-1:0] p0_txn_id_reg;
+  reg [`GHA_QOS_W-1:0] p0_qos_reg;
+  reg [`GHA_LINE_W-1:0] p0_line_reg;
+  reg [SET_W-1:0] p0_set_reg;
 
   // per-requester state
   reg [N_REQ*SLOT_W-1:0] read_ptr_reg;
@@ -177,20 +182,36 @@ module gha_ingress #(
       .rebuild_line(rebuild_unused)
   );
 
-  // same-line compare of the P0 request against every other buffered request
-  wire [N_ENTRY-1:0] fresh_onehot = fresh_valid_reg ? ({{(N_ENTRY - 1) {1'b0}}, 1'b1} << fresh_entry_reg) :
+  // P0 request
+  wire [REQ_W-1:0] p0_src = p0_entry_reg[ENTRY_W-1:SLOT_W];
+  wire [N_ENTRY-1:0] p0_onehot = p0_valid_reg ? ({{(N_ENTRY - 1) {1'b0}}, 1'b1} << p0_entry_reg) :
       {N_ENTRY{1'b0}};
   wire any_buffered = |entry_valid_reg;
-  reg [N_ENTRY-1:0] fresh_match;
+
+  // same-line compare against every buffered request
+  reg [N_ENTRY-1:0] p0_match;
   always @(*) begin
     for (entry = 0; entry < N_ENTRY; entry = entry + 1) begin
-      fresh_match[entry] = entry_valid_reg[entry] && !fresh_onehot[entry] &&
-          (entry_line_reg[entry] == fresh_line_reg);
+      p0_match[entry] = entry_valid_reg[entry] && (entry_line_reg[entry] == p0_line_reg);
     end
   end
 
+  // With every buffer empty no request can be ahead of the P0 request, so it needs no compare.
+  reg p0_set_busy;
+  always @(*) begin
+    p0_set_busy = 1'b0;
+    for (entry = 0; entry < `GHA_SF_BANKS; entry = entry + 1) begin
+      if (pipe_set_valid[entry] && (pipe_set[entry*SET_W+:SET_W] == p0_set_reg)) begin
+        p0_set_busy = 1'b1;
+      end
+    end
+  end
+
+  wire bypass = p0_valid_reg && !any_buffered && issue_bank_ok[p0_set_reg[`GHA_SF_BANK_W-1:0]] &&
+      !p0_set_busy && trk_can_alloc[p0_src];
+
   // arrival order of every entry
-  wire [N_ENTRY-1:0] arrive_onehot = accept ? ({{(N_ENTRY - 1) {1'b0}}, 1'b1} << accept_entry) : {N_ENTRY{1'b0}};
+  wire [N_ENTRY-1:0] arrive_onehot = p0_onehot;
   wire [N_ENTRY*N_ENTRY-1:0] entry_older;
   wire [N_ENTRY-1:0] entry_oldest_unused;
 
@@ -285,7 +306,8 @@ module gha_ingress #(
     end
   end
 
-  assign new_valid = |candidate;
+  // A bypass is only offered with every buffer empty, when no head is a candidate.
+  assign new_valid = (|candidate) || bypass;
 
   always @(*) begin
     new_opcode = {`GHA_REQ_OP_W{1'b0}};
@@ -294,6 +316,14 @@ module gha_ingress #(
     new_qos = {`GHA_QOS_W{1'b0}};
     new_line = {`GHA_LINE_W{1'b0}};
     new_set = {SET_W{1'b0}};
+    if (!any_buffered) begin
+      new_opcode = p0_opcode_reg;
+      new_src = p0_src;
+      new_txn_id = p0_txn_id_reg;
+      new_qos = p0_qos_reg;
+      new_line = p0_line_reg;
+      new_set = p0_set_reg;
+    end
     for (req = 0; req < N_REQ; req = req + 1) begin
       if (pick[req]) begin
         new_opcode = new_opcode | entry_opcode_reg[head_entry[req]];
@@ -307,11 +337,16 @@ module gha_ingress #(
   end
 
   wire issue = new_valid && new_grant;
+  wire issue_bypass = issue && !any_buffered;
+  wire issue_buffered = issue && any_buffered;
   wire [ENTRY_W-1:0] issue_entry = head_entry[new_src];
+  wire p0_write = p0_valid_reg && !issue_bypass;
 
   // buffer pointers and credits
   reg push;
   reg pop;
+  reg store;
+  reg pending;
   reg throttled;
   reg [COUNT_W-1:0] credit_limit;
   reg [COUNT_W-1:0] outstanding;
@@ -320,20 +355,24 @@ module gha_ingress #(
 
   always @(*) begin
     for (req = 0; req < N_REQ; req = req + 1) begin
+      // The slot is taken on the port, the request is counted in its buffer from P0, and a
+      // bypass leaves the slot again in the same cycle.
       push = accept && (arrival_src == req[REQ_W-1:0]);
-      pop = issue && pick[req];
+      pending = p0_valid_reg && (p0_src == req[REQ_W-1:0]);
+      store = pending && !issue_bypass;
+      pop = (issue_buffered && pick[req]) || (issue_bypass && pending);
       count_now = count_reg[req*COUNT_W+:COUNT_W];
       credit_now = credit_out_reg[req*COUNT_W+:COUNT_W];
 
       read_ptr_next[req*SLOT_W+:SLOT_W] = read_ptr_reg[req*SLOT_W+:SLOT_W] + {{(SLOT_W - 1) {1'b0}}, pop};
       write_ptr_next[req*SLOT_W+:SLOT_W] = write_ptr_reg[req*SLOT_W+:SLOT_W] + {{(SLOT_W - 1) {1'b0}}, push};
-      count_next[req*COUNT_W+:COUNT_W] = count_now + {{(COUNT_W - 1) {1'b0}}, push} -
-          {{(COUNT_W - 1) {1'b0}}, pop};
+      count_next[req*COUNT_W+:COUNT_W] = count_now + {{(COUNT_W - 1) {1'b0}}, store} -
+          {{(COUNT_W - 1) {1'b0}}, issue_buffered && pick[req]};
 
-      // An entry that is not with the requester and not buffered is owed back to it.
+      // An entry that is not with the requester, not in P0 and not buffered is owed back to it.
       throttled = throttle_en && (throttle_req == req[REQ_W-1:0]) && (throttle_limit < FULL_COUNT);
       credit_limit = throttled ? throttle_limit[COUNT_W-1:0] : FULL_COUNT;
-      outstanding = credit_now + count_now;
+      outstanding = credit_now + count_now + {{(COUNT_W - 1) {1'b0}}, pending};
       credit_return_next[req] = sweep_done && member_reg[req] && online[req] && !credit_grant[req] &&
           !(push && accept_exit) && (outstanding < credit_limit);
 
@@ -354,18 +393,19 @@ module gha_ingress #(
     end
   end
 
-  // Age promotion counts the cycles since the request was on the port, saturating. Both outcomes
-  // are formed before the arrival select, which keeps the port off the compare.
+  // Age promotion counts the cycles since the request was on the port, saturating. The count
+  // starts at P0, one cycle after the port.
+  localparam [WAIT_W-1:0] WAIT_FIRST = 2;
   reg [WAIT_W-1:0] wait_step;
-  wire promote_first = (age_limit == {{(WAIT_W - 1) {1'b0}}, 1'b1});
+  wire promote_first = (age_limit != 8'd0) && (age_limit <= WAIT_FIRST);
   always @(*) begin
     for (entry = 0; entry < N_ENTRY; entry = entry + 1) begin
       wait_step = wait_reg[entry*WAIT_W+:WAIT_W];
       if (wait_step != WAIT_MAX) begin
         wait_step = wait_step + 1'b1;
       end
-      if (accept && (accept_entry == entry[ENTRY_W-1:0])) begin
-        wait_next[entry*WAIT_W+:WAIT_W] = {{(WAIT_W - 1) {1'b0}}, 1'b1};
+      if (p0_onehot[entry]) begin
+        wait_next[entry*WAIT_W+:WAIT_W] = WAIT_FIRST;
         promoted_next[entry] = promote_first;
       end else begin
         wait_next[entry*WAIT_W+:WAIT_W] = wait_step;
@@ -376,29 +416,23 @@ module gha_ingress #(
 
   // Dependencies on an issued entry are cleared one cycle late to keep the grant off this path. That
   // costs nothing because a same-line successor is held by the set interlock for longer anyway.
-  // An arrival is held through P0 while its compare runs, unless every buffer was empty, in which
-  // case no request can be ahead of it. Its dependency row is only written at P0.
   reg [N_ENTRY-1:0] clear_column;
   always @(*) begin
     clear_column = issued_valid_reg ? ({{(N_ENTRY - 1) {1'b0}}, 1'b1} << issued_entry_reg) : {N_ENTRY{1'b0}};
     entry_valid_next = entry_valid_reg;
-    if (issue) begin
+    if (issue_buffered) begin
       entry_valid_next[issue_entry] = 1'b0;
     end
-    if (accept) begin
-      entry_valid_next[accept_entry] = 1'b1;
+    if (p0_write) begin
+      entry_valid_next[p0_entry_reg] = 1'b1;
     end
     for (entry = 0; entry < N_ENTRY; entry = entry + 1) begin
-      if (fresh_onehot[entry]) begin
-        depend_next[entry*N_ENTRY+:N_ENTRY] = fresh_match;
+      if (p0_onehot[entry]) begin
+        depend_next[entry*N_ENTRY+:N_ENTRY] = p0_match;
       end else begin
         depend_next[entry*N_ENTRY+:N_ENTRY] = depend_reg[entry*N_ENTRY+:N_ENTRY] & ~clear_column;
       end
-      if (accept && (accept_entry == entry[ENTRY_W-1:0])) begin
-        entry_blocked_next[entry] = any_buffered;
-      end else begin
-        entry_blocked_next[entry] = |depend_next[entry*N_ENTRY+:N_ENTRY];
-      end
+      entry_blocked_next[entry] = |depend_next[entry*N_ENTRY+:N_ENTRY];
     end
   end
 
@@ -410,8 +444,8 @@ module gha_ingress #(
       depend_reg <= {(N_ENTRY * N_ENTRY) {1'b0}};
       issued_valid_reg <= 1'b0;
       issued_entry_reg <= {ENTRY_W{1'b0}};
-      fresh_valid_reg <= 1'b0;
-      fresh_entry_reg <= {ENTRY_W{1'b0}};
+      p0_valid_reg <= 1'b0;
+      p0_entry_reg <= {ENTRY_W{1'b0}};
       read_ptr_reg <= {(N_REQ * SLOT_W) {1'b0}};
       write_ptr_reg <= {(N_REQ * SLOT_W) {1'b0}};
       count_reg <= {(N_REQ * COUNT_W) {1'b0}};
@@ -429,10 +463,10 @@ module gha_ingress #(
       entry_valid_reg <= entry_valid_next;
       entry_blocked_reg <= entry_blocked_next;
       depend_reg <= depend_next;
-      issued_valid_reg <= issue;
+      issued_valid_reg <= issue_buffered;
       issued_entry_reg <= issue_entry;
-      fresh_valid_reg <= accept;
-      fresh_entry_reg <= accept_entry;
+      p0_valid_reg <= accept;
+      p0_entry_reg <= accept_entry;
       read_ptr_reg <= read_ptr_next;
       write_ptr_reg <= write_ptr_next;
       count_reg <= count_next;
@@ -453,17 +487,21 @@ module gha_ingress #(
 
   // request capture
   always @(posedge clk) begin
-    if (accept) begin
-      entry_opcode_reg[accept_entry] <= s_req_opcode;
-      entry_txn_id_reg[accept_entry] <= s_req_txn_id;
-      entry_qos_reg[accept_entry] <= s_req_qos;
-      entry_line_reg[accept_entry] <= arrival_line;
-      entry_set_reg[accept_entry] <= arrival_set;
-    end
+    p0_opcode_reg <= s_req_opcode;
+    p0_txn_id_reg <= s_req_txn_id;
+    p0_qos_reg <= s_req_qos;
+    p0_line_reg <= arrival_line;
+    p0_set_reg <= arrival_set;
   end
 
   always @(posedge clk) begin
-    fresh_line_reg <= arrival_line;
+    if (p0_write) begin
+      entry_opcode_reg[p0_entry_reg] <= p0_opcode_reg;
+      entry_txn_id_reg[p0_entry_reg] <= p0_txn_id_reg;
+      entry_qos_reg[p0_entry_reg] <= p0_qos_reg;
+      entry_line_reg[p0_entry_reg] <= p0_line_reg;
+      entry_set_reg[p0_entry_reg] <= p0_set_reg;
+    end
   end
 
   assign s_req_crd_rtn = credit_return_reg;
