@@ -11,7 +11,7 @@ Pipeline
 =====  ==========================================================================================================
 Stage  Work
 =====  ==========================================================================================================
-P0     request written to its requester's ingress buffer, then compared from a register with every buffered request for the same line
+P0     request registered, compared with every buffered request for the same line and written to its requester's ingress buffer
 S1     issue pick among the op sources that pass their bank slot and set interlock
 S2     tracker allocated for a new request, snoop filter set read, line address compared with every tracker
 S3     RAM data registered, SECDED syndromes and correction, address match reduced, chain append
@@ -20,7 +20,7 @@ S5     coherence decision, tracker update, snoop, memory and egress jobs queued,
 S6     row written back, snoop or AR flit on the port
 =====  ==========================================================================================================
 
-A request accepted in cycle t reaches ``m_snp`` or AR in cycle t + 6 when nothing else is queued, because the snoop and AR output registers are loaded straight from S5 when their queues are empty. A request that arrives while any other request is buffered waits one cycle in P0 for its same-line compare and is offered at t + 2 at the earliest. One that finds every buffer empty cannot be behind a request of its line, so it skips the compare and is offered at t + 1. The RAM read, the ECC check and the decision each have their own stage so that none of them has to share a cycle.
+A request accepted in cycle t reaches ``m_snp`` or AR in cycle t + 6 when nothing else is queued, because the snoop and AR output registers are loaded straight from S5 when their queues are empty. The port itself only settles the credit and the error log. In cycle t + 1 the request sits in the P0 register, and if every buffer is empty then it cannot be behind a request of its line, so it is offered straight from P0. Otherwise it is compared with the buffered requests, written to its buffer and offered at t + 2 at the earliest. The RAM read, the ECC check and the decision each have their own stage so that none of them has to share a cycle.
 
 The op sources, highest priority first, are handoff and finalize ops from the tracker, wake ops from the tracker, recall, fill and retry ops from the back-invalidation engine, and new requests from ingress. Walk ops for the domain exit would sit below new requests with one issue slot in four, but they are not built yet. The pick masks every candidate that fails its bank slot or set interlock before it chooses, so a blocked source never holds up the others.
 
