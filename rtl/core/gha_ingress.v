@@ -494,8 +494,10 @@ module gha_ingress #(
     p0_set_reg <= arrival_set;
   end
 
+  // The fields are written even under a bypass, which leaves the slot invalid, so that the grant
+  // stays off the write enables.
   always @(posedge clk) begin
-    if (p0_write) begin
+    if (p0_valid_reg) begin
       entry_opcode_reg[p0_entry_reg] <= p0_opcode_reg;
       entry_txn_id_reg[p0_entry_reg] <= p0_txn_id_reg;
       entry_qos_reg[p0_entry_reg] <= p0_qos_reg;
