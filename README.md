@@ -29,7 +29,8 @@ make lint elab test mutants   # the CI command: lint, design read-in check, unit
 make model                    # the Murphi protocol models (rumur), outside CI
 make formal                   # SymbiYosys proofs at small sizes, outside CI
 make figures                  # the performance figures
-make synth                    # synthesis and timing of the large build
+make synth                    # synthesis and timing of the large build (make synth-large)
+make synth-unit UNIT=gha_sf   # synthesis and timing of one unit
 ```
 
 `.ci/run` installs what it needs and runs the CI command. The tools that run each step and their
@@ -68,6 +69,46 @@ Figures come from `make figures` (top-level testbench in the simulator, fixed se
 The small build's R-channel figures are bounded by its 24 reads in flight against a 150-cycle memory.
 The hot-line figure uses a 4-cycle memory in its test, so that the first miss costs about one handoff.
 
+## Timing
+
+Synthesis maps the RTL to ASAP7 RVT cells and the PDK's RAM macros at the slow corner, against one
+clock of 2,083 ps (480 MHz) and the port budgets of `syn/gha.sdc`. It gives two figures for each
+run. The estimate adds placed wires, the clock tree and the buffers that layout will build, so it is
+the one to compare with layout, and the tables give it as the worst setup slack. The ideal-clock
+figure leaves wide nets unbuffered, which makes it pessimistic on high fan-out nets, and it is given
+beside the estimate with the number of endpoints that fail by it. Layout has not been run.
+
+### make synth-large
+
+The back-invalidation queues and the tracker's wake queue each hold more than the 4,096 bits that the
+default memory limit allows, so the run was made as `make synth-large SYNTH_MEMORY_MAX_BITS=20000`.
+
+| Design | Worst setup slack, estimate | Worst path | Ideal clock: worst, failing endpoints | Cells | Registers | Macros |
+|---|---|---|---|---|---|---|
+| gha_top, large build | +34 ps | response port (s_rsp_htid) to the tracker's wake queue count | -584 ps, 3,257 | 402,575 | 85,355 | 64 SRAM 256 x 256, 13 register files 128 x 64 |
+
+### make synth-unit UNIT=gha_&lt;unit&gt;
+
+A unit alone keeps the large build's parameters and gets the mesh budget on every port (30% of the
+period outside the unit on each side). A path from an input port straight to an output port therefore
+has 40% of the period, and a path from an input port to a register 70%, which is less than most such
+paths get inside the whole design. `gha_trk` and `gha_bie` were run with `SYNTH_MEMORY_MAX_BITS=20000`
+for the same reason as the whole design.
+
+| Unit | Worst setup slack, estimate | Worst path | Ideal clock: worst, failing endpoints | Cells | Registers | Macros |
+|---|---|---|---|---|---|---|
+| gha_ingress | +4 ps | pipe_set port to the new_line port | -20 ps, 9 (all port to port) | 48,644 | 11,396 | none |
+| gha_sf | +18 ps | s3_set_reg to s4_way_uncorr_reg (S3 bank select, correction) | -181 ps, 542 | 22,018 | 3,606 | 64 SRAM 256 x 256 |
+| gha_trk | +34 ps | u_hf_queue read pointer to the hf_line port | -297 ps, 172 | 173,015 | 30,197 | none |
+| gha_dec | +3 ps | s5_hit port to the wr_presence port | +5 ps, 0 | 1,508 | 48 | none |
+| gha_snp | +24 ps | rd_pending_reg to the job queue count | -91 ps, 2 | 9,061 | 2,167 | 2 register files 128 x 64 |
+| gha_bie | +9 ps | u_fill_queue read pointer to the bi_set port | +245 ps, 0 | 59,021 | 16,593 | none |
+| gha_dbuf | +2 ps | m_beat_reg to the r_wr_ready port | +37 ps, 0 | 59,632 | 13,277 | 8 register files 128 x 64 |
+| gha_axi | +30 ps | u_r_skid read pointer to the r_wr_beat port | +58 ps, 0 | 12,498 | 3,263 | 3 register files 128 x 64 |
+| gha_egr | +601 ps | egr2_kind port to the egr2_ready port | +650 ps, 0 | 16,024 | 4,608 | none |
+| gha_regs | +50 ps | s_apb_psel port to the evc_clear port | +108 ps, 0 | 2,014 | 381 | none |
+| gha_evc | +81 ps | evc_clear port to a counter's low half | +253 ps, 0 | 5,113 | 1,240 | none |
+
 ## Known issues
 
 - The debug unit is not built, so the trigger and trace requirements and the cycle-identity check
@@ -80,4 +121,15 @@ The hot-line figure uses a 4-cycle memory in its test, so that the first miss co
   (ingress age promotion, which no top-level test programs) survived and need new tests.
 - Coverage and formal targets are not in CI yet. `make formal` proves the FIFO, ingress order and
   credits and the filter's issue rules, but its ingress offer proof takes about 8 minutes, and the data
-  buffer merge and tracker chain proofs are not written. Synthesis of the whole design has not been run.
+  buffer merge and tracker chain proofs are not written. The ingress order and offer proofs have not
+  been run to completion since the request port got its P0 register: one run on a heavily loaded
+  machine timed out.
+- Timing (see Timing above) is met by the estimate in every run, but the ideal-clock figure still
+  fails. In the whole design its worst paths run from the filter's S2 record into the tracker's recall
+  pick (-584 ps), from the S5 record through the decision into the snoop job queue (-325 ps) and the
+  tracker chain links (-253 ps), and from the response port through the handoff request to the issue
+  grant (-225 ps). In our own units the S5 record reaches the S6 entry register of the filter through
+  the decision's row write (-136 ps), the ingress pick reaches its entry valid flags through the grant
+  (-150 ps), and the data buffer's held merge slot reaches the written flags (-84 ps). The filter's S3
+  bank select, which fans out to every corrected bit, fails by 181 ps in the unit run and passes by the
+  estimate (+39 ps) in the whole design.
