@@ -122,8 +122,8 @@ for the same reason as the whole design.
 - Coverage and formal targets are not in CI yet. `make formal` proves the FIFO, ingress order and
   credits and the filter's issue rules, but its ingress offer proof takes about 8 minutes, and the data
   buffer merge and tracker chain proofs are not written. The ingress order and offer proofs have not
-  been run to completion since the request port got its P0 register: one run on a heavily loaded
-  machine timed out.
+  been proved since the request port got its P0 register. A run of an earlier form of the register
+  timed out on a heavily loaded machine.
 - Timing (see Timing above) is met by the estimate in every run, but the ideal-clock figure still
   fails. In the whole design its worst paths run from the filter's S2 record into the tracker's recall
   pick (-584 ps), from the S5 record through the decision into the snoop job queue (-325 ps) and the
