@@ -119,11 +119,10 @@ for the same reason as the whole design.
 - The mutant rows of the ingress, egress and AXI units run against top-level tests and are not in CI
   yet: a trial run killed 6 of 8, and M11 (AXI read queue, needs AR backpressure in its test) and M23
   (ingress age promotion, which no top-level test programs) survived and need new tests.
-- Coverage and formal targets are not in CI yet. `make formal` proves the FIFO, ingress order and
-  credits and the filter's issue rules, but its ingress offer proof takes about 8 minutes, and the data
-  buffer merge and tracker chain proofs are not written. The ingress order and offer proofs have not
-  been proved since the request port got its P0 register. A run of an earlier form of the register
-  timed out on a heavily loaded machine.
+- Coverage and formal targets are not in CI yet. `make formal` proves the FIFO and the filter's issue
+  rules, and the data buffer merge and tracker chain proofs are not written. Since the request port
+  got its P0 register, the ingress order, credit and offer proofs run into their time limits (600 and
+  900 s) without a counterexample, on a loaded machine, so `make formal` fails there.
 - Timing (see Timing above) is met by the estimate in every run, but the ideal-clock figure still
   fails. In the whole design its worst paths run from the filter's S2 record into the tracker's recall
   pick (-584 ps), from the S5 record through the decision into the snoop job queue (-325 ps) and the
