@@ -47,6 +47,7 @@ module gha_ingress_offer_checker #(
   logic [LINE_W-1:0] model_line[N_ENTRY];
   logic [N_ENTRY-1:0] model_before[N_ENTRY];
   logic [N_ENTRY-1:0] model_released;
+  logic [N_ENTRY-1:0] model_fresh;
   int model_head[N_REQ];
   int model_tail[N_REQ];
   int model_held[N_REQ];
@@ -67,6 +68,7 @@ module gha_ingress_offer_checker #(
     if (!rst_n) begin
       model_valid <= '0;
       model_released <= '0;
+      model_fresh <= '0;
       model_accept_last <= 1'b0;
       model_left <= '0;
       started <= 1'b0;
@@ -103,6 +105,11 @@ module gha_ingress_offer_checker #(
             (accept && accept_entry == entry && accept_line == model_line[issue_entry]));
       end
 
+      // An arrival spends one cycle in P0, where it is only offered with every other buffer empty.
+      for (int entry = 0; entry < N_ENTRY; entry++) begin
+        model_fresh[entry] <= accept && accept_entry == entry;
+      end
+
       if (issue) model_valid[issue_entry] <= 1'b0;
       if (accept) begin
         model_valid[accept_entry] <= 1'b1;
@@ -126,6 +133,7 @@ module gha_ingress_offer_checker #(
         if (pipe_set_valid[stage] && pipe_set[stage*SET_W+:SET_W] == set) busy = 1'b1;
       end
       head_open[req] = model_valid[head] && !model_released[head] && !busy &&
+          !(model_fresh[head] && ((model_valid & ~(N_ENTRY'(1) << head)) != '0)) &&
           issue_bank_ok[set[`GHA_SF_BANK_W-1:0]] && trk_can_alloc[req];
       for (int other = 0; other < N_ENTRY; other++) begin
         if (model_valid[other] && model_before[head][other] && model_line[other] == model_line[head]) begin

@@ -3,8 +3,11 @@
 // Each requester has its own buffer of request-credit entries, filled from the single request
 // port and drained in order from its head. An arriving request records every buffered request of
 // the same line as a dependency and stays ineligible until all of them have issued, so one line's
-// requests reach the pipeline in port order. Among the eligible heads that pass their bank, set
-// and tracker checks we offer the highest QoS class first and the oldest request within it.
+// requests reach the pipeline in port order. The port only settles credits and the error log in
+// the arrival cycle, and registers the request in P0. From there it is compared, written to its
+// buffer and entered in the age order, or, when every buffer is empty, offered at once. Among the
+// eligible heads that pass their bank, set and tracker checks we offer the highest QoS class first
+// and the oldest request within it.
 `include "gha_defs.vh"
 
 module gha_ingress #(
@@ -98,6 +101,15 @@ module gha_ingress #(
   reg issued_valid_reg;
   reg [ENTRY_W-1:0] issued_entry_reg;
 
+  // P0 capture of the accepted request
+  reg p0_valid_reg;
+  reg [ENTRY_W-1:0] p0_entry_reg;
+  reg [`GHA_REQ_OP_W-1:0] p0_opcode_reg;
+  reg [`GHA_TXN_W-1:0] p0_txn_id_reg;
+  reg [`GHA_QOS_W-1:0] p0_qos_reg;
+  reg [`GHA_LINE_W-1:0] p0_line_reg;
+  reg [SET_W-1:0] p0_set_reg;
+
   // per-requester state
   reg [N_REQ*SLOT_W-1:0] read_ptr_reg;
   reg [N_REQ*SLOT_W-1:0] read_ptr_next;
@@ -177,16 +189,36 @@ module gha_ingress #(
       .rebuild_line(rebuild_unused)
   );
 
+  // P0 request
+  wire [REQ_W-1:0] p0_src = p0_entry_reg[ENTRY_W-1:SLOT_W];
+  wire [N_ENTRY-1:0] p0_onehot = p0_valid_reg ? ({{(N_ENTRY - 1) {1'b0}}, 1'b1} << p0_entry_reg) :
+      {N_ENTRY{1'b0}};
+  wire any_buffered = |entry_valid_reg;
+
   // same-line compare against every buffered request
-  reg [N_ENTRY-1:0] arrival_match;
+  reg [N_ENTRY-1:0] p0_match;
   always @(*) begin
     for (entry = 0; entry < N_ENTRY; entry = entry + 1) begin
-      arrival_match[entry] = entry_valid_reg[entry] && (entry_line_reg[entry] == arrival_line);
+      p0_match[entry] = entry_valid_reg[entry] && (entry_line_reg[entry] == p0_line_reg);
     end
   end
 
+  // With every buffer empty no request can be ahead of the P0 request, so it needs no compare.
+  reg p0_set_busy;
+  always @(*) begin
+    p0_set_busy = 1'b0;
+    for (entry = 0; entry < `GHA_SF_BANKS; entry = entry + 1) begin
+      if (pipe_set_valid[entry] && (pipe_set[entry*SET_W+:SET_W] == p0_set_reg)) begin
+        p0_set_busy = 1'b1;
+      end
+    end
+  end
+
+  wire bypass = p0_valid_reg && !any_buffered && issue_bank_ok[p0_set_reg[`GHA_SF_BANK_W-1:0]] &&
+      !p0_set_busy && trk_can_alloc[p0_src];
+
   // arrival order of every entry
-  wire [N_ENTRY-1:0] arrive_onehot = accept ? ({{(N_ENTRY - 1) {1'b0}}, 1'b1} << accept_entry) : {N_ENTRY{1'b0}};
+  wire [N_ENTRY-1:0] arrive_onehot = p0_onehot;
   wire [N_ENTRY*N_ENTRY-1:0] entry_older;
   wire [N_ENTRY-1:0] entry_oldest_unused;
 
@@ -242,13 +274,34 @@ module gha_ingress #(
     end
   end
 
+  // Age order between two heads. Only the two read pointers select, so we cut the slice of the
+  // matrix that belongs to the pair first and keep each read a small multiplexer.
+  reg [DEPTH*DEPTH-1:0] pair_older;
+  reg [N_REQ*N_REQ-1:0] head_pair_older;
+  integer slot;
+  integer other_slot;
+  always @(*) begin
+    for (req = 0; req < N_REQ; req = req + 1) begin
+      for (other = 0; other < N_REQ; other = other + 1) begin
+        for (slot = 0; slot < DEPTH; slot = slot + 1) begin
+          for (other_slot = 0; other_slot < DEPTH; other_slot = other_slot + 1) begin
+            pair_older[slot*DEPTH+other_slot] =
+                entry_older[(req*DEPTH+slot)*N_ENTRY+other*DEPTH+other_slot];
+          end
+        end
+        head_pair_older[req*N_REQ+other] =
+            pair_older[{read_ptr_reg[req*SLOT_W+:SLOT_W], read_ptr_reg[other*SLOT_W+:SLOT_W]}];
+      end
+    end
+  end
+
   // highest class first, oldest within the class
   always @(*) begin
     for (req = 0; req < N_REQ; req = req + 1) begin
       class_req = head_class[req*`GHA_QOS_W+:`GHA_QOS_W];
       for (other = 0; other < N_REQ; other = other + 1) begin
         class_other = head_class[other*`GHA_QOS_W+:`GHA_QOS_W];
-        head_older  = entry_older[{head_entry[req], head_entry[other]}];
+        head_older  = head_pair_older[req*N_REQ+other];
         if (other == req) begin
           beats[other] = 1'b1;
         end else begin
@@ -260,7 +313,8 @@ module gha_ingress #(
     end
   end
 
-  assign new_valid = |candidate;
+  // A bypass is only offered with every buffer empty, when no head is a candidate.
+  assign new_valid = (|candidate) || bypass;
 
   always @(*) begin
     new_opcode = {`GHA_REQ_OP_W{1'b0}};
@@ -269,6 +323,14 @@ module gha_ingress #(
     new_qos = {`GHA_QOS_W{1'b0}};
     new_line = {`GHA_LINE_W{1'b0}};
     new_set = {SET_W{1'b0}};
+    if (!any_buffered) begin
+      new_opcode = p0_opcode_reg;
+      new_src = p0_src;
+      new_txn_id = p0_txn_id_reg;
+      new_qos = p0_qos_reg;
+      new_line = p0_line_reg;
+      new_set = p0_set_reg;
+    end
     for (req = 0; req < N_REQ; req = req + 1) begin
       if (pick[req]) begin
         new_opcode = new_opcode | entry_opcode_reg[head_entry[req]];
@@ -282,11 +344,16 @@ module gha_ingress #(
   end
 
   wire issue = new_valid && new_grant;
+  wire issue_bypass = issue && !any_buffered;
+  wire issue_buffered = issue && any_buffered;
   wire [ENTRY_W-1:0] issue_entry = head_entry[new_src];
+  wire p0_write = p0_valid_reg && !issue_bypass;
 
   // buffer pointers and credits
   reg push;
   reg pop;
+  reg store;
+  reg pending;
   reg throttled;
   reg [COUNT_W-1:0] credit_limit;
   reg [COUNT_W-1:0] outstanding;
@@ -295,20 +362,24 @@ module gha_ingress #(
 
   always @(*) begin
     for (req = 0; req < N_REQ; req = req + 1) begin
+      // The slot is taken on the port, the request is counted in its buffer from P0, and a
+      // bypass leaves the slot again in the same cycle.
       push = accept && (arrival_src == req[REQ_W-1:0]);
-      pop = issue && pick[req];
+      pending = p0_valid_reg && (p0_src == req[REQ_W-1:0]);
+      store = pending && !issue_bypass;
+      pop = (issue_buffered && pick[req]) || (issue_bypass && pending);
       count_now = count_reg[req*COUNT_W+:COUNT_W];
       credit_now = credit_out_reg[req*COUNT_W+:COUNT_W];
 
       read_ptr_next[req*SLOT_W+:SLOT_W] = read_ptr_reg[req*SLOT_W+:SLOT_W] + {{(SLOT_W - 1) {1'b0}}, pop};
       write_ptr_next[req*SLOT_W+:SLOT_W] = write_ptr_reg[req*SLOT_W+:SLOT_W] + {{(SLOT_W - 1) {1'b0}}, push};
-      count_next[req*COUNT_W+:COUNT_W] = count_now + {{(COUNT_W - 1) {1'b0}}, push} -
-          {{(COUNT_W - 1) {1'b0}}, pop};
+      count_next[req*COUNT_W+:COUNT_W] = count_now + {{(COUNT_W - 1) {1'b0}}, store} -
+          {{(COUNT_W - 1) {1'b0}}, issue_buffered && pick[req]};
 
-      // An entry that is not with the requester and not buffered is owed back to it.
+      // An entry that is not with the requester, not in P0 and not buffered is owed back to it.
       throttled = throttle_en && (throttle_req == req[REQ_W-1:0]) && (throttle_limit < FULL_COUNT);
       credit_limit = throttled ? throttle_limit[COUNT_W-1:0] : FULL_COUNT;
-      outstanding = credit_now + count_now;
+      outstanding = credit_now + count_now + {{(COUNT_W - 1) {1'b0}}, pending};
       credit_return_next[req] = sweep_done && member_reg[req] && online[req] && !credit_grant[req] &&
           !(push && accept_exit) && (outstanding < credit_limit);
 
@@ -329,18 +400,24 @@ module gha_ingress #(
     end
   end
 
-  // Age promotion counts the cycles since the request was on the port, saturating.
-  reg [WAIT_W-1:0] wait_now;
+  // Age promotion counts the cycles since the request was on the port, saturating. The count
+  // starts at P0, one cycle after the port.
+  localparam [WAIT_W-1:0] WAIT_FIRST = 2;
+  reg [WAIT_W-1:0] wait_step;
+  wire promote_first = (age_limit != 8'd0) && (age_limit <= WAIT_FIRST);
   always @(*) begin
     for (entry = 0; entry < N_ENTRY; entry = entry + 1) begin
-      wait_now = wait_reg[entry*WAIT_W+:WAIT_W];
-      if (accept && (accept_entry == entry[ENTRY_W-1:0])) begin
-        wait_now = {{(WAIT_W - 1) {1'b0}}, 1'b1};
-      end else if (wait_now != WAIT_MAX) begin
-        wait_now = wait_now + 1'b1;
+      wait_step = wait_reg[entry*WAIT_W+:WAIT_W];
+      if (wait_step != WAIT_MAX) begin
+        wait_step = wait_step + 1'b1;
       end
-      wait_next[entry*WAIT_W+:WAIT_W] = wait_now;
-      promoted_next[entry] = (age_limit != 8'd0) && (wait_now >= age_limit);
+      if (p0_onehot[entry]) begin
+        wait_next[entry*WAIT_W+:WAIT_W] = WAIT_FIRST;
+        promoted_next[entry] = promote_first;
+      end else begin
+        wait_next[entry*WAIT_W+:WAIT_W] = wait_step;
+        promoted_next[entry] = (age_limit != 8'd0) && (wait_step >= age_limit);
+      end
     end
   end
 
@@ -350,15 +427,15 @@ module gha_ingress #(
   always @(*) begin
     clear_column = issued_valid_reg ? ({{(N_ENTRY - 1) {1'b0}}, 1'b1} << issued_entry_reg) : {N_ENTRY{1'b0}};
     entry_valid_next = entry_valid_reg;
-    if (issue) begin
+    if (issue_buffered) begin
       entry_valid_next[issue_entry] = 1'b0;
     end
-    if (accept) begin
-      entry_valid_next[accept_entry] = 1'b1;
+    if (p0_write) begin
+      entry_valid_next[p0_entry_reg] = 1'b1;
     end
     for (entry = 0; entry < N_ENTRY; entry = entry + 1) begin
-      if (accept && (accept_entry == entry[ENTRY_W-1:0])) begin
-        depend_next[entry*N_ENTRY+:N_ENTRY] = arrival_match;
+      if (p0_onehot[entry]) begin
+        depend_next[entry*N_ENTRY+:N_ENTRY] = p0_match;
       end else begin
         depend_next[entry*N_ENTRY+:N_ENTRY] = depend_reg[entry*N_ENTRY+:N_ENTRY] & ~clear_column;
       end
@@ -374,6 +451,8 @@ module gha_ingress #(
       depend_reg <= {(N_ENTRY * N_ENTRY) {1'b0}};
       issued_valid_reg <= 1'b0;
       issued_entry_reg <= {ENTRY_W{1'b0}};
+      p0_valid_reg <= 1'b0;
+      p0_entry_reg <= {ENTRY_W{1'b0}};
       read_ptr_reg <= {(N_REQ * SLOT_W) {1'b0}};
       write_ptr_reg <= {(N_REQ * SLOT_W) {1'b0}};
       count_reg <= {(N_REQ * COUNT_W) {1'b0}};
@@ -391,8 +470,10 @@ module gha_ingress #(
       entry_valid_reg <= entry_valid_next;
       entry_blocked_reg <= entry_blocked_next;
       depend_reg <= depend_next;
-      issued_valid_reg <= issue;
+      issued_valid_reg <= issue_buffered;
       issued_entry_reg <= issue_entry;
+      p0_valid_reg <= accept;
+      p0_entry_reg <= accept_entry;
       read_ptr_reg <= read_ptr_next;
       write_ptr_reg <= write_ptr_next;
       count_reg <= count_next;
@@ -413,12 +494,22 @@ module gha_ingress #(
 
   // request capture
   always @(posedge clk) begin
-    if (accept) begin
-      entry_opcode_reg[accept_entry] <= s_req_opcode;
-      entry_txn_id_reg[accept_entry] <= s_req_txn_id;
-      entry_qos_reg[accept_entry] <= s_req_qos;
-      entry_line_reg[accept_entry] <= arrival_line;
-      entry_set_reg[accept_entry] <= arrival_set;
+    p0_opcode_reg <= s_req_opcode;
+    p0_txn_id_reg <= s_req_txn_id;
+    p0_qos_reg <= s_req_qos;
+    p0_line_reg <= arrival_line;
+    p0_set_reg <= arrival_set;
+  end
+
+  // The fields are written even under a bypass, which leaves the slot invalid, so that the grant
+  // stays off the write enables.
+  always @(posedge clk) begin
+    if (p0_valid_reg) begin
+      entry_opcode_reg[p0_entry_reg] <= p0_opcode_reg;
+      entry_txn_id_reg[p0_entry_reg] <= p0_txn_id_reg;
+      entry_qos_reg[p0_entry_reg] <= p0_qos_reg;
+      entry_line_reg[p0_entry_reg] <= p0_line_reg;
+      entry_set_reg[p0_entry_reg] <= p0_set_reg;
     end
   end
 

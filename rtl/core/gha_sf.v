@@ -3,9 +3,9 @@
 `include "gha_sf.vh"
 
 // Every snoop filter access is an op that issues at S1, reads its whole set at
-// S2, gets the row and its syndromes at S3, is corrected, matched and given a
-// victim at S4, presents its record to the decision at S5 and writes the row
-// back at S6. The pipeline never stalls, and an op that the tracker chains at
+// S2, gets the row with its syndromes and corrections at S3, is matched and
+// given a victim at S4, presents its record to the decision at S5 and writes
+// the row back at S6. The pipeline never stalls, and an op that the tracker chains at
 // S3 turns into a bubble. After reset a sweep writes every row empty, one row a
 // cycle in all four banks, before the first op may issue.
 module gha_sf #(
@@ -91,6 +91,7 @@ module gha_sf #(
     input  wire [        SF_WAYS-1:0] s4_busy_ways,
     input  wire [        SF_WAYS-1:0] s4_reserved_ways,
     input  wire [        SF_WAYS-1:0] way_disable,
+    input  wire                       force_bcast,
 
     // error injection
     input  wire                       inj_arm,
@@ -125,6 +126,7 @@ module gha_sf #(
     output wire                       s5_walk_more,
     output wire [$clog2(SF_WAYS)-1:0] s5_walk_way,
     output wire [    `GHA_LINE_W-1:0] s5_walk_line,
+    output wire                       s5_force_bcast,
 
     // S5 write command
     input wire                       wr_en,
@@ -219,6 +221,15 @@ module gha_sf #(
   reg  [   `GHA_TXN_W-1:0] s2_txn_id_reg;
   reg  [   `GHA_QOS_W-1:0] s2_qos_reg;
 
+  // what-if overrides, taken at issue and carried with the op
+  reg  [      SF_WAYS-1:0] s2_way_disable_reg;
+  reg                      s2_force_bcast_reg;
+  reg  [      SF_WAYS-1:0] s3_way_disable_reg;
+  reg                      s3_force_bcast_reg;
+  reg  [      SF_WAYS-1:0] s4_way_disable_reg;
+  reg                      s4_force_bcast_reg;
+  reg                      s5_force_bcast_reg;
+
   reg                      s3_valid_reg;
   reg  [       TYPE_W-1:0] s3_type_reg;
   reg  [        TRK_W-1:0] s3_trk_reg;
@@ -234,6 +245,8 @@ module gha_sf #(
   reg  [        SET_W-1:0] s4_set_reg;
   reg  [     ROW_BITS-1:0] s4_row_reg;
   reg  [SF_WAYS*ECC_W-1:0] s4_syndrome_reg;
+  reg  [      SF_WAYS-1:0] s4_way_fixed_reg;
+  reg  [      SF_WAYS-1:0] s4_way_uncorr_reg;
 
   reg                      s5_valid_reg;
 
@@ -343,7 +356,30 @@ module gha_sf #(
   assign s2_txn_id = s2_txn_id_reg;
   assign s2_qos = s2_qos_reg;
 
-  // S3 syndromes
+  // override copies
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      s2_way_disable_reg <= {SF_WAYS{1'b0}};
+      s2_force_bcast_reg <= 1'b0;
+      s3_way_disable_reg <= {SF_WAYS{1'b0}};
+      s3_force_bcast_reg <= 1'b0;
+      s4_way_disable_reg <= {SF_WAYS{1'b0}};
+      s4_force_bcast_reg <= 1'b0;
+      s5_force_bcast_reg <= 1'b0;
+    end else begin
+      s2_way_disable_reg <= way_disable;
+      s2_force_bcast_reg <= force_bcast;
+      s3_way_disable_reg <= s2_way_disable_reg;
+      s3_force_bcast_reg <= s2_force_bcast_reg;
+      s4_way_disable_reg <= s3_way_disable_reg;
+      s4_force_bcast_reg <= s3_force_bcast_reg;
+      s5_force_bcast_reg <= s4_force_bcast_reg;
+    end
+  end
+
+  assign s5_force_bcast = s5_force_bcast_reg;
+
+  // S3 syndromes and correction
   always @(posedge clk) begin
     if (!rst_n) begin
       s3_valid_reg <= 1'b0;
@@ -360,11 +396,17 @@ module gha_sf #(
   wire [ROW_BITS-1:0] bank_rdata[0:BANKS-1];
   wire [ROW_BITS-1:0] s3_row = bank_rdata[s3_set_reg[BANK_W-1:0]];
   wire [SF_WAYS*ECC_W-1:0] s3_syndrome;
+  wire [ROW_BITS-1:0] s3_fixed_row;
+  wire [SF_WAYS-1:0] s3_way_fixed;
+  wire [SF_WAYS-1:0] s3_way_uncorr;
 
+  // The RAM output has most of the cycle to spare, so correction sits here
+  // rather than ahead of the tag match and victim choice at S4.
   genvar way;
   generate
     for (way = 0; way < SF_WAYS; way = way + 1) begin : g_syndrome
       wire [ECC_W-1:0] check;
+      wire [ECC_W-1:0] syndrome;
 
       gha_secded_enc #(
           .DATA_W(EN_W)
@@ -373,9 +415,24 @@ module gha_sf #(
           .check(check)
       );
 
-      assign s3_syndrome[way*ECC_W+:ECC_W] = check ^ s3_row[way*CW+EN_W+:ECC_W];
+      assign syndrome = check ^ s3_row[way*CW+EN_W+:ECC_W];
+      assign s3_syndrome[way*ECC_W+:ECC_W] = syndrome;
+
+      gha_secded_dec #(
+          .DATA_W(EN_W)
+      ) u_dec (
+          .data         (s3_row[way*CW+:EN_W]),
+          .check        (s3_row[way*CW+EN_W+:ECC_W]),
+          .syndrome     (syndrome),
+          .data_fixed   (s3_fixed_row[way*CW+:EN_W]),
+          .check_fixed  (s3_fixed_row[way*CW+EN_W+:ECC_W]),
+          .corrected    (s3_way_fixed[way]),
+          .uncorrectable(s3_way_uncorr[way])
+      );
     end
   endgenerate
+
+  assign s3_fixed_row[ROW_BITS-1:SF_WAYS*CW] = s3_row[ROW_BITS-1:SF_WAYS*CW];
 
   // S4 lookup
   always @(posedge clk) begin
@@ -389,8 +446,10 @@ module gha_sf #(
     s4_trk2_reg     <= s3_trk2_reg;
     s4_line_reg     <= s3_line_reg;
     s4_set_reg      <= s3_set_reg;
-    s4_row_reg      <= s3_row;
-    s4_syndrome_reg <= s3_syndrome;
+    s4_row_reg        <= s3_fixed_row;
+    s4_syndrome_reg   <= s3_syndrome;
+    s4_way_fixed_reg  <= s3_way_fixed;
+    s4_way_uncorr_reg <= s3_way_uncorr;
   end
 
   assign s4_valid = s4_valid_reg;
@@ -399,10 +458,10 @@ module gha_sf #(
   assign s4_trk2  = s4_trk2_reg;
   assign s4_set   = s4_set_reg;
 
-  wire [ROW_BITS-1:0] s4_fixed_row;
+  wire [ROW_BITS-1:0] s4_fixed_row = s4_row_reg;
   wire [ SF_WAYS-1:0] s4_way_valid;
   wire [ SF_WAYS-1:0] s4_way_owner_valid;
-  wire [ SF_WAYS-1:0] s4_way_uncorr;
+  wire [ SF_WAYS-1:0] s4_way_uncorr = s4_way_uncorr_reg;
   wire                s4_any_fixed;
   wire                s4_hit;
   wire [   WAY_W-1:0] s4_hit_way;
@@ -419,13 +478,13 @@ module gha_sf #(
       .SF_WAYS(SF_WAYS),
       .SF_SETS(SF_SETS)
   ) u_lookup (
-      .row            (s4_row_reg),
+      .row            (s4_fixed_row),
       .syndrome       (s4_syndrome_reg),
+      .way_fixed      (s4_way_fixed_reg),
+      .way_uncorr     (s4_way_uncorr_reg),
       .tag            (s4_line_reg[LINE_W-1:SET_W]),
-      .fixed_row      (s4_fixed_row),
       .way_valid      (s4_way_valid),
       .way_owner_valid(s4_way_owner_valid),
-      .way_uncorr     (s4_way_uncorr),
       .any_fixed      (s4_any_fixed),
       .hit            (s4_hit),
       .hit_way        (s4_hit_way),
@@ -458,7 +517,7 @@ module gha_sf #(
       .way_uncorr        (s4_way_uncorr),
       .busy_ways         (s4_busy_ways),
       .reserved_ways     (s4_reserved_ways),
-      .way_disable       (way_disable),
+      .way_disable       (s4_way_disable_reg),
       .set               (s4_set_reg),
       .victim_valid      (s4_victim_valid),
       .victim_way        (s4_victim_way),
@@ -624,17 +683,21 @@ module gha_sf #(
       {wr_owner, wr_owner_valid, wr_presence, s5_line_reg[LINE_W-1:SET_W], 1'b1} :
       {EN_W{1'b0}};
 
+  // The row and write enable are zero without an op, so the sweep can write s6_wdata as its
+  // empty row. A sweep multiplexer on the write data would load one net with every data pin of
+  // every bank.
   always @(posedge clk) begin
     if (!rst_n) begin
       s6_write_reg <= 1'b0;
       s6_inj_reg   <= 1'b0;
+      s6_wr_en_reg <= 1'b0;
     end else begin
       s6_write_reg <= s6_write_next;
       s6_inj_reg   <= inj_arm && s6_write_next && (s5_set_reg == inj_set);
+      s6_wr_en_reg <= s5_valid_reg && wr_en;
     end
     s6_set_reg        <= s5_set_reg;
-    s6_row_reg        <= s5_row_reg;
-    s6_wr_en_reg      <= wr_en;
+    s6_row_reg        <= s5_valid_reg ? s5_row_reg : EMPTY_ROW;
     s6_wr_way_reg     <= wr_way;
     s6_entry_reg      <= wr_entry;
     s6_inj_double_reg <= inj_double;
@@ -699,7 +762,7 @@ module gha_sf #(
       wire we = sweeping || write;
       wire [ROW_W-1:0] addr = sweeping ? sweep_row_reg :
                               write ? s6_set_reg[SET_W-1:BANK_W] : s2_set_reg[SET_W-1:BANK_W];
-      wire [ROW_BITS-1:0] wdata = sweeping ? EMPTY_ROW : s6_wdata;
+      wire [ROW_BITS-1:0] wdata = s6_wdata;
 
       gha_ram_sp #(
           .DEPTH(DEPTH),

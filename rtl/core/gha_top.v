@@ -267,6 +267,7 @@ module gha_top #(
   wire s5_victim_owner_valid;
   wire [REQ_W-1:0] s5_victim_owner;
   wire s5_victim_busy;
+  wire s5_force_bcast;
 
   // tracker fields at S5
   wire s5_a_kind_recall;
@@ -650,6 +651,7 @@ module gha_top #(
       .s4_busy_ways(s4_busy_ways),
       .s4_reserved_ways(s4_reserved_ways),
       .way_disable(way_disable),
+      .force_bcast(force_bcast),
       .inj_arm(inj_arm),
       .inj_double(inj_double),
       .inj_set(inj_set),
@@ -680,6 +682,7 @@ module gha_top #(
       .s5_walk_more(s5_walk_more),
       .s5_walk_way(s5_walk_way),
       .s5_walk_line(s5_walk_line),
+      .s5_force_bcast(s5_force_bcast),
       .wr_en(wr_en),
       .wr_way(wr_way),
       .wr_valid(wr_valid),
@@ -911,7 +914,7 @@ module gha_top #(
       .rc_avail(rc_avail),
       .rc_trk(rc_trk),
       .online(dec_online),
-      .force_bcast(force_bcast),
+      .force_bcast(s5_force_bcast),
       .wr_en(wr_en),
       .wr_way(wr_way),
       .wr_valid(wr_valid),
