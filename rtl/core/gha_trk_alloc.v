@@ -30,13 +30,13 @@ module gha_trk_alloc #(
   localparam RC_NUM = 4;
   localparam SH_BASE = N_REQ + RC_NUM;
   localparam SH_NUM = N_TRK - SH_BASE;
-  localparam [CNT_W-1:0] SH_OK_MIN = 3;
 
   reg [N_TRK-1:0] busy_reg;
   reg [N_TRK-1:0] new_pick_reg;
   reg new_pick_valid_reg;
   reg [N_TRK-1:0] rc_pick_reg;
   reg rc_pick_valid_reg;
+  reg rc_pick_shared_reg;
   reg [CNT_W-1:0] sh_free_reg;
   reg [CNT_W-1:0] occ_reg;
 
@@ -92,6 +92,7 @@ module gha_trk_alloc #(
       new_pick_valid_reg <= 1'b0;
       rc_pick_reg <= {N_TRK{1'b0}};
       rc_pick_valid_reg <= 1'b0;
+      rc_pick_shared_reg <= 1'b0;
       sh_free_reg <= SH_NUM[CNT_W-1:0];
       occ_reg <= {CNT_W{1'b0}};
     end else begin
@@ -100,6 +101,7 @@ module gha_trk_alloc #(
       new_pick_valid_reg <= |new_next;
       rc_pick_reg <= rc_next;
       rc_pick_valid_reg <= |rc_next;
+      rc_pick_shared_reg <= !rc_pool_ok && rc_sh_ok;
       sh_free_reg <= sh_free_reg + {{(CNT_W - 1) {1'b0}}, free_shared} - {{(CNT_W - 2) {1'b0}}, sh_alloc_count};
       occ_reg <= occ_reg + {{(CNT_W - 2) {1'b0}}, alloc_count} - {{(CNT_W - 1) {1'b0}}, free_valid};
     end
@@ -128,10 +130,12 @@ module gha_trk_alloc #(
   assign busy = busy_reg;
   assign occupancy = occ_reg;
 
-  // An op issued now is at S2 next cycle. Three free shared entries leave
-  // one after this cycle's two picks, and otherwise the requester's own
-  // entry must be idle and not taken by the op now at S2.
-  wire shared_ok = (sh_free_reg >= SH_OK_MIN);
+  // An op issued now is at S2 next cycle and takes the shared pick made in
+  // this cycle. That pick leaves out the entry taken by the op now at S2 and
+  // a shared recall pick, so a shared entry must remain beyond those two.
+  // Otherwise the requester's own entry must be idle and not taken now.
+  wire [1:0] sh_promised = {1'b0, new_shared} + {1'b0, rc_pick_shared_reg};
+  wire shared_ok = (sh_free_reg > {{(CNT_W - 2) {1'b0}}, sh_promised});
   genvar r;
   generate
     for (r = 0; r < N_REQ; r = r + 1) begin : g_can_alloc

@@ -122,8 +122,6 @@ for the same reason as the whole design.
 
 ## Known issues
 
-- `blocked_head_pool` (both): a shared tracker freed while requests wait is not taken until two more
-  shared trackers have been freed.
 - `reset_first_cycle` (both): an APB access that waited for the reset sweep completes two cycles after
   its first cycle allowed.
 - The debug unit's mutant rows (M37 to M44) run against `test-unit-dbg`, the debug tests on the small
