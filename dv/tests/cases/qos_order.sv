@@ -14,6 +14,8 @@ module gha_tb_test;
   // A pick falls a few cycles before its credit pulse, so an age this
   // close to the limit could go either way and is refused.
   localparam int AGE_MARGIN = 12;
+  localparam int IDLE_WINDOW = 12;
+  localparam int RELEASE_WINDOW = 32;
 
   int trackers;
   line_t next_line;
@@ -57,17 +59,22 @@ module gha_tb_test;
   // Free shared trackers one at a time, waiting a while after each, and
   // check every request that leaves the buffer against the expected pick.
   // A freed tracker need not be taken at once, so a release that brings
-  // no request out is followed by another.
+  // no request out is followed by another. A release takes about 15
+  // cycles to bring a request out (write response, Comp, free, issue), so
+  // the window after a release is longer, or a second release would leave
+  // a spare tracker free for the next phase.
   task automatic drain_in_order(string phase, int age_limit);
     int source;
     longint when;
     longint since;
     int releases;
+    int window;
     since = cycle;
     releases = 0;
+    window = IDLE_WINDOW;
     while (queued.size() > 0) begin
       int expected;
-      next_credit_pulse(since, 12, source, when);
+      next_credit_pulse(since, window, source, when);
       if (source < 0) begin
         if (releases == 3 * trackers || release_shared_write() < 0) begin
           tb_error($sformatf("%s: %0d requests still waiting after %0d trackers were freed", phase, queued.size(),
@@ -75,8 +82,10 @@ module gha_tb_test;
           return;
         end
         releases++;
+        window = RELEASE_WINDOW;
         continue;
       end
+      window = IDLE_WINDOW;
       expected = expected_pick(when, age_limit);
       if (source != queued[expected].cache) begin
         tb_error($sformatf("%s: requester %0d was served, expected requester %0d (class %0d, arrived %0d)", phase,
@@ -140,16 +149,16 @@ module gha_tb_test;
 
     // promotion after QOS_AGE: the old class 0 request goes first, the
     // young ones keep their classes
-    gha_tb.u_apb.write(REG_QOS_AGE, 100);
+    gha_tb.u_apb.write(REG_QOS_AGE, 200);
     mesh.clear_port_logs();
     since = cycle;
     queue_request(0, 0);
-    wait_cycles(140);
+    wait_cycles(240);
     queue_request(2, 0);
     queue_request(3, 2);
     queue_request(1, 3);
     expect_all_waiting("promotion", since);
-    drain_in_order("promotion", 100);
+    drain_in_order("promotion", 200);
 
     // within one class the oldest goes first
     mesh.clear_port_logs();
@@ -159,7 +168,7 @@ module gha_tb_test;
     queue_request(0, 1);
     queue_request(2, 1);
     expect_all_waiting("age within a class", since);
-    drain_in_order("age within a class", 100);
+    drain_in_order("age within a class", 200);
 
     for (int r = 0; r < cfg.n_req; r++) mesh.qos_force[r] = -1;
     mem_read_hold = 0;

@@ -358,6 +358,7 @@ module tb_trk;
   int seed;
   int n_requests;
   int p_block;  // percent of cycles with S1 blocked
+  int p_arrive;  // percent of cycles with a new arrival
   int p_recall;  // percent of memory reads that recall a victim
   int p_retry;  // percent of reads that wait for a retry
   int p_ready;  // percent of cycles with mw_ready and egr2_ready
@@ -1640,7 +1641,7 @@ module tb_trk;
     sweep_mode = 1'b0;
     do_reset();
     while (req < n_requests) begin
-      if (arrivals.size() < 24 && chance(40)) begin
+      if (arrivals.size() < 24 && chance(p_arrive)) begin
         add_request(req, rnd(0, N_LINES - 1), opcodes[rnd(0, 6)], cycle);
         req++;
       end
@@ -1739,6 +1740,7 @@ module tb_trk;
     reqs_finished = 0;
     if (!$value$plusargs("requests=%d", n_requests)) n_requests = 3000;
     if (!$value$plusargs("block=%d", p_block)) p_block = 15;
+    if (!$value$plusargs("arrive=%d", p_arrive)) p_arrive = 40;
     if (!$value$plusargs("recall=%d", p_recall)) p_recall = 50;
     if (!$value$plusargs("retry=%d", p_retry)) p_retry = 6;
     if (!$value$plusargs("ready=%d", p_ready)) p_ready = 70;
