@@ -56,6 +56,7 @@ module gha_sf_formal #(
   localparam STAGES = 5;
 
   wire sweep_done;
+  wire sweep_last;
   wire new_grant;
   wire hf_grant;
   wire wake_grant;
@@ -79,6 +80,7 @@ module gha_sf_formal #(
       .clk(clk),
       .rst_n(rst_n),
       .sweep_done(sweep_done),
+      .sweep_last(sweep_last),
       .new_valid(new_valid),
       .new_opcode(new_opcode),
       .new_src(new_src),

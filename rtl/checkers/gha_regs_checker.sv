@@ -7,6 +7,7 @@ module gha_regs_checker #(
     input logic clk,
     input logic rst_n,
     input logic sweep_done,
+    input logic sweep_last,
 
     input logic s_apb_psel,
     input logic s_apb_penable,
@@ -47,7 +48,7 @@ module gha_regs_checker #(
       s_apb_psel && !s_apb_penable |=> !s_apb_pready);
   a_one_wait_state :
   assert property (@(posedge clk) disable iff (!rst_n)
-      access && !s_apb_pready && sweep_done |=> s_apb_pready);
+      access && !s_apb_pready && (sweep_done || sweep_last) |=> s_apb_pready);
   a_ready_after_sweep :
   assert property (@(posedge clk) disable iff (!rst_n) s_apb_pready |-> sweep_done);
   a_no_ready_in_reset :
@@ -109,6 +110,7 @@ bind gha_regs gha_regs_checker #(
     .clk(clk),
     .rst_n(rst_n),
     .sweep_done(sweep_done),
+    .sweep_last(sweep_last),
     .s_apb_psel(s_apb_psel),
     .s_apb_penable(s_apb_penable),
     .s_apb_pwrite(s_apb_pwrite),

@@ -10,6 +10,7 @@ module gha_sf_checker #(
 
     input wire sweep_done,
     input wire sweeping,
+    input wire sweep_last,
 
     input wire                       hf_valid,
     input wire [$clog2(SF_SETS)-1:0] hf_set,
@@ -141,6 +142,23 @@ module gha_sf_checker #(
   a_sweep_done_stays :
   assert property (@(posedge clk) disable iff (!rst_n) sweep_done |=> sweep_done);
 
+  // The sweep runs in cycles 0 to SWEEP_CYCLES - 1, counted from the first cycle out of reset.
+  localparam SWEEP_CYCLES = SF_SETS / 4;
+  localparam SWEEP_COUNT_W = $clog2(SWEEP_CYCLES) + 1;
+  logic [SWEEP_COUNT_W-1:0] since_reset;
+  always @(posedge clk) begin
+    if (!rst_n) since_reset <= '0;
+    else if (since_reset != SWEEP_COUNT_W'(SWEEP_CYCLES)) since_reset <= since_reset + 1'b1;
+  end
+
+  a_sweep_cycles :
+  assert property (@(posedge clk) disable iff (!rst_n) sweeping == (since_reset != SWEEP_COUNT_W'(SWEEP_CYCLES)));
+  a_sweep_last_cycle :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      sweep_last == (since_reset == SWEEP_COUNT_W'(SWEEP_CYCLES - 1)));
+  a_sweep_done_after :
+  assert property (@(posedge clk) disable iff (!rst_n) sweep_done == !sweeping);
+
   // bank slots: the write of the op in S5 owns its bank in the next cycle
   for (genvar bank = 0; bank < 4; bank++) begin : g_bank
     a_bank_ok :
@@ -244,6 +262,7 @@ bind gha_sf gha_sf_checker #(
     .rst_n           (rst_n),
     .sweep_done      (sweep_done),
     .sweeping        (sweeping),
+    .sweep_last      (sweep_last),
     .hf_valid        (hf_valid),
     .hf_set          (hf_set),
     .hf_grant        (hf_grant),

@@ -18,6 +18,7 @@ module gha_regs #(
     input wire clk,
     input wire rst_n,
     input wire sweep_done,
+    input wire sweep_last,
 
     // APB4 slave
     input wire s_apb_psel,
@@ -207,8 +208,9 @@ module gha_regs #(
   reg [31:0] prdata_reg;
 
   // The reply is registered while PREADY is low, so the read multiplexer gets a whole cycle. The
-  // wait also covers reset and the sweep, because the reply is only loaded once sweep_done is up.
-  wire reply = access && !pready_reg && sweep_done;
+  // wait also covers reset and the sweep. We load the reply in the sweep's last cycle already, so
+  // that an access held by the sweep completes in the first cycle after it.
+  wire reply = access && !pready_reg && (sweep_done || sweep_last);
   wire write = access && pready_reg && s_apb_pwrite;
   wire [31:0] write_mask = {
     {8{s_apb_pstrb[3]}}, {8{s_apb_pstrb[2]}}, {8{s_apb_pstrb[1]}}, {8{s_apb_pstrb[0]}}

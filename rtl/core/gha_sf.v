@@ -18,6 +18,7 @@ module gha_sf #(
     input wire rst_n,
 
     output wire sweep_done,
+    output wire sweep_last,
 
     // new requests from ingress
     input  wire                       new_valid,
@@ -185,19 +186,18 @@ module gha_sf #(
   localparam [ROW_W-1:0] LAST_ROW = {ROW_W{1'b1}};
 
   // reset sweep
-  reg              sweep_run_reg;
+  // The sweep enables the banks from the reset state, so that row 0 is written in cycle 0 and the
+  // last row in cycle DEPTH - 1. Row 0 is also written while reset is held, which is harmless.
   reg              sweep_done_reg;
   reg  [ROW_W-1:0] sweep_row_reg;
 
-  wire             sweeping = sweep_run_reg && !sweep_done_reg;
+  wire             sweeping = !sweep_done_reg;
 
   always @(posedge clk) begin
     if (!rst_n) begin
-      sweep_run_reg  <= 1'b0;
       sweep_done_reg <= 1'b0;
       sweep_row_reg  <= {ROW_W{1'b0}};
     end else begin
-      sweep_run_reg <= 1'b1;
       if (sweeping) begin
         sweep_row_reg <= sweep_row_reg + 1'b1;
         if (sweep_row_reg == LAST_ROW) begin
@@ -208,6 +208,7 @@ module gha_sf #(
   end
 
   assign sweep_done = sweep_done_reg;
+  assign sweep_last = sweeping && (sweep_row_reg == LAST_ROW);
 
   // S1 issue
   reg                      s2_valid_reg;

@@ -148,6 +148,7 @@ module gha_top #(
 
   // reset sweep and domain state
   wire sweep_done;
+  wire sweep_last;
   wire [N_REQ-1:0] online;
   wire [N_REQ-1:0] credit_grant;
 
@@ -596,6 +597,7 @@ module gha_top #(
       .clk(clk),
       .rst_n(rst_n),
       .sweep_done(sweep_done),
+      .sweep_last(sweep_last),
       .new_valid(new_valid),
       .new_opcode(new_opcode),
       .new_src(new_src),
@@ -1370,6 +1372,7 @@ module gha_top #(
       .clk(clk),
       .rst_n(rst_n),
       .sweep_done(sweep_done),
+      .sweep_last(sweep_last),
       .s_apb_psel(s_apb_psel),
       .s_apb_penable(s_apb_penable),
       .s_apb_pwrite(s_apb_pwrite),

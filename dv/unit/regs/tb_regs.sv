@@ -101,6 +101,7 @@ module tb_regs;
 
   // DUT ports
   logic sweep_done = 1'b0;
+  logic sweep_last = 1'b0;
   logic psel = 1'b0;
   logic penable = 1'b0;
   logic pwrite = 1'b0;
@@ -184,6 +185,7 @@ module tb_regs;
       .clk(clk),
       .rst_n(rst_n),
       .sweep_done(sweep_done),
+      .sweep_last(sweep_last),
       .s_apb_psel(psel),
       .s_apb_penable(penable),
       .s_apb_pwrite(pwrite),
@@ -447,7 +449,6 @@ module tb_regs;
 
   // reset, with PREADY held low through reset and the sweep
   task automatic test_reset_and_sweep();
-    int waited = 0;
     repeat (3) @(posedge clk);
     psel <= 1'b1;
     penable <= 1'b0;
@@ -463,18 +464,15 @@ module tb_regs;
     repeat (30) begin
       @(posedge clk);
       check(pready !== 1'b1, "PREADY before the sweep is done");
-      waited++;
     end
+    // the access completes in the first cycle after the sweep's last cycle
+    sweep_last <= 1'b1;
+    @(posedge clk);
+    check(pready !== 1'b1, "PREADY in the sweep's last cycle");
+    sweep_last <= 1'b0;
     sweep_done <= 1'b1;
-    forever begin
-      @(posedge clk);
-      if (pready === 1'b1) break;
-      waited++;
-      if (waited > 100) begin
-        $error("no PREADY after the sweep");
-        $finish;
-      end
-    end
+    @(posedge clk);
+    check(pready === 1'b1, "PREADY in the first cycle after the sweep");
     check_value(prdata, 32'h4748_4100, "ID read across the sweep");
     psel <= 1'b0;
     penable <= 1'b0;

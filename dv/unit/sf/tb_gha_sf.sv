@@ -132,6 +132,7 @@ module tb_gha_sf;
   logic [      6:0] ecc_syndrome;
   logic evt_op_issue, evt_hit, evt_miss, evt_victim, evt_bank_block;
   logic sweep_done;
+  logic sweep_last;
 
   gha_sf #(
       .N_REQ  (N_REQ),
@@ -142,6 +143,7 @@ module tb_gha_sf;
       .clk                  (clk),
       .rst_n                (rst_n),
       .sweep_done           (sweep_done),
+      .sweep_last           (sweep_last),
       .new_valid            (new_valid),
       .new_opcode           (new_opcode),
       .new_src              (new_src),
@@ -746,6 +748,7 @@ module tb_gha_sf;
     end else begin
       // reset sweep
       if (sweeping_expected) begin
+        expect_eq("sweep_last", sweep_last, sweep_writes[0] == DEPTH - 1);
         sweep_cycles++;
         for (int b = 0; b < BANKS; b++) begin
           if (ram_ce[b] && ram_we[b]) begin
@@ -765,6 +768,7 @@ module tb_gha_sf;
         end
       end else begin
         expect_eq("sweep_done after the sweep", sweep_done, 1);
+        expect_eq("sweep_last after the sweep", sweep_last, 0);
       end
 
       // issue pick

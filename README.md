@@ -122,8 +122,6 @@ for the same reason as the whole design.
 
 ## Known issues
 
-- `reset_first_cycle` (both): an APB access that waited for the reset sweep completes two cycles after
-  its first cycle allowed.
 - The debug unit's mutant rows (M37 to M44) run against `test-unit-dbg`, the debug tests on the small
   build, and are not in CI yet. A run killed 6 of 8. M42 and M43 survive because they only change the
   reset value of a trace qualifier register and of a lane select stage, which no port can observe
