@@ -1,11 +1,12 @@
 // Back-invalidation op source and domain entry handshake
 //
 // Fills and retries each wait in a queue of tracker indices sized to the
-// trackers, so neither can overflow. Only one retry is
-// in the pipeline at a time, and it stays at the head of its queue until
-// it has passed S5 without coming back, so waiting misses are served in
-// age order. Domain entry returns the credits and raises dom_ack; the
-// exit walk is not built and dom_ack stays high once raised.
+// trackers, so neither can overflow. The oldest of each queue sits in a head
+// register with the line and set read from the tracker as it is loaded. Only
+// one retry is in the pipeline at a time, and it stays at the head of its
+// queue until it has passed S5 without coming back, so waiting misses are
+// served in age order. Domain entry returns the credits and raises dom_ack;
+// the exit walk is not built and dom_ack stays high once raised.
 `include "gha_defs.vh"
 
 module gha_bie #(
@@ -20,13 +21,17 @@ module gha_bie #(
     input wire rc_done_valid,
     input wire [$clog2(N_TRK)-1:0] rc_done_recall_trk,
     input wire [$clog2(N_TRK)-1:0] rc_done_miss_trk,
-    input wire [`GHA_LINE_W-1:0] rc_done_line,
-    input wire [$clog2(SF_SETS)-1:0] rc_done_set,
     input wire retry_valid,
     input wire [$clog2(N_TRK)-1:0] retry_trk,
-    input wire [`GHA_LINE_W-1:0] retry_line,
-    input wire [$clog2(SF_SETS)-1:0] retry_set,
     input wire rc_avail,
+
+    // line and set of the queue heads, read from the tracker
+    output wire [$clog2(N_TRK)-1:0] fill_look_trk,
+    input wire [`GHA_LINE_W-1:0] fill_look_line,
+    input wire [$clog2(SF_SETS)-1:0] fill_look_set,
+    output wire [$clog2(N_TRK)-1:0] retry_look_trk,
+    input wire [`GHA_LINE_W-1:0] retry_look_line,
+    input wire [$clog2(SF_SETS)-1:0] retry_look_set,
 
     // op source
     output wire bi_valid,
@@ -48,19 +53,29 @@ module gha_bie #(
   localparam TRK_W = $clog2(N_TRK);
   localparam SET_W = $clog2(SF_SETS);
   localparam LINE_W = `GHA_LINE_W;
-  localparam FILL_W = 2 * TRK_W + LINE_W + SET_W;
-  localparam RETRY_W = TRK_W + LINE_W + SET_W;
+  localparam FILL_W = 2 * TRK_W;
   localparam CNT_W = $clog2(N_TRK + 1);
 
   // A retry granted at S1 reaches S5 four cycles later, and a new retry
   // report for it leaves the tracker two cycles after that.
   localparam [2:0] RETRY_SETTLE = 3'd6;
 
-  // queues
+  // heads
+  reg fill_head_valid_reg;
+  reg [TRK_W-1:0] fill_head_miss_reg;
+  reg [TRK_W-1:0] fill_head_recall_reg;
+  reg [LINE_W-1:0] fill_head_line_reg;
+  reg [SET_W-1:0] fill_head_set_reg;
+  reg retry_head_valid_reg;
+  reg [TRK_W-1:0] retry_head_trk_reg;
+  reg [LINE_W-1:0] retry_head_line_reg;
+  reg [SET_W-1:0] retry_head_set_reg;
+
+  // queues behind the heads
   wire fill_empty;
-  wire [FILL_W-1:0] fill_head;
+  wire [FILL_W-1:0] fill_queue_head;
   wire retry_empty;
-  wire [RETRY_W-1:0] retry_head;
+  wire [TRK_W-1:0] retry_queue_head;
   // verilator lint_off UNUSEDSIGNAL
   // Fill levels are read by the bound checker only.
   wire fill_full;
@@ -73,19 +88,22 @@ module gha_bie #(
   reg [2:0] retry_wait_reg;
   reg retry_back_reg;
 
-  wire [TRK_W-1:0] retry_head_trk = retry_head[RETRY_W-1-:TRK_W];
-
   // A report for the retry in flight means it failed again: it keeps its
   // place at the head instead of joining the tail.
-  wire retry_again = retry_valid && retry_busy_reg && (retry_trk == retry_head_trk);
+  wire retry_again = retry_valid && retry_busy_reg && (retry_trk == retry_head_trk_reg);
   wire retry_push = retry_valid && !retry_again;
   wire retry_settled = retry_busy_reg && (retry_wait_reg == RETRY_SETTLE);
   wire retry_pop = retry_settled && !retry_back_reg && !retry_again;
 
   // source pick: fill ahead of retry
-  wire pick_fill = !fill_empty;
-  wire retry_ready = !retry_empty && !retry_busy_reg && rc_avail;
-  wire pick_retry = fill_empty && retry_ready;
+  wire pick_fill = fill_head_valid_reg;
+  wire retry_ready = retry_head_valid_reg && !retry_busy_reg && rc_avail;
+  wire pick_retry = !fill_head_valid_reg && retry_ready;
+
+  // fill head: loaded from the queue, or from the tracker when the queue is empty
+  wire fill_load = !fill_head_valid_reg || (pick_fill && bi_grant);
+  wire fill_bypass = fill_load && fill_empty;
+  wire [FILL_W-1:0] fill_next = fill_empty ? {rc_done_miss_trk, rc_done_recall_trk} : fill_queue_head;
 
   gha_fifo #(
       .WIDTH(FILL_W),
@@ -93,29 +111,71 @@ module gha_bie #(
   ) u_fill_queue (
       .clk(clk),
       .rst_n(rst_n),
-      .push(rc_done_valid),
-      .push_data({rc_done_miss_trk, rc_done_recall_trk, rc_done_line, rc_done_set}),
-      .pop(pick_fill && bi_grant),
-      .pop_data(fill_head),
+      .push(rc_done_valid && !fill_bypass),
+      .push_data({rc_done_miss_trk, rc_done_recall_trk}),
+      .pop(fill_load),
+      .pop_data(fill_queue_head),
       .empty(fill_empty),
       .full(fill_full),
       .count(fill_count)
   );
 
+  assign fill_look_trk = fill_next[FILL_W-1-:TRK_W];
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      fill_head_valid_reg <= 1'b0;
+    end else if (fill_load) begin
+      fill_head_valid_reg <= !fill_empty || rc_done_valid;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (fill_load) begin
+      fill_head_miss_reg <= fill_next[FILL_W-1-:TRK_W];
+      fill_head_recall_reg <= fill_next[TRK_W-1:0];
+      fill_head_line_reg <= fill_look_line;
+      fill_head_set_reg <= fill_look_set;
+    end
+  end
+
+  // retry head, the same way
+  wire retry_load = !retry_head_valid_reg || retry_pop;
+  wire retry_bypass = retry_load && retry_empty;
+  wire [TRK_W-1:0] retry_next = retry_empty ? retry_trk : retry_queue_head;
+
   gha_fifo #(
-      .WIDTH(RETRY_W),
+      .WIDTH(TRK_W),
       .DEPTH(N_TRK)
   ) u_retry_queue (
       .clk(clk),
       .rst_n(rst_n),
-      .push(retry_push),
-      .push_data({retry_trk, retry_line, retry_set}),
-      .pop(retry_pop),
-      .pop_data(retry_head),
+      .push(retry_push && !retry_bypass),
+      .push_data(retry_trk),
+      .pop(retry_load),
+      .pop_data(retry_queue_head),
       .empty(retry_empty),
       .full(retry_full),
       .count(retry_count)
   );
+
+  assign retry_look_trk = retry_next;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      retry_head_valid_reg <= 1'b0;
+    end else if (retry_load) begin
+      retry_head_valid_reg <= !retry_empty || retry_push;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (retry_load) begin
+      retry_head_trk_reg  <= retry_next;
+      retry_head_line_reg <= retry_look_line;
+      retry_head_set_reg  <= retry_look_set;
+    end
+  end
 
   // retry in flight
   always @(posedge clk) begin
@@ -143,10 +203,10 @@ module gha_bie #(
 
   assign bi_valid = pick_fill || pick_retry;
   assign bi_type  = pick_fill ? `GHA_OP_FILL : `GHA_OP_RETRY;
-  assign bi_trk   = pick_fill ? fill_head[FILL_W-1-:TRK_W] : retry_head_trk;
-  assign bi_trk2  = pick_fill ? fill_head[FILL_W-1-TRK_W-:TRK_W] : {TRK_W{1'b0}};
-  assign bi_line  = pick_fill ? fill_head[SET_W+:LINE_W] : retry_head[SET_W+:LINE_W];
-  assign bi_set   = pick_fill ? fill_head[SET_W-1:0] : retry_head[SET_W-1:0];
+  assign bi_trk   = pick_fill ? fill_head_miss_reg : retry_head_trk_reg;
+  assign bi_trk2  = pick_fill ? fill_head_recall_reg : {TRK_W{1'b0}};
+  assign bi_line  = pick_fill ? fill_head_line_reg : retry_head_line_reg;
+  assign bi_set   = pick_fill ? fill_head_set_reg : retry_head_set_reg;
 
   // domain entry
   reg  [N_REQ-1:0] dom_ack_reg;

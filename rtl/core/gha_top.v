@@ -403,12 +403,14 @@ module gha_top #(
   wire rc_done_valid;
   wire [TRK_W-1:0] rc_done_recall_trk;
   wire [TRK_W-1:0] rc_done_miss_trk;
-  wire [LINE_W-1:0] rc_done_line;
-  wire [SET_W-1:0] rc_done_set;
+  wire [TRK_W-1:0] fill_look_trk;
+  wire [LINE_W-1:0] fill_look_line;
+  wire [SET_W-1:0] fill_look_set;
   wire retry_valid;
   wire [TRK_W-1:0] retry_trk;
-  wire [LINE_W-1:0] retry_line;
-  wire [SET_W-1:0] retry_set;
+  wire [TRK_W-1:0] retry_look_trk;
+  wire [LINE_W-1:0] retry_look_line;
+  wire [SET_W-1:0] retry_look_set;
 
   // error reports, one record a source
   wire ingress_err_valid;
@@ -798,12 +800,14 @@ module gha_top #(
       .rc_done_valid(rc_done_valid),
       .rc_done_recall_trk(rc_done_recall_trk),
       .rc_done_miss_trk(rc_done_miss_trk),
-      .rc_done_line(rc_done_line),
-      .rc_done_set(rc_done_set),
       .retry_valid(retry_valid),
       .retry_trk(retry_trk),
-      .retry_line(retry_line),
-      .retry_set(retry_set),
+      .fill_look_trk(fill_look_trk),
+      .fill_look_line(fill_look_line),
+      .fill_look_set(fill_look_set),
+      .retry_look_trk(retry_look_trk),
+      .retry_look_line(retry_look_line),
+      .retry_look_set(retry_look_set),
       .occupancy(occupancy),
       .err_valid(trk_err_valid),
       .err_class(trk_err_class),
@@ -1001,12 +1005,14 @@ module gha_top #(
       .rc_done_valid(rc_done_valid),
       .rc_done_recall_trk(rc_done_recall_trk),
       .rc_done_miss_trk(rc_done_miss_trk),
-      .rc_done_line(rc_done_line),
-      .rc_done_set(rc_done_set),
       .retry_valid(retry_valid),
       .retry_trk(retry_trk),
-      .retry_line(retry_line),
-      .retry_set(retry_set),
+      .fill_look_trk(fill_look_trk),
+      .fill_look_line(fill_look_line),
+      .fill_look_set(fill_look_set),
+      .retry_look_trk(retry_look_trk),
+      .retry_look_line(retry_look_line),
+      .retry_look_set(retry_look_set),
       .rc_avail(rc_avail),
       .bi_valid(bi_valid),
       .bi_type(bi_type),

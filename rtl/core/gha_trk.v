@@ -183,12 +183,14 @@ module gha_trk #(
     output wire rc_done_valid,
     output wire [$clog2(N_TRK)-1:0] rc_done_recall_trk,
     output wire [$clog2(N_TRK)-1:0] rc_done_miss_trk,
-    output wire [`GHA_LINE_W-1:0] rc_done_line,
-    output wire [$clog2(SF_SETS)-1:0] rc_done_set,
     output wire retry_valid,
     output wire [$clog2(N_TRK)-1:0] retry_trk,
-    output wire [`GHA_LINE_W-1:0] retry_line,
-    output wire [$clog2(SF_SETS)-1:0] retry_set,
+    input wire [$clog2(N_TRK)-1:0] fill_look_trk,
+    output wire [`GHA_LINE_W-1:0] fill_look_line,
+    output wire [$clog2(SF_SETS)-1:0] fill_look_set,
+    input wire [$clog2(N_TRK)-1:0] retry_look_trk,
+    output wire [`GHA_LINE_W-1:0] retry_look_line,
+    output wire [$clog2(SF_SETS)-1:0] retry_look_set,
 
     // status
     output wire [$clog2(N_TRK):0] occupancy,
@@ -250,6 +252,7 @@ module gha_trk #(
 
   // entry fields by index
   wire [LINE_W-1:0] line_arr[0:N_TRK-1];
+  wire [SET_W-1:0] set_arr[0:N_TRK-1];
   wire [WAY_W-1:0] way_arr[0:N_TRK-1];
   wire [OP_W-1:0] opcode_arr[0:N_TRK-1];
   wire [REQ_W-1:0] src_arr[0:N_TRK-1];
@@ -349,6 +352,7 @@ module gha_trk #(
       assign kind_recall[e] = kind_recall_reg;
       assign miss_trk_flat[e*TRK_W+:TRK_W] = miss_trk_reg;
       assign line_arr[e] = line_reg;
+      assign set_arr[e] = set_reg;
       assign way_arr[e] = way_reg;
       assign opcode_arr[e] = opcode_reg;
       assign src_arr[e] = src_reg;
@@ -384,9 +388,8 @@ module gha_trk #(
   wire [TRK_W-1:0] ack_error_trk;
 
   gha_trk_retire #(
-      .N_REQ  (N_REQ),
-      .N_TRK  (N_TRK),
-      .SF_SETS(SF_SETS)
+      .N_REQ(N_REQ),
+      .N_TRK(N_TRK)
   ) u_retire (
       .clk(clk),
       .rst_n(rst_n),
@@ -399,7 +402,6 @@ module gha_trk #(
       .src_flat(src_flat),
       .txn_flat(txn_flat),
       .line_flat(line_flat),
-      .set_flat(set_flat),
       .miss_trk_flat(miss_trk_flat),
       .upd_valid(upd_valid),
       .upd_trk(upd_trk),
@@ -484,12 +486,8 @@ module gha_trk #(
       .rc_done_valid(rc_done_valid),
       .rc_done_recall_trk(rc_done_recall_trk),
       .rc_done_miss_trk(rc_done_miss_trk),
-      .rc_done_line(rc_done_line),
-      .rc_done_set(rc_done_set),
       .retry_valid(retry_valid),
       .retry_trk(retry_trk),
-      .retry_line(retry_line),
-      .retry_set(retry_set),
       .expect_wrdata(expect_wrdata),
       .expect_snpdata(expect_snpdata),
       .ack_error_valid(ack_error_valid),
@@ -552,6 +550,12 @@ module gha_trk #(
       .evt_append(evt_append),
       .evt_handoff(evt_handoff)
   );
+
+  // line and set of the back-invalidation queue heads
+  assign fill_look_line  = line_arr[fill_look_trk];
+  assign fill_look_set   = set_arr[fill_look_trk];
+  assign retry_look_line = line_arr[retry_look_trk];
+  assign retry_look_set  = set_arr[retry_look_trk];
 
   // Data slots are cleared as trackers are freed. Two trackers can be
   // allocated in one cycle but only one is freed, and a slot is always

@@ -84,7 +84,6 @@ module gha_trk_chain #(
   localparam SET_W = $clog2(SF_SETS);
   localparam LINE_W = `GHA_LINE_W;
   localparam CNT_W = $clog2(N_TRK + 1);
-  localparam WAKE_W = TRK_W + LINE_W + SET_W;
 
   wire [N_TRK-1:0] linked;
   wire [N_TRK-1:0] tail;
@@ -277,29 +276,67 @@ module gha_trk_chain #(
   // wake on free, or at once for a recall that found no live member
   wire free_wake = free_valid && has_next[free_trk] && !handed_off[free_trk];
   wire [TRK_W-1:0] free_next = next_arr[free_trk];
+  // The queue holds tracker indices only. The oldest wake waits in a head
+  // register with its line and set, loaded from the queue, or straight from
+  // a push when the queue is empty, so the issue pick reads flops.
   wire wake_empty;
-  wire [WAKE_W-1:0] wake_head;
+  wire [TRK_W-1:0] wake_queue_head;
+  reg wake_head_valid_reg;
+  reg [TRK_W-1:0] wake_head_trk_reg;
+  reg [LINE_W-1:0] wake_head_line_reg;
+  reg [SET_W-1:0] wake_head_set_reg;
+
+  wire wake_load = !wake_head_valid_reg || wake_grant;
+  wire wake_from_a = wake_load && wake_empty && free_wake;
+  wire wake_from_b = wake_load && wake_empty && !free_wake && link_wake_reg;
 
   gha_trk_queue #(
-      .WIDTH(WAKE_W),
+      .WIDTH(TRK_W),
       .DEPTH(N_TRK)
   ) u_wake_queue (
       .clk(clk),
       .rst_n(rst_n),
-      .push_a(free_wake),
-      .push_a_data({free_next, line_arr[free_trk], set_arr[free_trk]}),
-      .push_b(link_wake_reg),
-      .push_b_data({link_rc_reg, link_line_reg, link_set_reg}),
-      .pop(wake_grant),
-      .pop_data(wake_head),
+      .push_a(free_wake && !wake_from_a),
+      .push_a_data(free_next),
+      .push_b(link_wake_reg && !wake_from_b),
+      .push_b_data(link_rc_reg),
+      .pop(wake_load && !wake_empty),
+      .pop_data(wake_queue_head),
       .empty(wake_empty),
       .count(wake_count)
   );
 
-  assign wake_valid = !wake_empty;
-  assign wake_trk = wake_head[WAKE_W-1-:TRK_W];
-  assign wake_line = wake_head[SET_W+:LINE_W];
-  assign wake_set = wake_head[SET_W-1:0];
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      wake_head_valid_reg <= 1'b0;
+    end else if (wake_load) begin
+      wake_head_valid_reg <= !wake_empty || free_wake || link_wake_reg;
+    end
+  end
+
+  // a woken member has the line and set of the entry that wakes it
+  always @(posedge clk) begin
+    if (wake_load) begin
+      if (!wake_empty) begin
+        wake_head_trk_reg  <= wake_queue_head;
+        wake_head_line_reg <= line_arr[wake_queue_head];
+        wake_head_set_reg  <= set_arr[wake_queue_head];
+      end else if (free_wake) begin
+        wake_head_trk_reg  <= free_next;
+        wake_head_line_reg <= line_arr[free_trk];
+        wake_head_set_reg  <= set_arr[free_trk];
+      end else begin
+        wake_head_trk_reg  <= link_rc_reg;
+        wake_head_line_reg <= link_line_reg;
+        wake_head_set_reg  <= link_set_reg;
+      end
+    end
+  end
+
+  assign wake_valid = wake_head_valid_reg;
+  assign wake_trk = wake_head_trk_reg;
+  assign wake_line = wake_head_line_reg;
+  assign wake_set = wake_head_set_reg;
 
   assign inherit_valid = free_wake;
   assign inherit_trk = free_next;

@@ -2,9 +2,8 @@
 `include "gha_defs.vh"
 
 module gha_trk_retire #(
-    parameter N_REQ   = 16,
-    parameter N_TRK   = 128,
-    parameter SF_SETS = 4096
+    parameter N_REQ = 16,
+    parameter N_TRK = 128
 ) (
     input wire clk,
     input wire rst_n,
@@ -19,7 +18,6 @@ module gha_trk_retire #(
     input wire [N_TRK*$clog2(N_REQ)-1:0] src_flat,
     input wire [N_TRK*`GHA_TXN_W-1:0] txn_flat,
     input wire [N_TRK*`GHA_LINE_W-1:0] line_flat,
-    input wire [N_TRK*$clog2(SF_SETS)-1:0] set_flat,
     input wire [N_TRK*$clog2(N_TRK)-1:0] miss_trk_flat,
 
     // S5 decision
@@ -118,12 +116,8 @@ module gha_trk_retire #(
     output reg rc_done_valid,
     output reg [$clog2(N_TRK)-1:0] rc_done_recall_trk,
     output reg [$clog2(N_TRK)-1:0] rc_done_miss_trk,
-    output reg [`GHA_LINE_W-1:0] rc_done_line,
-    output reg [$clog2(SF_SETS)-1:0] rc_done_set,
     output reg retry_valid,
     output reg [$clog2(N_TRK)-1:0] retry_trk,
-    output reg [`GHA_LINE_W-1:0] retry_line,
-    output reg [$clog2(SF_SETS)-1:0] retry_set,
 
     output wire [N_TRK-1:0] expect_wrdata,
     output wire [N_TRK-1:0] expect_snpdata,
@@ -134,7 +128,6 @@ module gha_trk_retire #(
 
   localparam REQ_W = $clog2(N_REQ);
   localparam TRK_W = $clog2(N_TRK);
-  localparam SET_W = $clog2(SF_SETS);
   localparam OP_W = `GHA_REQ_OP_W;
   localparam LINE_W = `GHA_LINE_W;
   localparam ST_W = `GHA_STATE_W;
@@ -152,7 +145,6 @@ module gha_trk_retire #(
 
   // entry fields by index
   wire [LINE_W-1:0] line_arr[0:N_TRK-1];
-  wire [SET_W-1:0] set_arr[0:N_TRK-1];
   wire [REQ_W-1:0] src_arr[0:N_TRK-1];
   wire [`GHA_TXN_W-1:0] txn_arr[0:N_TRK-1];
   wire [TRK_W-1:0] miss_trk_arr[0:N_TRK-1];
@@ -492,7 +484,6 @@ module gha_trk_retire #(
       assign egr2_is_data[e] = dat_owed_reg;
       assign fwd_vec[e] = fwd_reg;
       assign line_arr[e] = line_flat[e*LINE_W+:LINE_W];
-      assign set_arr[e] = set_flat[e*SET_W+:SET_W];
       assign src_arr[e] = src_flat[e*REQ_W+:REQ_W];
       assign txn_arr[e] = txn_flat[e*`GHA_TXN_W+:`GHA_TXN_W];
       assign miss_trk_arr[e] = miss_trk_flat[e*TRK_W+:TRK_W];
@@ -569,8 +560,8 @@ module gha_trk_retire #(
     end
   end
 
-  // Recall done takes three stages because the miss's line is looked up
-  // through the recall entry.
+  // Recall done takes three stages, the miss being looked up through the
+  // recall entry.
   always @(posedge clk) begin
     if (!rst_n) begin
       rc_sel_valid_reg <= 1'b0;
@@ -581,8 +572,6 @@ module gha_trk_retire #(
       rc_done_valid <= 1'b0;
       rc_done_recall_trk <= {TRK_W{1'b0}};
       rc_done_miss_trk <= {TRK_W{1'b0}};
-      rc_done_line <= {LINE_W{1'b0}};
-      rc_done_set <= {SET_W{1'b0}};
     end else begin
       rc_sel_valid_reg <= rc_pick_valid;
       rc_sel_trk_reg <= rc_pick_index;
@@ -592,8 +581,6 @@ module gha_trk_retire #(
       rc_done_valid <= rc_mid_valid_reg;
       rc_done_recall_trk <= rc_mid_trk_reg;
       rc_done_miss_trk <= rc_mid_miss_reg;
-      rc_done_line <= line_arr[rc_mid_miss_reg];
-      rc_done_set <= set_arr[rc_mid_trk_reg];
     end
   end
 
@@ -604,15 +591,11 @@ module gha_trk_retire #(
       retry_sel_trk_reg <= {TRK_W{1'b0}};
       retry_valid <= 1'b0;
       retry_trk <= {TRK_W{1'b0}};
-      retry_line <= {LINE_W{1'b0}};
-      retry_set <= {SET_W{1'b0}};
     end else begin
       retry_sel_valid_reg <= direct_retry || wc_pick_valid;
       retry_sel_trk_reg <= direct_retry ? upd_trk : wc_pick_index;
       retry_valid <= retry_sel_valid_reg;
       retry_trk <= retry_sel_trk_reg;
-      retry_line <= line_arr[retry_sel_trk_reg];
-      retry_set <= set_arr[retry_sel_trk_reg];
     end
   end
 

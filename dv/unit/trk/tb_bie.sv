@@ -15,12 +15,14 @@ module tb_bie;
   logic rc_done_valid;
   logic [TRK_W-1:0] rc_done_recall_trk;
   logic [TRK_W-1:0] rc_done_miss_trk;
-  logic [LINE_W-1:0] rc_done_line;
-  logic [SET_W-1:0] rc_done_set;
   logic retry_valid;
   logic [TRK_W-1:0] retry_trk;
-  logic [LINE_W-1:0] retry_line;
-  logic [SET_W-1:0] retry_set;
+  wire [TRK_W-1:0] fill_look_trk;
+  wire [LINE_W-1:0] fill_look_line;
+  wire [SET_W-1:0] fill_look_set;
+  wire [TRK_W-1:0] retry_look_trk;
+  wire [LINE_W-1:0] retry_look_line;
+  wire [SET_W-1:0] retry_look_set;
   logic rc_avail;
   wire bi_valid;
   wire [`GHA_OP_TYPE_W-1:0] bi_type;
@@ -45,12 +47,14 @@ module tb_bie;
       .rc_done_valid(rc_done_valid),
       .rc_done_recall_trk(rc_done_recall_trk),
       .rc_done_miss_trk(rc_done_miss_trk),
-      .rc_done_line(rc_done_line),
-      .rc_done_set(rc_done_set),
       .retry_valid(retry_valid),
       .retry_trk(retry_trk),
-      .retry_line(retry_line),
-      .retry_set(retry_set),
+      .fill_look_trk(fill_look_trk),
+      .fill_look_line(fill_look_line),
+      .fill_look_set(fill_look_set),
+      .retry_look_trk(retry_look_trk),
+      .retry_look_line(retry_look_line),
+      .retry_look_set(retry_look_set),
       .rc_avail(rc_avail),
       .bi_valid(bi_valid),
       .bi_type(bi_type),
@@ -111,6 +115,12 @@ module tb_bie;
     return LINE_W'(64'h1234_0000 + k * 7);
   endfunction
 
+  // the tracker's line and set of each index
+  assign fill_look_line = line_for(int'(fill_look_trk));
+  assign fill_look_set = fill_look_line[SET_W-1:0];
+  assign retry_look_line = line_for(int'(retry_look_trk));
+  assign retry_look_set = retry_look_line[SET_W-1:0];
+
   initial begin
     errors = 0;
     for (int r = 0; r < N_REQ; r++) grants[r] = 0;
@@ -135,25 +145,25 @@ module tb_bie;
     if (dom_ack != 4'b0111) fail("dom_ack must stay up without an exit and rise for requester 2");
     if (grants[2] != 1 || grants[0] != 1) fail("credit grants wrong after the second request");
 
-    // three retries, then a fill that goes ahead of them
+    // three retries, then two fills that go ahead of them
     @(negedge clk);
     for (int k = 0; k < 3; k++) begin
       retry_valid = 1'b1;
       retry_trk = TRK_W'(10 + k);
-      retry_line = line_for(10 + k);
-      retry_set = retry_line[SET_W-1:0];
       @(negedge clk);
     end
     retry_valid = 1'b0;
     rc_done_valid = 1'b1;
     rc_done_recall_trk = 5'd17;
     rc_done_miss_trk = 5'd3;
-    rc_done_line = line_for(3);
-    rc_done_set = rc_done_line[SET_W-1:0];
+    @(negedge clk);
+    rc_done_recall_trk = 5'd18;
+    rc_done_miss_trk = 5'd4;
     @(negedge clk);
     idle_inputs();
     rc_avail = 1'b1;
     expect_op(`GHA_OP_FILL, 3, 17, line_for(3));
+    expect_op(`GHA_OP_FILL, 4, 18, line_for(4));
 
     // retry 10 fails again: it keeps its place
     expect_op(`GHA_OP_RETRY, 10, 0, line_for(10));
@@ -161,8 +171,6 @@ module tb_bie;
     if (bi_valid) fail("second retry issued while one is in flight");
     retry_valid = 1'b1;
     retry_trk = 5'd10;
-    retry_line = line_for(10);
-    retry_set = retry_line[SET_W-1:0];
     @(negedge clk);
     retry_valid = 1'b0;
     expect_op(`GHA_OP_RETRY, 10, 0, line_for(10));

@@ -177,12 +177,14 @@ module tb_trk;
   wire rc_done_valid;
   wire [TRK_W-1:0] rc_done_recall_trk;
   wire [TRK_W-1:0] rc_done_miss_trk;
-  wire [LINE_W-1:0] rc_done_line;
-  wire [SET_W-1:0] rc_done_set;
   wire retry_valid;
   wire [TRK_W-1:0] retry_trk;
-  wire [LINE_W-1:0] retry_line;
-  wire [SET_W-1:0] retry_set;
+  logic [TRK_W-1:0] fill_look_trk;
+  wire [LINE_W-1:0] fill_look_line;
+  wire [SET_W-1:0] fill_look_set;
+  logic [TRK_W-1:0] retry_look_trk;
+  wire [LINE_W-1:0] retry_look_line;
+  wire [SET_W-1:0] retry_look_set;
   wire [TRK_W:0] occupancy;
   wire err_valid;
   wire [`GHA_ERRC_W-1:0] err_class;
@@ -330,12 +332,14 @@ module tb_trk;
       .rc_done_valid(rc_done_valid),
       .rc_done_recall_trk(rc_done_recall_trk),
       .rc_done_miss_trk(rc_done_miss_trk),
-      .rc_done_line(rc_done_line),
-      .rc_done_set(rc_done_set),
       .retry_valid(retry_valid),
       .retry_trk(retry_trk),
-      .retry_line(retry_line),
-      .retry_set(retry_set),
+      .fill_look_trk(fill_look_trk),
+      .fill_look_line(fill_look_line),
+      .fill_look_set(fill_look_set),
+      .retry_look_trk(retry_look_trk),
+      .retry_look_line(retry_look_line),
+      .retry_look_set(retry_look_set),
       .occupancy(occupancy),
       .err_valid(err_valid),
       .err_class(err_class),
@@ -1119,7 +1123,6 @@ module tb_trk;
           fail($sformatf("wildcard retry for %0d before its broadcast finished", t));
         m_wild_done[t] = 1'b1;
       end else fail($sformatf("retry for %0d not expected", t));
-      if (retry_line != line_of[m_lid[t]]) fail($sformatf("retry line of %0d wrong", t));
       m_retry_wait[t] = 1'b1;
       retry_q.push_back(t);
     end
@@ -1129,7 +1132,6 @@ module tb_trk;
       if (m_snp_pend[t] || m_snpdata_pend[t] || m_mw_need[t] || m_wr_pend[t])
         fail($sformatf("recall done for %0d before its snoops and write", t));
       if (rc_done_miss_trk != m_miss[t]) fail($sformatf("recall done of %0d names the wrong miss", t));
-      if (rc_done_line != line_of[m_lid[m_miss[t]]]) fail($sformatf("recall done of %0d has the wrong line", t));
       m_rc_done_due[t] = 1'b0;
       fill_q.push_back(t);
     end
@@ -1445,6 +1447,22 @@ module tb_trk;
     end
   endtask
 
+  // line and set reads for the back-invalidation queue heads: the miss of a
+  // recall done now and a retry now, or a random decided request
+  task automatic check_lookups();
+    int f = rc_done_valid ? int'(rc_done_miss_trk) : rnd(0, N_TRK - 1);
+    int r = retry_valid ? int'(retry_trk) : rnd(0, N_TRK - 1);
+    fill_look_trk = f[TRK_W-1:0];
+    retry_look_trk = r[TRK_W-1:0];
+    #1;
+    if (m_busy[f] && m_decided[f] && !m_recall[f] &&
+        (fill_look_line != line_of[m_lid[f]] || fill_look_set != set_of[m_lid[f]]))
+      fail($sformatf("line or set read for tracker %0d wrong", f));
+    if (m_busy[r] && m_decided[r] && !m_recall[r] &&
+        (retry_look_line != line_of[m_lid[r]] || retry_look_set != set_of[m_lid[r]]))
+      fail($sformatf("line or set read for retry tracker %0d wrong", r));
+  endtask
+
   // ------------------------------------------------------------------
   // cycle loop
   task automatic reset_model();
@@ -1546,6 +1564,7 @@ module tb_trk;
     end
     stage3_check();
     stage4_check();
+    check_lookups();
     observe_jobs();
     stage1();
     check_liveness();
