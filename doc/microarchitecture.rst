@@ -59,6 +59,10 @@ Each entry keeps the way it holds under the busy-way rule of the interface speci
 
 The decision at S5 writes the final entry whenever the flow sends no snoop. Otherwise it only adds the requester's presence bit, and one later op writes the rest. When a head with a successor gets the last answer it waits for, the tracker raises a HANDOFF request in the same cycle, straight from the response port. For a forwarded read that is the later of the CompAck and the owner's SnpResp, which can come in either order, and the protocol model showed that a handoff on CompAck alone loses the owner's answer. The op writes the head's final entry and decides for the successor, so the successor's snoop leaves at most 5 cycles after that answer was on the port. A hot line therefore costs one op a handoff.
 
+A miss that finds every candidate way of its set reserved, or no recall tracker free, waits for a retry. Its memory read has already left. The back-invalidation engine keeps the waiting misses in one queue in age order and sends only the oldest into the pipeline, as a RETRY op. If that retry fails again, the engine learns it six cycles after the grant and keeps the miss at the head, so the head is tried at most once every eight cycles. While any miss of a set waits, every other miss of that set (a new request, a woken successor or a handoff successor) leaves the ways alone and joins the queue behind it. The exception is a miss whose line already sits in an empty way of its own. Without that rule a stream of new misses could take each way as soon as its fill freed it, and the head could wait without bound.
+
+Within its set the head therefore only gains ways while it waits, and it takes the first way whose reservation ends. A reservation ends with its fill, one recall after the miss that made it, so the head waits at most the longest recall in progress in its set (the snoop round trip, the memory write and its B when the victim was dirty, and the fill op) plus eight cycles and any wait for a free recall tracker. A miss k places back in the queue waits at most k + 1 such times. We measured the wait from a miss's first failed decision to the decision that gave it a way in random_recall, seeds 37, 1, 2 and 3 of the small build. The longest was 38 cycles (48 before misses yielded to waiting ones), and no miss failed more than once. A variant of that run with a single set and snoop answers delayed by 20 to 80 cycles made no miss wait at all, so the bound has not been reached in simulation.
+
 Units
 -----
 

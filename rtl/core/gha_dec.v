@@ -61,6 +61,7 @@ module gha_dec #(
     input wire [$clog2(SF_WAYS)-1:0] s5_b_way,
     input wire s5_b_rd_issued,
     input wire s5_b_wildcard_done,
+    input wire s5_set_retry_wait,
 
     input wire rc_avail,
     input wire [$clog2(N_TRK)-1:0] rc_trk,
@@ -256,6 +257,9 @@ module gha_dec #(
   wire dec_way_valid = op_handoff || s5_a_way_valid;
   wire [WAY_W-1:0] dec_way = op_handoff ? s5_b_way : s5_a_way;
 
+  // A miss other than the retry leaves a new way to the older misses of its set that wait for one.
+  wire dec_yield = s5_set_retry_wait && (s5_type != `GHA_OP_RETRY);
+
   wire table_wr_en;
   wire [WAY_W-1:0] table_wr_way;
   wire table_wr_valid;
@@ -286,6 +290,7 @@ module gha_dec #(
       .dec_wildcard_done(dec_wildcard_done),
       .dec_way_valid(dec_way_valid),
       .dec_way(dec_way),
+      .dec_yield(dec_yield),
       .ent_valid(|ent_presence),
       .ent_presence(ent_presence),
       .ent_owner_valid(ent_owner_valid),

@@ -26,6 +26,7 @@ module gha_dec_table #(
     input wire dec_wildcard_done,
     input wire dec_way_valid,
     input wire [$clog2(SF_WAYS)-1:0] dec_way,
+    input wire dec_yield,
 
     // entry it sees, offline requesters already removed
     input wire ent_valid,
@@ -174,10 +175,12 @@ module gha_dec_table #(
   wire f_ci_now = request && op_ci && !ent_valid;
   wire recall_holds = recall_flow && in_way && (hit_way == dec_way) && ent_valid;
 
-  // victim recall from a miss
-  wire miss_way_here = in_way || (way_valid && way_free);
-  wire miss_recall = f_miss && !miss_way_here && way_valid && rc_avail;
-  wire miss_retry = f_miss && !miss_way_here && !(way_valid && rc_avail);
+  // Victim recall from a miss. A miss that yields to an older waiting miss of its set takes no new
+  // way and waits for a retry behind it; its line's own way is never contended.
+  wire take_way = way_valid && !(dec_yield && !in_way);
+  wire miss_way_here = in_way || (take_way && way_free);
+  wire miss_recall = f_miss && !miss_way_here && take_way && rc_avail;
+  wire miss_retry = f_miss && !miss_way_here && !(take_way && rc_avail);
   wire [N_REQ-1:0] victim_seen = victim_presence & online;
   wire victim_owner_seen = victim_owner_valid && victim_seen[victim_owner];
   wire victim_snoop = miss_recall && !victim_busy && (|victim_seen);

@@ -260,6 +260,7 @@ module gha_top #(
   wire [`GHA_TXN_W-1:0] s5_b_txn_id;
   wire s5_b_rd_issued;
   wire s5_b_wildcard_done;
+  wire s5_set_retry_wait;
   wire s5_b_kind_recall;
   wire [WAY_W-1:0] s5_b_way;
   wire rc_avail;
@@ -707,6 +708,7 @@ module gha_top #(
       .s5_b_txn_id(s5_b_txn_id),
       .s5_b_rd_issued(s5_b_rd_issued),
       .s5_b_wildcard_done(s5_b_wildcard_done),
+      .s5_set_retry_wait(s5_set_retry_wait),
       .s5_b_kind_recall(s5_b_kind_recall),
       .s5_b_way(s5_b_way),
       .rc_avail(rc_avail),
@@ -863,6 +865,7 @@ module gha_top #(
       .s5_b_txn_id(s5_b_txn_id),
       .s5_b_rd_issued(s5_b_rd_issued),
       .s5_b_wildcard_done(s5_b_wildcard_done),
+      .s5_set_retry_wait(s5_set_retry_wait),
       .s5_b_kind_recall(s5_b_kind_recall),
       .s5_b_way(s5_b_way),
       .rc_avail(rc_avail),

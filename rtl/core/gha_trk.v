@@ -24,9 +24,9 @@ module gha_trk #(
     // S2
     input wire s2_valid,
     input wire [`GHA_OP_TYPE_W-1:0] s2_type,
-    // verilator lint_off UNUSEDSIGNAL
-    // Only new requests are compared, and they take their index from here.
     input wire [$clog2(N_TRK)-1:0] s2_trk,
+    // verilator lint_off UNUSEDSIGNAL
+    // The second tracker of an op is read from the S4 record.
     input wire [$clog2(N_TRK)-1:0] s2_trk2,
     // verilator lint_on UNUSEDSIGNAL
     input wire [`GHA_LINE_W-1:0] s2_line,
@@ -73,6 +73,7 @@ module gha_trk #(
     output reg [`GHA_TXN_W-1:0] s5_b_txn_id,
     output reg s5_b_rd_issued,
     output reg s5_b_wildcard_done,
+    output reg s5_set_retry_wait,
 
     // recall tracker for S5
     output wire rc_avail,
@@ -380,6 +381,7 @@ module gha_trk #(
   wire [N_TRK-1:0] pass_dirty;
   wire [N_TRK-1:0] rd_issued;
   wire [N_TRK-1:0] wildcard_done;
+  wire [N_TRK-1:0] way_wait;
   wire hf_req_a;
   wire [TRK_W-1:0] hf_req_a_trk;
   wire hf_req_b;
@@ -467,6 +469,7 @@ module gha_trk #(
       .pass_dirty(pass_dirty),
       .rd_issued(rd_issued),
       .wildcard_done(wildcard_done),
+      .way_wait(way_wait),
       .owes_message(owes_message),
       .mw_valid(mw_valid),
       .mw_trk(mw_trk),
@@ -582,18 +585,29 @@ module gha_trk #(
     end
   end
 
+  // Another miss of the set waits for a way. The op's own tracker is left
+  // out, since a retry op is the oldest waiting miss of its set.
+  reg [TRK_W-1:0] s3_own_reg;
+  reg s4_retry_wait_reg;
+  wire [N_TRK-1:0] s3_own_onehot = {{(N_TRK - 1) {1'b0}}, 1'b1} << s3_own_reg;
+  wire retry_wait_next = |(s3_set_match_reg & busy & way_wait & ~s3_own_onehot);
+
   integer m;
   always @(posedge clk) begin
     if (!rst_n) begin
       s3_set_match_reg <= {N_TRK{1'b0}};
+      s3_own_reg <= {TRK_W{1'b0}};
       s4_busy_ways <= {SF_WAYS{1'b0}};
       s4_reserved_ways <= {SF_WAYS{1'b0}};
+      s4_retry_wait_reg <= 1'b0;
     end else begin
       for (m = 0; m < N_TRK; m = m + 1) begin
         s3_set_match_reg[m] <= (set_flat[m*SET_W+:SET_W] == s2_set);
       end
+      s3_own_reg <= new_alloc ? new_trk : s2_trk;
       s4_busy_ways <= busy_ways_next;
       s4_reserved_ways <= reserved_ways_next;
+      s4_retry_wait_reg <= retry_wait_next;
     end
   end
 
@@ -619,6 +633,7 @@ module gha_trk #(
       s5_b_txn_id <= {TXN_W{1'b0}};
       s5_b_rd_issued <= 1'b0;
       s5_b_wildcard_done <= 1'b0;
+      s5_set_retry_wait <= 1'b0;
     end else if (s4_valid) begin
       s5_a_kind_recall <= kind_recall[s4_trk];
       s5_b_kind_recall <= kind_recall[s4_trk2];
@@ -639,6 +654,7 @@ module gha_trk #(
       s5_b_txn_id <= txn_arr[s4_trk2];
       s5_b_rd_issued <= rd_issued[s4_trk2];
       s5_b_wildcard_done <= wildcard_done[s4_trk2];
+      s5_set_retry_wait <= s4_retry_wait_reg;
     end
   end
 

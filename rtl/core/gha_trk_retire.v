@@ -91,6 +91,7 @@ module gha_trk_retire #(
     output wire [N_TRK-1:0] pass_dirty,
     output wire [N_TRK-1:0] rd_issued,
     output wire [N_TRK-1:0] wildcard_done,
+    output wire [N_TRK-1:0] way_wait,
     output wire [N_TRK-1:0] owes_message,
 
     // memory write jobs
@@ -476,6 +477,7 @@ module gha_trk_retire #(
       assign pass_dirty[e] = pass_dirty_reg;
       assign rd_issued[e] = rd_issued_reg;
       assign wildcard_done[e] = wildcard_done_reg;
+      assign way_wait[e] = retry_pend_reg && !(wildcard_reg && !wildcard_done_reg);
       assign mw_req[e] = mw_req_reg;
       assign egr2_req[e] = egr2_req_reg;
       assign rc_done_req[e] = rc_done_req_reg;

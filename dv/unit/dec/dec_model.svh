@@ -47,6 +47,7 @@ typedef struct {
   int b_way;
   bit b_rd_issued;
   bit b_wildcard_done;
+  bit set_retry_wait;
   bit rc_avail;
   int rc_trk;
   mask_t online;
@@ -285,17 +286,20 @@ class dec_model;
   // read of a line with no entry: E from memory, a way for the new entry
   static function void miss(inout dec_out_t o, input dec_in_t in, int trk, int req, int txn,
                             bit rd_issued, bit in_way, int hit_way);
+    bit take_way;
     read_memory(o, trk, in.line, rd_issued);
     o.upd_compdata = 1'b1;
     o.upd_dat_state = `GHA_ST_E;
     o.upd_ack_cnt = 0;
     o.upd_ack_pend = 1'b1;
-    if (in_way || (in.way_valid && in.way_free)) begin
+    // an older miss of the set waits for a way: only the retry op itself may take a new one
+    take_way = in.way_valid && !(in.set_retry_wait && in.op_type != `GHA_OP_RETRY && !in_way);
+    if (in_way || (take_way && in.way_free)) begin
       int way = in_way ? hit_way : in.way;
       write_entry(o, way, make_entry(bit_of(req), 1'b1, req));
       o.upd_way_valid = 1'b1;
       o.upd_way = way;
-    end else if (in.way_valid && in.rc_avail) begin
+    end else if (take_way && in.rc_avail) begin
       entry_t victim = seen(1'b1, in.victim_presence, in.victim_owner_valid, in.victim_owner,
                             in.online);
       o.rc_alloc = 1'b1;

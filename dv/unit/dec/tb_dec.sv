@@ -67,6 +67,7 @@ module tb_dec;
   logic [WAY_W-1:0] s5_b_way;
   logic s5_b_rd_issued;
   logic s5_b_wildcard_done;
+  logic s5_set_retry_wait;
   logic rc_avail;
   logic [TRK_W-1:0] rc_trk;
   logic [N_REQ-1:0] online;
@@ -187,6 +188,7 @@ module tb_dec;
       .s5_b_way(s5_b_way),
       .s5_b_rd_issued(s5_b_rd_issued),
       .s5_b_wildcard_done(s5_b_wildcard_done),
+      .s5_set_retry_wait(s5_set_retry_wait),
       .rc_avail(rc_avail),
       .rc_trk(rc_trk),
       .online(online),
@@ -314,6 +316,7 @@ module tb_dec;
     s5_b_way = in.b_way[WAY_W-1:0];
     s5_b_rd_issued = in.b_rd_issued;
     s5_b_wildcard_done = in.b_wildcard_done;
+    s5_set_retry_wait = in.set_retry_wait;
     rc_avail = in.rc_avail;
     rc_trk = in.rc_trk[TRK_W-1:0];
     online = in.online;
@@ -497,6 +500,7 @@ module tb_dec;
     in.a_way_valid = 1'b1;
     in.b_way = $urandom_range(SF_WAYS - 1);
     in.rc_trk = $urandom_range(N_TRK - 1);
+    in.set_retry_wait = ($urandom_range(3) == 0);
     in.online = '1;
     return in;
   endfunction

@@ -86,6 +86,7 @@ module tb_trk;
   wire [`GHA_TXN_W-1:0] s5_b_txn_id;
   wire s5_b_rd_issued;
   wire s5_b_wildcard_done;
+  wire s5_set_retry_wait;
   wire rc_avail;
   wire [TRK_W-1:0] rc_trk;
   logic upd_valid;
@@ -241,6 +242,7 @@ module tb_trk;
       .s5_b_txn_id(s5_b_txn_id),
       .s5_b_rd_issued(s5_b_rd_issued),
       .s5_b_wildcard_done(s5_b_wildcard_done),
+      .s5_set_retry_wait(s5_set_retry_wait),
       .rc_avail(rc_avail),
       .rc_trk(rc_trk),
       .upd_valid(upd_valid),
