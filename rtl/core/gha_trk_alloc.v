@@ -56,28 +56,41 @@ module gha_trk_alloc #(
   // The shared picks leave out the current recall pick whether or not it
   // was taken. This keeps the late recall grant out of the wide pick logic
   // at the cost of hiding that entry for one cycle. The recall pool is only
-  // four entries, so its pick sees the grant itself.
+  // four entries, so its pick sees the grant itself. The new request's own
+  // grant arrives late too, so both shared picks are made for either case
+  // and chosen at the end.
   wire [N_TRK-1:0] free_now = ~busy_reg & ~rc_pick_reg;
-  wire [N_TRK-1:0] new_cand = free_now & shared_mask & ~new_onehot;
+  wire [N_TRK-1:0] shared_free = free_now & shared_mask;
+  wire [N_TRK-1:0] shared_free_taken = shared_free & ~new_pick_reg;
   wire [N_TRK-1:0] rc_pool_cand = ~busy_reg & recall_mask & ~rc_onehot;
-  wire [N_TRK-1:0] rc_sh_cand = free_now & shared_mask & ~new_onehot;
 
-  // lowest shared entry for requests
-  wire [N_TRK-1:0] new_next = new_cand & ~(new_cand -{{(N_TRK - 1) {1'b0}}, 1'b1});
+  // lowest shared entry for requests, with and without this cycle's grant
+  wire [N_TRK-1:0] new_next_kept = shared_free & ~(shared_free -{{(N_TRK - 1) {1'b0}}, 1'b1});
+  wire [N_TRK-1:0] new_next_taken = shared_free_taken &
+      ~(shared_free_taken -{{(N_TRK - 1) {1'b0}}, 1'b1});
+  wire [N_TRK-1:0] new_next = new_shared ? new_next_taken : new_next_kept;
 
   // recall pool first, else the highest shared entry
   wire [N_TRK-1:0] rc_pool_next = rc_pool_cand & ~(rc_pool_cand -{{(N_TRK - 1) {1'b0}}, 1'b1});
-  wire [N_TRK-1:0] rc_sh_rev;
-  wire [N_TRK-1:0] rc_sh_next;
-  wire [N_TRK-1:0] rc_sh_rev_low = rc_sh_rev & ~(rc_sh_rev -{{(N_TRK - 1) {1'b0}}, 1'b1});
+  wire [N_TRK-1:0] rc_sh_rev_kept;
+  wire [N_TRK-1:0] rc_sh_rev_taken;
+  wire [N_TRK-1:0] rc_sh_next_kept;
+  wire [N_TRK-1:0] rc_sh_next_taken;
+  wire [N_TRK-1:0] rc_sh_low_kept = rc_sh_rev_kept & ~(rc_sh_rev_kept -{{(N_TRK - 1) {1'b0}}, 1'b1});
+  wire [N_TRK-1:0] rc_sh_low_taken = rc_sh_rev_taken & ~(rc_sh_rev_taken -{{(N_TRK - 1) {1'b0}}, 1'b1});
   genvar b;
   generate
     for (b = 0; b < N_TRK; b = b + 1) begin : g_reverse
-      assign rc_sh_rev[b]  = rc_sh_cand[N_TRK-1-b];
-      assign rc_sh_next[b] = rc_sh_rev_low[N_TRK-1-b];
+      assign rc_sh_rev_kept[b] = shared_free[N_TRK-1-b];
+      assign rc_sh_rev_taken[b] = shared_free_taken[N_TRK-1-b];
+      assign rc_sh_next_kept[b] = rc_sh_low_kept[N_TRK-1-b];
+      assign rc_sh_next_taken[b] = rc_sh_low_taken[N_TRK-1-b];
     end
   endgenerate
-  wire rc_sh_ok = |rc_sh_next && (rc_sh_next != new_next);
+  wire rc_sh_ok_kept = |rc_sh_next_kept && (rc_sh_next_kept != new_next_kept);
+  wire rc_sh_ok_taken = |rc_sh_next_taken && (rc_sh_next_taken != new_next_taken);
+  wire [N_TRK-1:0] rc_sh_next = new_shared ? rc_sh_next_taken : rc_sh_next_kept;
+  wire rc_sh_ok = new_shared ? rc_sh_ok_taken : rc_sh_ok_kept;
   wire rc_pool_ok = |rc_pool_next;
   wire [N_TRK-1:0] rc_next = rc_pool_ok ? rc_pool_next : (rc_sh_ok ? rc_sh_next : {N_TRK{1'b0}});
 
