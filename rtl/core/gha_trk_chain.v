@@ -180,8 +180,13 @@ module gha_trk_chain #(
       rc_line_match[v] = line_flat[v*LINE_W+:LINE_W] == rc_line;
     end
   end
-  wire [N_TRK-1:0] rc_sel = rc_line_match & first_live & {N_TRK{rc_alloc && rc_chain}};
-  wire rc_sel_any = |rc_sel;
+  // The compare and its reduction run on early inputs, and the decision's
+  // late recall grant only gates their results.
+  wire [N_TRK-1:0] rc_live_match = rc_line_match & first_live;
+  wire rc_live_any = |rc_live_match;
+  wire rc_link = rc_alloc && rc_chain;
+  wire [N_TRK-1:0] rc_sel = rc_live_match & {N_TRK{rc_link}};
+  wire rc_sel_any = rc_link && rc_live_any;
 
   reg link_valid_reg;
   reg link_wake_reg;
@@ -200,7 +205,7 @@ module gha_trk_chain #(
       link_set_reg <= {SET_W{1'b0}};
     end else begin
       link_valid_reg <= rc_sel_any;
-      link_wake_reg <= rc_alloc && rc_chain && !rc_sel_any;
+      link_wake_reg <= rc_link && !rc_live_any;
       link_sel_reg <= rc_sel;
       link_rc_reg <= rc_trk;
       link_line_reg <= rc_line;
