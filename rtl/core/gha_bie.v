@@ -90,7 +90,8 @@ module gha_bie #(
 
   // A report for the retry in flight means it failed again: it keeps its
   // place at the head instead of joining the tail.
-  wire retry_again = retry_valid && retry_busy_reg && (retry_trk == retry_head_trk_reg);
+  wire [TRK_W-1:0] retry_head_trk = retry_head_trk_reg;
+  wire retry_again = retry_valid && retry_busy_reg && (retry_trk == retry_head_trk);
   wire retry_push = retry_valid && !retry_again;
   wire retry_settled = retry_busy_reg && (retry_wait_reg == RETRY_SETTLE);
   wire retry_pop = retry_settled && !retry_back_reg && !retry_again;
@@ -203,7 +204,7 @@ module gha_bie #(
 
   assign bi_valid = pick_fill || pick_retry;
   assign bi_type  = pick_fill ? `GHA_OP_FILL : `GHA_OP_RETRY;
-  assign bi_trk   = pick_fill ? fill_head_miss_reg : retry_head_trk_reg;
+  assign bi_trk   = pick_fill ? fill_head_miss_reg : retry_head_trk;
   assign bi_trk2  = pick_fill ? fill_head_recall_reg : {TRK_W{1'b0}};
   assign bi_line  = pick_fill ? fill_head_line_reg : retry_head_line_reg;
   assign bi_set   = pick_fill ? fill_head_set_reg : retry_head_set_reg;
