@@ -328,15 +328,17 @@ Size and results
    * - ``gha_pipeline``
      - 3, 2, 1, 4
      - 5,067,208
-     - 812 s
+     - 367 s
 
-The model passes with no error, every cover reached. The time was measured
-on an 8-core machine that other jobs kept at a load average of 130 to 200,
-so it is not a fair figure. The search took 536 s of it and the
-single-threaded liveness pass the rest. Before the busy-way rule replaced the
-chain oracle the same run had 4,889,827 states and took 202 s (47 s search)
-on an idle machine, and the state count has grown by 4%, so we expect about
-210 s there. The five-minute limit has to be confirmed on an idle machine.
+The model passes with no error, every cover reached. It was run twice with
+the flags of ``make model`` on an 8-core machine that other jobs kept busy. At
+a load average of 130 to 200 it took 812 s (536 s search), and at 25 to 50 it
+took 367 s, of which the search took 195 s and the single-threaded liveness
+pass the rest. Before the busy-way rule replaced the chain oracle the same run
+had 4,889,827 states and took 202 s on an idle machine, and the state count
+has grown by 4%. Neither new run is within five minutes, so the limit still
+has to be shown on an idle machine, or the liveness pass left to a separate
+run as in the message-level model.
 
 What the pipeline model leaves out
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
