@@ -24,9 +24,9 @@ module gha_trk #(
     // S2
     input wire s2_valid,
     input wire [`GHA_OP_TYPE_W-1:0] s2_type,
-    // verilator lint_off UNUSEDSIGNAL
-    // Only new requests are compared, and they take their index from here.
     input wire [$clog2(N_TRK)-1:0] s2_trk,
+    // verilator lint_off UNUSEDSIGNAL
+    // The second tracker of an op is read from the S4 record.
     input wire [$clog2(N_TRK)-1:0] s2_trk2,
     // verilator lint_on UNUSEDSIGNAL
     input wire [`GHA_LINE_W-1:0] s2_line,
@@ -73,6 +73,7 @@ module gha_trk #(
     output reg [`GHA_TXN_W-1:0] s5_b_txn_id,
     output reg s5_b_rd_issued,
     output reg s5_b_wildcard_done,
+    output reg s5_set_retry_wait,
 
     // recall tracker for S5
     output wire rc_avail,
@@ -185,12 +186,14 @@ module gha_trk #(
     output wire rc_done_valid,
     output wire [$clog2(N_TRK)-1:0] rc_done_recall_trk,
     output wire [$clog2(N_TRK)-1:0] rc_done_miss_trk,
-    output wire [`GHA_LINE_W-1:0] rc_done_line,
-    output wire [$clog2(SF_SETS)-1:0] rc_done_set,
     output wire retry_valid,
     output wire [$clog2(N_TRK)-1:0] retry_trk,
-    output wire [`GHA_LINE_W-1:0] retry_line,
-    output wire [$clog2(SF_SETS)-1:0] retry_set,
+    input wire [$clog2(N_TRK)-1:0] fill_look_trk,
+    output wire [`GHA_LINE_W-1:0] fill_look_line,
+    output wire [$clog2(SF_SETS)-1:0] fill_look_set,
+    input wire [$clog2(N_TRK)-1:0] retry_look_trk,
+    output wire [`GHA_LINE_W-1:0] retry_look_line,
+    output wire [$clog2(SF_SETS)-1:0] retry_look_set,
 
     // domain exit
     input wire [N_REQ-1:0] exit_release,
@@ -257,6 +260,7 @@ module gha_trk #(
 
   // entry fields by index
   wire [LINE_W-1:0] line_arr[0:N_TRK-1];
+  wire [SET_W-1:0] set_arr[0:N_TRK-1];
   wire [WAY_W-1:0] way_arr[0:N_TRK-1];
   wire [OP_W-1:0] opcode_arr[0:N_TRK-1];
   wire [REQ_W-1:0] src_arr[0:N_TRK-1];
@@ -356,6 +360,7 @@ module gha_trk #(
       assign kind_recall[e] = kind_recall_reg;
       assign miss_trk_flat[e*TRK_W+:TRK_W] = miss_trk_reg;
       assign line_arr[e] = line_reg;
+      assign set_arr[e] = set_reg;
       assign way_arr[e] = way_reg;
       assign opcode_arr[e] = opcode_reg;
       assign src_arr[e] = src_reg;
@@ -383,6 +388,7 @@ module gha_trk #(
   wire [N_TRK-1:0] pass_dirty;
   wire [N_TRK-1:0] rd_issued;
   wire [N_TRK-1:0] wildcard_done;
+  wire [N_TRK-1:0] way_wait;
   wire hf_req_a;
   wire [TRK_W-1:0] hf_req_a_trk;
   wire hf_req_b;
@@ -391,9 +397,8 @@ module gha_trk #(
   wire [TRK_W-1:0] ack_error_trk;
 
   gha_trk_retire #(
-      .N_REQ  (N_REQ),
-      .N_TRK  (N_TRK),
-      .SF_SETS(SF_SETS)
+      .N_REQ(N_REQ),
+      .N_TRK(N_TRK)
   ) u_retire (
       .clk(clk),
       .rst_n(rst_n),
@@ -406,7 +411,6 @@ module gha_trk #(
       .src_flat(src_flat),
       .txn_flat(txn_flat),
       .line_flat(line_flat),
-      .set_flat(set_flat),
       .miss_trk_flat(miss_trk_flat),
       .upd_valid(upd_valid),
       .upd_trk(upd_trk),
@@ -474,6 +478,7 @@ module gha_trk #(
       .pass_dirty(pass_dirty),
       .rd_issued(rd_issued),
       .wildcard_done(wildcard_done),
+      .way_wait(way_wait),
       .owes_message(owes_message),
       .mw_valid(mw_valid),
       .mw_trk(mw_trk),
@@ -493,12 +498,8 @@ module gha_trk #(
       .rc_done_valid(rc_done_valid),
       .rc_done_recall_trk(rc_done_recall_trk),
       .rc_done_miss_trk(rc_done_miss_trk),
-      .rc_done_line(rc_done_line),
-      .rc_done_set(rc_done_set),
       .retry_valid(retry_valid),
       .retry_trk(retry_trk),
-      .retry_line(retry_line),
-      .retry_set(retry_set),
       .expect_wrdata(expect_wrdata),
       .expect_snpdata(expect_snpdata),
       .ack_error_valid(ack_error_valid),
@@ -598,6 +599,12 @@ module gha_trk #(
     end
   end
 
+  // line and set of the back-invalidation queue heads
+  assign fill_look_line  = line_arr[fill_look_trk];
+  assign fill_look_set   = set_arr[fill_look_trk];
+  assign retry_look_line = line_arr[retry_look_trk];
+  assign retry_look_set  = set_arr[retry_look_trk];
+
   // Data slots are cleared as trackers are freed. Two trackers can be
   // allocated in one cycle but only one is freed, and a slot is always
   // clean again before its tracker can be reallocated.
@@ -623,18 +630,29 @@ module gha_trk #(
     end
   end
 
+  // Another miss of the set waits for a way. The op's own tracker is left
+  // out, since a retry op is the oldest waiting miss of its set.
+  reg [TRK_W-1:0] s3_own_reg;
+  reg s4_retry_wait_reg;
+  wire [N_TRK-1:0] s3_own_onehot = {{(N_TRK - 1) {1'b0}}, 1'b1} << s3_own_reg;
+  wire retry_wait_next = |(s3_set_match_reg & busy & way_wait & ~s3_own_onehot);
+
   integer m;
   always @(posedge clk) begin
     if (!rst_n) begin
       s3_set_match_reg <= {N_TRK{1'b0}};
+      s3_own_reg <= {TRK_W{1'b0}};
       s4_busy_ways <= {SF_WAYS{1'b0}};
       s4_reserved_ways <= {SF_WAYS{1'b0}};
+      s4_retry_wait_reg <= 1'b0;
     end else begin
       for (m = 0; m < N_TRK; m = m + 1) begin
         s3_set_match_reg[m] <= (set_flat[m*SET_W+:SET_W] == s2_set);
       end
+      s3_own_reg <= new_alloc ? new_trk : s2_trk;
       s4_busy_ways <= busy_ways_next;
       s4_reserved_ways <= reserved_ways_next;
+      s4_retry_wait_reg <= retry_wait_next;
     end
   end
 
@@ -660,6 +678,7 @@ module gha_trk #(
       s5_b_txn_id <= {TXN_W{1'b0}};
       s5_b_rd_issued <= 1'b0;
       s5_b_wildcard_done <= 1'b0;
+      s5_set_retry_wait <= 1'b0;
     end else if (s4_valid) begin
       s5_a_kind_recall <= kind_recall[s4_trk];
       s5_b_kind_recall <= kind_recall[s4_trk2];
@@ -680,6 +699,7 @@ module gha_trk #(
       s5_b_txn_id <= txn_arr[s4_trk2];
       s5_b_rd_issued <= rd_issued[s4_trk2];
       s5_b_wildcard_done <= wildcard_done[s4_trk2];
+      s5_set_retry_wait <= s4_retry_wait_reg;
     end
   end
 
