@@ -14,6 +14,7 @@
   // dom_ack, and the cycle of that fall
   longint exit_walk_cycles[MAX_REQ];
   longint dom_ack_fall[MAX_REQ];
+  longint dom_ack_rise[MAX_REQ];
 
   function automatic void env_build(int n_req, int set_w);
     set_defaults(n_req, set_w);
@@ -46,6 +47,7 @@
       dom_req_rise[r] = -1;
       exit_walk_cycles[r] = -1;
       dom_ack_fall[r] = -1;
+      dom_ack_rise[r] = -1;
     end
   endfunction
 
@@ -77,6 +79,7 @@
         if (!req) tb_error($sformatf("dom_ack of requester %0d rose while its dom_req is low", r));
         mesh.exit_on_port[r] = -1;
         dom_req_rise[r] = -1;
+        dom_ack_rise[r] = cycle;
       end
       if (!ack && dom_req_rise[r] >= 0 && cycle - dom_req_rise[r] > 4) begin
         tb_error($sformatf("dom_ack of requester %0d not high 4 cycles after dom_req rose", r));
@@ -309,17 +312,43 @@
   endtask
 
   // Enter again and wait for dom_ack and the request credits.
+  // The entry credits are the first GHA_REQ_CREDITS pulses after entering, one a cycle. They are
+  // counted from the credit log rather than read from the balance, because a requester that goes
+  // online with dom_ack may spend the first ones before the last arrives.
   task automatic enter_domain(int cache, int limit = 100);
     int waited;
+    longint start;
+    longint first;
+    longint last;
+    int seen;
     caches[cache].enter();
+    start = cycle;
     waited = 0;
-    while ((caches[cache].phase != PHASE_ONLINE || mesh.req_credits[cache] != `GHA_REQ_CREDITS) && waited < limit) begin
+    while ((caches[cache].phase != PHASE_ONLINE || credit_pulses(cache, start) < `GHA_REQ_CREDITS) && waited < limit) begin
       @(tick);
       waited++;
     end
-    if (caches[cache].phase != PHASE_ONLINE || mesh.req_credits[cache] != `GHA_REQ_CREDITS) begin
+    if (caches[cache].phase != PHASE_ONLINE || credit_pulses(cache, start) < `GHA_REQ_CREDITS) begin
       tb_error($sformatf("requester %0d: no dom_ack and %0d credits within %0d cycles of entering", cache,
                          `GHA_REQ_CREDITS, limit));
+      return;
+    end
+    seen = 0;
+    first = -1;
+    last = -1;
+    foreach (mesh.req_credit_log[i]) begin
+      if (mesh.req_credit_log[i].when <= start || mesh.req_credit_log[i].flit.src != cache) continue;
+      if (seen == `GHA_REQ_CREDITS) break;
+      if (seen == 0) first = mesh.req_credit_log[i].when;
+      else if (mesh.req_credit_log[i].when != last + 1) begin
+        tb_error($sformatf("requester %0d: entry credit %0d in cycle %0d, not one cycle after the last (%0d)", cache,
+                           seen + 1, mesh.req_credit_log[i].when, last));
+      end
+      last = mesh.req_credit_log[i].when;
+      seen++;
+    end
+    if (first < dom_ack_rise[cache]) begin
+      tb_error($sformatf("requester %0d: first entry credit in cycle %0d, before dom_ack rose", cache, first));
     end
   endtask
 
