@@ -91,34 +91,34 @@ beside the estimate with the number of endpoints that fail by it. Layout has not
 
 ### make synth-large
 
-The back-invalidation queues and the tracker's wake queue each hold more than the 4,096 bits that the
-default memory limit allows, so the run was made as `make synth-large SYNTH_MEMORY_MAX_BITS=20000`.
-
 | Design | Worst setup slack, estimate | Worst path | Ideal clock: worst, failing endpoints | Cells | Registers | Macros |
 |---|---|---|---|---|---|---|
-| gha_top, large build | +34 ps | response port (s_rsp_htid) to the tracker's wake queue count | -584 ps, 3,257 | 402,575 | 85,355 | 64 SRAM 256 x 256, 13 register files 128 x 64 |
+| gha_top, large build | +32 ps | filter S3 set register to the S4 uncorrectable-way flags | -515 ps, 5,322 | 363,650 | 70,037 | 64 SRAM 256 x 256, 8 SRAM 256 x 128, 13 register files 128 x 64 |
+
+The run uses the default memory limit of 4,096 bits, so every array above it is a PDK macro.
 
 ### make synth-unit UNIT=gha_&lt;unit&gt;
 
 A unit alone keeps the large build's parameters and gets the mesh budget on every port (30% of the
 period outside the unit on each side). A path from an input port straight to an output port therefore
 has 40% of the period, and a path from an input port to a register 70%, which is less than most such
-paths get inside the whole design. `gha_trk` and `gha_bie` were run with `SYNTH_MEMORY_MAX_BITS=20000`
-for the same reason as the whole design.
+paths get inside the whole design. Every unit runs with the default memory limit.
 
 | Unit | Worst setup slack, estimate | Worst path | Ideal clock: worst, failing endpoints | Cells | Registers | Macros |
 |---|---|---|---|---|---|---|
 | gha_ingress | +4 ps | pipe_set port to the new_line port | -20 ps, 9 (all port to port) | 48,644 | 11,396 | none |
 | gha_sf | +18 ps | s3_set_reg to s4_way_uncorr_reg (S3 bank select, correction) | -181 ps, 542 | 22,018 | 3,606 | 64 SRAM 256 x 256 |
-| gha_trk | +34 ps | u_hf_queue read pointer to the hf_line port | -297 ps, 172 | 173,015 | 30,197 | none |
-| gha_dec | +3 ps | s5_hit port to the wr_presence port | +5 ps, 0 | 1,508 | 48 | none |
+| gha_trk | +42 ps | ack_trk port to the hf_valid port (CompAck handoff request) | -162 ps, 4 | 157,604 | 23,263 | none |
+| gha_dec | +1 ps | s5_type port to the wr_presence port | -49 ps, 25 | 1,489 | 48 | none |
 | gha_snp | +24 ps | rd_pending_reg to the job queue count | -91 ps, 2 | 9,061 | 2,167 | 2 register files 128 x 64 |
-| gha_bie | +9 ps | u_fill_queue read pointer to the bi_set port | +245 ps, 0 | 59,021 | 16,593 | none |
+| gha_bie | +5 ps | retry_trk port to the retry queue count | -137 ps, 3 | 11,140 | 2,916 | none |
 | gha_dbuf | +2 ps | m_beat_reg to the r_wr_ready port | +37 ps, 0 | 59,632 | 13,277 | 8 register files 128 x 64 |
 | gha_axi | +30 ps | u_r_skid read pointer to the r_wr_beat port | +58 ps, 0 | 12,498 | 3,263 | 3 register files 128 x 64 |
 | gha_egr | +601 ps | egr2_kind port to the egr2_ready port | +650 ps, 0 | 16,024 | 4,608 | none |
 | gha_regs | +50 ps | s_apb_psel port to the evc_clear port | +108 ps, 0 | 2,014 | 381 | none |
 | gha_evc | +81 ps | evc_clear port to a counter's low half | +253 ps, 0 | 5,113 | 1,240 | none |
+| gha_dbg | +6 ps | dbg_reg_addr port to the dbg_reg_rdata port (register read) | +84 ps, 0 | 18,501 | 5,013 | 8 SRAM 256 x 128 |
+| gha_bie_walk | +725 ps | exit queue read pointer to the drained flag | +652 ps, 0 | 1,875 | 420 | none |
 
 ## Known issues
 
@@ -141,11 +141,10 @@ for the same reason as the whole design.
   there. The data buffer merge proof is written but undecided within its limit, so only its
   simulation checker runs, and the tracker chain proofs are not written.
 - Timing (see Timing above) is met by the estimate in every run, but the ideal-clock figure still
-  fails. In the whole design its worst paths run from the filter's S2 record into the tracker's recall
-  pick (-584 ps), from the S5 record through the decision into the snoop job queue (-325 ps) and the
-  tracker chain links (-253 ps), and from the response port through the handoff request to the issue
-  grant (-225 ps). In our own units the S5 record reaches the S6 entry register of the filter through
-  the decision's row write (-136 ps), the ingress pick reaches its entry valid flags through the grant
-  (-150 ps), and the data buffer's held merge slot reaches the written flags (-84 ps). The filter's S3
-  bank select, which fans out to every corrected bit, fails by 181 ps in the unit run and passes by the
-  estimate (+39 ps) in the whole design.
+  fails (make synth-large: -515 ps, 5,322 endpoints). Nearly every failing path in the whole design
+  starts at the response port (s_rsp_htid). A CompAck raises the handoff request in its arrival cycle,
+  and that request reaches the issue grant and from there the tracker's handoff queue (-515 ps), the
+  back-invalidation fill queue (-492 ps), the exit walk's redo queue (-433 ps), the ingress counts
+  (-363 ps) and the filter's bank slots (-356 ps). Registering the response port would cost the
+  handoff a cycle against its budget of 5, so it needs a restructured handoff request, which has not
+  been done. The next worst path is the S5 owner record into the snoop job queue (-77 ps).
