@@ -17,7 +17,9 @@ all: ci
 
 include tools/synth.mk
 
-ci: lint elab test mutants
+ci:
+	$(MAKE) -j4 lint elab test
+	$(MAKE) mutants
 
 # lint: Verilator and slang on each shipped build, waivers in rtl/lint/waivers.vlt
 lint: $(addprefix lint-verilator-,$(BUILDS)) $(addprefix lint-slang-,$(BUILDS))

@@ -24,8 +24,9 @@ header for software is `sw/gha_regs.h`.
 ## Running the checks
 
 ```
-make lint elab test mutants   # the CI command: lint, design read-in check, unit and
-                              # top-level tests, one-line RTL faults against the unit tests
+make -j4 lint elab test && make mutants
+                              # the CI command: lint, design read-in check, unit and
+                              # top-level tests, then one-line RTL faults against their tests
 make model                    # the Murphi protocol models (rumur), outside CI
 make formal                   # SymbiYosys proofs at small sizes, outside CI
 make coverage                 # line and branch coverage under Verilator, outside CI
