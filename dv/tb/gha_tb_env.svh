@@ -6,7 +6,7 @@
   int reset_hold = 8;
   longint max_cycles = 3000000;
 
-  // domain pins of the last cycle, and the cycle dom_req last rose
+  // domain pins of the last cycle, and the cycle from reset in which dom_req last rose
   logic [MAX_REQ-1:0] dom_ack_last;
   logic [MAX_REQ-1:0] dom_req_last;
   longint dom_req_rise[MAX_REQ];
@@ -66,20 +66,36 @@
   endfunction
 
   // Entry within 4 cycles of a rising dom_req, and a fall only at the end of an exit.
+  // A dom_req that rose during the sweep counts as rising in the first cycle
+  // after it, and only if it is still high then.
   function automatic void domain_step();
+    longint now;
+    longint sweep;
+    now = cycle - mesh.released;
+    sweep = longint'(cfg.sweep_cycles);
     for (int r = 0; r < cfg.n_req; r++) begin
       bit ack;
       bit req;
+      longint deadline;
       ack = (dom_ack_pins[r] === 1'b1);
       req = (dom_req_pins[r] === 1'b1);
-      if (req && !dom_req_last[r] && !ack && mesh.home_ready) dom_req_rise[r] = cycle;
+      if (req && !dom_req_last[r] && !ack) dom_req_rise[r] = now;
+      if (!req && now < sweep) dom_req_rise[r] = -1;
       if (ack && !dom_ack_last[r]) begin
         if (!req) tb_error($sformatf("dom_ack of requester %0d rose while its dom_req is low", r));
+        if (now < sweep) tb_error($sformatf("dom_ack of requester %0d rose in cycle %0d of the reset sweep", r, now));
         mesh.exit_on_port[r] = -1;
         dom_req_rise[r] = -1;
       end
-      if (!ack && dom_req_rise[r] >= 0 && cycle - dom_req_rise[r] > 4) begin
-        tb_error($sformatf("dom_ack of requester %0d not high 4 cycles after dom_req rose", r));
+      deadline = ((dom_req_rise[r] > sweep) ? dom_req_rise[r] : sweep) + 4;
+      if (!ack && dom_req_rise[r] >= 0 && now > deadline) begin
+        if (dom_req_rise[r] < sweep) begin
+          tb_error($sformatf("dom_ack of requester %0d not high 4 cycles after the sweep ended (dom_req high since cycle %0d)",
+                             r, dom_req_rise[r]));
+        end else begin
+          tb_error($sformatf("dom_ack of requester %0d not high 4 cycles after dom_req rose in cycle %0d", r,
+                             dom_req_rise[r]));
+        end
         dom_req_rise[r] = -1;
       end
       if (!ack && dom_ack_last[r]) begin
