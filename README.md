@@ -133,8 +133,10 @@ for the same reason as the whole design.
   first cycle after reset). They need an equivalence proof, and both allowed waivers are taken.
 - Coverage and formal targets are not in CI yet. `make coverage` has only a partial first run: the
   small build's top-level cases reach 89.6% of lines and 93.9% of branches, below the 90% target, and
-  the large build and unit testbenches were not measured. Under Verilator `throughput_full_sf` (small)
-  stops on the testbench watchdog although it passes in the simulator.
+  the large build and unit testbenches were not measured. In that coverage run `throughput_full_sf`
+  (small) stopped on the testbench watchdog at cycle 89,315. The hang has not been reproduced since.
+  The test's own Verilator build passes on seeds 1 to 6, and the simulator passes it on seeds 1 to 52
+  in the small build and 1 to 12 in the large one. The coverage build has not been run again.
 - `make formal` runs its proofs side by side and proves the FIFO and the filter's issue rules. Since
   the request port got its P0 register, the ingress order, credit and offer proofs run into their
   time limits (600 and 900 s) without a counterexample, on a loaded machine, so `make formal` fails
