@@ -124,6 +124,10 @@ for the same reason as the whole design.
 
 - `blocked_head_pool` (both): a shared tracker freed while requests wait is not taken until two more
   shared trackers have been freed.
+- `dom_exit_traffic` (large, seed 71): the testbench expects the requester that enters again to hold
+  its four request credits at once within 100 cycles, but the requester spends them on traffic as they
+  arrive, so the check fails in cycle 77,744. The home raised `dom_ack` within 4 cycles of `dom_req` and
+  returned the four credits in consecutive cycles, so the fault is in the testbench.
 - `reset_first_cycle` (both): an APB access that waited for the reset sweep completes two cycles after
   its first cycle allowed.
 - The debug unit's mutant rows (M37 to M44) run against `test-unit-dbg`, the debug tests on the small
