@@ -104,27 +104,63 @@ def run_make(command, log_path, timeout):
     return code, time.time() - start
 
 
+# Logs are scanned in pieces, because a mutant can make a test print for
+# hundreds of thousands of cycles and leave logs of several GB.
+PIECE_CHARS = 1 << 20
+OVERLAP_CHARS = 256
+
+
+def first_matches(path, patterns):
+    """First line of a log matched by each pattern, or None, read a piece at a time."""
+    found = [None] * len(patterns)
+    carry = ""
+    start = 0
+    with open(path, errors="replace") as handle:
+        while None in found:
+            piece = handle.read(PIECE_CHARS)
+            text = carry + piece
+            cut = text.rfind("\n") + 1 if piece else len(text)
+            limit = cut
+            carry = text[cut:]
+            next_start = 0
+            if cut == 0 and len(text) > PIECE_CHARS:
+                # An overlong line is searched in parts that overlap. A match that starts in
+                # the overlap is left to the next part, which sees the text on both sides of
+                # it. The next part keeps one character ahead of its search start, so that
+                # ``^`` cannot match inside the line and ``\b`` sees the real neighbour.
+                cut = len(text)
+                limit = cut - OVERLAP_CHARS
+                carry = text[limit - 1:]
+                next_start = 1
+            for index, pattern in enumerate(patterns):
+                if found[index] is None:
+                    match = pattern.search(text, start, cut)
+                    if match and match.start() < limit:
+                        found[index] = text[match.start():cut].split("\n", 1)[0].strip()[:100]
+            if not piece:
+                break
+            start = next_start
+    return found
+
+
 def judge(code, folder):
     """Result of a test run from its exit code and every log it left."""
     if code == 0:
         return "survived", ""
     if code is None:
         return "timeout", ""
-    text = ""
+    refused = None
     for root, folders, names in os.walk(folder):
         folders[:] = [f for f in folders if f != "tree"]
         for name in names:
             if name.endswith(".log"):
-                with open(os.path.join(root, name), errors="replace") as handle:
-                    text += handle.read() + "\n"
-    failure = RUNTIME_FAILURE.search(text)
-    if failure:
-        line = text[failure.start():].split("\n", 1)[0]
-        return "killed", line.strip()[:100]
-    refused = BUILD_FAILURE.search(text)
-    if refused:
-        line = text[refused.start():].split("\n", 1)[0]
-        return "no build", line.strip()[:100]
+                failure, build = first_matches(os.path.join(root, name), [RUNTIME_FAILURE, BUILD_FAILURE])
+                if failure is not None:
+                    return "killed", failure
+                if refused is None:
+                    refused = build
+    if refused is not None:
+        return "no build", refused
     return "error", "exit %d without a failed check" % code
 
 
