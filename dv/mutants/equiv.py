@@ -1,7 +1,12 @@
 #!/usr/bin/env python3
-"""Prove a surviving mutant equivalent to the original RTL with eqy, in both builds."""
+"""Prove a surviving mutant equivalent to the original RTL, in both builds.
+
+A row whose change is combinational is compared with eqy. A row that changes a reset value is
+compared from reset with a SymbiYosys miter of the two copies (see SEQUENTIAL).
+"""
 
 import argparse
+import glob
 import os
 import re
 import subprocess
@@ -13,6 +18,20 @@ import run  # noqa: E402
 REPO = run.REPO
 BUILDS = {"large": "rtl/gha_large_params.f", "small": "rtl/gha_small_params.f"}
 
+# Rows that change a reset value, proved on the module that holds every reader of the register.
+# Both copies get reset in their first cycle and share every input, and PDR proves that their
+# outputs are equal in every cycle after that one, so the proof is unbounded. The first cycle is
+# left out because it shows the state from before the reset. Each RAM is cut at its read
+# data, which both copies then share, and its inputs become outputs of the miter. That stands for
+# two RAMs that start alike and are written alike.
+SEQUENTIAL = {
+    "M42": {"top": "gha_dbg", "files": "rtl/core/gha_dbg*.v",
+            "rams": [("u_dbg.u_trace.ram_rdata", "u_dbg.u_trace.u_ram")]},
+    "M43": {"top": "gha_dbg", "files": "rtl/core/gha_dbg*.v",
+            "rams": [("u_dbg.u_trace.ram_rdata", "u_dbg.u_trace.u_ram")]},
+}
+SEQUENTIAL_TIMEOUT = 3600
+
 
 def build_parameters(params_file, top_text):
     """Parameters of one build that the proof's top module declares."""
@@ -23,6 +42,66 @@ def build_parameters(params_file, top_text):
             if match and re.search(r"\bparameter\s+%s\b" % match.group(1), top_text):
                 values.append("%s=%s" % match.groups())
     return values
+
+
+def reset_wrapper(top_text, module):
+    """Top of one copy: the module with its reset forced low in the first cycle."""
+    match = re.search(r"module\s+%s\s*#\((.*?)\)\s*\((.*?)\);" % module, top_text, re.S)
+    params, ports = match.group(1), match.group(2)
+    names = re.findall(r"\b(?:input|output)\s+wire\s+(?:\[[^\]]*\]\s*)?(\w+)", ports)
+    overrides = ", ".join(".%s(%s)" % (p, p) for p in re.findall(r"parameter\s+(\w+)", params))
+    connections = ",\n".join("      .%s(%s)" % (n, "rst_n && started" if n == "rst_n" else n) for n in names)
+    return ("`include \"gha_defs.vh\"\n\nmodule equiv_top #(%s) (%s);\n\n"
+            "  reg started = 1'b0;\n\n  always @(posedge clk) begin\n    started <= 1'b1;\n  end\n\n"
+            "  %s #(%s) u_dbg (\n%s\n  );\n\nendmodule\n") % (params, ports, module, overrides, connections)
+
+
+def prove_sequential(row, spec, build, params_file, work):
+    """Miter of the original and the mutant from reset, proved with PDR. Returns the exit code."""
+    with open(os.path.join(REPO, "rtl", "core", spec["top"] + ".v")) as handle:
+        top_text = handle.read()
+    files = sorted(glob.glob(os.path.join(REPO, spec["files"])))
+    for side in ("gold", "gate"):
+        for path in files:
+            with open(path) as handle:
+                lines = handle.read().split("\n")
+            if side == "gate" and os.path.samefile(path, os.path.join(REPO, row["file"])):
+                lines[row["line"] - 1] = row["new"]
+            with open(os.path.join(work, side, os.path.basename(path)), "w") as handle:
+                handle.write("\n".join(lines))
+    wrapper = os.path.join(work, "equiv_top.v")
+    with open(wrapper, "w") as handle:
+        handle.write(reset_wrapper(top_text, spec["top"]))
+
+    params = " ".join("-G " + p for p in build_parameters(params_file, top_text))
+    include = os.path.join(REPO, "rtl", "include")
+    library = sorted(glob.glob(os.path.join(REPO, "rtl", "lib", "*.v")) +
+                     glob.glob(os.path.join(REPO, "rtl", "lib", "models", "*.v")))
+    script = []
+    for side in ("gold", "gate"):
+        sources = [wrapper] + [os.path.join(work, side, os.path.basename(f)) for f in files] + library
+        script += ["read_slang -I %s --top equiv_top %s %s" % (include, params, " ".join(sources)),
+                   "hierarchy -top equiv_top", "proc", "flatten"]
+        for read, ports in spec["rams"]:
+            script.append("expose -input w:%s" % read)
+            script.append("expose " + " ".join("w:%s.%s" % (ports, p) for p in ("ce", "we", "addr", "wdata")))
+        script += ["opt_clean", "rename equiv_top %s" % side, "design -stash %s" % side]
+    script += ["design -copy-from gold -as gold gold", "design -copy-from gate -as gate gate",
+               "miter -equiv -flatten -make_assert gold gate miter", "hierarchy -top miter",
+               "chformal -assert -delay 1", "memory_map", "opt", "opt_merge -share_all", "opt"]
+    config = os.path.join(work, "%s.sby" % row["id"])
+    with open(config, "w") as handle:
+        handle.write("[options]\nmode prove\n\n[engines]\nabc pdr\n\n[script]\n%s\n" % "\n".join(script))
+    log = os.path.join(work, "sby.log")
+    with open(log, "w") as out:
+        try:
+            code = subprocess.run(["sby", "-f", config], stdout=out, stderr=subprocess.STDOUT, cwd=work,
+                                  timeout=SEQUENTIAL_TIMEOUT).returncode
+        except subprocess.TimeoutExpired:
+            out.write("equiv: no result within %d s\n" % SEQUENTIAL_TIMEOUT)
+            code = 1
+    print("equiv: %s %s build: %s (log %s)" % (row["id"], build, "PASS" if code == 0 else "FAIL", log))
+    return code
 
 
 def main():
@@ -55,6 +134,13 @@ def main():
         work = os.path.abspath(os.path.join(args.build_dir, "mutants", "equiv", args.id, build))
         os.makedirs(os.path.join(work, "gold"), exist_ok=True)
         os.makedirs(os.path.join(work, "gate"), exist_ok=True)
+        if args.id in SEQUENTIAL:
+            with open(os.path.join(REPO, row["file"])) as handle:
+                if handle.read().split("\n")[row["line"] - 1] != row["old"]:
+                    print("equiv: %s line %d no longer holds the old text" % (row["file"], row["line"]))
+                    return 1
+            failed += prove_sequential(row, SEQUENTIAL[args.id], build, params_file, work) != 0
+            continue
         with open(os.path.join(REPO, row["file"])) as handle:
             lines = handle.read().split("\n")
         if lines[row["line"] - 1] != row["old"]:
