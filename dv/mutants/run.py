@@ -14,6 +14,7 @@ import time
 REPO = os.path.abspath(os.path.join(os.path.dirname(__file__), "..", ".."))
 TABLE = os.path.join("dv", "mutants", "mutants.tsv")
 WAIVERS = os.path.join("dv", "mutants", "waivers.tsv")
+EQUIVALENT = os.path.join("dv", "mutants", "equivalent.tsv")
 COLUMNS = ["id", "file", "line", "old", "new", "operator", "class", "unit", "test"]
 MAX_WAIVERS = 2
 
@@ -42,9 +43,9 @@ def read_table():
     return rows
 
 
-def read_waivers():
+def read_waivers(table=WAIVERS):
     waivers = {}
-    path = os.path.join(REPO, WAIVERS)
+    path = os.path.join(REPO, table)
     if not os.path.exists(path):
         return waivers
     with open(path) as handle:
@@ -283,6 +284,14 @@ def write_doc(path, rows, final, units, waivers):
     rates = unit_rates(rows, final)
     waived = [(ident, reason) for ident, reason in sorted(waivers.items())]
     waiver_text = rst_table(("Id", "Reason"), waived) if waived else "No row is waived."
+    proved = sorted(read_waivers(EQUIVALENT).items())
+    if proved:
+        waiver_text += """
+
+The rows below were proved equivalent as well, with ``dv/mutants/equiv.py``, after both waivers
+had been taken. They are not waived, so they still count as survivors.
+
+""" + rst_table(("Id", "Reason"), proved)
     text = """Mutation testing
 ================
 
