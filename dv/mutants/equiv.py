@@ -21,15 +21,37 @@ BUILDS = {"large": "rtl/gha_large_params.f", "small": "rtl/gha_small_params.f"}
 # Rows that change a reset value, proved on the module that holds every reader of the register.
 # Both copies get reset in their first cycle and share every input, and PDR proves that their
 # outputs are equal in every cycle after that one, so the proof is unbounded. The first cycle is
-# left out because it shows the state from before the reset. Each RAM is cut at its read
-# data, which both copies then share, and its inputs become outputs of the miter. That stands for
-# two RAMs that start alike and are written alike.
+# left out because it shows the state from before the reset. Registers without a reset start
+# from values of their own in each copy.
+#
+# Each single-port RAM is replaced by a stand-in whose read data is an input that both copies
+# share, and whose accesses (enable, write, address while enabled, data while writing) become
+# outputs of the miter. Two RAMs that start alike and see the same accesses return the same data,
+# so the stand-in hides no difference.
 SEQUENTIAL = {
-    "M42": {"top": "gha_dbg", "files": "rtl/core/gha_dbg*.v",
-            "rams": [("u_dbg.u_trace.ram_rdata", "u_dbg.u_trace.u_ram")]},
-    "M43": {"top": "gha_dbg", "files": "rtl/core/gha_dbg*.v",
-            "rams": [("u_dbg.u_trace.ram_rdata", "u_dbg.u_trace.u_ram")]},
+    "M42": {"top": "gha_dbg_trace", "files": "rtl/core/gha_dbg_trace.v", "rams": ["u_top.u_ram"]},
+    "M43": {"top": "equiv_dbg_observed", "top_file": "dv/mutants/equiv/dbg_observed.v",
+            "files": "rtl/core/gha_dbg_*.v", "rams": ["u_top.u_trace.u_ram"]},
 }
+RAM_STAND_IN = """module gha_ram_sp #(
+    parameter DEPTH = 1024,
+    parameter WIDTH = 959
+) (
+    input wire clk,
+    input wire ce,
+    input wire we,
+    input wire [$clog2(DEPTH)-1:0] addr,
+    input wire [WIDTH-1:0] wdata,
+    output wire [WIDTH-1:0] rdata
+);
+  wire [WIDTH-1:0] shared_rdata;
+  wire seen_ce = ce;
+  wire seen_we = ce && we;
+  wire [$clog2(DEPTH)-1:0] seen_addr = ce ? addr : {$clog2(DEPTH){1'b0}};
+  wire [WIDTH-1:0] seen_wdata = (ce && we) ? wdata : {WIDTH{1'b0}};
+  assign rdata = shared_rdata;
+endmodule
+"""
 SEQUENTIAL_TIMEOUT = 3600
 
 
@@ -46,19 +68,22 @@ def build_parameters(params_file, top_text):
 
 def reset_wrapper(top_text, module):
     """Top of one copy: the module with its reset forced low in the first cycle."""
-    match = re.search(r"module\s+%s\s*#\((.*?)\)\s*\((.*?)\);" % module, top_text, re.S)
-    params, ports = match.group(1), match.group(2)
+    match = re.search(r"module\s+%s\s*(#\((.*?)\))?\s*\((.*?)\);" % module, top_text, re.S)
+    params, ports = match.group(2) or "", match.group(3)
     names = re.findall(r"\b(?:input|output)\s+wire\s+(?:\[[^\]]*\]\s*)?(\w+)", ports)
     overrides = ", ".join(".%s(%s)" % (p, p) for p in re.findall(r"parameter\s+(\w+)", params))
     connections = ",\n".join("      .%s(%s)" % (n, "rst_n && started" if n == "rst_n" else n) for n in names)
-    return ("`include \"gha_defs.vh\"\n\nmodule equiv_top #(%s) (%s);\n\n"
+    return ("`include \"gha_defs.vh\"\n\nmodule equiv_top %s(%s);\n\n"
             "  reg started = 1'b0;\n\n  always @(posedge clk) begin\n    started <= 1'b1;\n  end\n\n"
-            "  %s #(%s) u_dbg (\n%s\n  );\n\nendmodule\n") % (params, ports, module, overrides, connections)
+            "  %s %su_top (\n%s\n  );\n\nendmodule\n") % (
+                "#(%s) " % params if params else "", ports, module,
+                "#(%s) " % overrides if overrides else "", connections)
 
 
 def prove_sequential(row, spec, build, params_file, work):
     """Miter of the original and the mutant from reset, proved with PDR. Returns the exit code."""
-    with open(os.path.join(REPO, "rtl", "core", spec["top"] + ".v")) as handle:
+    top_file = os.path.join(REPO, spec.get("top_file", os.path.join("rtl", "core", spec["top"] + ".v")))
+    with open(top_file) as handle:
         top_text = handle.read()
     files = sorted(glob.glob(os.path.join(REPO, spec["files"])))
     for side in ("gold", "gate"):
@@ -75,20 +100,25 @@ def prove_sequential(row, spec, build, params_file, work):
 
     params = " ".join("-G " + p for p in build_parameters(params_file, top_text))
     include = os.path.join(REPO, "rtl", "include")
-    library = sorted(glob.glob(os.path.join(REPO, "rtl", "lib", "*.v")) +
-                     glob.glob(os.path.join(REPO, "rtl", "lib", "models", "*.v")))
+    stand_in = os.path.join(work, "gha_ram_sp.v")
+    with open(stand_in, "w") as handle:
+        handle.write(RAM_STAND_IN)
+    library = [stand_in] + sorted(f for f in glob.glob(os.path.join(REPO, "rtl", "lib", "*.v"))
+                                  if os.path.basename(f) != "gha_ram_sp.v")
     script = []
     for side in ("gold", "gate"):
         sources = [wrapper] + [os.path.join(work, side, os.path.basename(f)) for f in files] + library
+        if "top_file" in spec:
+            sources.append(top_file)
         script += ["read_slang -I %s --top equiv_top %s %s" % (include, params, " ".join(sources)),
                    "hierarchy -top equiv_top", "proc", "flatten"]
-        for read, ports in spec["rams"]:
-            script.append("expose -input w:%s" % read)
-            script.append("expose " + " ".join("w:%s.%s" % (ports, p) for p in ("ce", "we", "addr", "wdata")))
+        for ram in spec["rams"]:
+            script.append("expose -input w:%s.shared_rdata" % ram)
+            script.append("expose " + " ".join("w:%s.seen_%s" % (ram, p) for p in ("ce", "we", "addr", "wdata")))
         script += ["opt_clean", "rename equiv_top %s" % side, "design -stash %s" % side]
     script += ["design -copy-from gold -as gold gold", "design -copy-from gate -as gate gate",
                "miter -equiv -flatten -make_assert gold gate miter", "hierarchy -top miter",
-               "chformal -assert -delay 1", "memory_map", "opt", "opt_merge -share_all", "opt"]
+               "chformal -assert -skip 1", "memory_map", "opt", "opt_merge -share_all", "opt"]
     config = os.path.join(work, "%s.sby" % row["id"])
     with open(config, "w") as handle:
         handle.write("[options]\nmode prove\n\n[engines]\nabc pdr\n\n[script]\n%s\n" % "\n".join(script))
