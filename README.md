@@ -127,10 +127,15 @@ for the same reason as the whole design.
 - `reset_first_cycle` (both): an APB access that waited for the reset sweep completes two cycles after
   its first cycle allowed.
 - The debug unit's mutant rows (M37 to M44) run against `test-unit-dbg`, the debug tests on the small
-  build, and are not in CI yet. A run killed 6 of 8. M42 and M43 survive because they only change the
-  reset value of a trace qualifier register and of a lane select stage, which no port can observe
-  (the qualifier is not used while QUAL is at its reset value 0, and the select is reloaded in the
-  first cycle after reset). They need an equivalence proof, and both allowed waivers are taken.
+  build, and are not in CI. The last run killed 6 of 8. M42 and M43 survive because they only change
+  the reset value of the trace buffer's lane valid bits and of a lane select stage, and both are
+  reloaded in the first cycle after reset. `dv/mutants/equiv.py M42` proves M42 equivalent from reset
+  in both builds (an unbounded proof), and M43 is not proved yet (see the mutation page). Both allowed
+  waivers are taken, so we propose raising the limit to four for rows proved equivalent from reset.
+  Until then gha_dbg stays out of `MUTANT_UNITS`.
+- M33 (gha_dec) no longer runs, because its line `|| recall_holds;` became
+  `|| recall_holds || walk_holds;` when the exit walk was merged. The runner reports the line as gone,
+  which fails `make mutants`, and the row should leave the table.
 - Coverage and formal targets are not in CI yet. `make coverage` has only a partial first run: the
   small build's top-level cases reach 89.6% of lines and 93.9% of branches, below the 90% target, and
   the large build and unit testbenches were not measured. Under Verilator `throughput_full_sf` (small)
