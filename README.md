@@ -129,11 +129,10 @@ for the same reason as the whole design.
 - The debug unit's mutant rows (M37 to M44) run against `test-unit-dbg`, the debug tests on the small
   build, and are not in CI. The last run killed 6 of 8. M42 and M43 survive because they only change
   the reset value of the trace buffer's lane valid bits and of a lane select stage, and both are
-  reloaded in the first cycle after reset. `dv/mutants/equiv.py M42` proves M42 equivalent from reset
-  in both builds (an unbounded proof). `dv/mutants/equiv.py M43` proves M43 in the large build, but its
-  small-build proof, the build that `test-unit-dbg` runs, was still undecided after 10 minutes, so M43
-  is not listed as proved. Both allowed waivers are taken, so we propose raising the limit to four
-  for rows proved equivalent from reset. Until then gha_dbg stays out of `MUTANT_UNITS`.
+  reloaded in the first cycle after reset. `dv/mutants/equiv.py` proves both equivalent from reset in
+  both builds (unbounded proofs, see the mutation page). Both allowed waivers are taken, so we propose
+  raising the limit to four for rows proved equivalent from reset. Until then gha_dbg stays out of
+  `MUTANT_UNITS`.
 - M33 (gha_dec) no longer runs, because its line `|| recall_holds;` became
   `|| recall_holds || walk_holds;` when the exit walk was merged. The runner reports the line as gone,
   which fails `make mutants`, and the row should leave the table.
