@@ -130,9 +130,6 @@ paths get inside the whole design. Every unit runs with the default memory limit
   both builds (unbounded proofs, see the mutation page). Both allowed waivers are taken, so we propose
   raising the limit to four for rows proved equivalent from reset. Until then gha_dbg stays out of
   `MUTANT_UNITS`.
-- M33 (gha_dec) no longer runs, because its line `|| recall_holds;` became
-  `|| recall_holds || walk_holds;` when the exit walk was merged. The runner reports the line as gone,
-  which fails `make mutants`, and the row should leave the table.
 - Coverage and formal targets are not in CI yet. `make coverage` has only a partial first run: the
   small build's top-level cases reach 89.6% of lines and 93.9% of branches, below the 90% target, and
   the large build and unit testbenches were not measured. In that coverage run `throughput_full_sf`
