@@ -67,17 +67,17 @@ Figures come from `make figures` (top-level testbench in the simulator, fixed se
 |---|---|---|---|
 | request port to snoop, no contention | at most 6 cycles | 6 cycles | 6 cycles |
 | request port to AR, no contention | at most 6 cycles | 6 cycles | 6 cycles |
-| R channel busy, read misses every 2 cycles, 150-cycle memory, cold filter | at least 90% | 100% | 30% (24 reads in flight) |
-| the same with full caches (32 lines a cache, filter not full) | reported | 99.9% | 28.8% |
-| the same with full caches and a full snoop filter (every miss recalls a victim) | reported | 99.5% | 29.7% |
+| R channel busy, read misses every 2 cycles, 150-cycle memory, cold filter | at least 90% | 100% | 31% (24 reads in flight) |
+| the same with full caches (32 lines a cache, filter not full) | reported | 99.9% | 30.0% |
+| the same with full caches and a full snoop filter (every miss recalls a victim) | reported | 99.5% | 26.3% |
 | 16 ReadUnique to one line, worst latency in single handoffs | at most 16 | 15.24 (single handoff 21 cycles) | 4.24 |
 | trace trigger-to-stop latency, measured from the trigger sample's cycle | fixed and documented (6 cycles) | 6 cycles | 6 cycles |
-| DomainExit to the fall of dom_ack, no traffic, no line held | reported | 5,135 cycles | 1,294 cycles |
-| the same with 16 lines to recall | reported | 10,279 cycles | 2,595 cycles |
+| DomainExit to the fall of dom_ack, no traffic, no line held | reported | 5,133 cycles | 1,293 cycles |
+| the same with 16 lines to recall | reported | 10,279 cycles | 2,594 cycles |
 
 The test `dbg_non_intrusion` runs random traffic into two homes, one with the trigger engine armed and
 a capture running and one whose debug unit is never accessed, and finds every functional port
-identical in every cycle (21,908 cycles in the large build, 20,929 in the small one).
+identical in every cycle (21,948 cycles in the large build, 20,925 in the small one).
 The small build's R-channel figures are bounded by its 24 reads in flight against a 150-cycle memory.
 The hot-line figure uses a 4-cycle memory in its test, so that the first miss costs about one handoff.
 
