@@ -386,6 +386,10 @@ module tb_trk;
   bit sweep_mode;
   int errors;
   longint cycle;
+  // cycle watchdog: a stuck tracker must end the run, not a wall-clock limit
+  localparam longint STALL_LIMIT = 20000;
+  longint progress_cycle;
+  int progress_finished;
 
   // lines: test lines first, victim lines after them
   logic [LINE_W-1:0] line_of[N_LINES];
@@ -1537,6 +1541,14 @@ module tb_trk;
   task automatic one_cycle();
     @(negedge clk);
     cycle++;
+    if (reqs_finished != progress_finished || reqs_finished == reqs_issued) begin
+      progress_finished = reqs_finished;
+      progress_cycle = cycle;
+    end else if (cycle - progress_cycle > STALL_LIMIT) begin
+      fail($sformatf("watchdog: no request finished for %0d cycles, %0d of %0d finished", STALL_LIMIT,
+                     reqs_finished, reqs_issued));
+      $finish;
+    end
     // pipeline advance
     p5 = p4;
     p4 = p3;
@@ -1759,6 +1771,8 @@ module tb_trk;
     handoff_checked = 0;
     reqs_issued = 0;
     reqs_finished = 0;
+    progress_cycle = 0;
+    progress_finished = 0;
     if (!$value$plusargs("requests=%d", n_requests)) n_requests = 3000;
     if (!$value$plusargs("block=%d", p_block)) p_block = 15;
     if (!$value$plusargs("arrive=%d", p_arrive)) p_arrive = 40;
