@@ -164,15 +164,15 @@ module gha_regs #(
   localparam HWM_CTRL_CLEAR = 0;
 
   // interrupt bits
-  localparam INT_SF_UNCORRECTABLE = 0;
-  localparam INT_SF_CORRECTED = 1;
-  localparam INT_AXI_ERROR = 2;
-  localparam INT_PROTOCOL_ERROR = 3;
+  localparam INT_SF_UNCORRECTABLE = `GHA_INT_SF_UNCORRECTABLE;
+  localparam INT_SF_CORRECTED = `GHA_INT_SF_CORRECTED;
+  localparam INT_AXI_ERROR = `GHA_INT_AXI_ERROR;
+  localparam INT_PROTOCOL_ERROR = `GHA_INT_PROTOCOL_ERROR;
   localparam INT_TRIGGER = `GHA_INT_TRIGGER;
   localparam INT_CHECKER_FAIL = `GHA_INT_CHECKER_FAIL;
   localparam INT_TRACE_DONE = `GHA_INT_TRACE_DONE;
-  localparam INT_INJECT_DONE = 7;
-  localparam INT_ERR_OVERFLOW = 8;
+  localparam INT_INJECT_DONE = `GHA_INT_INJECT_DONE;
+  localparam INT_ERR_OVERFLOW = `GHA_INT_ERR_OVERFLOW;
 
   // reset values
   localparam [INT_W-1:0] INT_ENABLE_RESET = 9'h005;
