@@ -91,7 +91,7 @@ coherence decision               gha_dec       the S5 record and the tracker's f
 snoop fan-out and gather         gha_snp       snoop jobs, response flits, online mask                                                                            snoop flits, response credits, snoop done with gathered flags, CompAck
 back-invalidation and domain     gha_bie       recall done, retry and chained-recall requests, dom_req, end of an exit                                            recall, fill and retry ops, dom_ack, online mask, credit grants
 domain exit walk                 gha_bie_walk  accepted DomainExit, buffered and live requests a requester, walk results, row writes                               walk ops, DOM_EXIT, requesters left out of decisions, release of the DomainExit Comp, end of an exit
-data buffer and merge            gha_dbuf      inbound data beats, R beats, slot clear and expect masks                                                           data done, CompData beats for egress, W beats with strobes for AXI
+data buffer and merge            gha_dbuf      inbound data beats, R beats, allocation, slot clear and expect masks                                               data done, CompData beats for egress, W beats with strobes for AXI
 AXI4 master                      gha_axi       AR requests, memory write jobs, W data                                                                             AXI4 traffic, R beats, read and write done with errors
 egress                           gha_egr       immediate and deferred messages, CompData beats                                                                    response and data flits, message sent
 APB registers and error log      gha_regs      APB, error records, ECC events, counter values and marks                                                           register values, overrides, injection, irq
@@ -116,7 +116,7 @@ trace buffer  2,048 x 128 bits                        same                      
 
 A snoop filter row holds every way and then the pseudo-LRU tree bits (SF_WAYS - 1), which carry no ECC because a flipped bit only changes a victim. A way holds, from bit 0 up, the valid bit, the tag, the presence vector, the owner valid bit and the owner id, followed by 7 SECDED check bits. That is 52 plus 7 bits in the large build and 40 plus 7 in the small one. The wrappers keep arrays of 4,096 bits or fewer in flops. For simulation we use our own models of the macros behind the same wrappers.
 
-The data buffer has one line slot a tracker, so inbound data always has a place to land. A mesh write takes a bank ahead of an AXI R beat, which waits with RREADY low. A beat that has to be combined with bytes already in its slot (the requester's WrData and an owner's SnpRespData, in either order) goes through a small merge queue. It reads the stored beat, overlays the new one byte by byte under the requester's byte mask, which is kept in flops, and writes the result back, so no RAM write mask is needed. The merge queue holds that beat's data credit until it is done.
+The data buffer has one line slot a tracker, so inbound data always has a place to land. A mesh write takes a bank ahead of an AXI R beat, which waits with RREADY low. A beat that has to be combined with bytes already in its slot (the requester's WrData and an owner's SnpRespData, in either order) goes through a small merge queue. It reads the stored beat, overlays the new one byte by byte under the requester's byte mask, which is kept in flops, and writes the result back, so no RAM write mask is needed. The merge queue holds that beat's data credit until it is done. Only a WriteUniquePtl brings byte enables, so the buffer notes at each allocation whether the tracker serves one, and it takes the WrData of any other request as a full line whatever its ``be`` says.
 
 Debug unit
 ----------

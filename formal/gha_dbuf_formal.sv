@@ -25,6 +25,9 @@ module gha_dbuf_formal #(
     input wire r_wr_beat,
     input wire [`GHA_DATA_W-1:0] r_wr_data,
     input wire r_wr_poison,
+    input wire alloc_valid,
+    input wire [$clog2(N_TRK)-1:0] alloc_trk,
+    input wire alloc_partial,
     input wire slot_clear_valid,
     input wire [$clog2(N_TRK)-1:0] slot_clear_trk,
     input wire [N_TRK-1:0] expect_wrdata,
@@ -82,6 +85,9 @@ module gha_dbuf_formal #(
       .r_wr_data(r_wr_data),
       .r_wr_poison(r_wr_poison),
       .r_wr_ready(r_wr_ready),
+      .alloc_valid(alloc_valid),
+      .alloc_trk(alloc_trk),
+      .alloc_partial(alloc_partial),
       .slot_clear_valid(slot_clear_valid),
       .slot_clear_trk(slot_clear_trk),
       .expect_wrdata(expect_wrdata),
@@ -128,13 +134,25 @@ module gha_dbuf_formal #(
     end
   end
 
-  // The watched slot serves one WriteUniquePtl for the whole run. It expects both messages, is
-  // never cleared and reads no memory. The other slot is free.
+  // The watched slot serves one WriteUniquePtl for the whole run. It is allocated once, takes no
+  // data before that, expects both messages, is never cleared and reads no memory. The other slot
+  // is free.
+  reg watched_open;
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      watched_open <= 1'b0;
+    end else if (alloc_valid && alloc_trk == SLOT) begin
+      watched_open <= 1'b1;
+    end
+  end
+
   wire watched_in = s_dat_htid == SLOT && s_dat_beat == BEAT;
   always @(*) begin
     if (!started) assume (!rst_n);
     assume (!s_dat_valid || credits != 0 || s_dat_crd_rtn);
     assume (!sweep_seen || sweep_done);
+    assume (!alloc_valid || alloc_trk != SLOT || (!watched_open && alloc_partial));
+    assume (watched_open || !s_dat_valid || s_dat_htid != SLOT);
     assume (expect_wrdata[SLOT] && expect_snpdata[SLOT]);
     assume (!slot_clear_valid || slot_clear_trk != SLOT);
     assume (!r_wr_valid || r_wr_trk != SLOT);

@@ -16,6 +16,9 @@ module gha_dbuf_merge_checker #(
     input logic r_wr_ready,
     input logic [$clog2(N_TRK)-1:0] r_wr_trk,
     input logic r_wr_beat,
+    input logic alloc_valid,
+    input logic [$clog2(N_TRK)-1:0] alloc_trk,
+    input logic alloc_partial,
     input logic slot_clear_valid,
     input logic [$clog2(N_TRK)-1:0] slot_clear_trk,
     input logic [N_TRK-1:0] expect_wrdata,
@@ -38,7 +41,8 @@ module gha_dbuf_merge_checker #(
   localparam BE_W = `GHA_BE_W;
 
   // Our own copy of the first WrData and SnpRespData beats that each slot expects, taken one cycle
-  // after the port as the buffer decodes them.
+  // after the port as the buffer decodes them. The byte enables count only for a WriteUniquePtl,
+  // and any other WrData is a full line.
   logic port_valid;
   logic [`GHA_DAT_OP_W-1:0] port_opcode;
   logic [`GHA_HTID_W-1:0] port_htid;
@@ -54,6 +58,7 @@ module gha_dbuf_merge_checker #(
   logic [DATA_W-1:0] snp_data[N_TRK][2];
   logic [N_TRK-1:0] wr_done;
   logic [N_TRK-1:0] snp_done;
+  logic [N_TRK-1:0] partial;
 
   wire port_in_range = port_htid < N_TRK;
   wire [TRK_W-1:0] port_slot = port_htid[TRK_W-1:0];
@@ -65,6 +70,7 @@ module gha_dbuf_merge_checker #(
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       port_valid <= 1'b0;
+      partial <= '0;
       wr_done <= '0;
       snp_done <= '0;
       for (int slot = 0; slot < N_TRK; slot++) begin
@@ -83,12 +89,13 @@ module gha_dbuf_merge_checker #(
       if (port_wr && !wr_got[port_slot][port_beat]) begin
         wr_got[port_slot][port_beat] <= 1'b1;
         wr_data[port_slot][port_beat] <= port_data;
-        wr_be[port_slot][port_beat] <= port_be;
+        wr_be[port_slot][port_beat] <= partial[port_slot] ? port_be : '1;
       end
       if (port_snp && !snp_got[port_slot][port_beat]) begin
         snp_got[port_slot][port_beat] <= 1'b1;
         snp_data[port_slot][port_beat] <= port_data;
       end
+      if (alloc_valid) partial[alloc_trk] <= alloc_partial;
       if (r_wr_valid && r_wr_ready) memory_written[r_wr_trk][r_wr_beat] <= 1'b1;
       if (wrdata_done_valid) wr_done[wrdata_done_trk] <= 1'b1;
       if (snpdata_done_valid) snp_done[snpdata_done_trk] <= 1'b1;
@@ -152,6 +159,9 @@ bind gha_dbuf gha_dbuf_merge_checker #(
     .r_wr_ready(r_wr_ready),
     .r_wr_trk(r_wr_trk),
     .r_wr_beat(r_wr_beat),
+    .alloc_valid(alloc_valid),
+    .alloc_trk(alloc_trk),
+    .alloc_partial(alloc_partial),
     .slot_clear_valid(slot_clear_valid),
     .slot_clear_trk(slot_clear_trk),
     .expect_wrdata(expect_wrdata),

@@ -6,7 +6,9 @@
 // AXI R beat for that bank. A beat that must be combined with bytes already in
 // its slot (the requester's WrData and an owner's SnpRespData, in either order)
 // goes to a small merge queue instead, which reads the stored beat, overlays it
-// byte by byte and writes it back, and holds that beat's credit until then.
+// byte by byte and writes it back, and holds that beat's credit until then. Only
+// the WrData of a WriteUniquePtl brings byte enables. We note at allocation which
+// trackers serve one and take every other WrData as a full line.
 module gha_dbuf #(
     parameter N_REQ = 16,
     parameter N_TRK = 128
@@ -35,6 +37,9 @@ module gha_dbuf #(
     output wire r_wr_ready,
 
     // slot state from the trackers
+    input wire alloc_valid,
+    input wire [$clog2(N_TRK)-1:0] alloc_trk,
+    input wire alloc_partial,
     input wire slot_clear_valid,
     input wire [$clog2(N_TRK)-1:0] slot_clear_trk,
     input wire [N_TRK-1:0] expect_wrdata,
@@ -142,6 +147,7 @@ module gha_dbuf #(
   reg [N_TRK-1:0] msg_poison_wr_reg;
   reg [N_TRK-1:0] msg_poison_snp_reg;
   reg [N_TRK*BEATS*BE_W-1:0] mask_reg;
+  reg [N_TRK-1:0] partial_reg;
 
   // decode
   wire [TRK_W-1:0] dec_slot = in_htid_reg[TRK_W-1:0];
@@ -157,7 +163,8 @@ module gha_dbuf #(
   wire dec_merge = dec_take && (dec_is_wr ? full_reg[dec_idx] : (dec_mask != {BE_W{1'b0}}));
   wire dec_direct = dec_take && !dec_merge;
   wire dec_kind = dec_is_snp ? KIND_SNP : KIND_WR;
-  wire [BE_W-1:0] dec_keep = dec_is_wr ? in_be_reg : ~dec_mask;
+  wire [BE_W-1:0] dec_be = partial_reg[dec_slot] ? in_be_reg : {BE_W{1'b1}};
+  wire [BE_W-1:0] dec_keep = dec_is_wr ? dec_be : ~dec_mask;
 
   // direct write stage
   reg c_valid_reg;
@@ -379,7 +386,7 @@ module gha_dbuf #(
     // beat accepted
     if (dec_take && dec_is_wr) begin
       seen_wr_next[dec_idx] = 1'b1;
-      mask_next[{dec_idx, {$clog2(BE_W) {1'b0}}}+:BE_W] = in_be_reg;
+      mask_next[{dec_idx, {$clog2(BE_W) {1'b0}}}+:BE_W] = dec_be;
       msg_poison_wr_next[dec_slot] = msg_poison_wr_reg[dec_slot] | in_poison_reg;
     end
     if (dec_take && dec_is_snp) begin
@@ -447,6 +454,16 @@ module gha_dbuf #(
       msg_poison_wr_reg <= msg_poison_wr_next;
       msg_poison_snp_reg <= msg_poison_snp_next;
       mask_reg <= mask_next;
+    end
+  end
+
+  // WriteUniquePtl trackers, set at allocation. Recalls never take WrData, so
+  // their allocation does not touch the flag.
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      partial_reg <= {N_TRK{1'b0}};
+    end else if (alloc_valid) begin
+      partial_reg[alloc_trk] <= alloc_partial;
     end
   end
 

@@ -73,6 +73,9 @@ module tb_dbuf;
   beat_data_t r_wr_data;
   logic r_wr_poison;
   logic r_wr_ready;
+  logic alloc_valid;
+  logic [TRK_W-1:0] alloc_trk;
+  logic alloc_partial;
   logic slot_clear_valid;
   logic [TRK_W-1:0] slot_clear_trk;
   logic [N_TRK-1:0] expect_wrdata;
@@ -123,6 +126,9 @@ module tb_dbuf;
       .r_wr_data         (r_wr_data),
       .r_wr_poison       (r_wr_poison),
       .r_wr_ready        (r_wr_ready),
+      .alloc_valid       (alloc_valid),
+      .alloc_trk         (alloc_trk),
+      .alloc_partial     (alloc_partial),
       .slot_clear_valid  (slot_clear_valid),
       .slot_clear_trk    (slot_clear_trk),
       .expect_wrdata     (expect_wrdata),
@@ -152,12 +158,15 @@ module tb_dbuf;
       .err_line          (err_line)
   );
 
-  // byte-level model of every slot
+  // Byte-level model of every slot. Byte enables count only for a
+  // WriteUniquePtl, so wr_be of any other slot is all ones whatever was sent.
   slot_kind_e kind[N_TRK];
   bit want_wr[N_TRK];
   bit want_snp[N_TRK];
+  bit partial[N_TRK];
   beat_data_t wr_data[N_TRK][2];
   beat_be_t wr_be[N_TRK][2];
+  beat_be_t wr_sent_be[N_TRK][2];
   bit wr_poison[N_TRK][2];
   beat_data_t snp_data[N_TRK][2];
   bit snp_poison[N_TRK][2];
@@ -187,6 +196,7 @@ module tb_dbuf;
   int r_refused;
   int r_with_mesh;
   int merged_orders;
+  int full_line_reads;
 
   function automatic void check(input bit ok, input string what);
     if (ok) begin
@@ -242,6 +252,7 @@ module tb_dbuf;
     s_dat_valid = 1'b0;
     sweep_done = 1'b0;
     r_wr_valid = 1'b0;
+    alloc_valid = 1'b0;
     slot_clear_valid = 1'b0;
     expect_wrdata = '0;
     expect_snpdata = '0;
@@ -410,6 +421,7 @@ module tb_dbuf;
         check(rdb_strb === strb, $sformatf(
               "slot %0d beat %0d strobes %h, expected %h", slot, beat, rdb_strb, strb));
         check(same, $sformatf("slot %0d beat %0d merged data", slot, beat));
+        if (want_wr[slot] && !partial[slot] && wr_sent_be[slot][beat] != '1) full_line_reads++;
         reads_left[slot]--;
         if (reads_left[slot] == 0) begin
           kind[slot] = SLOT_IDLE;
@@ -476,10 +488,11 @@ module tb_dbuf;
 
   // open a slot as the trackers would at allocation
   task automatic open_slot(input int slot, input slot_kind_e slot_kind, input bit with_wr,
-                           input bit with_snp);
+                           input bit with_snp, input bit is_partial);
     kind[slot] = slot_kind;
     want_wr[slot] = with_wr;
     want_snp[slot] = with_snp;
+    partial[slot] = is_partial;
     wr_taken[slot] = '{0, 0};
     snp_taken[slot] = '{0, 0};
     wr_reported[slot] = 1'b0;
@@ -489,7 +502,8 @@ module tb_dbuf;
     slots_open++;
     for (int beat = 0; beat < 2; beat++) begin
       wr_data[slot][beat] = random_beat();
-      wr_be[slot][beat] = random_be();
+      wr_sent_be[slot][beat] = random_be();
+      wr_be[slot][beat] = is_partial ? wr_sent_be[slot][beat] : '1;
       wr_poison[slot][beat] = ($urandom_range(7) == 0);
       snp_data[slot][beat] = random_beat();
       snp_poison[slot][beat] = ($urandom_range(7) == 0);
@@ -498,7 +512,11 @@ module tb_dbuf;
     end
     expect_wrdata[slot]  <= with_wr;
     expect_snpdata[slot] <= with_snp;
+    alloc_valid <= 1'b1;
+    alloc_trk <= TRK_W'(slot);
+    alloc_partial <= is_partial;
     @(posedge clk);
+    alloc_valid <= 1'b0;
   endtask
 
   function automatic flit_t message_beat(input int slot, input bit snoop, input int beat,
@@ -509,7 +527,7 @@ module tb_dbuf;
     flit.htid = `GHA_HTID_W'(slot);
     flit.beat = beat[0];
     flit.data = snoop ? snp_data[slot][beat] : wr_data[slot][beat];
-    flit.be = snoop ? beat_be_t'($urandom) : wr_be[slot][beat];
+    flit.be = snoop ? beat_be_t'($urandom) : wr_sent_be[slot][beat];
     flit.poison = snoop ? snp_poison[slot][beat] : wr_poison[slot][beat];
     flit.gap = gap;
     return flit;
@@ -527,7 +545,8 @@ module tb_dbuf;
           take = 1'b1;
           wr_taken[slot][flit.beat] = 1'b1;
           wr_data[slot][flit.beat] = flit.data;
-          wr_be[slot][flit.beat] = flit.be;
+          wr_sent_be[slot][flit.beat] = flit.be;
+          wr_be[slot][flit.beat] = partial[slot] ? flit.be : '1;
           wr_poison[slot][flit.beat] = flit.poison;
         end
         if (flit.opcode == `GHA_DAT_SNP_RESP_DATA && want_snp[slot] &&
@@ -561,9 +580,13 @@ module tb_dbuf;
 
   // one slot with its beats in a fixed order such as "W0S1S0W1"
   task automatic directed_order(input int slot, input string order, input bit with_wr,
-                                input bit with_snp, input int max_gap, input bit r_traffic);
+                                input bit with_snp, input int max_gap, input bit r_traffic,
+                                input bit is_partial);
     flit_t flits[$];
-    open_slot(slot, SLOT_MESH, with_wr, with_snp);
+    open_slot(slot, SLOT_MESH, with_wr, with_snp, is_partial);
+    for (int beat = 0; beat < 2; beat++) begin
+      if (!is_partial && wr_sent_be[slot][beat] == '1) wr_sent_be[slot][beat] = ~beat_be_t'(1 << beat);
+    end
     for (int index = 0; index + 1 < order.len(); index += 2) begin
       bit snoop = (order[index] == "S");
       int beat = order[index+1] - "0";
@@ -571,7 +594,7 @@ module tb_dbuf;
     end
     if (r_traffic) begin
       int other = (slot + 1) % N_TRK;
-      open_slot(other, SLOT_R, 1'b0, 1'b0);
+      open_slot(other, SLOT_R, 1'b0, 1'b0, 1'b0);
       r_queue.push_back('{slot: other, beat: 1'b0, data: r_data[other][0],
                         poison: r_poison[other][0]});
       r_queue.push_back('{slot: other, beat: 1'b1, data: r_data[other][1],
@@ -599,14 +622,14 @@ module tb_dbuf;
         int shape = $urandom_range(5);
         bit with_wr = (shape != 0);
         bit with_snp = (shape != 1);
-        open_slot(slot, SLOT_MESH, with_wr, with_snp);
+        open_slot(slot, SLOT_MESH, with_wr, with_snp, $urandom_range(3) != 0);
         mesh_slots.push_back(slot);
         for (int beat = 0; beat < 2; beat++) begin
           if (with_wr) flits.push_back(message_beat(slot, 1'b0, beat, 0));
           if (with_snp) flits.push_back(message_beat(slot, 1'b1, beat, 0));
         end
       end else if (index < N_TRK / 2 + N_TRK / 4) begin
-        open_slot(slot, SLOT_R, 1'b0, 1'b0);
+        open_slot(slot, SLOT_R, 1'b0, 1'b0, $urandom_range(1));
         r_slots.push_back(slot);
         pending_r.push_back(slot);
         next_beat[slot] = 0;
@@ -674,6 +697,7 @@ module tb_dbuf;
     r_refused = 0;
     r_with_mesh = 0;
     merged_orders = 0;
+    full_line_reads = 0;
 
     // no credit before the sweep ends
     repeat (5) @(posedge clk);
@@ -696,20 +720,31 @@ module tb_dbuf;
     foreach (orders[index]) begin
       for (int spread = 0; spread < 2; spread++) begin
         for (int with_r = 0; with_r < 2; with_r++) begin
-          directed_order(slot, orders[index], 1'b1, 1'b1, spread * 3, with_r[0]);
+          directed_order(slot, orders[index], 1'b1, 1'b1, spread * 3, with_r[0], 1'b1);
           slot = (slot + 2) % N_TRK;
         end
       end
     end
 
     // one message alone, the requester's bytes with strobes or the owner's full line
-    directed_order(slot, "W0W1", 1'b1, 1'b0, 0, 1'b1);
+    directed_order(slot, "W0W1", 1'b1, 1'b0, 0, 1'b1, 1'b1);
     slot = (slot + 2) % N_TRK;
-    directed_order(slot, "W1W0", 1'b1, 1'b0, 2, 1'b0);
+    directed_order(slot, "W1W0", 1'b1, 1'b0, 2, 1'b0, 1'b1);
     slot = (slot + 2) % N_TRK;
-    directed_order(slot, "S0S1", 1'b0, 1'b1, 0, 1'b1);
+    directed_order(slot, "S0S1", 1'b0, 1'b1, 0, 1'b1, 1'b0);
     slot = (slot + 2) % N_TRK;
-    directed_order(slot, "S1S0", 1'b0, 1'b1, 2, 1'b0);
+    directed_order(slot, "S1S0", 1'b0, 1'b1, 2, 1'b0, 1'b0);
+    slot = (slot + 2) % N_TRK;
+
+    // WrData of any other request is a full line, whatever its byte enables
+    // say, alone and beside owner data in both orders
+    directed_order(slot, "W0W1", 1'b1, 1'b0, 0, 1'b1, 1'b0);
+    slot = (slot + 2) % N_TRK;
+    directed_order(slot, "W1W0", 1'b1, 1'b0, 2, 1'b0, 1'b0);
+    slot = (slot + 2) % N_TRK;
+    directed_order(slot, "S0S1W0W1", 1'b1, 1'b1, 0, 1'b0, 1'b0);
+    slot = (slot + 2) % N_TRK;
+    directed_order(slot, "W1W0S1S0", 1'b1, 1'b1, 1, 1'b1, 1'b0);
     slot = (slot + 2) % N_TRK;
 
     for (int round = 0; round < RANDOM_ROUNDS; round++) random_round(round);
@@ -719,8 +754,10 @@ module tb_dbuf;
     check(credits == CREDITS, $sformatf("mesh holds %0d credits at the end", credits));
     check(r_refused > 0, "no R beat waited for a mesh write");
     check(r_with_mesh > 0, "no R beat was written beside a mesh beat");
+    check(full_line_reads > 0, "no full-line WrData with partial byte enables was read back");
     $display("dbuf: %0d merge orders, %0d dropped beats, %0d R beats refused", merged_orders,
              errors_expected, r_refused);
+    $display("dbuf: %0d full-line WrData beats with partial byte enables read back", full_line_reads);
     $display("dbuf: %0d passed, %0d failed", passed, failed);
     $finish;
   end
