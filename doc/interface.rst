@@ -275,7 +275,7 @@ SnpRespData                  src, htid (from the snoop), beat, data, poison
 FwdData                      src (the owner), tgt (the snoop's fwd_id), txn_id (the snoop's fwd_txn_id), htid (the snoop's htid), beat, data, poison, state
 ===========================  ==============================================================================================================================
 
-Comp carries the granted state only for an Upgrade (M). When ``fwd`` is set the state comes with FwdData, and the requester ignores the state field of the Comp. ``ack_cnt`` is the number of SnpInv with ``ack_to_req`` that the home sent for the transaction, 0 to 15. CompData grants E or S. FwdData grants S or O for SnpFwdShared and E or M for SnpFwdUnique.
+Comp carries the granted state only for an Upgrade (M). Every other Comp grants nothing and carries I, whether it is sent at once or after snoops and a memory write (a WriteUnique, CleanShared or CleanInvalid). When ``fwd`` is set the state comes with FwdData, and the requester ignores the state field of the Comp. ``ack_cnt`` is the number of SnpInv with ``ack_to_req`` that the home sent for the transaction, 0 to 15. CompData grants E or S. FwdData grants S or O for SnpFwdShared and E or M for SnpFwdUnique.
 
 A data message is two flits, beat 0 (bytes 0 to 31) and beat 1 (bytes 32 to 63), and byte i of a beat sits in data bits 8i+7:8i. The home sends beat 0 of a CompData first and beat 1 after it, and a testbench must accept beats of other CompData messages between them. Inbound beats may come in either order and mixed with beats of other messages, because the home places each by its HTID and beat number. ``be`` matters only for the WrData of a WriteUniquePtl. The home treats every other inbound data message as a full line.
 

@@ -104,8 +104,10 @@ module gha_egr #(
   wire [MSG_W-1:0] egr1_msg = {
     egr1_kind, egr1_trk, egr1_tgt, egr1_txn_id, egr1_state, egr1_ack_cnt, egr1_fwd, egr1_err
   };
+  // The trackers keep one state, the grant of a CompData. A deferred Comp grants nothing, so it
+  // carries I in its state field.
   wire [MSG_W-1:0] egr2_msg = {
-    egr2_kind, egr2_trk, egr2_tgt, egr2_txn_id, egr2_state, egr2_ack_cnt, egr2_fwd, egr2_err
+    egr2_kind, egr2_trk, egr2_tgt, egr2_txn_id, `GHA_ST_I, egr2_ack_cnt, egr2_fwd, egr2_err
   };
 
   // CompData jobs need no kind or forward flag
