@@ -20,6 +20,14 @@ module gha_bie_walk_checker #(
     input wire queue_full,
     input wire quiet_state,
     input wire [$clog2(N_REQ)-1:0] active,
+    input wire first_start,
+    input wire [$clog2(N_REQ)-1:0] first_req,
+
+    // request port P0 register and buffers
+    input wire p0_valid,
+    input wire [$clog2(N_REQ)-1:0] p0_src,
+    input wire [`GHA_REQ_OP_W-1:0] p0_opcode,
+    input wire [N_REQ-1:0] req_pending,
 
     // exit state
     input wire exit_accept,
@@ -88,6 +96,12 @@ N_REQ
   assert property (!visit_twice_reg);
   a_pass_whole :
   assert property (pass_over |-> &visited_reg);
+
+  // The first pass starts only when every earlier request of the requester has left the request
+  // buffer, the one in P0 included. The DomainExit itself may still be there.
+  a_first_pass_after_requests :
+  assert property (first_start |-> !req_pending[first_req] &&
+      !(p0_valid && p0_src == first_req && p0_opcode != `GHA_REQ_DOMAIN_EXIT));
 
   // Once the requester is left out of the decisions, nothing sets its bit again.
   a_quiet_no_write :
@@ -181,6 +195,12 @@ bind gha_top gha_bie_walk_checker #(
     .queue_full(u_walk.queue_full),
     .quiet_state(u_walk.quiet_state),
     .active(u_walk.active_reg),
+    .first_start(u_walk.start),
+    .first_req(u_walk.queue_head),
+    .p0_valid(u_ingress.p0_valid_reg),
+    .p0_src(u_ingress.p0_src),
+    .p0_opcode(u_ingress.p0_opcode_reg),
+    .req_pending(req_pending),
     .exit_accept(exit_accept),
     .exit_src(exit_src),
     .exiting(exiting),
