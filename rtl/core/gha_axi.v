@@ -6,7 +6,8 @@
 // line table, with at most N_RD reads in flight. R beats pass a two-entry skid
 // buffer into the data buffer, and write jobs drive AW and, in the same order,
 // W beats read from the data buffer. The error log keeps its own copy of the
-// line tables because an R and a B error can arrive in one cycle.
+// line tables because an R and a B error can arrive in one cycle, and the
+// requester of each tracker, noted at allocation.
 module gha_axi #(
     parameter N_REQ = 16,
     parameter N_TRK = 128,
@@ -26,6 +27,14 @@ module gha_axi #(
     input wire [`GHA_LINE_W-1:0] mw_line,
     input wire mw_masked,
     output wire mw_ready,
+
+    // tracker allocation, for the requester in the error log
+    input wire alloc_valid,
+    input wire [$clog2(N_TRK)-1:0] alloc_trk,
+    input wire [$clog2(N_REQ)-1:0] alloc_src,
+    input wire recall_valid,
+    input wire [$clog2(N_TRK)-1:0] recall_trk,
+    input wire [$clog2(N_REQ)-1:0] recall_src,
 
     // AXI4 master
     output wire m_axi_awvalid,
@@ -358,8 +367,22 @@ module gha_axi #(
   assign rd_done_trk   = rd_done_trk_reg;
   assign rd_done_err   = rd_done_err_reg;
 
+  // Requester of each tracker. A victim recall is noted with requester 0 and a
+  // walk recall with the exiting requester.
+  reg [REQ_W-1:0] requester_reg[0:N_TRK-1];
+
+  always @(posedge clk) begin
+    if (alloc_valid) begin
+      requester_reg[alloc_trk] <= alloc_src;
+    end
+    if (recall_valid) begin
+      requester_reg[recall_trk] <= recall_src;
+    end
+  end
+
   // read error log, line from a second copy of the AR line table
   reg  err_valid_reg;
+  reg  [REQ_W-1:0] err_src_reg;
   wire err_lookup = r_pop && r_err;
 
   gha_ram_1r1w #(
@@ -383,9 +406,15 @@ module gha_axi #(
     end
   end
 
+  always @(posedge clk) begin
+    if (err_lookup) begin
+      err_src_reg <= requester_reg[r_trk];
+    end
+  end
+
   assign err_valid = err_valid_reg;
   assign err_class = `GHA_ERRC_AXI_READ;
-  assign err_src   = {REQ_W{1'b0}};
+  assign err_src   = err_src_reg;
 
   // AW channel
 
@@ -548,6 +577,7 @@ module gha_axi #(
   reg [TRK_W-1:0] wr_done_trk_reg;
   reg wr_done_err_reg;
   reg err_wr_valid_reg;
+  reg [REQ_W-1:0] err_wr_src_reg;
 
   wire b_fire = m_axi_bvalid && bready_reg;
   wire b_err = m_axi_bresp[1];
@@ -569,6 +599,9 @@ module gha_axi #(
     if (b_fire) begin
       wr_done_trk_reg <= m_axi_bid[TRK_W-1:0];
       wr_done_err_reg <= b_err;
+    end
+    if (err_wr_lookup) begin
+      err_wr_src_reg <= requester_reg[m_axi_bid[TRK_W-1:0]];
     end
   end
 
@@ -592,7 +625,7 @@ module gha_axi #(
   assign wr_done_err = wr_done_err_reg;
   assign err_wr_valid = err_wr_valid_reg;
   assign err_wr_class = `GHA_ERRC_AXI_WRITE;
-  assign err_wr_src = {REQ_W{1'b0}};
+  assign err_wr_src = err_wr_src_reg;
 
 
   // verilator lint_off UNUSEDSIGNAL
