@@ -478,17 +478,14 @@ module gha_regs #(
   reg [WAY_W-1:0] pick_way_reg;
   reg [ECC_W-1:0] pick_syndrome_reg;
   reg [ERR_CNT_W-1:0] pick_count_reg;
-  reg [3:0] pick_sources_reg;
 
   always @(posedge clk) begin
     if (!rst_n) begin
       pick_valid_reg   <= 1'b0;
       pick_count_reg   <= {ERR_CNT_W{1'b0}};
-      pick_sources_reg <= 4'd0;
     end else begin
       pick_valid_reg   <= pick_valid;
       pick_count_reg   <= pick_count;
-      pick_sources_reg <= pick_sources;
     end
   end
 
@@ -552,12 +549,14 @@ module gha_regs #(
     end
   end
 
-  // interrupts
+  // Interrupts. The error bits are set from the pick rather than from its register, a cycle
+  // ahead of the log capture, because the data buffer reports its errors a cycle after the
+  // other units and irq must still rise within 4 cycles of the event.
   reg [INT_W-1:0] int_set;
 
   always @* begin
     int_set = {INT_W{1'b0}};
-    int_set[3:0] = pick_sources_reg;
+    int_set[3:0] = pick_sources;
     int_set[INT_TRIGGER] = dbg_int_trigger;
     int_set[INT_CHECKER_FAIL] = dbg_int_fail;
     int_set[INT_TRACE_DONE] = dbg_int_done;
