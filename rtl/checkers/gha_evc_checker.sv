@@ -7,6 +7,8 @@ module gha_evc_checker #(
 ) (
     input logic clk,
     input logic rst_n,
+    input logic [`GHA_EVT_NUM-1:0] events,
+    input logic [16*`GHA_EVT_W-1:0] evc_sel,
     input logic evc_freeze,
     input logic evc_clear,
     input logic [16*48-1:0] evc_values,
@@ -21,7 +23,11 @@ module gha_evc_checker #(
     input logic [TRK_W+1:0] hwm_egr_queue
 );
 
-  // Every shown value must be a whole count, so it moves by at most one a cycle, carry included.
+  // Every shown value must be a whole count, so it moves by at most one a cycle, carry included. The
+  // event of a cycle shows in the next one, so a frozen cycle leaves the next value unchanged and a
+  // running counter adds exactly the event it selects.
+  wire [(1<<`GHA_EVT_W)-1:0] events_padded = {{((1 << `GHA_EVT_W) - `GHA_EVT_NUM) {1'b0}}, events};
+
   // We name the slices in place rather than through a wire of the generate block, because every
   // iteration would share one $past and $stable of such a wire under Verilator.
   for (genvar n = 0; n < 16; n++) begin : g_counter
@@ -33,7 +39,11 @@ module gha_evc_checker #(
             evc_values[n*48+:48] == $past(evc_values[n*48+:48]) + 48'd1);
     a_frozen_holds :
     assert property (@(posedge clk) disable iff (!rst_n)
-        evc_freeze && !evc_clear ##1 !evc_clear |=> $stable(evc_values[n*48+:48]));
+        evc_freeze && !evc_clear |=> $stable(evc_values[n*48+:48]));
+    a_counts_event :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        rst_n && !evc_freeze && !evc_clear |=> evc_values[n*48+:48] ==
+            $past(evc_values[n*48+:48]) + {47'd0, $past(events_padded[evc_sel[n*`GHA_EVT_W+:`GHA_EVT_W]])});
   end
 
   // marks cover the level and only fall on a clear
@@ -76,6 +86,8 @@ bind gha_evc gha_evc_checker #(
 ) u_checker (
     .clk(clk),
     .rst_n(rst_n),
+    .events(events),
+    .evc_sel(evc_sel),
     .evc_freeze(evc_freeze),
     .evc_clear(evc_clear),
     .evc_values(evc_values),

@@ -1,11 +1,11 @@
 // Event counters and queue high-water marks
 //
-// Sixteen 48-bit counters each add the event chosen by their select. The events are registered
-// and the select is registered again before the count, so the counter adds only a bit that comes
-// from a flop. Each counter is split into a low and a high half with the carry between them held
-// for one cycle, and the low half is shown through a copy delayed by that same cycle, so that the
-// value on evc_values is always a true count (the count one cycle earlier) and never a wrapped low
-// half with a stale high half.
+// Sixteen 48-bit counters each add the event chosen by their select. The chosen event is
+// registered, so the counter adds only a bit that comes from a flop, and the shown value adds that
+// registered bit back in, so a read sees every event up to the cycle before it. Each counter is
+// split into a low and a high half with the carry between them held for one cycle. We keep each
+// half's successor in flops beside it, so the shown value is a choice between registers and never
+// a wrapped low half with a stale high half.
 `include "gha_defs.vh"
 
 module gha_evc #(
@@ -44,17 +44,8 @@ module gha_evc #(
   localparam RD_CNT_W = $clog2(N_RD + 1);
   localparam EVT_SPACE = 1 << `GHA_EVT_W;
 
-  // event register, select values past the last event count nothing
-  reg [`GHA_EVT_NUM-1:0] events_reg;
-  wire [EVT_SPACE-1:0] events_padded = {{(EVT_SPACE - `GHA_EVT_NUM) {1'b0}}, events_reg};
-
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      events_reg <= {`GHA_EVT_NUM{1'b0}};
-    end else begin
-      events_reg <= events;
-    end
-  end
+  // select values past the last event count nothing
+  wire [EVT_SPACE-1:0] events_padded = {{(EVT_SPACE - `GHA_EVT_NUM) {1'b0}}, events};
 
   genvar n;
   generate
@@ -62,34 +53,51 @@ module gha_evc #(
       wire [`GHA_EVT_W-1:0] select = evc_sel[n*`GHA_EVT_W+:`GHA_EVT_W];
       reg hit_reg;
       reg [LOW_W-1:0] low_reg;
-      reg [LOW_W-1:0] low_shown_reg;
+      reg [LOW_W-1:0] low_next_reg;
+      reg low_full_reg;
       reg carry_reg;
       reg [HIGH_W-1:0] high_reg;
-      wire count = hit_reg && !evc_freeze;
+      reg [HIGH_W-1:0] high_next_reg;
 
-      // A clear also drops the event already selected, so nothing seen before the clear
-      // lands after it.
+      // The freeze and the clear gate the event of their own cycle, so a write that completes in
+      // cycle c acts on the events from cycle c + 1 on.
       always @(posedge clk) begin
         if (!rst_n || evc_clear) begin
           hit_reg <= 1'b0;
+        end else begin
+          hit_reg <= events_padded[select] && !evc_freeze;
+        end
+      end
+
+      always @(posedge clk) begin
+        if (!rst_n || evc_clear) begin
           low_reg <= {LOW_W{1'b0}};
-          low_shown_reg <= {LOW_W{1'b0}};
+          low_next_reg <= {{(LOW_W - 1) {1'b0}}, 1'b1};
+          low_full_reg <= 1'b0;
           carry_reg <= 1'b0;
           high_reg <= {HIGH_W{1'b0}};
+          high_next_reg <= {{(HIGH_W - 1) {1'b0}}, 1'b1};
         end else begin
-          hit_reg <= events_padded[select];
-          if (count) begin
-            low_reg <= low_reg + 1'b1;
+          if (hit_reg) begin
+            low_reg <= low_next_reg;
+            low_next_reg <= low_next_reg + 1'b1;
+            low_full_reg <= &low_next_reg;
           end
-          carry_reg <= count && (&low_reg);
-          low_shown_reg <= low_reg;
+          carry_reg <= hit_reg && low_full_reg;
           if (carry_reg) begin
-            high_reg <= high_reg + 1'b1;
+            high_reg <= high_next_reg;
+            high_next_reg <= high_next_reg + 1'b1;
           end
         end
       end
 
-      assign evc_values[n*COUNT_W+:COUNT_W] = {high_reg, low_shown_reg};
+      // A pending carry and a hit on a full low half never coincide, because the carry leaves the
+      // low half at zero.
+      wire high_step = carry_reg || (hit_reg && low_full_reg);
+      wire [HIGH_W-1:0] high_shown = high_step ? high_next_reg : high_reg;
+      wire [LOW_W-1:0] low_shown = hit_reg ? low_next_reg : low_reg;
+
+      assign evc_values[n*COUNT_W+:COUNT_W] = {high_shown, low_shown};
     end
   endgenerate
 

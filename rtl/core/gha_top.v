@@ -531,6 +531,23 @@ module gha_top #(
   assign events[`GHA_EVT_BANK_BLOCK] = evt_bank_block;
   assign events[`GHA_EVT_TRK_FULL] = ~|trk_can_alloc;
 
+  // The counters register the event they select, which adds it in its own cycle only when it
+  // comes from a flop. These five come from decision logic, so we register them here, and they
+  // are counted a cycle late.
+  localparam [`GHA_EVT_NUM-1:0] LATE_EVENTS = (1 << `GHA_EVT_RECALL) | (1 << `GHA_EVT_CHAIN_APPEND) |
+      (1 << `GHA_EVT_HANDOFF) | (1 << `GHA_EVT_ERROR) | (1 << `GHA_EVT_TRK_FULL);
+  reg [`GHA_EVT_NUM-1:0] late_events_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      late_events_reg <= {`GHA_EVT_NUM{1'b0}};
+    end else begin
+      late_events_reg <= events & LATE_EVENTS;
+    end
+  end
+
+  wire [`GHA_EVT_NUM-1:0] evc_events = (events & ~LATE_EVENTS) | late_events_reg;
+
   // queue levels for the high-water marks; the snoop flit count saturates
   assign snp_queue_depth = (snp_flits_waiting > {{(SNP_FLITS_W - TRK_W - 1) {1'b0}}, {(TRK_W + 1) {1'b1}}}) ?
       {(TRK_W + 1) {1'b1}} : snp_flits_waiting[TRK_W:0];
@@ -1350,7 +1367,7 @@ module gha_top #(
   ) u_evc (
       .clk(clk),
       .rst_n(rst_n),
-      .events(events),
+      .events(evc_events),
       .evc_sel(evc_sel),
       .evc_freeze(evc_freeze),
       .evc_clear(evc_clear),

@@ -984,6 +984,38 @@ module tb_regs;
     end
   endtask
 
+  // Exact timing on CYCLE. A write completes in the cycle after its access phase begins, acts from
+  // the cycle after that, and a read shows the count of the cycles before its access phase.
+  task automatic test_counter_timing();
+    logic [31:0] value;
+    int clear_at;
+    int freeze_at;
+    int unfreeze_at;
+    int frozen;
+
+    write_rw(evc_sel_offset(0), 32'(`GHA_EVT_CYCLE));
+    write_rw(EVC_CTRL, 32'h2);
+    clear_at = access_cycle + 1;
+    repeat ($urandom_range(6)) @(posedge clk);
+    apb_read(evc_lo_offset(0), value);
+    check_value(value, access_cycle - clear_at - 1, "CYCLE read after a clear");
+
+    write_rw(EVC_CTRL, 32'h1);
+    freeze_at = access_cycle + 1;
+    frozen = freeze_at - clear_at;
+    repeat ($urandom_range(6)) @(posedge clk);
+    apb_read(evc_lo_offset(0), value);
+    check_value(value, frozen, "CYCLE read while frozen");
+
+    write_rw(EVC_CTRL, 32'h0);
+    unfreeze_at = access_cycle + 1;
+    apb_read(evc_lo_offset(0), value);
+    check_value(value, frozen + access_cycle - unfreeze_at - 1, "CYCLE read right after an unfreeze");
+    repeat ($urandom_range(6)) @(posedge clk);
+    apb_read(evc_lo_offset(0), value);
+    check_value(value, frozen + access_cycle - unfreeze_at - 1, "CYCLE read after an unfreeze");
+  endtask
+
 `ifdef TB_LONG_CARRY
   // Counts CYCLE across the full 24-bit low half, about 17 million cycles.
   task automatic test_long_carry();
@@ -1025,6 +1057,7 @@ module tb_regs;
     test_online();
     test_high_water();
     test_counters();
+    test_counter_timing();
 `ifdef TB_LONG_CARRY
     test_long_carry();
 `endif
