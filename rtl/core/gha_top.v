@@ -204,6 +204,7 @@ module gha_top #(
   wire [`GHA_SF_BANKS-1:0] pipe_set_valid;
   wire [`GHA_SF_BANKS*SET_W-1:0] pipe_set;
   wire [N_REQ-1:0] trk_can_alloc;
+  wire trk_shared_full;
 
   // internal op sources
   wire hf_valid;
@@ -527,15 +528,16 @@ module gha_top #(
   assign events[`GHA_EVT_ECC_CORRECTED] = ecc_corr_valid;
   assign events[`GHA_EVT_ECC_UNCORRECTABLE] = ecc_uncorr_valid;
   assign events[`GHA_EVT_ERROR] = ingress_err_valid || trk_err_valid || dec_err_valid ||
-      snp_err_valid || dbuf_err_valid || axi_err_valid || axi_wr_err_valid;
+      snp_err_valid || dbuf_err_valid || axi_err_valid || axi_wr_err_valid || ecc_corr_valid ||
+      ecc_uncorr_valid;
   assign events[`GHA_EVT_BANK_BLOCK] = evt_bank_block;
-  assign events[`GHA_EVT_TRK_FULL] = ~|trk_can_alloc;
+  assign events[`GHA_EVT_TRK_FULL] = trk_shared_full;
 
   // The counters register the event they select, which adds it in its own cycle only when it
-  // comes from a flop. These five come from decision logic, so we register them here, and they
+  // comes from a flop. These four come from decision logic, so we register them here, and they
   // are counted a cycle late.
   localparam [`GHA_EVT_NUM-1:0] LATE_EVENTS = (1 << `GHA_EVT_RECALL) | (1 << `GHA_EVT_CHAIN_APPEND) |
-      (1 << `GHA_EVT_HANDOFF) | (1 << `GHA_EVT_ERROR) | (1 << `GHA_EVT_TRK_FULL);
+      (1 << `GHA_EVT_HANDOFF) | (1 << `GHA_EVT_ERROR);
   reg [`GHA_EVT_NUM-1:0] late_events_reg;
 
   always @(posedge clk) begin
@@ -752,6 +754,7 @@ module gha_top #(
       .s4_busy_ways(s4_busy_ways),
       .s4_reserved_ways(s4_reserved_ways),
       .trk_can_alloc(trk_can_alloc),
+      .trk_shared_full(trk_shared_full),
       .s5_a_kind_recall(s5_a_kind_recall),
       .s5_a_opcode(s5_a_opcode),
       .s5_a_src(s5_a_src),

@@ -37,6 +37,7 @@ module gha_trk #(
     input wire [`GHA_QOS_W-1:0] s2_qos,
     output wire [$clog2(N_TRK)-1:0] s2_alloc_trk,
     output wire [N_REQ-1:0] trk_can_alloc,
+    output wire trk_shared_full,
 
     // S3
     output wire s3_chained,
@@ -242,6 +243,7 @@ module gha_trk #(
       .free_trk(free_trk),
       .busy(busy),
       .trk_can_alloc(trk_can_alloc),
+      .shared_full(trk_shared_full),
       .occupancy(occupancy)
   );
 

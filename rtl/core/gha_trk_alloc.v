@@ -21,6 +21,7 @@ module gha_trk_alloc #(
 
     output wire [N_TRK-1:0] busy,
     output wire [N_REQ-1:0] trk_can_alloc,
+    output wire shared_full,
     output wire [$clog2(N_TRK):0] occupancy
 );
 
@@ -141,6 +142,7 @@ module gha_trk_alloc #(
   assign rc_avail = rc_pick_valid_reg;
   assign rc_trk = rc_pick_index;
   assign busy = busy_reg;
+  assign shared_full = (sh_free_reg == {CNT_W{1'b0}});
   assign occupancy = occ_reg;
 
   // An op issued now is at S2 next cycle and takes the shared pick made in
