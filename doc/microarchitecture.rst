@@ -121,7 +121,7 @@ The data buffer has one line slot a tracker, so inbound data always has a place 
 Debug unit
 ----------
 
-The debug unit watches the block and never drives it. Its only outputs are the read data of its own registers and three interrupt pulses into ``gha_regs``, and every net it watches gains one tap flop as its only new load, so arming it cannot change the timing or the logic of a functional path. ``gha_regs`` stays the one APB slave. In the first cycle of an access to the upper half of the window it raises ``dbg_reg_read`` with the word address, and the debug unit answers with read data and a mapped flag in the same cycle, in time for the registered read multiplexer. A write arrives as ``dbg_reg_write`` in the cycle the access completes, like every other write.
+The debug unit watches the block and never drives it. It is split into ``gha_dbg_core``, which holds the probe network, the comparators, the trigger engine and the trace buffer, and ``gha_dbg_regs``, which holds the settings and reads the status back. Its only outputs are the read data of its own registers and three interrupt pulses into ``gha_regs``, and every net it watches gains one tap flop as its only new load, so arming it cannot change the timing or the logic of a functional path. ``gha_regs`` stays the one APB slave. In the first cycle of an access to the upper half of the window it raises ``dbg_reg_read`` with the word address, and the debug unit answers with read data and a mapped flag in the same cycle, in time for the registered read multiplexer. A write arrives as ``dbg_reg_write`` in the cycle the access completes, like every other write.
 
 A sample moves through a fixed pipeline, so every result has a fixed cycle.
 

@@ -34,6 +34,7 @@ rtl/core/gha_dbg_probe.v
 rtl/core/gha_dbg_trigger.v
 rtl/core/gha_dbg_trace.v
 rtl/core/gha_dbg_regs.v
+rtl/core/gha_dbg_core.v
 rtl/core/gha_dbg.v
 rtl/core/gha_regs.v
 rtl/core/gha_top.v

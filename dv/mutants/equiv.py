@@ -30,8 +30,7 @@ BUILDS = {"large": "rtl/gha_large_params.f", "small": "rtl/gha_small_params.f"}
 # so the stand-in hides no difference.
 SEQUENTIAL = {
     "M42": {"top": "gha_dbg_trace", "files": "rtl/core/gha_dbg_trace.v", "rams": ["u_top.u_ram"]},
-    "M43": {"top": "equiv_dbg_observed", "top_file": "dv/mutants/equiv/dbg_observed.v",
-            "files": "rtl/core/gha_dbg_*.v", "rams": ["u_top.u_trace.u_ram"]},
+    "M43": {"top": "gha_dbg_core", "files": "rtl/core/gha_dbg_*.v", "rams": ["u_top.u_trace.u_ram"]},
 }
 RAM_STAND_IN = """module gha_ram_sp #(
     parameter DEPTH = 1024,

@@ -1,7 +1,8 @@
 // Debug unit: probe lanes, comparators, trigger engine and trace buffer
 //
 // The unit only observes. Its outputs are the read data of its own registers and three interrupt
-// pulses, and every observed net feeds exactly one tap flop in the probe network.
+// pulses, and every observed net feeds exactly one tap flop in the probe network. The core does the
+// work and the register block holds its settings and reads its status.
 `include "gha_defs.vh"
 
 module gha_dbg #(
@@ -147,7 +148,6 @@ module gha_dbg #(
 );
 
   localparam LANES = `GHA_DBG_LANES;
-  localparam LANE_W = `GHA_DBG_LANE_W;
   localparam CMPS = `GHA_DBG_CMPS;
   localparam LINE_W = `GHA_LINE_W;
   localparam OPC_W = `GHA_REQ_OP_W;
@@ -196,25 +196,17 @@ module gha_dbg #(
   wire [PTR_W-1:0] trace_rd_ptr;
   wire [`GHA_DBG_TRACE_W-1:0] trace_window;
 
-  // sample path
-  wire [LANES*LANE_W-1:0] lanes;
-  wire [1:0] lane_events;
-  wire [CMPS-1:0] sample_match;
-  wire [1:0] sample_events;
-  wire [1:0] sample_hits;
-  wire [STATE_W-1:0] sample_state;
-  wire sample_trigger;
-
-  // probe network
-  gha_dbg_probe #(
+  // probe, trigger and trace
+  gha_dbg_core #(
       .N_REQ(N_REQ),
       .N_TRK(N_TRK),
       .SF_WAYS(SF_WAYS)
-  ) u_probe (
+  ) u_core (
       .clk(clk),
       .rst_n(rst_n),
-      .lane_sel(lane_sel),
-      .evt_sel(evt_sel),
+      .int_trigger(int_trigger),
+      .int_fail(int_fail),
+      .int_done(int_done),
       .s_req_valid(s_req_valid),
       .s_req_opcode(s_req_opcode),
       .s_req_src(s_req_src),
@@ -316,16 +308,8 @@ module gha_dbg #(
       .sj_valid(sj_valid),
       .ar_valid(ar_valid),
       .events(events),
-      .lanes(lanes),
-      .lane_events(lane_events)
-  );
-
-  // comparators and trigger engine
-  gha_dbg_trigger u_trigger (
-      .clk(clk),
-      .rst_n(rst_n),
-      .lanes(lanes),
-      .lane_events(lane_events),
+      .lane_sel(lane_sel),
+      .evt_sel(evt_sel),
       .cmp_line(cmp_line),
       .cmp_line_mask(cmp_line_mask),
       .cmp_opcode(cmp_opcode),
@@ -340,29 +324,6 @@ module gha_dbg #(
       .cnt_compare(cnt_compare),
       .clear_triggered(clear_triggered),
       .clear_failed(clear_failed),
-      .sample_match(sample_match),
-      .sample_events(sample_events),
-      .sample_hits(sample_hits),
-      .sample_state(sample_state),
-      .sample_trigger(sample_trigger),
-      .state(trig_state),
-      .cnt_value(cnt_value),
-      .triggered(trig_triggered),
-      .failed(trig_failed),
-      .int_trigger(int_trigger),
-      .int_fail(int_fail)
-  );
-
-  // trace buffer
-  gha_dbg_trace u_trace (
-      .clk(clk),
-      .rst_n(rst_n),
-      .lanes(lanes),
-      .sample_match(sample_match),
-      .sample_events(sample_events),
-      .sample_hits(sample_hits),
-      .sample_state(sample_state),
-      .sample_trigger(sample_trigger),
       .mode_circular(mode_circular),
       .trace_lane(trace_lane),
       .qual(qual),
@@ -372,14 +333,17 @@ module gha_dbg #(
       .rd_ptr_write(rd_ptr_write),
       .rd_ptr_data(rd_ptr_data),
       .rd_advance(rd_advance),
-      .running(trace_running),
-      .done(trace_done),
-      .triggered(trace_triggered),
-      .wrapped(trace_wrapped),
-      .wr_ptr(trace_wr_ptr),
-      .rd_ptr(trace_rd_ptr),
-      .window(trace_window),
-      .int_done(int_done)
+      .trig_state(trig_state),
+      .trig_triggered(trig_triggered),
+      .trig_failed(trig_failed),
+      .cnt_value(cnt_value),
+      .trace_running(trace_running),
+      .trace_done(trace_done),
+      .trace_triggered(trace_triggered),
+      .trace_wrapped(trace_wrapped),
+      .trace_wr_ptr(trace_wr_ptr),
+      .trace_rd_ptr(trace_rd_ptr),
+      .trace_window(trace_window)
   );
 
   // registers

@@ -1,7 +1,12 @@
-// The debug unit without its register block, whose settings become inputs and status outputs
+// Debug unit core: probe lanes, comparators, trigger engine and trace buffer
+//
+// The probe network turns the watched ports and pipeline signals into four lanes a cycle. The
+// comparators and the trigger engine look for a pattern in them, and the trace buffer stores them.
+// Every setting comes in from the register block and every status goes back to it, so the core
+// holds no register decode.
 `include "gha_defs.vh"
 
-module equiv_dbg_observed #(
+module gha_dbg_core #(
     parameter N_REQ   = 16,
     parameter N_TRK   = 128,
     parameter SF_WAYS = 16
@@ -177,12 +182,7 @@ module equiv_dbg_observed #(
   localparam LANES = `GHA_DBG_LANES;
   localparam LANE_W = `GHA_DBG_LANE_W;
   localparam CMPS = `GHA_DBG_CMPS;
-  localparam LINE_W = `GHA_LINE_W;
-  localparam OPC_W = `GHA_REQ_OP_W;
-  localparam NODE_W = `GHA_NODE_W;
   localparam STATE_W = `GHA_DBG_STATE_W;
-  localparam CNT_W = `GHA_DBG_CNT_W;
-  localparam PTR_W = `GHA_DBG_TRACE_PTR_W;
 
   // sample path
   wire [LANES*LANE_W-1:0] lanes;
