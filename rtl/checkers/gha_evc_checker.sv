@@ -27,10 +27,13 @@ module gha_evc_checker #(
   // event of a cycle shows in the next one, so a frozen cycle leaves the next value unchanged and a
   // running counter adds exactly the event it selects.
   wire [(1<<`GHA_EVT_W)-1:0] events_padded = {{((1 << `GHA_EVT_W) - `GHA_EVT_NUM) {1'b0}}, events};
+  logic [15:0] selected;
 
   // We name the slices in place rather than through a wire of the generate block, because every
   // iteration would share one $past and $stable of such a wire under Verilator.
   for (genvar n = 0; n < 16; n++) begin : g_counter
+    assign selected[n] = events_padded[evc_sel[n*`GHA_EVT_W+:`GHA_EVT_W]];
+
     a_zero_after_clear :
     assert property (@(posedge clk) disable iff (!rst_n) evc_clear |=> evc_values[n*48+:48] == 48'd0);
     a_steps_by_one :
@@ -43,7 +46,7 @@ module gha_evc_checker #(
     a_counts_event :
     assert property (@(posedge clk) disable iff (!rst_n)
         rst_n && !evc_freeze && !evc_clear |=> evc_values[n*48+:48] ==
-            $past(evc_values[n*48+:48]) + {47'd0, $past(events_padded[evc_sel[n*`GHA_EVT_W+:`GHA_EVT_W]])});
+            $past(evc_values[n*48+:48]) + {47'd0, $past(selected[n])});
   end
 
   // marks cover the level and only fall on a clear

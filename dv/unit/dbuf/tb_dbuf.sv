@@ -46,6 +46,11 @@ module tb_dbuf;
     logic beat;
   } read_t;
 
+  typedef struct {
+    int slot;
+    bit partial;
+  } alloc_t;
+
   typedef enum int {
     SLOT_IDLE,
     SLOT_MESH,
@@ -187,6 +192,7 @@ module tb_dbuf;
   read_t b_queue[$];
   int expected_src[$];
   int clear_queue[$];
+  alloc_t alloc_queue[$];
 
   int passed;
   int failed;
@@ -328,6 +334,22 @@ module tb_dbuf;
         r_wr_poison <= r_queue[0].poison;
       end else if (r_wr_valid && r_wr_ready) begin
         r_wr_valid <= 1'b0;
+      end
+    end
+  end
+
+  // Allocations reach the buffer one a cycle, ahead of any data of their slot.
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      alloc_valid <= 1'b0;
+    end else begin
+      alloc_valid <= 1'b0;
+      if (alloc_queue.size() > 0) begin
+        alloc_t next;
+        next = alloc_queue.pop_front();
+        alloc_valid <= 1'b1;
+        alloc_trk <= TRK_W'(next.slot);
+        alloc_partial <= next.partial;
       end
     end
   end
@@ -512,11 +534,8 @@ module tb_dbuf;
     end
     expect_wrdata[slot]  <= with_wr;
     expect_snpdata[slot] <= with_snp;
-    alloc_valid <= 1'b1;
-    alloc_trk <= TRK_W'(slot);
-    alloc_partial <= is_partial;
+    alloc_queue.push_back('{slot: slot, partial: is_partial});
     @(posedge clk);
-    alloc_valid <= 1'b0;
   endtask
 
   function automatic flit_t message_beat(input int slot, input bit snoop, input int beat,
