@@ -69,13 +69,15 @@ module gha_dbg_checker (
   a_disarmed_no_action :
   assert property (@(posedge clk) disable iff (!rst_n) !armed |-> !sample_trigger);
 
-  // counters only count up by one, saturate, or clear
+  // Counters only count up by one, saturate, or clear. The $past takes the port slice rather than
+  // the loop's wire, because Verilator gives every iteration one $past of such a wire.
   for (genvar c = 0; c < 2; c++) begin : g_counter
     wire [CNT_W-1:0] value = cnt_value[c*CNT_W+:CNT_W];
 
     a_counter_steps :
     assert property (@(posedge clk) disable iff (!rst_n)
-        ##1 value == '0 || value == $past(value) || value == $past(value) + 1'b1);
+        ##1 value == '0 || value == $past(cnt_value[c*CNT_W+:CNT_W]) ||
+            value == $past(cnt_value[c*CNT_W+:CNT_W]) + 1'b1);
     a_counter_saturates :
     assert property (@(posedge clk) disable iff (!rst_n)
         &value |=> &value || value == '0);
