@@ -74,23 +74,61 @@ module gha_tb_axi_mem #(
   beat_t wbeats[$];
   logic [`GHA_BE_W-1:0] wstrobes[$];
   bit wlasts[$];
-  // lines with a memory access in flight
-  int line_busy[line_t];
   int read_current;
 
-  function automatic void line_take(line_t line, string what);
-    if (line_busy.exists(line)) begin
-      tb_error($sformatf("AXI %s of line %h while another access of that line is in flight", what, line));
-      line_busy[line]++;
-    end else begin
-      line_busy[line] = 1;
-    end
+  // Memory accesses of each line. A read is in flight from its AR handshake to
+  // its last R beat, a write from the first of its AW or W handshakes to its B
+  // handshake, and a line may have one access in flight. A second access whose
+  // handshake falls in the cycle of the first one's last handshake still counts
+  // as an overlap, because the home drove it before it could see that answer.
+  typedef struct {
+    bit write;
+    logic [`GHA_HTID_W-1:0] id;
+    longint start;
+    longint finish;
+  } access_t;
+  typedef access_t access_list_t[$];
+  access_list_t line_open[line_t];
+  access_t line_last[line_t];
+
+  // A W burst can come before its AW, so its line is known only at the AW.
+  // The cycles of such early first beats wait here in burst order.
+  longint w_early[$];
+  longint aw_count;
+  longint w_beat_count;
+  logic [`GHA_ADDR_W-1:0] b_addr;
+
+  function automatic string access_name(access_t access);
+    return $sformatf("%s ID %0d", access.write ? "write" : "read", access.id);
   endfunction
 
-  function automatic void line_give(line_t line);
-    if (!line_busy.exists(line)) return;
-    line_busy[line]--;
-    if (line_busy[line] == 0) line_busy.delete(line);
+  function automatic void overlap_error(line_t line, access_t access, access_t other);
+    tb_error($sformatf("AXI %s of line %h starts in cycle %0d while %s of that line is in flight (cycle %0d to %s)",
+                       access_name(access), line, access.start, access_name(other), other.start,
+                       other.finish < 0 ? "now" : $sformatf("%0d", other.finish)));
+  endfunction
+
+  function automatic void access_begin(line_t line, bit write, logic [`GHA_HTID_W-1:0] id, longint start);
+    access_t access;
+    access = '{write: write, id: id, start: start, finish: -1};
+    if (line_open.exists(line)) begin
+      for (int i = 0; i < line_open[line].size(); i++) overlap_error(line, access, line_open[line][i]);
+    end
+    if (line_last.exists(line) && line_last[line].finish >= start) overlap_error(line, access, line_last[line]);
+    line_open[line].push_back(access);
+  endfunction
+
+  function automatic void access_end(line_t line, bit write, logic [`GHA_HTID_W-1:0] id);
+    if (!line_open.exists(line)) return;
+    for (int i = 0; i < line_open[line].size(); i++) begin
+      if (line_open[line][i].write == write && line_open[line][i].id == id) begin
+        line_last[line] = line_open[line][i];
+        line_last[line].finish = cycle;
+        line_open[line].delete(i);
+        if (line_open[line].size() == 0) line_open.delete(line);
+        return;
+      end
+    end
   endfunction
 
   function automatic void check_burst(string channel, logic [`GHA_ADDR_W-1:0] addr, logic [7:0] len,
@@ -147,7 +185,11 @@ module gha_tb_axi_mem #(
     wbeats.delete();
     wstrobes.delete();
     wlasts.delete();
-    line_busy.delete();
+    line_open.delete();
+    line_last.delete();
+    w_early.delete();
+    aw_count = 0;
+    w_beat_count = 0;
     mem_reads_open.delete();
     mem_writes_open.delete();
     read_current = -1;
@@ -178,7 +220,7 @@ module gha_tb_axi_mem #(
         job.ready = cycle + read_latency + rand_range(0, latency_jitter);
         job.beat = 0;
         reads.push_back(job);
-        line_take(job.addr[`GHA_ADDR_W-1:`GHA_OFFSET_W], "read");
+        access_begin(job.addr[`GHA_ADDR_W-1:`GHA_OFFSET_W], 1'b0, m_axi_arid, cycle);
         axi_reads[job.addr[`GHA_ADDR_W-1:`GHA_OFFSET_W]]++;
         port_check.on_ar(m_axi_arid, cycle);
         ar_log.push_back('{when: cycle, id: m_axi_arid, line: job.addr[`GHA_ADDR_W-1:`GHA_OFFSET_W]});
@@ -204,7 +246,7 @@ module gha_tb_axi_mem #(
           end
           mem_reads_open[id]--;
           if (mem_reads_open[id] <= 0) mem_reads_open.delete(id);
-          line_give(reads[read_current].addr[`GHA_ADDR_W-1:`GHA_OFFSET_W]);
+          access_end(reads[read_current].addr[`GHA_ADDR_W-1:`GHA_OFFSET_W], 1'b0, reads[read_current].id);
           reads.delete(read_current);
           read_current = -1;
           reads_in_flight--;
@@ -240,12 +282,16 @@ module gha_tb_axi_mem #(
         job.beat = 0;
         job.ready = 0;
         writes_addr.push_back(job);
-        line_take(job.addr[`GHA_ADDR_W-1:`GHA_OFFSET_W], "write");
+        access_begin(job.addr[`GHA_ADDR_W-1:`GHA_OFFSET_W], 1'b1, m_axi_awid,
+                     w_early.size() > 0 ? w_early.pop_front() : cycle);
+        aw_count++;
         axi_writes[job.addr[`GHA_ADDR_W-1:`GHA_OFFSET_W]]++;
         if (mem_writes_open.exists(int'(m_axi_awid))) mem_writes_open[int'(m_axi_awid)]++;
         else mem_writes_open[int'(m_axi_awid)] = 1;
       end
       if (m_axi_wvalid && m_axi_wready) begin
+        if (w_beat_count % 2 == 0 && w_beat_count / 2 >= aw_count) w_early.push_back(cycle);
+        w_beat_count++;
         wbeats.push_back(m_axi_wdata);
         wstrobes.push_back(m_axi_wstrb);
         wlasts.push_back(m_axi_wlast);
@@ -274,7 +320,10 @@ module gha_tb_axi_mem #(
       end
 
       // write response
-      if (m_axi_bvalid && m_axi_bready) m_axi_bvalid <= 1'b0;
+      if (m_axi_bvalid && m_axi_bready) begin
+        access_end(b_addr[`GHA_ADDR_W-1:`GHA_OFFSET_W], 1'b1, m_axi_bid);
+        m_axi_bvalid <= 1'b0;
+      end
       axi_outstanding = reads.size() + writes_addr.size() + writes_done.size() + wbeats.size()
                         + (m_axi_bvalid && !m_axi_bready);
       if (!m_axi_bvalid || m_axi_bready) begin
@@ -299,7 +348,7 @@ module gha_tb_axi_mem #(
           end
           mem_writes_open[int'(writes_done[pick].id)]--;
           if (mem_writes_open[int'(writes_done[pick].id)] <= 0) mem_writes_open.delete(int'(writes_done[pick].id));
-          line_give(line);
+          b_addr = writes_done[pick].addr;
           writes_done.delete(pick);
         end
       end
