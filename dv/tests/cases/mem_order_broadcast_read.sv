@@ -1,0 +1,89 @@
+// A read behind an uncorrectable entry writes the dirty line and then reads
+`include "gha_defs.vh"
+
+// it while its requester still owes CompAck. With a slow B, same-line
+// requests of other requesters queue behind it and must not touch memory
+// before that B.
+module gha_tb_test;
+  import gha_tb_pkg::*;
+
+  localparam int B_LATENCY = 600;
+
+  line_t aw_line[int];
+  longint b_cycle[line_t];
+  longint first_ar[line_t];
+
+  always @(posedge gha_tb.clk) begin
+    if (gha_tb.rst_n) begin
+      if (gha_tb.m_axi_awvalid && gha_tb.m_axi_awready) begin
+        aw_line[int'(gha_tb.m_axi_awid)] = gha_tb.m_axi_awaddr[`GHA_ADDR_W-1:`GHA_OFFSET_W];
+      end
+      if (gha_tb.m_axi_bvalid && gha_tb.m_axi_bready && aw_line.exists(int'(gha_tb.m_axi_bid))) begin
+        if (!b_cycle.exists(aw_line[int'(gha_tb.m_axi_bid)])) b_cycle[aw_line[int'(gha_tb.m_axi_bid)]] = cycle;
+      end
+      if (gha_tb.m_axi_arvalid && gha_tb.m_axi_arready) begin
+        if (!first_ar.exists(gha_tb.m_axi_araddr[`GHA_ADDR_W-1:`GHA_OFFSET_W])) begin
+          first_ar[gha_tb.m_axi_araddr[`GHA_ADDR_W-1:`GHA_OFFSET_W]] = cycle;
+        end
+      end
+    end
+  end
+
+  task automatic run();
+    line_t line;
+    int set;
+    int waited;
+    logic [31:0] value;
+    line = 42'h31_0457;
+    set = set_of(line);
+    quiet_mesh(4);
+    wait_ready();
+
+    // the first op of the empty set writes the row of way 0 with a double-bit
+    // error, and that row takes the dirty line of cache 1
+    sf_wildcard_sets[set] = 1'b1;
+    gha_tb.u_apb.write(REG_SF_INJECT, sf_inject_value(set, 0, 1));
+    write_line(1, line);
+    gha_tb.u_apb.read(REG_SF_INJECT, value);
+    expect_equal("injection applied", value[0], 0);
+
+    gha_tb.u_axi.write_latency = B_LATENCY;
+    gha_tb.u_axi.latency_jitter = 0;
+    clear_logs();
+    b_cycle.delete();
+    first_ar.delete();
+
+    // cache 3 reads: broadcast SnpCleanInv, cache 1 sends its dirty line,
+    // memory write, then the miss read
+    do_load(3, line);
+    waited = 0;
+    while (writes_of(line) == 0 && waited < 5000) begin
+      wait_cycles(1);
+      waited++;
+    end
+    expect_equal("broadcast read wrote the dirty line", writes_of(line), 1);
+    expect_equal("broadcast reached the dirty holder", snoops_seen(line, `GHA_SNP_CLEAN_INV, 1, 0), 1);
+
+    // a full write and a read queue behind it on the line
+    do_write_unique(2, line, 1);
+    waited = 0;
+    while (arrival_of(2, line) < 0 && waited < 100) begin
+      wait_cycles(1);
+      waited++;
+    end
+    do_load(0, line);
+    wait_cycles(40);
+    expect_equal("queued requests at the home before the first B", !b_cycle.exists(line)
+                 && arrival_of(2, line) >= 0 && arrival_of(0, line) >= 0, 1);
+
+    wait_line(3, line, 5 * B_LATENCY);
+    wait_line(2, line, 5 * B_LATENCY);
+    wait_line(0, line, 5 * B_LATENCY);
+    expect_equal("memory writes", writes_of(line), 2);
+    expect_equal("memory reads", reads_of(line), 2);
+    expect_equal("miss read after the B of the dirty line", first_ar.exists(line) && b_cycle.exists(line)
+                 && first_ar[line] > b_cycle[line], 1);
+    expect_state(0, line, `GHA_ST_E);
+    finish_test();
+  endtask
+endmodule
