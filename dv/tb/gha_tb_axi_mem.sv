@@ -98,6 +98,9 @@ module gha_tb_axi_mem #(
   longint w_beat_count;
   logic [`GHA_ADDR_W-1:0] b_addr;
 
+  // accesses that start within 32 cycles of the end of the line's previous one
+  int line_follow_ups;
+
   function automatic string access_name(access_t access);
     return $sformatf("%s ID %0d", access.write ? "write" : "read", access.id);
   endfunction
@@ -115,6 +118,7 @@ module gha_tb_axi_mem #(
       for (int i = 0; i < line_open[line].size(); i++) overlap_error(line, access, line_open[line][i]);
     end
     if (line_last.exists(line) && line_last[line].finish >= start) overlap_error(line, access, line_last[line]);
+    if (line_last.exists(line) && start - line_last[line].finish <= 32) line_follow_ups++;
     line_open[line].push_back(access);
   endfunction
 

@@ -47,6 +47,9 @@ module gha_tb_test;
       wait_cycles(1);
     end
     wait_idle();
+    note($sformatf("%0d memory accesses followed the previous one of their line within 32 cycles",
+                   gha_tb.u_axi.line_follow_ups));
+    if (gha_tb.u_axi.line_follow_ups == 0) tb_error("no memory access followed closely on another of its line");
     finish_test();
   endtask
 endmodule
