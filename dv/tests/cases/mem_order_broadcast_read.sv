@@ -29,40 +29,38 @@ module gha_tb_test;
     end
   end
 
-  task automatic run();
-    line_t line;
+  task automatic broadcast(string what, line_t line, bit unique_read);
     int set;
     int waited;
     logic [31:0] value;
-    line = 42'h31_0457;
     set = set_of(line);
-    quiet_mesh(4);
-    wait_ready();
+    if (sf_wildcard_sets.exists(set)) tb_error($sformatf("%s: set %0d already holds a wildcard", what, set));
 
     // the first op of the empty set writes the row of way 0 with a double-bit
     // error, and that row takes the dirty line of cache 1
+    gha_tb.u_axi.write_latency = 20;
     sf_wildcard_sets[set] = 1'b1;
     gha_tb.u_apb.write(REG_SF_INJECT, sf_inject_value(set, 0, 1));
     write_line(1, line);
     gha_tb.u_apb.read(REG_SF_INJECT, value);
-    expect_equal("injection applied", value[0], 0);
+    expect_equal({what, ": injection applied"}, value[0], 0);
 
     gha_tb.u_axi.write_latency = B_LATENCY;
-    gha_tb.u_axi.latency_jitter = 0;
     clear_logs();
     b_cycle.delete();
     first_ar.delete();
 
     // cache 3 reads: broadcast SnpCleanInv, cache 1 sends its dirty line,
     // memory write, then the miss read
-    do_load(3, line);
+    if (unique_read) do_store(3, line);
+    else do_load(3, line);
     waited = 0;
     while (writes_of(line) == 0 && waited < 5000) begin
       wait_cycles(1);
       waited++;
     end
-    expect_equal("broadcast read wrote the dirty line", writes_of(line), 1);
-    expect_equal("broadcast reached the dirty holder", snoops_seen(line, `GHA_SNP_CLEAN_INV, 1, 0), 1);
+    expect_equal({what, ": broadcast read wrote the dirty line"}, writes_of(line), 1);
+    expect_equal({what, ": broadcast reached the dirty holder"}, snoops_seen(line, `GHA_SNP_CLEAN_INV, 1, 0), 1);
 
     // a full write and a read queue behind it on the line
     do_write_unique(2, line, 1);
@@ -73,17 +71,25 @@ module gha_tb_test;
     end
     do_load(0, line);
     wait_cycles(40);
-    expect_equal("queued requests at the home before the first B", !b_cycle.exists(line)
+    expect_equal({what, ": queued requests at the home before the first B"}, !b_cycle.exists(line)
                  && arrival_of(2, line) >= 0 && arrival_of(0, line) >= 0, 1);
 
     wait_line(3, line, 5 * B_LATENCY);
     wait_line(2, line, 5 * B_LATENCY);
     wait_line(0, line, 5 * B_LATENCY);
-    expect_equal("memory writes", writes_of(line), 2);
-    expect_equal("memory reads", reads_of(line), 2);
-    expect_equal("miss read after the B of the dirty line", first_ar.exists(line) && b_cycle.exists(line)
+    expect_equal({what, ": memory writes"}, writes_of(line), 2);
+    expect_equal({what, ": memory reads"}, reads_of(line), 2);
+    expect_equal({what, ": miss read after the B of the dirty line"}, first_ar.exists(line) && b_cycle.exists(line)
                  && first_ar[line] > b_cycle[line], 1);
     expect_state(0, line, `GHA_ST_E);
+  endtask
+
+  task automatic run();
+    quiet_mesh(4);
+    wait_ready();
+    gha_tb.u_axi.latency_jitter = 0;
+    broadcast("ReadShared", 42'h31_0457, 0);
+    broadcast("ReadUnique", 42'h33_0891, 1);
     finish_test();
   endtask
 endmodule
