@@ -106,7 +106,7 @@ module gha_tb_axi_mem #(
   endfunction
 
   function automatic void overlap_error(line_t line, access_t access, access_t other);
-    tb_error($sformatf("AXI %s of line %h starts in cycle %0d while %s of that line is in flight (cycle %0d to %s)",
+    tb_error($sformatf("AXI %s of line %h starts in cycle %0d and overlaps %s of that line (cycle %0d to %s)",
                        access_name(access), line, access.start, access_name(other), other.start,
                        other.finish < 0 ? "now" : $sformatf("%0d", other.finish)));
   endfunction
