@@ -285,6 +285,39 @@ module gha_tb_dbg;
     end
   endtask
 
+  // One run of the specification's example program, set up by
+  // program_example: arm, capture in circular mode with qualifier `qual`,
+  // send the pattern, then stop, read back and replay the capture.
+  // Returns DBG_TRIG_STATUS as read before the stop, the entries, and the
+  // port cycle of each request.
+  task automatic run_example(string name, int offsets[$], logic [5:0] tags[$], logic [3:0] qual,
+                             output longint seen[$], output logic [31:0] engine, output dbg_entry_t entries[$]);
+    longint first;
+    logic [31:0] status;
+    begin_stretch(first);
+    arm();
+    start_trace(1, 0, qual, 0);
+    wait_cycles(4);
+    send_pattern(offsets, tags, seen);
+    foreach (seen[i]) begin
+      if (seen[i] - seen[0] != offsets[i] - offsets[0]) begin
+        tb_error($sformatf("%s: request %0d reached the port at offset %0d, not %0d", name, i, seen[i] - seen[0],
+                           offsets[i] - offsets[0]));
+      end
+    end
+    wait_idle();
+    wait_cycles(20);
+
+    read(REG_DBG_TRIG_STATUS, engine);
+    read(REG_DBG_TRACE_STATUS, status);
+    if (!status[2]) begin
+      stop_trace();
+      wait_cycles(DBG_STOP_LATENCY + 4);
+    end
+    read_trace(entries, status);
+    check_run(name, first, 1, entries, status);
+  endtask
+
   // Read so that the access phase begins in cycle `when`, which must be at
   // least 3 cycles ahead.
   task automatic read_at(logic [11:0] addr, longint when, output logic [31:0] value);

@@ -16,34 +16,11 @@ module gha_tb_test;
   endfunction
 
   task automatic run_case(string name, int offsets[$], logic [5:0] tags[$], bit expect_hit);
-    longint first;
     longint seen[$];
     longint closes;
     dbg_entry_t entries[$];
-    logic [31:0] status;
     logic [31:0] engine;
-    gha_tb.u_dbg.begin_stretch(first);
-    gha_tb.u_dbg.arm();
-    gha_tb.u_dbg.start_trace(1, 0, 4'b0000, 0);
-    wait_cycles(4);
-    gha_tb.u_dbg.send_pattern(offsets, tags, seen);
-    foreach (seen[i]) begin
-      if (seen[i] - seen[0] != offsets[i] - offsets[0]) begin
-        tb_error($sformatf(
-                 "%s: request %0d reached the port at offset %0d, not %0d",
-                 name,
-                 i,
-                 seen[i] - seen[0],
-                 offsets[i] - offsets[0]
-                 ));
-      end
-    end
-    wait_cycles(20);
-    gha_tb.u_dbg.stop_trace();
-    wait_idle();
-    gha_tb.u_dbg.read(REG_DBG_TRIG_STATUS, engine);
-    gha_tb.u_dbg.read_trace(entries, status);
-    gha_tb.u_dbg.check_run(name, first, 1, entries, status);
+    gha_tb.u_dbg.run_example(name, offsets, tags, 4'b0000, seen, engine, entries);
 
     // the outcome that the example table gives
     if (engine[9] === expect_hit) begin

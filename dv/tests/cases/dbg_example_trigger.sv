@@ -10,38 +10,10 @@ module gha_tb_test;
   localparam logic [5:0] EVENT2 = 6'h32;
 
   task automatic run_case(string name, int offsets[$], logic [5:0] tags[$], bit expect_hit);
-    longint first;
     longint seen[$];
     dbg_entry_t entries[$];
-    logic [31:0] status;
     logic [31:0] engine;
-    gha_tb.u_dbg.begin_stretch(first);
-    gha_tb.u_dbg.arm();
-    gha_tb.u_dbg.start_trace(1, 0, 4'b0001, 0);
-    wait_cycles(4);
-    gha_tb.u_dbg.send_pattern(offsets, tags, seen);
-    foreach (seen[i]) begin
-      if (seen[i] - seen[0] != offsets[i] - offsets[0]) begin
-        tb_error($sformatf(
-                 "%s: request %0d reached the port at offset %0d, not %0d",
-                 name,
-                 i,
-                 seen[i] - seen[0],
-                 offsets[i] - offsets[0]
-                 ));
-      end
-    end
-    wait_idle();
-    wait_cycles(20);
-
-    gha_tb.u_dbg.read(REG_DBG_TRIG_STATUS, engine);
-    gha_tb.u_dbg.read(REG_DBG_TRACE_STATUS, status);
-    if (!status[2]) begin
-      gha_tb.u_dbg.stop_trace();
-      wait_cycles(DBG_STOP_LATENCY + 4);
-    end
-    gha_tb.u_dbg.read_trace(entries, status);
-    gha_tb.u_dbg.check_run(name, first, 1, entries, status);
+    gha_tb.u_dbg.run_example(name, offsets, tags, 4'b0001, seen, engine, entries);
 
     // the outcome that the example table gives
     if (engine[8] !== expect_hit) tb_error($sformatf("%s: TRIGGERED is %b, expected %b", name, engine[8], expect_hit));
