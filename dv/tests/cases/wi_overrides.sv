@@ -26,19 +26,19 @@ module gha_tb_test;
     end
   endtask
 
-  // Traffic with the throttle at `limit`; afterwards the idle requester
-  // holds exactly the limit (4 for larger values or with the throttle off).
+  // The throttle written to `limit` while random traffic runs; afterwards
+  // the idle requester holds exactly the limit (4 for larger values or with
+  // the throttle off).
   task automatic throttle_step(bit enable, int limit);
     int expected;
-    int ceiling;
     bit settled;
-    gha_tb.u_apb.write(REG_WI_THROTTLE, 32'(enable) | (32'(THROTTLED) << 4) | (32'(limit) << 8));
     expected = (!enable || limit > 4) ? 4 : limit;
-    ceiling = 4;
     settled = 0;
     fork
-      run_traffic(1500);
+      run_traffic(1800);
       begin
+        wait_cycles(300);
+        gha_tb.u_apb.write(REG_WI_THROTTLE, 32'(enable) | (32'(THROTTLED) << 4) | (32'(limit) << 8));
         // once the requester is down to the limit it never holds more
         while (traffic_on || !all_idle()) begin
           @(tick);
@@ -137,7 +137,7 @@ module gha_tb_test;
     write_line(0, line);
     for (int r = 3; r < cfg.n_req; r++) expect_equal($sformatf("no broadcast: requester %0d", r), snoops_seen(line, -1, r), 0);
 
-    // credit throttle of one requester, changed between runs of random traffic
+    // credit throttle of one requester, changed while random traffic runs
     cfg.line_pool = 48;
     cfg.capacity = 12;
     cfg.traffic_pct = 30;
@@ -148,11 +148,16 @@ module gha_tb_test;
     throttle_step(1, 3);
 
     // a limit of 0 returns nothing, so the requester spends its credits and
-    // stops; raising the limit returns the ones withheld
+    // stops; raising the limit returns the ones withheld. The cache gets
+    // room, so that each read costs one credit and no eviction.
+    cfg.capacity = 1000;
     gha_tb.u_apb.write(REG_WI_THROTTLE, 32'h1 | (32'(THROTTLED) << 4));
-    for (int i = 0; i < 3; i++) read_line(THROTTLED, 42'h5_A000 + line_t'(i));
-    wait_cycles(20);
+    for (int i = 0; i < 4 && mesh.req_credits[THROTTLED] > 0; i++) begin
+      read_line(THROTTLED, 42'h5_A000 + line_t'(i));
+      wait_cycles(20);
+    end
     expect_equal("credits held under a limit of 0", mesh.req_credits[THROTTLED], 0);
+    cfg.capacity = 12;
     throttle_step(1, 7);
     throttle_step(0, 2);
     expect_reg(REG_WI_THROTTLE, 32'h0000_0200 | (32'(THROTTLED) << 4), "WI_THROTTLE after the runs");
