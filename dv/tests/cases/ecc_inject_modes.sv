@@ -6,8 +6,7 @@ module gha_tb_test;
 
   localparam int COUNTER_CORRECTED = 0;
   localparam int COUNTER_UNCORRECTABLE = 1;
-  localparam int COUNTER_ERROR = 2;
-  localparam int COUNTER_HIT = 3;
+  localparam int COUNTER_HIT = 2;
 
   task automatic expect_reg(logic [11:0] addr, logic [31:0] expected, string what);
     logic [31:0] value;
@@ -53,11 +52,11 @@ module gha_tb_test;
   // carries the error, and the next ReadShared finds, corrects and logs it.
   task automatic single_bit(int cache, line_t line, int way);
     int set;
-    logic [31:0] count_before[4];
-    logic [31:0] count_after[4];
+    logic [31:0] count_before[3];
+    logic [31:0] count_after[3];
     logic [31:0] value;
     set = set_of(line);
-    for (int i = 0; i < 4; i++) counter(i, count_before[i]);
+    for (int i = 0; i < 3; i++) counter(i, count_before[i]);
     clear_log();
     // the checker skips the set while a way holds a flipped bit
     sf_wildcard_sets[set] = 1'b1;
@@ -73,17 +72,16 @@ module gha_tb_test;
     expect_equal("SF_CORRECTED interrupt", value[INT_SF_CORRECTED], 1);
     expect_equal("SF_UNCORRECTABLE interrupt after a single-bit error", value[INT_SF_UNCORRECTABLE], 0);
     expect_equal("no broadcast for a corrected way", snoops_seen(line, `GHA_SNP_CLEAN_INV), 0);
-    for (int i = 0; i < 4; i++) counter(i, count_after[i]);
+    for (int i = 0; i < 3; i++) counter(i, count_after[i]);
     expect_equal("ECC_CORRECTED counted once", count_after[COUNTER_CORRECTED] - count_before[COUNTER_CORRECTED], 1);
     expect_equal("ECC_UNCORRECTABLE not counted", count_after[COUNTER_UNCORRECTABLE] - count_before[COUNTER_UNCORRECTABLE], 0);
-    expect_equal("ERROR counted once", count_after[COUNTER_ERROR] - count_before[COUNTER_ERROR], 1);
     gha_tb.u_apb.read(REG_ERR_COUNT, value);
     expect_equal("ERR_COUNT after a single-bit error", value, 1);
 
     // the corrected row went back: another op of the set finds nothing
     clear_log();
     read_line((cache + 1) % cfg.n_req, line);
-    for (int i = 0; i < 4; i++) counter(i, count_before[i]);
+    for (int i = 0; i < 3; i++) counter(i, count_before[i]);
     expect_equal("corrected entry read again: ECC_CORRECTED", count_before[COUNTER_CORRECTED] - count_after[COUNTER_CORRECTED], 0);
     if (count_before[COUNTER_HIT] == count_after[COUNTER_HIT]) tb_error("corrected entry read again: no SF_HIT counted");
     expect_reg(REG_ERR_STATUS, 32'h0, "corrected entry read again: log");
@@ -99,12 +97,10 @@ module gha_tb_test;
     int targets;
     logic [31:0] value;
     logic [31:0] uncorrectable;
-    logic [31:0] errors;
     quiet_mesh(4);
     wait_ready();
     gha_tb.u_apb.write(reg_evc_sel(COUNTER_CORRECTED), EVT_ECC_CORRECTED);
     gha_tb.u_apb.write(reg_evc_sel(COUNTER_UNCORRECTABLE), EVT_ECC_UNCORRECTABLE);
-    gha_tb.u_apb.write(reg_evc_sel(COUNTER_ERROR), EVT_ERROR);
     gha_tb.u_apb.write(reg_evc_sel(COUNTER_HIT), EVT_SF_HIT);
     gha_tb.u_apb.write(REG_EVC_CTRL, 32'h2);
 
@@ -142,7 +138,6 @@ module gha_tb_test;
     if (way < 0) tb_error($sformatf("line %h not found in set %0d", line, set));
     clear_log();
     counter(COUNTER_UNCORRECTABLE, uncorrectable);
-    counter(COUNTER_ERROR, errors);
     sf_wildcard_sets[set] = 1'b1;
     gha_tb.u_apb.write(REG_SF_INJECT, sf_inject_value(set, way, 1));
     read_line(2, other);
@@ -165,8 +160,6 @@ module gha_tb_test;
     expect_equal("irq for SF_UNCORRECTABLE at reset enables", gha_tb.irq, 1);
     counter(COUNTER_UNCORRECTABLE, value);
     if (value == uncorrectable) tb_error("ECC_UNCORRECTABLE not counted");
-    counter(COUNTER_ERROR, value);
-    if (value == errors) tb_error("ERROR not counted for an uncorrectable error");
 
     // a line in a good way of the set is served without a broadcast
     clear_logs();

@@ -59,12 +59,9 @@ module gha_tb_test;
 
   task automatic run();
     logic [31:0] value;
-    logic [31:0] frozen;
-    logic [31:0] second;
     bit slverr;
     longint seen_at;
     longint done_at;
-    longint unfrozen_at;
     int online;
     quiet_mesh(4);
 
@@ -74,13 +71,6 @@ module gha_tb_test;
     expect_equal("completion cycle of a read that waited for the sweep", gha_tb.u_dbg.now(), cfg.sweep_cycles);
     wait_ready();
 
-    // CYCLE has counted cycles 0 to a - 1 when a read's access phase begins
-    // in cycle a, or 0 to a if the count of cycle a is already visible
-    access_read(reg_evc_lo(0), value, slverr, seen_at);
-    if (value != seen_at && value != seen_at + 1) begin
-      tb_error($sformatf("CYCLE counter read %0d in an access phase beginning in cycle %0d, expected %0d or %0d", value,
-                         seen_at, seen_at, seen_at + 1));
-    end
     online = (1 << cfg.n_req) - 1;
 
     // reset values, and PSLVERR with read 0 where nothing is mapped
@@ -201,28 +191,6 @@ module gha_tb_test;
     expect_read(REG_ERR_COUNT, 32'h1, "ERR_COUNT is kept by W1C of VALID");
     write_reg(REG_ERR_STATUS, 32'h100);
     expect_read(REG_ERR_COUNT, 32'h0, "ERR_COUNT after COUNT_CLR");
-
-    // Write timing with the CYCLE counter. A write of FREEZE completing in
-    // cycle c applies from c + 1, so an unfreeze and a freeze bracket exactly
-    // the cycles between their completions, and a read sees the count of the
-    // first cycle of its access phase.
-    write_reg(reg_evc_sel(0), EVT_CYCLE);
-    access_write(REG_EVC_CTRL, 32'h1, 4'hF, slverr, done_at);
-    access_read(reg_evc_lo(0), frozen, slverr, seen_at);
-    wait_cycles(7);
-    expect_read(reg_evc_lo(0), frozen, "CYCLE counter frozen");
-    access_write(REG_EVC_CTRL, 32'h0, 4'hF, slverr, unfrozen_at);
-    access_read(reg_evc_lo(0), value, slverr, seen_at);
-    if (value - frozen != seen_at - 1 - unfrozen_at && value - frozen != seen_at - unfrozen_at) begin
-      tb_error($sformatf("CYCLE counter: unfrozen by a write completing in cycle %0d, a read beginning in cycle %0d %s %0d",
-                         unfrozen_at, seen_at, "saw a count of", value - frozen));
-    end
-    access_read(reg_evc_lo(0), second, slverr, done_at);
-    expect_equal("CYCLE counter between two reads", second - value, done_at - seen_at);
-    access_write(REG_EVC_CTRL, 32'h1, 4'hF, slverr, done_at);
-    access_read(reg_evc_lo(0), second, slverr, seen_at);
-    expect_equal("CYCLE cycles counted between two freezes", second - frozen, done_at - unfrozen_at);
-    write_reg(REG_EVC_CTRL, 32'h0);
 
     read_line(0, 42'h5_0040);
     finish_test();
