@@ -5,11 +5,11 @@ offer
 
 [options]
 mode prove
+depth 2
 timeout 600
-offer: timeout 900
 
 [engines]
-abc pdr
+smtbmc yices
 
 [script]
 order: read_slang -I . --top gha_ingress_formal -G N_REQ=2 -G SF_SETS=16 -G GROUP=0 gha_ingress_formal.sv gha_ingress.v gha_age_matrix.v gha_set_index.v

@@ -124,11 +124,13 @@ module gha_ingress_formal #(
   reg [CNT_W-1:0] model_buffered[0:N_REQ-1];
   reg [CNT_W-1:0] model_held[0:N_REQ-1];
   reg model_accept_last;
+  reg [N_REQ-1:0] model_left;
 
   wire src_in_range = (s_req_src < N_REQ);
   wire [REQ_W-1:0] src = s_req_src[REQ_W-1:0];
   wire [CNT_W-1:0] available = model_held[src] + s_req_crd_rtn[src];
-  wire accept = s_req_valid && src_in_range && online[src] && !credit_grant[src] && (available != 0);
+  wire accept = s_req_valid && src_in_range && online[src] && !credit_grant[src] && !model_left[src] &&
+      (available != 0);
   wire [ENTRY_W-1:0] accept_entry = {src, model_tail[src]};
   wire [LINE_BITS-1:0] accept_line = s_req_addr[`GHA_OFFSET_W+:LINE_BITS];
 
@@ -144,6 +146,7 @@ module gha_ingress_formal #(
       model_valid <= 0;
       model_before <= 0;
       model_accept_last <= 1'b0;
+      model_left <= 0;
       for (req = 0; req < N_REQ; req = req + 1) begin
         model_head[req] <= 0;
         model_tail[req] <= 0;
@@ -154,6 +157,15 @@ module gha_ingress_formal #(
       model_fresh <= 0;
     end else begin
       model_accept_last <= accept;
+
+      // A requester whose DomainExit was taken is refused until it enters again.
+      for (req = 0; req < N_REQ; req = req + 1) begin
+        if (credit_grant[req]) begin
+          model_left[req] <= 1'b0;
+        end else if (accept && src == req && s_req_opcode == `GHA_REQ_DOMAIN_EXIT) begin
+          model_left[req] <= 1'b1;
+        end
+      end
 
       // credits and queues
       for (req = 0; req < N_REQ; req = req + 1) begin
@@ -250,6 +262,96 @@ module gha_ingress_formal #(
       if (model_held[req] + s_req_crd_rtn[req] + model_buffered[req] > DEPTH) credits_ok = 1'b0;
     end
   end
+
+  // Link between the model and the buffer state. These checks run in every task. They hold the
+  // P0 register, the buffers and the dependency matrix to the model, which makes each property
+  // inductive, and without them the proofs ran into their time limits.
+  wire p0_valid = dut.p0_valid_reg;
+  wire [ENTRY_W-1:0] p0_entry = dut.p0_entry_reg;
+  wire [REQ_W-1:0] p0_src = p0_entry[ENTRY_W-1:SLOT_W];
+  localparam COUNT_W = $clog2(DEPTH + 1);
+  localparam [`GHA_LINE_W-LINE_BITS-1:0] LINE_HIGH = 0;
+
+  reg [31:0] link_fail;
+  wire link_ok = link_fail == 0;
+  reg [SLOT_W-1:0] slot_offset;
+  reg in_p0;
+  reg in_window;
+  reg same_line;
+  always @(*) begin
+    link_fail = 0;
+
+    // pointers, counts and credits
+    for (req = 0; req < N_REQ; req = req + 1) begin
+      if (dut.read_ptr_reg[req*SLOT_W+:SLOT_W] != model_head[req]) link_fail[1] = 1'b1;
+      if (dut.write_ptr_reg[req*SLOT_W+:SLOT_W] != model_tail[req]) link_fail[2] = 1'b1;
+      if (model_buffered[req] != dut.count_reg[req*COUNT_W+:COUNT_W] + (p0_valid && p0_src == req))
+        link_fail[3] = 1'b1;
+      if (model_buffered[req] + model_held[req] + dut.credit_return_reg[req] > DEPTH) link_fail[4] = 1'b1;
+      if (model_tail[req] - model_head[req] != model_buffered[req][SLOT_W-1:0]) link_fail[20] = 1'b1;
+      if (model_held[req] + dut.credit_return_reg[req] != dut.credit_out_reg[req*COUNT_W+:COUNT_W])
+        link_fail[5] = 1'b1;
+      if (model_left[req] && dut.member_reg[req]) link_fail[6] = 1'b1;
+      if (!model_left[req] && !dut.member_reg[req] && dut.credit_out_reg[req*COUNT_W+:COUNT_W] != 0)
+        link_fail[7] = 1'b1;
+    end
+
+    // an issued request has left the model, and so has its dependency bit a cycle later
+    if (dut.issued_valid_reg && model_valid[dut.issued_entry_reg]) link_fail[21] = 1'b1;
+
+    // the P0 request is the newest of its requester
+    if (p0_valid && p0_entry[SLOT_W-1:0] + 1'b1 != model_tail[p0_src]) link_fail[8] = 1'b1;
+
+    for (entry = 0; entry < N_ENTRY; entry = entry + 1) begin
+      in_p0 = p0_valid && p0_entry == entry;
+      slot_offset = entry[SLOT_W-1:0] - model_head[entry / DEPTH];
+      in_window = slot_offset < model_buffered[entry / DEPTH];
+
+      // every request sits in exactly one of P0 and its buffer
+      if (model_valid[entry] != in_window) link_fail[9] = 1'b1;
+      if (model_valid[entry] != (dut.entry_valid_reg[entry] || in_p0)) link_fail[10] = 1'b1;
+      if (dut.entry_valid_reg[entry] && in_p0) link_fail[11] = 1'b1;
+      if (model_fresh[entry] != in_p0) link_fail[12] = 1'b1;
+      if (dut.entry_blocked_reg[entry] != (|dut.depend_reg[entry*N_ENTRY+:N_ENTRY])) link_fail[13] = 1'b1;
+
+      // fields
+      if (dut.entry_valid_reg[entry] && (dut.entry_line_reg[entry] != {LINE_HIGH, model_line[entry]} ||
+          dut.entry_set_reg[entry] != model_line[entry] || dut.entry_opcode_reg[entry] != model_opcode[entry] ||
+          dut.entry_txn_id_reg[entry] != model_txn_id[entry] || dut.entry_qos_reg[entry] != model_qos[entry]))
+        link_fail[14] = 1'b1;
+      if (in_p0 && (dut.p0_line_reg != {LINE_HIGH, model_line[entry]} || dut.p0_set_reg != model_line[entry] ||
+          dut.p0_opcode_reg != model_opcode[entry] || dut.p0_txn_id_reg != model_txn_id[entry] ||
+          dut.p0_qos_reg != model_qos[entry]))
+        link_fail[15] = 1'b1;
+
+      // A buffered request depends exactly on the older buffered requests of its line, and for one
+      // cycle more on one that has just issued.
+      for (other = 0; other < N_ENTRY; other = other + 1) begin
+        same_line = model_line[other] == model_line[entry];
+        if (model_before[other*N_ENTRY+entry] && model_before[entry*N_ENTRY+other]) link_fail[16] = 1'b1;
+        if (other == entry && model_before[other*N_ENTRY+entry]) link_fail[22] = 1'b1;
+        if (model_valid[entry] && model_valid[other] && other != entry &&
+            model_before[other*N_ENTRY+entry] == model_before[entry*N_ENTRY+other])
+          link_fail[23] = 1'b1;
+        if (in_p0 && other != entry && model_valid[other] && !dut.entry_valid_reg[other]) link_fail[24] = 1'b1;
+        if (in_p0 && dut.entry_valid_reg[other] && !model_before[other*N_ENTRY+entry]) link_fail[25] = 1'b1;
+        if (model_valid[entry] && model_valid[other] && other != entry && (other / DEPTH) == (entry / DEPTH) &&
+            model_before[other*N_ENTRY+entry] != ((other[SLOT_W-1:0] - model_head[entry / DEPTH]) <
+            slot_offset))
+          link_fail[17] = 1'b1;
+        if (dut.entry_valid_reg[entry] && dut.depend_reg[entry*N_ENTRY+other] &&
+            !(dut.entry_valid_reg[other] && model_before[other*N_ENTRY+entry] && same_line) &&
+            !(dut.issued_valid_reg && dut.issued_entry_reg == other && model_released[entry]))
+          link_fail[18] = 1'b1;
+        if (dut.entry_valid_reg[entry] && model_valid[other] && model_before[other*N_ENTRY+entry] && same_line &&
+            !dut.depend_reg[entry*N_ENTRY+other])
+          link_fail[19] = 1'b1;
+      end
+    end
+  end
+
+  a_link :
+  assert property (@(posedge clk) !rst_n || !started || link_ok);
 
   // Each group of checks is a task of its own, which keeps every proof small.
   localparam ORDER = 0;
