@@ -99,8 +99,8 @@ Two configurations run from the same file. The one-line run is made by
      - 9 s
 
 The times were measured by ``make model`` on an 8-core machine, without the
-compile step (about a minute for both). The whole ``make model``, with the
-pipeline run and every compile, took 4 min 27 s. "Open" counts the requests that
+compile step (about a minute for both). The whole ``make model`` has not been
+timed since its pipeline run was cut to one set. "Open" counts the requests that
 caches have sent and not yet seen completed. A read that has sent its CompAck
 no longer counts, so a queue can still hold a head and two waiting requests in
 the two-line run.
@@ -323,22 +323,53 @@ Size and results
 
    * - run
      - requesters, sets, banks, trackers
-     - states
-     - time
+     - lines
    * - ``gha_pipeline``
      - 3, 2, 1, 4
-     - 5,067,208
-     - 367 s
+     - 3
+   * - ``gha_pipeline_one_set``
+     - 3, 1, 1, 4
+     - 2
 
-The model passes with no error, every cover reached. It was run twice with
-the flags of ``make model`` on an 8-core machine that other jobs kept busy. At
-a load average of 130 to 200 it took 812 s (536 s search), and at 25 to 50 it
-took 367 s, of which the search took 195 s and the single-threaded liveness
-pass the rest. Before the busy-way rule replaced the chain oracle the same run
-had 4,889,827 states and took 202 s on an idle machine, and the state count
-has grown by 4%. Neither new run is within five minutes, so the limit still
-has to be shown on an idle machine, or the liveness pass left to a separate
-run as in the message-level model.
+The model passes with no error, every cover reached. ``make model`` runs it
+with set 0 alone (``gha_pipeline_one_set``), and ``make model-full`` runs it
+whole. Line 2 and the cover of ops of both sets are taken out by ``sed``, so
+set 1 stays empty.
+
+Every run was timed once with ``/usr/bin/time``, built with two threads
+(``rumur --threads 2``) on an 8-core machine that other jobs kept busy, with
+a load average of 9 to 56. CPU time is user time summed over both threads.
+
+.. list-table::
+   :header-rows: 1
+
+   * - run
+     - states
+     - time
+     - CPU time
+   * - ``gha_pipeline`` (whole, with liveness)
+     - 5,067,208
+     - 8 min 45 s
+     - 472 s
+   * - ``gha_pipeline`` without the liveness pass
+     - 5,067,208
+     - 6 min 37 s
+     - 310 s
+   * - ``gha_pipeline_one_set`` (with liveness)
+     - 237,721
+     - 33 s
+     - 20 s
+
+The search of the whole model takes more than five minutes of CPU time even
+without the single-threaded liveness pass, so it stays out of ``make model``.
+With set 0 alone the model keeps every rule, check and cover except the
+one on both sets, and its liveness pass too.
+
+The message-level runs took 6 min 12 s (284 s CPU) for ``gha_protocol`` and
+1 min 36 s (80 s CPU) for ``gha_protocol_one_line`` in the same session, at a
+load average of 23 to 56. Their CPU time is below five minutes, so they are
+left whole. The times in the table of that section were measured by
+``make model`` with one thread a core.
 
 What the pipeline model leaves out
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -351,6 +382,9 @@ What the pipeline model leaves out
 * Four banks, sixteen ways, ECC and wildcard ways, domain exit, and the
   message content of the flows (see the message-level model).
 * The five-cycle handoff budget is not checked.
+* In ``make model``, set 1 and line 2. Ops of two sets never meet in the
+  bank there, so a bank slot taken by the other set and a row write of set 1
+  next to a read of set 0 are checked only by ``make model-full``.
 
 Pipeline decisions for the specification
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
