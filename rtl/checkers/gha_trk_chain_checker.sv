@@ -34,7 +34,9 @@ module gha_trk_chain_checker #(
     input wire handoff_go,
     input wire [$clog2(N_TRK)-1:0] hf_trk2,
     input wire [$clog2(N_TRK+1)-1:0] hf_count,
-    input wire [$clog2(N_TRK+1)-1:0] wake_count
+    input wire [$clog2(N_TRK+1)-1:0] wake_count,
+    input wire [$clog2(N_TRK)-1:0] hf_sel,
+    input wire [N_TRK-1:0] ready
 );
 
   localparam LINE_W = `GHA_LINE_W;
@@ -140,6 +142,105 @@ module gha_trk_chain_checker #(
   a_one_head :
   assert property (!two_heads);
 
+  // Arrival order of the members of each line, taken at S3. A member starts as a new head, by
+  // the free of its predecessor or by a handoff, and recalls, which are linked behind the first
+  // live member rather than at the tail, are left out of the order.
+  reg [N_TRK-1:0] member_reg;
+  reg [N_TRK-1:0] recall_reg;
+  reg [N_TRK-1:0] began_reg;
+  reg [N_TRK-1:0] handed_reg;
+  reg [N_TRK-1:0] before_reg[N_TRK];
+  wire start_new = s3_new && !append;
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      member_reg <= '0;
+      recall_reg <= '0;
+      began_reg <= '0;
+      handed_reg <= '0;
+    end else begin
+      // A reused index is younger than every member, so its old column goes.
+      if (s3_new) begin
+        member_reg[s3_trk] <= 1'b1;
+        for (int trk = 0; trk < N_TRK; trk++) before_reg[trk][s3_trk] <= 1'b0;
+        before_reg[s3_trk] <= member_reg;
+      end
+      if (start_new) began_reg[s3_trk] <= 1'b1;
+      if (free_wake) began_reg[free_next] <= 1'b1;
+      if (handoff_go) begin
+        began_reg[hf_trk2] <= 1'b1;
+        handed_reg[hf_sel] <= 1'b1;
+      end
+      if (rc_alloc) begin
+        member_reg[rc_trk] <= 1'b0;
+        recall_reg[rc_trk] <= 1'b1;
+      end
+      if (free_valid) begin
+        member_reg[free_trk] <= 1'b0;
+        recall_reg[free_trk] <= 1'b0;
+        began_reg[free_trk] <= 1'b0;
+        handed_reg[free_trk] <= 1'b0;
+      end
+    end
+  end
+
+  function automatic logic same_line(input int a, input int b);
+    return line_flat[a*LINE_W+:LINE_W] == line_flat[b*LINE_W+:LINE_W];
+  endfunction
+
+  // an older member of the line that has not started yet
+  function automatic logic older_waiting(input int trk);
+    for (int other = 0; other < N_TRK; other++) begin
+      if (member_reg[other] && before_reg[trk][other] && !began_reg[other] && same_line(other, trk)) return 1'b1;
+    end
+    return 1'b0;
+  endfunction
+
+  // A new head is younger than every member, and its own row is written in this cycle.
+  function automatic logic any_waiting(input int trk);
+    for (int other = 0; other < N_TRK; other++) begin
+      if (member_reg[other] && !began_reg[other] && same_line(other, trk)) return 1'b1;
+    end
+    return 1'b0;
+  endfunction
+
+  a_start_order_new :
+  assert property (start_new |-> !any_waiting(s3_trk));
+  a_start_order_wake :
+  assert property (free_wake && member_reg[free_next] |-> !older_waiting(free_next) && same_line(free_next, free_trk));
+  a_start_order_handoff :
+  assert property (handoff_go && member_reg[hf_trk2] |-> !older_waiting(hf_trk2) && same_line(hf_trk2, hf_sel));
+
+  // Every member that has not started has an older member of its line, or a recall of its line,
+  // that has not handed off. The scan is kept to the small build, as for the head check above.
+  reg lost;
+  always @(*) begin
+    lost = 1'b0;
+    if (N_TRK <= 32) begin
+      for (int trk = 0; trk < N_TRK; trk++) begin
+        if (member_reg[trk] && !began_reg[trk]) begin
+          lost = 1'b1;
+          for (int other = 0; other < N_TRK; other++) begin
+            if ((recall_reg[other] || (member_reg[other] && before_reg[trk][other])) && !handed_reg[other] &&
+                same_line(other, trk))
+              lost = 1'b0;
+          end
+        end
+      end
+    end
+  end
+
+  a_nothing_lost :
+  assert property (!lost);
+
+  // A ready tracker is picked to close within N_TRK cycles, and its free follows two cycles later.
+  genvar trk_index;
+  generate
+    for (trk_index = 0; trk_index < N_TRK; trk_index++) begin : g_close_bound
+      a_close_bound :
+      assert property (ready[trk_index] |-> ##[0:N_TRK] closing[trk_index]);
+    end
+  endgenerate
+
 endmodule
 
 bind gha_trk_chain gha_trk_chain_checker #(
@@ -174,5 +275,7 @@ bind gha_trk_chain gha_trk_chain_checker #(
     .handoff_go(handoff_go),
     .hf_trk2(hf_trk2),
     .hf_count(hf_count),
-    .wake_count(wake_count)
+    .wake_count(wake_count),
+    .hf_sel(hf_sel),
+    .ready(ready)
 );
