@@ -9,15 +9,18 @@ FORMAL_JOBS ?= $(shell nproc)
 
 # unit.task, or the unit alone for a file without tasks
 FORMAL_PROOFS = gha_fifo.depth3 gha_fifo.depth4 gha_ingress.order gha_ingress.credit \
-	gha_ingress.offer gha_sf
+	gha_ingress.offer gha_sf gha_trk_chain.order gha_trk_chain.once gha_trk_chain.progress
 
 # written but undecided within their limit so far, so left out of the formal target
 FORMAL_UNDECIDED = gha_dbuf.beat0 gha_dbuf.beat1
 
+# cover traces of the tracker chain harness, run by hand
+FORMAL_REACH = gha_trk_chain.reach
+
 formal_unit = $(word 1,$(subst ., ,$(1)))
 formal_task = $(word 2,$(subst ., ,$(1)))
 
-.PHONY: formal formal-proofs $(addprefix formal-,$(FORMAL_PROOFS) $(FORMAL_UNDECIDED))
+.PHONY: formal formal-proofs $(addprefix formal-,$(FORMAL_PROOFS) $(FORMAL_UNDECIDED) $(FORMAL_REACH))
 
 formal:
 	@rm -f $(FORMAL_DIR)/*.result
@@ -29,7 +32,7 @@ formal:
 
 formal-proofs: $(addprefix formal-,$(FORMAL_PROOFS))
 
-$(addprefix formal-,$(FORMAL_PROOFS) $(FORMAL_UNDECIDED)): formal-%:
+$(addprefix formal-,$(FORMAL_PROOFS) $(FORMAL_UNDECIDED) $(FORMAL_REACH)): formal-%:
 	@mkdir -p $(FORMAL_DIR)
 	@unit=$(call formal_unit,$*); task=$(call formal_task,$*); start=$$(date +%s); \
 	sby -f -d $(FORMAL_DIR)/$* formal/$$unit.sby $$task > $(FORMAL_DIR)/$*.log 2>&1; rc=$$?; \

@@ -1,0 +1,605 @@
+// Formal harness for gha_trk_chain
+`default_nettype none
+`include "gha_defs.vh"
+
+module gha_trk_chain_formal #(
+    parameter N_TRK = 4,
+    parameter SF_SETS = 16,
+    parameter LINE_BITS = 1,
+    parameter GROUP = 0,
+    parameter CLOSE_BOUND = 4
+) (
+    input wire clk,
+    input wire rst_n,
+
+    // issue pick
+    input wire pick_new,
+    input wire [LINE_BITS-1:0] pick_line,
+    input wire hf_grant,
+    input wire wake_grant,
+    input wire [$clog2(N_TRK)-1:0] new_trk,
+
+    // decision results and retire events
+    input wire decide_ack,
+    input wire decide_final,
+    input wire decide_snp,
+    input wire [N_TRK-1:0] ready,
+    input wire snp_done_valid,
+    input wire [$clog2(N_TRK)-1:0] snp_done_trk,
+    input wire ack_valid,
+    input wire [$clog2(N_TRK)-1:0] ack_trk
+);
+
+  localparam TRK_W = $clog2(N_TRK);
+  localparam SET_W = $clog2(SF_SETS);
+  localparam LINE_W = `GHA_LINE_W;
+  localparam [LINE_W-LINE_BITS-1:0] LINE_HIGH = 0;
+  localparam [SET_W-LINE_BITS-1:0] SET_HIGH = 0;
+
+  // op kinds in the pipeline model
+  localparam [1:0] KIND_NEW = 2'd0;
+  localparam [1:0] KIND_WAKE = 2'd1;
+  localparam [1:0] KIND_HF = 2'd2;
+
+  // tracker fields and waits, kept by the harness
+  reg [N_TRK-1:0] busy_reg;
+  reg [LINE_BITS-1:0] line_reg[0:N_TRK-1];
+  reg [N_TRK-1:0] decided_reg;
+  reg [N_TRK-1:0] ack_exp_reg;
+  reg [N_TRK-1:0] ack_pend_reg;
+  reg [N_TRK-1:0] snp_pend_reg;
+  reg [N_TRK-1:0] final_pend_reg;
+  reg [N_TRK-1:0] hf_wait_reg;
+
+  reg [N_TRK*LINE_W-1:0] line_flat;
+  reg [N_TRK*SET_W-1:0] set_flat;
+  integer t;
+  always @(*) begin
+    for (t = 0; t < N_TRK; t = t + 1) begin
+      line_flat[t*LINE_W+:LINE_W] = {LINE_HIGH, line_reg[t]};
+      set_flat[t*SET_W+:SET_W] = {SET_HIGH, line_reg[t]};
+    end
+  end
+
+  // pipeline S2 to S6, one op a stage
+  reg [6:2] stage_valid;
+  reg [1:0] stage_kind[2:6];
+  reg [LINE_BITS-1:0] stage_line[2:6];
+  reg [TRK_W-1:0] stage_trk[2:6];
+  reg [TRK_W-1:0] stage_trk2[2:6];
+  reg [6:2] stage_handoff;
+  reg [6:2] stage_bubble;
+
+  wire s3_chained;
+  wire [N_TRK-1:0] closing;
+  wire free_valid;
+  wire [TRK_W-1:0] free_trk;
+  wire inherit_valid;
+  wire [TRK_W-1:0] inherit_trk;
+  wire [TRK_W-1:0] inherit_from;
+  wire hf_req_a;
+  wire [TRK_W-1:0] hf_req_a_trk;
+  wire hf_req_b;
+  wire [TRK_W-1:0] hf_req_b_trk;
+  wire hf_valid;
+  wire [`GHA_OP_TYPE_W-1:0] hf_type;
+  wire [TRK_W-1:0] hf_trk;
+  wire [TRK_W-1:0] hf_trk2;
+  wire [LINE_W-1:0] hf_line;
+  wire [SET_W-1:0] hf_set;
+  wire wake_valid;
+  wire [TRK_W-1:0] wake_trk;
+  wire [LINE_W-1:0] wake_line;
+  wire [SET_W-1:0] wake_set;
+  wire [N_TRK-1:0] first_live;
+  wire evt_append;
+  wire evt_handoff;
+
+  wire [`GHA_OP_TYPE_W-1:0] s2_type = stage_kind[2] == KIND_NEW ? `GHA_OP_NEW :
+      stage_kind[2] == KIND_WAKE ? `GHA_OP_WAKE : stage_handoff[2] ? `GHA_OP_HANDOFF : `GHA_OP_FINAL;
+
+  gha_trk_chain #(
+      .N_TRK  (N_TRK),
+      .SF_SETS(SF_SETS)
+  ) dut (
+      .clk(clk),
+      .rst_n(rst_n),
+      .s2_valid(stage_valid[2]),
+      .s2_type(s2_type),
+      .s2_line({LINE_HIGH, stage_line[2]}),
+      .new_trk(new_trk),
+      .s3_chained(s3_chained),
+      .busy(busy_reg),
+      .line_flat(line_flat),
+      .set_flat(set_flat),
+      .rc_alloc(1'b0),
+      .rc_trk({TRK_W{1'b0}}),
+      .rc_chain(1'b0),
+      .rc_line({LINE_W{1'b0}}),
+      .rc_set({SET_W{1'b0}}),
+      .ready(ready),
+      .ack_exp(ack_exp_reg),
+      .snp_pend(snp_pend_reg),
+      .ack_pend(ack_pend_reg),
+      .final_pend(final_pend_reg),
+      .hf_wait(hf_wait_reg),
+      .snp_done_valid(snp_done_valid),
+      .snp_done_trk(snp_done_trk),
+      .ack_valid(ack_valid),
+      .ack_trk(ack_trk),
+      .closing(closing),
+      .free_valid(free_valid),
+      .free_trk(free_trk),
+      .inherit_valid(inherit_valid),
+      .inherit_trk(inherit_trk),
+      .inherit_from(inherit_from),
+      .hf_req_a(hf_req_a),
+      .hf_req_a_trk(hf_req_a_trk),
+      .hf_req_b(hf_req_b),
+      .hf_req_b_trk(hf_req_b_trk),
+      .hf_valid(hf_valid),
+      .hf_type(hf_type),
+      .hf_trk(hf_trk),
+      .hf_trk2(hf_trk2),
+      .hf_line(hf_line),
+      .hf_set(hf_set),
+      .hf_grant(hf_grant),
+      .wake_valid(wake_valid),
+      .wake_trk(wake_trk),
+      .wake_line(wake_line),
+      .wake_set(wake_set),
+      .wake_grant(wake_grant),
+      .first_live(first_live),
+      .evt_append(evt_append),
+      .evt_handoff(evt_handoff)
+  );
+
+  // reset in the first cycle
+  reg started = 1'b0;
+  always @(posedge clk) started <= 1'b1;
+
+  // S1 pick: one op a cycle, none while a non-bubble op of its line is in S2 to S5
+  wire [LINE_BITS-1:0] hf_line_short = hf_line[LINE_BITS-1:0];
+  wire [LINE_BITS-1:0] wake_line_short = wake_line[LINE_BITS-1:0];
+  wire pick_any = pick_new || hf_grant || wake_grant;
+  wire [LINE_BITS-1:0] pick_op_line = hf_grant ? hf_line_short : wake_grant ? wake_line_short : pick_line;
+  reg pick_blocked;
+  integer stage;
+  always @(*) begin
+    pick_blocked = 1'b0;
+    for (stage = 2; stage <= 5; stage = stage + 1) begin
+      if (stage_valid[stage] && !stage_bubble[stage] && stage_line[stage] == pick_op_line) pick_blocked = 1'b1;
+    end
+  end
+
+  // a ready tracker stays ready until it closes
+  reg [N_TRK-1:0] ready_last;
+  always @(posedge clk) ready_last <= ready & ~closing;
+
+  always @(*) begin
+    if (!started) assume (!rst_n);
+    assume ((pick_new + hf_grant + wake_grant) <= 1);
+    assume (!hf_grant || hf_valid);
+    assume (!wake_grant || wake_valid);
+    assume (!pick_any || !pick_blocked);
+    assume (!stage_valid[2] || stage_kind[2] != KIND_NEW || !busy_reg[new_trk]);
+    for (t = 0; t < N_TRK; t = t + 1) begin
+      assume (!ready[t] || (busy_reg[t] && !closing[t] && decided_reg[t] && !ack_pend_reg[t] &&
+          !snp_pend_reg[t] && !final_pend_reg[t] && !hf_wait_reg[t]));
+      if (started && rst_n) assume (!ready_last[t] || ready[t] || closing[t]);
+    end
+  end
+
+  // pipeline model and waits
+  wire s5_new = stage_valid[5] && stage_kind[5] == KIND_NEW && !stage_bubble[5];
+  wire s5_wake = stage_valid[5] && stage_kind[5] == KIND_WAKE;
+  wire s5_hf = stage_valid[5] && stage_kind[5] == KIND_HF;
+  wire decide_valid = s5_new || s5_wake || (s5_hf && stage_handoff[5]);
+  wire [TRK_W-1:0] decide_trk = s5_hf ? stage_trk2[5] : stage_trk[5];
+  wire s2_alloc = stage_valid[2] && stage_kind[2] == KIND_NEW;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      stage_valid <= 0;
+      stage_bubble <= 0;
+      busy_reg <= 0;
+      decided_reg <= 0;
+      ack_exp_reg <= 0;
+      ack_pend_reg <= 0;
+      snp_pend_reg <= 0;
+      final_pend_reg <= 0;
+      hf_wait_reg <= 0;
+    end else begin
+      // stages
+      stage_valid[2] <= pick_any;
+      stage_kind[2] <= hf_grant ? KIND_HF : wake_grant ? KIND_WAKE : KIND_NEW;
+      stage_line[2] <= pick_op_line;
+      stage_trk[2] <= hf_grant ? hf_trk : wake_trk;
+      stage_trk2[2] <= hf_trk2;
+      stage_handoff[2] <= hf_grant && hf_type == `GHA_OP_HANDOFF;
+      stage_bubble[2] <= 1'b0;
+      for (stage = 3; stage <= 6; stage = stage + 1) begin
+        stage_valid[stage] <= stage_valid[stage-1];
+        stage_kind[stage] <= stage_kind[stage-1];
+        stage_line[stage] <= stage_line[stage-1];
+        stage_trk[stage] <= stage_trk[stage-1];
+        stage_trk2[stage] <= stage_trk2[stage-1];
+        stage_handoff[stage] <= stage_handoff[stage-1];
+        stage_bubble[stage] <= stage_bubble[stage-1];
+      end
+      if (s2_alloc) stage_trk[3] <= new_trk;
+      if (s3_chained) stage_bubble[4] <= 1'b1;
+
+      // allocation at S2
+      if (s2_alloc) begin
+        busy_reg[new_trk] <= 1'b1;
+        line_reg[new_trk] <= stage_line[2];
+      end
+
+      // decision at S5
+      if (decide_valid) begin
+        decided_reg[decide_trk] <= 1'b1;
+        ack_exp_reg[decide_trk] <= decide_ack;
+        ack_pend_reg[decide_trk] <= decide_ack;
+        final_pend_reg[decide_trk] <= decide_final;
+        snp_pend_reg[decide_trk] <= decide_snp;
+      end
+      if (s5_hf) begin
+        final_pend_reg[stage_trk[5]] <= 1'b0;
+        hf_wait_reg[stage_trk[5]] <= 1'b0;
+      end
+
+      // answers and handoff requests
+      if (ack_valid) ack_pend_reg[ack_trk] <= 1'b0;
+      if (snp_done_valid) snp_pend_reg[snp_done_trk] <= 1'b0;
+      if (hf_req_a) hf_wait_reg[hf_req_a_trk] <= 1'b1;
+      if (hf_req_b) hf_wait_reg[hf_req_b_trk] <= 1'b1;
+
+      if (free_valid) begin
+        busy_reg[free_trk] <= 1'b0;
+        decided_reg[free_trk] <= 1'b0;
+        ack_exp_reg[free_trk] <= 1'b0;
+        ack_pend_reg[free_trk] <= 1'b0;
+        snp_pend_reg[free_trk] <= 1'b0;
+        final_pend_reg[free_trk] <= 1'b0;
+        hf_wait_reg[free_trk] <= 1'b0;
+      end
+    end
+  end
+
+  // Model of the chains: the members of each line in S3 arrival order, which of them have
+  // started, and which have handed off.
+  reg [N_TRK-1:0] member_reg;
+  reg [N_TRK-1:0] began_reg;
+  reg [N_TRK-1:0] handed_reg;
+  reg [N_TRK*N_TRK-1:0] before_reg;
+  localparam WAIT_W = 4;
+  reg [WAIT_W-1:0] wait_count[0:N_TRK-1];
+
+  wire s3_new = stage_valid[3] && stage_kind[3] == KIND_NEW;
+  wire [TRK_W-1:0] s3_trk = stage_trk[3];
+  wire start_new = s3_new && !s3_chained;
+  wire start_handoff = hf_grant && hf_type == `GHA_OP_HANDOFF;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      member_reg <= 0;
+      began_reg <= 0;
+      handed_reg <= 0;
+      before_reg <= 0;
+      for (t = 0; t < N_TRK; t = t + 1) wait_count[t] <= 0;
+    end else begin
+      if (s3_new) begin
+        member_reg[s3_trk] <= 1'b1;
+        for (t = 0; t < N_TRK; t = t + 1) begin
+          before_reg[t*N_TRK+s3_trk] <= member_reg[t];
+          before_reg[s3_trk*N_TRK+t] <= 1'b0;
+        end
+      end
+      if (start_new) began_reg[s3_trk] <= 1'b1;
+      if (inherit_valid) began_reg[inherit_trk] <= 1'b1;
+      if (start_handoff) begin
+        began_reg[hf_trk2] <= 1'b1;
+        handed_reg[hf_trk] <= 1'b1;
+      end
+      if (free_valid) begin
+        member_reg[free_trk] <= 1'b0;
+        began_reg[free_trk] <= 1'b0;
+        handed_reg[free_trk] <= 1'b0;
+      end
+
+      // cycles a tracker has been ready without closing
+      for (t = 0; t < N_TRK; t = t + 1) begin
+        if (ready[t] && !closing[t] && wait_count[t] != {WAIT_W{1'b1}}) wait_count[t] <= wait_count[t] + 1'b1;
+        else if (!ready[t] || closing[t]) wait_count[t] <= 0;
+      end
+    end
+  end
+
+  // A start is in order when every older member of the line has started, and once when the
+  // member has not started before.
+  reg start_bad;
+  reg start_twice;
+  integer other;
+  task check_start(input [TRK_W-1:0] trk);
+    begin
+      if (!member_reg[trk] || began_reg[trk]) start_twice = 1'b1;
+      for (other = 0; other < N_TRK; other = other + 1) begin
+        if (member_reg[other] && before_reg[other*N_TRK+trk] && line_reg[other] == line_reg[trk] &&
+            !began_reg[other])
+          start_bad = 1'b1;
+      end
+    end
+  endtask
+
+  always @(*) begin
+    start_bad = 1'b0;
+    start_twice = 1'b0;
+    // A new head is younger than every member, and its own row is written in this cycle.
+    if (start_new) begin
+      if (began_reg[s3_trk]) start_twice = 1'b1;
+      for (other = 0; other < N_TRK; other = other + 1) begin
+        if (member_reg[other] && line_reg[other] == line_reg[s3_trk] && !began_reg[other]) start_bad = 1'b1;
+      end
+    end
+    if (inherit_valid) begin
+      check_start(inherit_trk);
+      if (line_reg[inherit_trk] != line_reg[inherit_from]) start_bad = 1'b1;
+    end
+    if (start_handoff) begin
+      check_start(hf_trk2);
+      if (line_reg[hf_trk2] != line_reg[hf_trk]) start_bad = 1'b1;
+    end
+    if (start_new && inherit_valid && s3_trk == inherit_trk) start_twice = 1'b1;
+    if (start_new && start_handoff && s3_trk == hf_trk2) start_twice = 1'b1;
+    if (inherit_valid && start_handoff && inherit_trk == hf_trk2) start_twice = 1'b1;
+  end
+
+  // One live head a line, every member that has not started has an older member of its line that
+  // has not handed off, and no member is freed before it has started.
+  reg two_heads;
+  reg lost;
+  reg found;
+  always @(*) begin
+    two_heads = 1'b0;
+    lost = 1'b0;
+    for (t = 0; t < N_TRK; t = t + 1) begin
+      found = 1'b0;
+      for (other = 0; other < N_TRK; other = other + 1) begin
+        if (other != t && began_reg[t] && began_reg[other] && !closing[t] && !closing[other] &&
+            !handed_reg[t] && !handed_reg[other] && line_reg[t] == line_reg[other])
+          two_heads = 1'b1;
+        if (member_reg[other] && before_reg[other*N_TRK+t] && line_reg[other] == line_reg[t] &&
+            !handed_reg[other])
+          found = 1'b1;
+      end
+      if (member_reg[t] && !began_reg[t] && !found) lost = 1'b1;
+    end
+  end
+
+  wire free_unstarted = free_valid && member_reg[free_trk] && !began_reg[free_trk];
+
+  reg close_late;
+  always @(*) begin
+    close_late = 1'b0;
+    for (t = 0; t < N_TRK; t = t + 1) begin
+      if (wait_count[t] > CLOSE_BOUND) close_late = 1'b1;
+    end
+  end
+
+  // Link between the model and the chain state. These checks run in every task and make the
+  // properties inductive.
+  localparam QUEUE_W = $clog2(N_TRK + 1);
+  wire [TRK_W-1:0] hf_rd_ptr = dut.u_hf_queue.rd_ptr_reg;
+  wire [QUEUE_W-1:0] hf_count = dut.u_hf_queue.count_reg;
+  wire [TRK_W-1:0] wake_rd_ptr = dut.u_wake_queue.rd_ptr_reg;
+  wire [QUEUE_W-1:0] wake_count = dut.u_wake_queue.count_reg;
+
+  // queue storage, read at constant indices
+  wire [N_TRK*TRK_W-1:0] hf_store;
+  wire [N_TRK*TRK_W-1:0] wake_store;
+  genvar word;
+  generate
+    for (word = 0; word < N_TRK; word = word + 1) begin : g_store
+      assign hf_store[word*TRK_W+:TRK_W] = dut.u_hf_queue.store_reg[word];
+      assign wake_store[word*TRK_W+:TRK_W] = dut.u_wake_queue.store_reg[word];
+    end
+  endgenerate
+
+  reg [43:0] link_fail;
+  reg [3*N_TRK-1:0] place_counts;
+  reg [2:0] place_count;
+  reg [2:0] hf_places;
+  reg [2:0] pred_count;
+  reg [TRK_W-1:0] slot;
+  integer pos;
+  integer third;
+  always @(*) begin
+    link_fail = 0;
+    if (hf_count > N_TRK || wake_count > N_TRK) link_fail[1] = 1'b1;
+    if (dut.u_hf_queue.wr_ptr_reg != hf_rd_ptr + hf_count[TRK_W-1:0]) link_fail[1] = 1'b1;
+    if (dut.u_wake_queue.wr_ptr_reg != wake_rd_ptr + wake_count[TRK_W-1:0]) link_fail[1] = 1'b1;
+    if (dut.close_valid_reg && !closing[dut.close_trk_reg]) link_fail[2] = 1'b1;
+    if (free_valid && !closing[free_trk]) link_fail[3] = 1'b1;
+    if (dut.close_valid_reg && free_valid && dut.close_trk_reg == free_trk) link_fail[4] = 1'b1;
+
+    for (int t = 0; t < N_TRK; t = t + 1) begin
+      // tracker state
+      if (dut.linked[t] != member_reg[t]) link_fail[5] = 1'b1;
+      if (member_reg[t] && !busy_reg[t]) link_fail[6] = 1'b1;
+      if (busy_reg[t] && !member_reg[t] && !(stage_valid[3] && stage_kind[3] == KIND_NEW && stage_trk[3] == t))
+        link_fail[7] = 1'b1;
+      if (dut.handed_off[t] != handed_reg[t]) link_fail[8] = 1'b1;
+      if (closing[t] && !decided_reg[t]) link_fail[9] = 1'b1;
+      if (closing[t] != ((dut.close_valid_reg && dut.close_trk_reg == t) || (free_valid && free_trk == t)))
+        link_fail[10] = 1'b1;
+      if (handed_reg[t] && !decided_reg[t]) link_fail[11] = 1'b1;
+      if ((handed_reg[t] || hf_wait_reg[t]) && ack_pend_reg[t]) link_fail[34] = 1'b1;
+      if (handed_reg[t] && !hf_wait_reg[t] && final_pend_reg[t]) link_fail[35] = 1'b1;
+      if (closing[t] && (ack_pend_reg[t] || snp_pend_reg[t] || final_pend_reg[t] || hf_wait_reg[t]))
+        link_fail[27] = 1'b1;
+      if (began_reg[t] && !member_reg[t]) link_fail[12] = 1'b1;
+      if (decided_reg[t] && !began_reg[t]) link_fail[13] = 1'b1;
+      if ((ack_exp_reg[t] || ack_pend_reg[t] || snp_pend_reg[t] || final_pend_reg[t] || hf_wait_reg[t]) &&
+          !decided_reg[t])
+        link_fail[14] = 1'b1;
+      if (dut.tail[t] != (member_reg[t] && !dut.has_next[t])) link_fail[15] = 1'b1;
+      // A successor link stays after a handoff, and is only followed while the member has not handed off.
+      if (dut.has_next[t] && !handed_reg[t] && !(member_reg[dut.next_arr[t]] &&
+          line_reg[dut.next_arr[t]] == line_reg[t] && before_reg[t*N_TRK+dut.next_arr[t]] &&
+          !began_reg[dut.next_arr[t]]))
+        link_fail[16] = 1'b1;
+      if (dut.has_next[t] && !member_reg[t]) link_fail[17] = 1'b1;
+
+      // every member that has not started has one predecessor, the youngest older member of its line
+      pred_count = 0;
+      for (int other = 0; other < N_TRK; other = other + 1) begin
+        if (dut.has_next[other] && !handed_reg[other] && dut.next_arr[other] == t) pred_count = pred_count + 1'b1;
+      end
+      if (member_reg[t] && !began_reg[t] && pred_count != 1) link_fail[18] = 1'b1;
+      if (pred_count > 1) link_fail[19] = 1'b1;
+      for (int other = 0; other < N_TRK; other = other + 1) begin
+        if (dut.has_next[other] && !handed_reg[other] && dut.next_arr[other] == t) begin
+          for (int third = 0; third < N_TRK; third = third + 1) begin
+            if (member_reg[third] && line_reg[third] == line_reg[t] && before_reg[other*N_TRK+third] &&
+                before_reg[third*N_TRK+t])
+              link_fail[20] = 1'b1;
+          end
+        end
+      end
+
+      // arrival order: a total order of the members, and those of a line start in it
+      for (int other = 0; other < N_TRK; other = other + 1) begin
+        if (other == t && before_reg[t*N_TRK+other]) link_fail[21] = 1'b1;
+        if (other != t && member_reg[t] && member_reg[other] &&
+            before_reg[t*N_TRK+other] == before_reg[other*N_TRK+t])
+          link_fail[22] = 1'b1;
+        if (member_reg[t] && member_reg[other] && line_reg[t] == line_reg[other] &&
+            before_reg[other*N_TRK+t] && began_reg[t] && !began_reg[other])
+          link_fail[23] = 1'b1;
+        if (member_reg[t] && member_reg[other] && line_reg[t] == line_reg[other] && before_reg[other*N_TRK+t] &&
+            began_reg[t] && !handed_reg[other] && !closing[other])
+          link_fail[36] = 1'b1;
+        for (int third = 0; third < N_TRK; third = third + 1) begin
+          if (member_reg[t] && member_reg[other] && member_reg[third] && before_reg[t*N_TRK+other] &&
+              before_reg[other*N_TRK+third] && !before_reg[t*N_TRK+third])
+            link_fail[42] = 1'b1;
+        end
+      end
+
+      // A member that has started and has no decision yet is in exactly one place on its way to it.
+      place_count = 0;
+      for (int word = 0; word < N_TRK; word = word + 1) begin
+        slot = word[TRK_W-1:0] - wake_rd_ptr;
+        if ({1'b0, slot} < wake_count && wake_store[word*TRK_W+:TRK_W] == t[TRK_W-1:0])
+          place_count = place_count + 1'b1;
+      end
+      if (dut.wake_head_valid_reg && dut.wake_head_trk_reg == t) place_count = place_count + 1'b1;
+      for (int stage = 2; stage <= 5; stage = stage + 1) begin
+        if (stage_valid[stage] && stage_kind[stage] == KIND_WAKE && stage_trk[stage] == t)
+          place_count = place_count + 1'b1;
+        if (stage_valid[stage] && stage_kind[stage] == KIND_HF && stage_handoff[stage] && stage_trk2[stage] == t)
+          place_count = place_count + 1'b1;
+        if (stage >= 4 && stage_valid[stage] && stage_kind[stage] == KIND_NEW && !stage_bubble[stage] &&
+            stage_trk[stage] == t)
+          place_count = place_count + 1'b1;
+      end
+      place_counts[3*t+:3] = place_count;
+      if (place_count != (began_reg[t] && !decided_reg[t])) link_fail[24] = 1'b1;
+      if (dut.wake_head_valid_reg && dut.wake_head_trk_reg == t && dut.wake_head_line_reg != {LINE_HIGH, line_reg[t]})
+        link_fail[25] = 1'b1;
+
+      // A handoff or finalize request is queued or in the pipeline while the tracker waits for it.
+      hf_places = 0;
+      for (int word = 0; word < N_TRK; word = word + 1) begin
+        slot = word[TRK_W-1:0] - hf_rd_ptr;
+        if ({1'b0, slot} < hf_count && hf_store[word*TRK_W+:TRK_W] == t[TRK_W-1:0]) hf_places = hf_places + 1'b1;
+      end
+      if (handed_reg[t] && hf_places != 0) link_fail[38] = 1'b1;
+      for (int stage = 2; stage <= 5; stage = stage + 1) begin
+        if (stage_valid[stage] && stage_kind[stage] == KIND_HF && stage_trk[stage] == t) hf_places = hf_places + 1'b1;
+      end
+      if (hf_places != hf_wait_reg[t]) link_fail[26] = 1'b1;
+    end
+
+    // S3 and later stages of new requests
+    if (stage_valid[3] && stage_kind[3] == KIND_NEW && !busy_reg[stage_trk[3]]) link_fail[28] = 1'b1;
+    if (dut.u_match.s3_new != (stage_valid[3] && stage_kind[3] == KIND_NEW)) link_fail[29] = 1'b1;
+    if (dut.u_match.s3_new && dut.u_match.s3_trk != stage_trk[3]) link_fail[30] = 1'b1;
+    if (two_heads) link_fail[31] = 1'b1;
+
+    // the set interlock, as seen in the stages
+    for (int younger = 2; younger <= 6; younger = younger + 1) begin
+      for (int older = younger + 1; older <= 6; older = older + 1) begin
+        if (stage_valid[younger] && stage_valid[older] && !stage_bubble[older] &&
+            stage_line[younger] == stage_line[older])
+          link_fail[32] = 1'b1;
+      end
+    end
+    for (int younger = 2; younger <= 6; younger = younger + 1) begin
+      if (stage_valid[younger] && stage_kind[younger] == 2'd3) link_fail[39] = 1'b1;
+    end
+    if (stage_valid[3] && stage_kind[3] == KIND_NEW && member_reg[stage_trk[3]]) link_fail[40] = 1'b1;
+    for (int younger = 4; younger <= 5; younger = younger + 1) begin
+      if (stage_valid[younger] && stage_kind[younger] == KIND_NEW && (!member_reg[stage_trk[younger]] ||
+          decided_reg[stage_trk[younger]] || (!stage_bubble[younger] && !began_reg[stage_trk[younger]])))
+        link_fail[41] = 1'b1;
+    end
+    for (int younger = 3; younger <= 5; younger = younger + 1) begin
+      if (stage_valid[younger] && (!busy_reg[stage_trk[younger]] || line_reg[stage_trk[younger]] != stage_line[younger]))
+        link_fail[37] = 1'b1;
+    end
+    for (int younger = 2; younger <= 6; younger = younger + 1) begin
+      if (stage_bubble[younger] && !(stage_valid[younger] && stage_kind[younger] == KIND_NEW && younger >= 4))
+        link_fail[33] = 1'b1;
+    end
+    if (place_counts[2:0] + place_counts[5:3] + place_counts[8:6] + place_counts[11:9] < wake_count) link_fail[0] = 1'b1;
+  end
+
+  a_link :
+  assert property (@(posedge clk) !rst_n || !started || link_fail == 0);
+
+  localparam ORDER = 0;
+  localparam ONCE = 1;
+  localparam PROGRESS = 2;
+  localparam REACH = 3;
+
+  // same-line order by arrival
+  a_start_order :
+  assert property (@(posedge clk) !rst_n || GROUP != ORDER || !start_bad);
+
+  a_one_head :
+  assert property (@(posedge clk) !rst_n || GROUP != ORDER || !two_heads);
+
+  // every member starts exactly once and is freed only after it started
+  a_start_once :
+  assert property (@(posedge clk) !rst_n || GROUP != ONCE || !start_twice);
+
+  a_free_started :
+  assert property (@(posedge clk) !rst_n || GROUP != ONCE || !free_unstarted);
+
+  a_nothing_lost :
+  assert property (@(posedge clk) !rst_n || GROUP != ONCE || !lost);
+
+  // a ready tracker is closing within CLOSE_BOUND cycles
+  a_close_bound :
+  assert property (@(posedge clk) !rst_n || GROUP != PROGRESS || !close_late);
+
+  // reachability of the starts, run by hand with the reach task
+  c_append :
+  cover property (@(posedge clk) rst_n && GROUP == REACH && s3_chained);
+
+  c_wake_start :
+  cover property (@(posedge clk) rst_n && GROUP == REACH && inherit_valid && member_reg[inherit_trk]);
+
+  c_handoff_start :
+  cover property (@(posedge clk) rst_n && GROUP == REACH && start_handoff && member_reg[hf_trk2]);
+
+  wire first_three_same = (line_flat[0+:LINE_BITS] == line_flat[LINE_W+:LINE_BITS]) &&
+      (line_flat[LINE_W+:LINE_BITS] == line_flat[2*LINE_W+:LINE_BITS]);
+
+  c_third_member :
+  cover property (@(posedge clk) rst_n && GROUP == REACH && member_reg[0] && member_reg[1] && member_reg[2] &&
+      first_three_same && !began_reg[2]);
+
+endmodule
