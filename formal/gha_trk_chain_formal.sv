@@ -275,6 +275,8 @@ module gha_trk_chain_formal #(
   reg [N_TRK*N_TRK-1:0] before_reg;
   localparam WAIT_W = 4;
   reg [WAIT_W-1:0] wait_count[0:N_TRK-1];
+  reg [N_TRK-1:0] pick_seen;
+  reg [N_TRK*TRK_W-1:0] pick_trk;
 
   wire s3_new = stage_valid[3] && stage_kind[3] == KIND_NEW;
   wire [TRK_W-1:0] s3_trk = stage_trk[3];
@@ -287,6 +289,7 @@ module gha_trk_chain_formal #(
       began_reg <= 0;
       handed_reg <= 0;
       before_reg <= 0;
+      pick_seen <= 0;
       for (t = 0; t < N_TRK; t = t + 1) wait_count[t] <= 0;
     end else begin
       if (s3_new) begin
@@ -307,6 +310,10 @@ module gha_trk_chain_formal #(
         began_reg[free_trk] <= 1'b0;
         handed_reg[free_trk] <= 1'b0;
       end
+
+      // the last N_TRK close picks, newest first
+      pick_seen <= {pick_seen[N_TRK-2:0], dut.close_pick_valid};
+      pick_trk <= {pick_trk[(N_TRK-1)*TRK_W-1:0], dut.close_pick_index};
 
       // cycles a tracker has been ready without closing
       for (t = 0; t < N_TRK; t = t + 1) begin
@@ -406,7 +413,7 @@ module gha_trk_chain_formal #(
     end
   endgenerate
 
-  reg [43:0] link_fail;
+  reg [44:0] link_fail;
   reg [3*N_TRK-1:0] place_counts;
   reg [2:0] place_count;
   reg [2:0] hf_places;
@@ -527,6 +534,22 @@ module gha_trk_chain_formal #(
     if (dut.u_match.s3_new != (stage_valid[3] && stage_kind[3] == KIND_NEW)) link_fail[29] = 1'b1;
     if (dut.u_match.s3_new && dut.u_match.s3_trk != stage_trk[3]) link_fail[30] = 1'b1;
     if (two_heads) link_fail[31] = 1'b1;
+
+    // A tracker picked in the last N_TRK cycles is closing or not yet decided again, so the picks
+    // that a waiting tracker has seen are of distinct lower trackers.
+    for (int age = 0; age < N_TRK; age = age + 1) begin
+      if (pick_seen[age] && !closing[pick_trk[age*TRK_W+:TRK_W]] && decided_reg[pick_trk[age*TRK_W+:TRK_W]])
+        link_fail[43] = 1'b1;
+      for (int other_age = age + 1; other_age < N_TRK; other_age = other_age + 1) begin
+        if (pick_seen[age] && pick_seen[other_age] && pick_trk[age*TRK_W+:TRK_W] == pick_trk[other_age*TRK_W+:TRK_W])
+          link_fail[43] = 1'b1;
+      end
+      for (int t = 0; t < N_TRK; t = t + 1) begin
+        if (!closing[t] && wait_count[t] > age && !(pick_seen[age] && pick_trk[age*TRK_W+:TRK_W] < t))
+          link_fail[44] = 1'b1;
+        if (wait_count[t] > t + 1) link_fail[44] = 1'b1;
+      end
+    end
 
     // the set interlock, as seen in the stages
     for (int younger = 2; younger <= 6; younger = younger + 1) begin
