@@ -61,6 +61,11 @@ module gha_trk_chain_formal #(
     end
   end
 
+  localparam ORDER = 0;
+  localparam ONCE = 1;
+  localparam PROGRESS = 2;
+  localparam REACH = 3;
+
   // pipeline S2 to S6, one op a stage
   reg [6:2] stage_valid;
   reg [1:0] stage_kind[2:6];
@@ -536,8 +541,9 @@ module gha_trk_chain_formal #(
     if (two_heads) link_fail[31] = 1'b1;
 
     // A tracker picked in the last N_TRK cycles is closing or not yet decided again, so the picks
-    // that a waiting tracker has seen are of distinct lower trackers.
-    for (int age = 0; age < N_TRK; age = age + 1) begin
+    // that a waiting tracker has seen are of distinct lower trackers. Only the progress task needs
+    // this, and at the induction depth of the others it is not inductive.
+    for (int age = 0; age < N_TRK && GROUP == PROGRESS; age = age + 1) begin
       if (pick_seen[age] && !closing[pick_trk[age*TRK_W+:TRK_W]] && decided_reg[pick_trk[age*TRK_W+:TRK_W]])
         link_fail[43] = 1'b1;
       for (int other_age = age + 1; other_age < N_TRK; other_age = other_age + 1) begin
@@ -582,10 +588,6 @@ module gha_trk_chain_formal #(
   a_link :
   assert property (@(posedge clk) !rst_n || !started || link_fail == 0);
 
-  localparam ORDER = 0;
-  localparam ONCE = 1;
-  localparam PROGRESS = 2;
-  localparam REACH = 3;
 
   // same-line order by arrival
   a_start_order :
