@@ -420,12 +420,11 @@ module gha_trk_chain_formal #(
 
   reg [44:0] link_fail;
   reg [3*N_TRK-1:0] place_counts;
+  reg [QUEUE_W+1:0] queued_wakes;
   reg [2:0] place_count;
   reg [2:0] hf_places;
   reg [2:0] pred_count;
   reg [TRK_W-1:0] slot;
-  integer pos;
-  integer third;
   always @(*) begin
     link_fail = 0;
     if (hf_count > N_TRK || wake_count > N_TRK) link_fail[1] = 1'b1;
@@ -582,7 +581,11 @@ module gha_trk_chain_formal #(
       if (stage_bubble[younger] && !(stage_valid[younger] && stage_kind[younger] == KIND_NEW && younger >= 4))
         link_fail[33] = 1'b1;
     end
-    if (place_counts[2:0] + place_counts[5:3] + place_counts[8:6] + place_counts[11:9] < wake_count) link_fail[0] = 1'b1;
+
+    // every queued wake belongs to some tracker
+    queued_wakes = 0;
+    for (int t = 0; t < N_TRK; t = t + 1) queued_wakes = queued_wakes + place_counts[3*t+:3];
+    if (queued_wakes < wake_count) link_fail[0] = 1'b1;
   end
 
   a_link :
