@@ -37,7 +37,7 @@ $(addprefix formal-,$(FORMAL_PROOFS) $(FORMAL_UNDECIDED) $(FORMAL_REACH)): forma
 	@unit=$(call formal_unit,$*); task=$(call formal_task,$*); start=$$(date +%s); \
 	sby -f -d $(FORMAL_DIR)/$* formal/$$unit.sby $$task > $(FORMAL_DIR)/$*.log 2>&1; rc=$$?; \
 	status=$$(grep -ho "DONE ([A-Z]*" $(FORMAL_DIR)/$*.log | tail -n 1 | cut -c7-); \
-	mode=$$(grep -ho "^mode [a-z]*\|^depth [0-9]*" formal/$$unit.sby | tr '\n' ' '); \
+	mode=$$(sed -n -e "s/^\($$task: \)\{0,1\}\(mode [a-z]*\|depth [0-9]*\)$$/\2/p" formal/$$unit.sby | tail -n 2 | tr '\n' ' '); \
 	echo "formal $*: $${status:-NO RESULT}, $$mode$$(( $$(date +%s) - start )) s, exit $$rc"; \
 	if [ $$rc -eq 0 ] && [ "$$status" = "PASS" ]; then echo PASS > $(FORMAL_DIR)/$*.result; \
 	else echo FAIL > $(FORMAL_DIR)/$*.result; exit 1; fi
