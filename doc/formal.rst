@@ -13,36 +13,36 @@ Proofs
 ====================  ========================================  =================  ============  ==========
 Proof                 Property                                  Sizes              Engine        Time
 ====================  ========================================  =================  ============  ==========
-gha_fifo              every entry leaves exactly once, in       DEPTH 3 and 4,     abc pdr       8 s, 29 s
+gha_fifo              every entry leaves exactly once, in       DEPTH 3 and 4,     abc pdr       5 s, 15 s
                       order, with its data, and the level is    WIDTH 4
                       right
-gha_ingress (order)   an issued request is the oldest of its    N_REQ 2,           k-induction,  97 s
+gha_ingress (order)   an issued request is the oldest of its    N_REQ 2,           k-induction,  62 s
                       requester and no older request of its     SF_SETS 16,        depth 2
                       line is still buffered                    4 lines
-gha_ingress (credit)  credits held plus requests buffered       as above           k-induction,  69 s
+gha_ingress (credit)  credits held plus requests buffered       as above           k-induction,  37 s
                       never exceed 4 a requester, and exactly                      depth 2
                       the requests sent with a credit are
                       accepted
-gha_ingress (offer)   a head whose older same-line requests     N_REQ 2,           k-induction,  79 s
+gha_ingress (offer)   a head whose older same-line requests     N_REQ 2,           k-induction,  39 s
                       have issued is offered in the same cycle  SF_SETS 16,        depth 2
                       once its bank, set and tracker checks     2 lines
                       pass
-gha_sf                no two ops of one set between S2 and S6,  N_REQ 2, N_TRK 8,  abc pdr       17 s
+gha_sf                no two ops of one set between S2 and S6,  N_REQ 2, N_TRK 8,  abc pdr       7 s 
                       no bank read and written in one cycle,    SF_WAYS 2,
                       no issue before the reset sweep, one      SF_SETS 16
                       grant a cycle
-gha_trk_chain         members of a line start in S3 arrival     N_TRK 4,           k-induction,  126 s
+gha_trk_chain         members of a line start in S3 arrival     N_TRK 4,           k-induction,  81 s 
 (order)               order, and a line has at most one live    2 lines            depth 3
                       head
-gha_trk_chain (once)  every member starts exactly once, is      as above           k-induction,  71 s
+gha_trk_chain (once)  every member starts exactly once, is      as above           k-induction,  68 s
                       freed only after it started, and while                       depth 3
                       it waits has an older member of its line
                       that has not handed off
-gha_trk_chain         a ready tracker is picked to close        as above           k-induction,  128 s
+gha_trk_chain         a ready tracker is picked to close        as above           k-induction,  137 s
 (progress)            within 4 cycles                                              depth 5
 ====================  ========================================  =================  ============  ==========
 
-The times are those of one ``make formal`` run with ``FORMAL_JOBS=2`` on 8 shared cores at a load average of about 17. The whole run took 6 min 16 s (464 s of CPU time), so with ``FORMAL_JOBS=4`` it should stay well within ten minutes. The depth of a k-induction proof is the number of cycles over which the induction step assumes the properties, and the base case checks every trace of that length from reset.
+The times are those of one ``make formal`` run with ``FORMAL_JOBS=2`` on 8 shared cores, at a one-minute load average of 8 at the start and 5 at the end. The whole run took 4 min 52 s (450 s of CPU time). An earlier run, before a small clean-up of the chain harness, took 6 min 16 s at a load average of about 17. With ``FORMAL_JOBS=4`` the target should stay well within ten minutes, although that was not measured. The depth of a k-induction proof is the number of cycles over which the induction step assumes the properties, and the base case checks every trace of that length from reset.
 
 The cover task ``make formal-gha_trk_chain.reach`` shows that the chain harness is not vacuous. From reset it reaches an S3 append in 9 cycles, a start by handoff and a start by the free of a predecessor in 10, and three members of one line with the third still waiting in 13 (78 s). It is not part of ``make formal``.
 
@@ -79,6 +79,6 @@ The chain proofs found no fault in the unit. Two planted faults were run against
 Not proved yet
 --------------
 
-The data buffer merge has a harness (``formal/gha_dbuf_formal.sv``, N_TRK 2) but no result yet, so it is not part of ``make formal``. It follows one byte of one beat of the watched slot (byte 0 of beat 0, and byte 31 of beat 1) and checks that a read on client B after both done reports gives the requester's byte where its strobe is set and the owner's byte elsewhere, with the full strobe, and that a read after the WrData alone gives the requester's strobe and byte. The proofs can be run by hand with ``make formal-gha_dbuf.beat0`` and ``make formal-gha_dbuf.beat1``. On a heavily shared machine the beat 0 proof was undecided at its 600 s limit (PDR at frame 14), and a bounded check with the same harness found no counterexample up to 15 cycles before the same limit. Its simulation twin, ``gha_dbuf_merge_checker``, holds the same two rules over every slot, beat and byte, and runs in the unit and top-level tests. It fired on two planted faults in a copy of the unit (the overlay inverted, and one strobe bit forced). The merge proofs were not run again after the ingress and tracker work, and they stay out of ``make formal`` because an undecided proof fails the target.
+The data buffer merge has a harness (``formal/gha_dbuf_formal.sv``, N_TRK 2) but no result yet, so it is not part of ``make formal``. It follows one byte of one beat of the watched slot (byte 0 of beat 0, and byte 31 of beat 1) and checks that a read on client B after both done reports gives the requester's byte where its strobe is set and the owner's byte elsewhere, with the full strobe, and that a read after the WrData alone gives the requester's strobe and byte. The proofs can be run by hand with ``make formal-gha_dbuf.beat0`` and ``make formal-gha_dbuf.beat1``. On a heavily shared machine the beat 0 proof was undecided at its 600 s limit (PDR at frame 14), and a bounded check with the same harness found no counterexample up to 15 cycles before the same limit. Its simulation twin, ``gha_dbuf_merge_checker``, holds the same two rules over every slot, beat and byte, and runs in the unit and top-level tests. It fired on two planted faults in a copy of the unit (the overlay inverted, and one strobe bit forced). The beat 0 proof was run once more at a load average of about 17 and again timed out at 600 s, with PDR at frame 40, and the beat 1 proof was not run again. Both stay out of ``make formal`` because an undecided proof fails the target. An induction-based proof like those of ingress would need link invariants between the watched slot's model and the buffer's RAM and strobe state, which have not been written.
 
 The tracker chain proofs leave out recalls. A recall is linked behind the first live member of the victim's chain, not at its tail, and its link takes a second cycle, so it needs its own order model. Recall links, the recall's wake at once and the saved successor are covered only by the simulation checker (``gha_trk_chain_checker``), whose arrival order counts recalls as live members of their line but not as members that must start in order. The chain proofs also run at four trackers only, because the index queues need a power of two of at least four. The close bound is proved for four trackers, and the simulation checker asserts N_TRK cycles for any size, which is not proved. The handoff budget of five cycles and the time from a wake to its wake op are not bounded, because they depend on the issue pick.
