@@ -99,8 +99,10 @@ Two configurations run from the same file. The one-line run is made by
      - 9 s
 
 The times were measured by ``make model`` on an 8-core machine, without the
-compile step (about a minute for both). The whole ``make model`` has not been
-timed since its pipeline run was cut to one set. "Open" counts the requests that
+compile step (about a minute for both). After the pipeline run was cut to one set,
+the whole ``make model``, compiles included, took 4 min 36 s with two
+threads (``RUMUR="rumur --threads 2"``) at a load average of 5 to 7. Its
+runs took 149 s, 38 s and 12 s. "Open" counts the requests that
 caches have sent and not yet seen completed. A read that has sent its CompAck
 no longer counts, so a queue can still hold a head and two waiting requests in
 the two-line run.
