@@ -429,7 +429,9 @@
   endfunction
 
   function automatic dbg_step_t dbg_replay_at(const ref dbg_replay_t replay, input longint when);
-    return replay.steps[int'(when-replay.first)];
+    int index;
+    index = int'(when - replay.first);
+    return replay.steps[index];
   endfunction
 
   // DBG_TRACE_STATUS as a read in cycle `seen` returns it: the storing of
