@@ -16,13 +16,23 @@ def merge(out, inputs):
                    check=True, stdout=subprocess.DEVNULL)
 
 
+def data_lines(path):
+    """the point lines of a data file; any other line but the header is an error"""
+    rows = []
+    for number, line in enumerate(Path(path).read_text().splitlines(), 1):
+        if line.startswith("# SystemC::Coverage"):
+            continue
+        match = re.match(r"C '(.*)' (\d+)$", line)
+        if not match:
+            raise ValueError(f"{path}:{number}: unparsed line {line[:60]!r}")
+        rows.append(match)
+    return rows
+
+
 def read_points(path):
     """Points of one data file, keyed by their fields without the instance."""
     points = {}
-    for line in Path(path).read_text().splitlines():
-        match = re.match(r"C '(.*)' (\d+)$", line)
-        if not match:
-            continue
+    for match in data_lines(path):
         fields = dict(item.split("\x02", 1) for item in match.group(1).split("\x01") if item)
         count = int(match.group(2))
         fields.pop("h", None)
@@ -86,10 +96,7 @@ def uncovered(points, path):
 def read_cover_names(path):
     """cover points with their instance names, which read_points drops"""
     names = []
-    for line in Path(path).read_text().splitlines():
-        match = re.match(r"C '(.*)' (\d+)$", line)
-        if not match:
-            continue
+    for match in data_lines(path):
         fields = dict(item.split("\x02", 1) for item in match.group(1).split("\x01") if item)
         if fields.get("t") in ("covergroup", "user"):
             names.append((fields.get("h", ""), int(match.group(2))))
@@ -99,20 +106,50 @@ def read_cover_names(path):
     return sorted(merged.items())
 
 
-def known_issue(known, test, build):
-    for line in known:
+def expected_cover_points(path):
+    """names the data must hold for every cover property, named bin and bare coverpoint of the source"""
+    names = []
+    group = point = None
+    for line in Path(path).read_text().splitlines():
+        if match := re.match(r"\s*covergroup\s+(\w+)", line):
+            group = match.group(1)
+        elif match := re.match(r"\s*(\w+)\s*:\s*coverpoint\b", line):
+            point = f"{group}.{match.group(1)}"
+            names.append(point + ".")
+        elif match := re.match(r"\s*bins\s+(\w+)\s*=", line):
+            names[-1] = None if names[-1] == point + "." else names[-1]
+            names.append(f"{point}.{match.group(1)}")
+        elif match := re.match(r"\s*(\w+)\s*:\s*$", line):
+            names.append(f".{match.group(1)}")
+    return [name for name in names if name]
+
+
+def read_known(path):
+    """(test, build) of every known issue; a line that is not "test build reason" is an error"""
+    known = []
+    for number, line in enumerate(Path(path).read_text().splitlines(), 1):
         words = line.split()
-        if len(words) >= 2 and words[0] == test and words[1] in (build, "both"):
-            return True
-    return False
+        if not words or words[0].startswith("#"):
+            continue
+        if len(words) < 3 or words[1] not in ("large", "small", "both"):
+            raise ValueError(f"{path}:{number}: not a known issue line: {line!r}")
+        known.append((words[0], words[1]))
+    return known
+
+
+def known_issue(known, test, build):
+    return any(name == test and where in (build, "both") for name, where in known)
 
 
 def main():
     out = Path(sys.argv[1])
     builds = sys.argv[2:]
     minimum = float(os.environ.get("COV_MIN", "90"))
-    known_path = os.environ.get("KNOWN_ISSUES", "")
-    known = Path(known_path).read_text().splitlines() if known_path and Path(known_path).exists() else []
+    known = read_known(os.environ["KNOWN_ISSUES"])
+    wanted_runs = {"unit": os.environ["COV_UNITS"].split(), "top": os.environ["COV_TESTS"].split()}
+    if not wanted_runs["unit"] or not wanted_runs["top"]:
+        print("coverage: no list of the runs to expect")
+        return 1
     failed = False
 
     # run results
@@ -122,17 +159,25 @@ def main():
     unexpected = []
     for group, folder in groups.items():
         results = sorted(folder.glob("*.result"))
-        wanted = os.environ.get("COV_UNITS" if group == "unit" else "COV_TESTS", "").split()
+        wanted = wanted_runs["unit" if group == "unit" else "top"]
         for name in sorted(set(wanted) - {r.stem for r in results}):
             print(f"coverage: {group} {name} did not run")
             failed = True
-        files = [p for p in sorted(folder.glob("*.dat")) if p.stat().st_size > 0]
+        # only passing runs count, and each of their files must read back whole
+        files = []
         if not results:
             print(f"coverage: no runs found for {group}")
             failed = True
         for result in results:
             name = result.stem
-            if "PASS" in result.read_text():
+            verdict = result.read_text().strip()
+            if verdict not in ("PASS", "FAIL"):
+                print(f"coverage: {group} {name} has no verdict ({verdict[:20]!r})")
+                failed = True
+                continue
+            if verdict == "PASS":
+                if group in builds and known_issue(known, name, group):
+                    print(f"coverage: {group} {name} passes but is listed as a known issue")
                 continue
             if group in builds and known_issue(known, name, group):
                 print(f"coverage: known issue {group} {name} (log {folder / (name + '.log')})")
@@ -141,9 +186,14 @@ def main():
                 print(f"coverage: failed {group} {name} (log {folder / (name + '.log')})")
         for result in results:
             data_file = folder / (result.stem + ".dat")
-            if "PASS" in result.read_text() and not (data_file.exists() and data_file.stat().st_size):
+            if result.read_text().strip() != "PASS":
+                continue
+            if not (data_file.exists() and data_file.stat().st_size):
                 print(f"coverage: {group} {result.stem} passed but left no coverage data")
                 failed = True
+                continue
+            data_lines(data_file)
+            files.append(data_file)
         data[group] = files
 
     # merged figures, by build and over every run
@@ -161,12 +211,14 @@ def main():
     merge(merged["all"], every)
 
     summary = {}
+    totals = {}
     for group in builds + ["unit", "all"]:
         if group not in merged:
             continue
         points = read_points(merged[group])
         title = {"unit": "unit testbenches", "all": "all runs"}.get(group, f"{group} build, top level")
-        summary[group], _ = print_table(f"Coverage of the RTL, {title}", module_table(points), minimum)
+        summary[group], totals[group] = print_table(f"Coverage of the RTL, {title}", module_table(points),
+                                                    minimum)
     uncovered(read_points(merged["all"]), out / "uncovered.txt")
 
     print("\nCover points (all runs)")
@@ -176,6 +228,18 @@ def main():
     for name, count in bins:
         print(f"  {name:60} {count:8}  {'hit' if count else 'MISSED'}")
     missed_bins = [name for name, count in bins if count == 0]
+    absent = []
+    for name in expected_cover_points(os.environ["COV_POINTS"]):
+        # a bare coverpoint has automatic bins, a property is found by the end of its instance path
+        if name.endswith("."):
+            found = any(seen.startswith(name) for seen, _ in bins)
+        elif name.startswith("."):
+            found = any(seen.endswith(name) for seen, _ in bins)
+        else:
+            found = any(seen == name for seen, _ in bins)
+        if not found:
+            absent.append(name.strip("."))
+            print(f"  {name.strip('.'):60} {'':8}  NOT IN THE DATA")
 
     print()
     for group in builds:
@@ -185,12 +249,21 @@ def main():
     figures = summary["all"]
     print(f"coverage total: lines {figures['line']:.1f}%, branches {figures['branch']:.1f}%, "
           f"minimum {minimum:.0f}%")
+    if "unit" in summary:
+        figures_unit = summary["unit"]
+        print(f"coverage unit testbenches: lines {figures_unit['line']:.1f}%, "
+              f"branches {figures_unit['branch']:.1f}%")
     print(f"cover points: {len(bins) - len(missed_bins)} hit, {len(missed_bins)} missed")
     print(f"uncovered points listed in {out / 'uncovered.txt'}")
     if figures["line"] < minimum or figures["branch"] < minimum:
         print("coverage: below the minimum")
         failed = True
-    if missed_bins:
+    if not all(totals["all"][kind][1] for kind in KINDS):
+        print("coverage: no line or no branch point measured")
+        failed = True
+    if absent:
+        print(f"coverage: {len(absent)} cover points of the test plan are not in the data")
+    if not bins or missed_bins or absent:
         failed = True
     if unexpected:
         failed = True
