@@ -8,12 +8,18 @@ COV_JOBS ?= $(shell nproc)
 COV_SOURCES = $(wildcard rtl/*.f rtl/core/*.v rtl/lib/*.v rtl/lib/models/*.v rtl/checkers/*.sv \
 	rtl/include/*.vh $(DV_TB_DIR)/*)
 
+# The C++ is compiled without optimization. Verilator inlines every testbench task into the
+# process that calls it, which gives C++ functions of tens of thousands of lines that take the
+# compiler twice as long at -Os, while every run is short.
 COV_VERILATOR_FLAGS = --binary --timing --assert --coverage-line --coverage-user \
-	-Wno-fatal -Wno-lint -Wno-style -Irtl/include -I$(DV_TB_DIR) $(COV_EXCLUSIONS)
+	-Wno-fatal -Wno-lint -Wno-style -Irtl/include -I$(DV_TB_DIR) $(COV_EXCLUSIONS) \
+	-MAKEFLAGS OPT_FAST=-O0
 
-# Every case is a module named gha_tb_test. One binary a build holds them all, each renamed,
-# behind a gha_tb_test that runs the one named by +test.
-cov_case_module = gha_tb_case_$(1)
+# Every case is a module named gha_tb_test. One binary a build holds them all, each renamed, behind
+# a gha_tb_test that runs the one named by +test. A case that needs testbench defines of its own
+# (DV_DEFINES_<test>) gets a binary of its own.
+COV_OWN_TESTS = $(foreach t,$(DV_TESTS),$(if $(DV_DEFINES_$(t)),$(t)))
+COV_SHARED_TESTS = $(filter-out $(COV_OWN_TESTS),$(DV_TESTS))
 
 # unit runs: file list, top, defines and plusargs of each
 COV_UNIT_RUNS = sf_large sf_small snp_small snp_large dbuf_small dbuf_large regs_small regs_large \
@@ -36,15 +42,22 @@ COV_UNIT_ARGS_trk_large = +define+TB_LARGE
 COV_UNIT_ARGS_dec_small = -Idv/unit/dec
 COV_UNIT_ARGS_dec_large = -Idv/unit/dec +define+GHA_LARGE
 COV_UNIT_PLUSARGS_trk_large = +requests=1500
-COV_UNIT_PLUSARGS_trk_recall = +recall=100 +rc_delay=400 +delay=15 +requests=1500 +sweep=0 \
+COV_UNIT_PLUSARGS_trk_recall = +recall=100 +rc_delay=400 +delay=15 +arrive=10 +requests=1500 +sweep=0 \
 	+min_shared_recalls=1
 COV_UNIT_SEED_trk_recall = 11
 cov_unit_name = $(word 1,$(subst _, ,$(1)))
+# pass line of every unit testbench
+COV_UNIT_PASS = [1-9][0-9]* passed, 0 failed$$|^TEST PASSED$$
 
 COV_TOP_DATA = $(foreach b,$(DV_BUILDS),$(foreach t,$(DV_TESTS),$(COV_OUT)/$(b)/$(t).dat))
 COV_UNIT_DATA = $(foreach u,$(COV_UNIT_RUNS),$(COV_OUT)/unit/$(u).dat)
+COV_TOP_BINARIES = $(foreach b,$(DV_BUILDS),$(COV_OUT)/$(b)/obj/gha_tb \
+	$(foreach t,$(COV_OWN_TESTS),$(COV_OUT)/$(b)/$(t)/obj/gha_tb))
 
 .PHONY: coverage coverage-runs coverage-report
+
+# keep the unit binaries, which make would take for intermediate files
+.SECONDARY: $(foreach u,$(COV_UNIT_RUNS),$(COV_OUT)/unit/$(u)/obj/tb)
 
 # The runs go in parallel in a make of their own, so that a plain "make coverage" uses every core.
 coverage:
@@ -54,49 +67,52 @@ coverage:
 	[ $$runs -eq 0 ] && [ $$report -eq 0 ]
 
 # the top-level builds take longest, so they start first
-coverage-runs: $(foreach b,$(DV_BUILDS),$(COV_OUT)/$(b)/obj/gha_tb) $(COV_TOP_DATA) $(COV_UNIT_DATA)
+coverage-runs: $(COV_TOP_BINARIES) $(COV_TOP_DATA) $(COV_UNIT_DATA)
 
-# all cases of one build in one file
-$(COV_OUT)/%/gha_tb_cases.sv: $(addprefix $(DV_CASE_DIR)/,$(addsuffix .sv,$(DV_TESTS)))
-	@mkdir -p $(dir $@)
-	@{ \
-	for test in $(DV_TESTS); do \
-		sed "s/^module gha_tb_test\b/module $(call cov_case_module,$$test)/" $(DV_CASE_DIR)/$$test.sv; \
-	done; \
-	echo "module gha_tb_test;"; \
-	for test in $(DV_TESTS); do echo "  $(call cov_case_module,$$test) u_$$test ();"; done; \
-	echo "  task automatic run();"; \
-	echo "    string name;"; \
-	echo "    if (!\$$value\$$plusargs(\"test=%s\", name)) \$$fatal(1, \"no +test given\");"; \
-	echo "    case (name)"; \
-	for test in $(DV_TESTS); do echo "      \"$$test\": u_$$test.run();"; done; \
-	echo "      default: \$$fatal(1, \"unknown test %s\", name);"; \
-	echo "    endcase"; \
-	echo "  endtask"; \
-	echo "endmodule"; \
-	} > $@
+COV_TOP_INPUTS = $(COV_EXCLUSIONS) $(COV_SOURCES) dv/coverage/gha_cover.sv dv/coverage/cases.sh
 
-$(COV_OUT)/%/obj/gha_tb: $(COV_OUT)/%/gha_tb_cases.sv $(COV_EXCLUSIONS) $(COV_SOURCES) dv/coverage/gha_cover.sv
-	@mkdir -p $(dir $@)
-	@echo "coverage: building the $* testbench"
-	@$(VERILATOR) $(COV_VERILATOR_FLAGS) -j $(COV_JOBS) --top-module gha_tb -Mdir $(dir $@) -o gha_tb \
-		-f rtl/gha_$*.f $(DV_TB_FILES) dv/coverage/gha_cover.sv $< > $(COV_OUT)/$*/build.log 2>&1 || \
-		{ tail -n 20 $(COV_OUT)/$*/build.log; exit 1; }
+# $(1) build, $(2) binary folder, $(3) extra Verilator arguments
+cov_top_build = \
+	echo "coverage: building the $(1) testbench in $(2)"; \
+	$(VERILATOR) $(COV_VERILATOR_FLAGS) -j $(COV_JOBS) --top-module gha_tb -Mdir $(2)/obj -o gha_tb \
+		-f rtl/gha_$(1).f $(DV_TB_FILES) dv/coverage/gha_cover.sv $(3) > $(2)/build.log 2>&1 || \
+		{ tail -n 20 $(2)/build.log; exit 1; }
 
-# A test that fails still leaves its figures when it ends by $finish. Its result is kept for the
-# report, which fails on any failure that the known-issue list does not name.
-$(COV_OUT)/large/%.dat: $(COV_OUT)/large/obj/gha_tb
-	@$(call cov_top_run,large,$*)
+# The cases file is written in the recipe of the build, not by a rule of its own, so that make
+# starts both top-level builds before any unit build.
+$(COV_OUT)/%/obj/gha_tb: $(COV_TOP_INPUTS) $(addprefix $(DV_CASE_DIR)/,$(addsuffix .sv,$(COV_SHARED_TESTS)))
+	@mkdir -p $(COV_OUT)/$*/obj
+	@sh dv/coverage/cases.sh $(DV_CASE_DIR) $(COV_SHARED_TESTS) > $(COV_OUT)/$*/gha_tb_cases.sv
+	@$(call cov_top_build,$*,$(COV_OUT)/$*,$(COV_OUT)/$*/gha_tb_cases.sv)
 
-$(COV_OUT)/small/%.dat: $(COV_OUT)/small/obj/gha_tb
-	@$(call cov_top_run,small,$*)
+# $(1) build, $(2) test with defines of its own
+define cov_own_rules
+$(COV_OUT)/$(1)/$(2)/obj/gha_tb: $(COV_TOP_INPUTS) $(DV_CASE_DIR)/$(2).sv
+	@mkdir -p $(COV_OUT)/$(1)/$(2)/obj
+	@$$(call cov_top_build,$(1),$(COV_OUT)/$(1)/$(2),$(addprefix +define+,$(DV_DEFINES_$(2))) $(DV_CASE_DIR)/$(2).sv)
 
-# $(1) build, $(2) test
+$(COV_OUT)/$(1)/$(2).dat: $(COV_OUT)/$(1)/$(2)/obj/gha_tb
+	@$$(call cov_top_run,$(1),$(2),$(COV_OUT)/$(1)/$(2)/obj/gha_tb)
+endef
+$(foreach b,$(DV_BUILDS),$(foreach t,$(COV_OWN_TESTS),$(eval $(call cov_own_rules,$(b),$(t)))))
+
+$(addprefix $(COV_OUT)/large/,$(addsuffix .dat,$(COV_SHARED_TESTS))): $(COV_OUT)/large/%.dat: \
+		$(COV_OUT)/large/obj/gha_tb
+	@$(call cov_top_run,large,$*,$<)
+
+$(addprefix $(COV_OUT)/small/,$(addsuffix .dat,$(COV_SHARED_TESTS))): $(COV_OUT)/small/%.dat: \
+		$(COV_OUT)/small/obj/gha_tb
+	@$(call cov_top_run,small,$*,$<)
+
+# A run passes when it ends by $finish with TEST PASSED and no error line. Its result is kept for
+# the report, which counts the figures of passing runs only and fails on any failure that the
+# known-issue list does not name.
+# $(1) build, $(2) test, $(3) binary
 cov_top_run = \
-	$(COV_OUT)/$(1)/obj/gha_tb +test=$(2) +verilator+seed+$(call dv_seed,$(2)) \
+	if $(3) +test=$(2) +verilator+seed+$(call dv_seed,$(2)) \
 		$(if $(filter $(2),$(DV_RANDOM_INIT_TESTS)),+verilator+rand+reset+2) \
-		+verilator+coverage+file+$(COV_OUT)/$(1)/$(2).dat > $(COV_OUT)/$(1)/$(2).log 2>&1; \
-	if grep -q "^TEST PASSED" $(COV_OUT)/$(1)/$(2).log; then \
+		+verilator+coverage+file+$(COV_OUT)/$(1)/$(2).dat > $(COV_OUT)/$(1)/$(2).log 2>&1 && \
+		grep -q "^TEST PASSED" $(COV_OUT)/$(1)/$(2).log && ! grep -Eq "^ERROR|%Error" $(COV_OUT)/$(1)/$(2).log; then \
 		echo PASS > $(COV_OUT)/$(1)/$(2).result; echo "coverage: PASS $(1) $(2)"; \
 	else \
 		echo FAIL > $(COV_OUT)/$(1)/$(2).result; echo "coverage: FAIL $(1) $(2)"; \
@@ -111,9 +127,11 @@ $(COV_OUT)/unit/%/obj/tb: $(COV_EXCLUSIONS) $(COV_SOURCES) $(wildcard dv/unit/*/
 		-f $(or $(COV_UNIT_F_$*),$(call cov_unit_f,$*)) > $(COV_OUT)/unit/$*/build.log 2>&1 || \
 		{ tail -n 20 $(COV_OUT)/unit/$*/build.log; exit 1; }
 
+# A unit run passes when it exits with status 0, prints its pass line and no error.
 $(COV_OUT)/unit/%.dat: $(COV_OUT)/unit/%/obj/tb
 	@if $(COV_OUT)/unit/$*/obj/tb +verilator+seed+$(or $(COV_UNIT_SEED_$*),1) $(COV_UNIT_PLUSARGS_$*) \
-		+verilator+coverage+file+$@ > $(COV_OUT)/unit/$*.log 2>&1; then \
+		+verilator+coverage+file+$@ > $(COV_OUT)/unit/$*.log 2>&1 && \
+		grep -Eq "$(COV_UNIT_PASS)" $(COV_OUT)/unit/$*.log && ! grep -q "%Error" $(COV_OUT)/unit/$*.log; then \
 		echo PASS > $(COV_OUT)/unit/$*.result; echo "coverage: PASS unit $*"; \
 	else \
 		echo FAIL > $(COV_OUT)/unit/$*.result; echo "coverage: FAIL unit $*"; \
@@ -121,5 +139,5 @@ $(COV_OUT)/unit/%.dat: $(COV_OUT)/unit/%/obj/tb
 	touch $@
 
 coverage-report:
-	@COV_MIN=$(COV_MIN) KNOWN_ISSUES=$(DV_KNOWN_ISSUES) COV_TESTS="$(DV_TESTS)" COV_UNITS="$(COV_UNIT_RUNS)" python3 dv/coverage/report.py $(COV_OUT) \
-		$(DV_BUILDS)
+	@COV_MIN=$(COV_MIN) KNOWN_ISSUES=$(DV_KNOWN_ISSUES) COV_TESTS="$(DV_TESTS)" COV_UNITS="$(COV_UNIT_RUNS)" \
+		COV_POINTS=dv/coverage/gha_cover.sv python3 dv/coverage/report.py $(COV_OUT) $(DV_BUILDS)
