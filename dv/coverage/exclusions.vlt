@@ -10,3 +10,8 @@ coverage_off -file "rtl/lib/models/*"
 
 // the standard package that the simulator itself supplies
 coverage_off -file "*verilated_std.sv"
+
+// The SECDED check matrix is built by constant functions that only set parameters, so Verilator
+// evaluates them while it elaborates and no run can reach their lines.
+coverage_off -file "rtl/include/gha_secded.vh"
+coverage_off -file "rtl/lib/gha_secded_enc.v" -lines 14-25
