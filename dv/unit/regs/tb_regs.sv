@@ -770,6 +770,21 @@ module tb_regs;
     clear_log();
     apb_write(ERR_STATUS, 32'h0000_0100);
 
+    // filter classes that come as records raise their own interrupt bits
+    first = make_report(5, `GHA_ERRC_SF_CORRECTED);
+    send_reports('{first});
+    expect_log(first, 1, 0, "corrected class in a record");
+    expect_read(INT_RAW, 32'h1 << INT_SF_CORRECTED);
+    clear_log();
+    apb_write(ERR_STATUS, 32'h0000_0100);
+    first = make_report(2, `GHA_ERRC_SF_UNCORRECTABLE);
+    send_reports('{first});
+    expect_log(first, 1, 0, "uncorrectable class in a record");
+    expect_read(INT_RAW, 32'h1 << INT_SF_UNCORRECTABLE);
+    check(irq === 1'b1, "irq after SF_UNCORRECTABLE in a record");
+    clear_log();
+    apb_write(ERR_STATUS, 32'h0000_0100);
+
     // ERR_COUNT saturates, preset close to the top
     force u_regs.err_count_reg = 32'hFFFF_FFFD;
     @(posedge clk);
