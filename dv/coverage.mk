@@ -45,6 +45,9 @@ COV_UNIT_PLUSARGS_trk_large = +requests=1500
 COV_UNIT_PLUSARGS_trk_recall = +recall=100 +rc_delay=400 +delay=15 +arrive=10 +requests=1500 +sweep=0 \
 	+min_shared_recalls=1
 COV_UNIT_SEED_trk_recall = 11
+# runs that take the binary of another, built from the same sources and defines
+COV_UNIT_BIN_trk_recall = trk_small
+cov_unit_bin = $(or $(COV_UNIT_BIN_$(1)),$(1))
 cov_unit_name = $(word 1,$(subst _, ,$(1)))
 # pass line of every unit testbench
 COV_UNIT_PASS = [1-9][0-9]* passed, 0 failed$$|^TEST PASSED$$
@@ -57,7 +60,7 @@ COV_TOP_BINARIES = $(foreach b,$(DV_BUILDS),$(COV_OUT)/$(b)/obj/gha_tb \
 .PHONY: coverage coverage-runs coverage-report
 
 # keep the unit binaries, which make would take for intermediate files
-.SECONDARY: $(foreach u,$(COV_UNIT_RUNS),$(COV_OUT)/unit/$(u)/obj/tb)
+.SECONDARY: $(foreach u,$(COV_UNIT_RUNS),$(COV_OUT)/unit/$(call cov_unit_bin,$(u))/obj/tb)
 
 # The runs go in parallel in a make of their own, so that a plain "make coverage" uses every core.
 coverage:
@@ -128,15 +131,19 @@ $(COV_OUT)/unit/%/obj/tb: $(COV_EXCLUSIONS) $(COV_SOURCES) $(wildcard dv/unit/*/
 		{ tail -n 20 $(COV_OUT)/unit/$*/build.log; exit 1; }
 
 # A unit run passes when it exits with status 0, prints its pass line and no error.
-$(COV_OUT)/unit/%.dat: $(COV_OUT)/unit/%/obj/tb
-	@if $(COV_OUT)/unit/$*/obj/tb +verilator+seed+$(or $(COV_UNIT_SEED_$*),1) $(COV_UNIT_PLUSARGS_$*) \
-		+verilator+coverage+file+$@ > $(COV_OUT)/unit/$*.log 2>&1 && \
-		grep -Eq "$(COV_UNIT_PASS)" $(COV_OUT)/unit/$*.log && ! grep -q "%Error" $(COV_OUT)/unit/$*.log; then \
-		echo PASS > $(COV_OUT)/unit/$*.result; echo "coverage: PASS unit $*"; \
+# $(1) unit run, $(2) binary
+cov_unit_run = \
+	if $(2) +verilator+seed+$(or $(COV_UNIT_SEED_$(1)),1) $(COV_UNIT_PLUSARGS_$(1)) \
+		+verilator+coverage+file+$(COV_OUT)/unit/$(1).dat > $(COV_OUT)/unit/$(1).log 2>&1 && \
+		grep -Eq "$(COV_UNIT_PASS)" $(COV_OUT)/unit/$(1).log && ! grep -q "%Error" $(COV_OUT)/unit/$(1).log; then \
+		echo PASS > $(COV_OUT)/unit/$(1).result; echo "coverage: PASS unit $(1)"; \
 	else \
-		echo FAIL > $(COV_OUT)/unit/$*.result; echo "coverage: FAIL unit $*"; \
+		echo FAIL > $(COV_OUT)/unit/$(1).result; echo "coverage: FAIL unit $(1)"; \
 	fi; \
-	touch $@
+	touch $(COV_OUT)/unit/$(1).dat
+
+$(foreach u,$(COV_UNIT_RUNS),$(eval $(COV_OUT)/unit/$(u).dat: $(COV_OUT)/unit/$(call cov_unit_bin,$(u))/obj/tb ; \
+	@$$(call cov_unit_run,$(u),$$<)))
 
 coverage-report:
 	@COV_MIN=$(COV_MIN) KNOWN_ISSUES=$(DV_KNOWN_ISSUES) COV_TESTS="$(DV_TESTS)" COV_UNITS="$(COV_UNIT_RUNS)" \
