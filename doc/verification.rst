@@ -6,21 +6,44 @@ Every unit is checked at the top level by the testbench in ``dv/tb`` and the cas
 Coverage
 --------
 
-The simulator counts no line or branch coverage, so ``make coverage`` runs the tests again under Verilator with line and user coverage on. It builds the top-level testbench once a build, with every case in it (each case module is renamed and a small dispatcher runs the case named by ``+test``), and runs each case with its usual seed. It also builds and runs every unit testbench once, with the first seed of ``make test-unit`` and in the same variants (the register unit in its small, large and narrow-counter builds, the tracker in its small, large and recall runs). The case ``random_init`` runs with every variable of the model started from a random value, because Verilator cannot limit this to the design as the simulator does. The data files are merged with ``verilator_coverage`` by build and over all runs, and ``dv/coverage/report.py`` prints a table of lines and branches for every module, the totals and the cover points.
+The simulator counts no line or branch coverage, so ``make coverage`` runs the tests again under Verilator with line and user coverage on. It builds the top-level testbench once a build with every case in it, and runs each case with its usual seed. Each case module is renamed, and a small dispatcher starts the case named by ``+test``. Every case is started from an ``initial`` block of its own, because Verilator inlines each task into the process that calls it. A single process that called every case gave one C++ function of 375,000 lines, and the first build of the small testbench took about 80 minutes on a heavily loaded machine. A case that needs testbench defines of its own gets a binary of its own (``dbg_non_intrusion``, which is built with the second home). The C++ of every coverage build is compiled at ``-O0``, which roughly halves the compile time at the cost of slower runs (see Run time).
+
+Every unit testbench is built and run once, with the first seed of ``make test-unit`` and in the same variants (the register unit in its small, large and narrow-counter builds, the tracker in its small, large and recall runs). The recall run uses the binary of the small tracker run, since both are built from the same sources. The case ``random_init`` runs with every variable of the model started from a random value, because Verilator cannot limit this to the design as the simulator does. The data files are merged with ``verilator_coverage`` by build and over all runs, and ``dv/coverage/report.py`` prints a table of lines and branches for every module, the totals and the cover points.
 
 Only ``rtl/core`` and ``rtl/lib`` are measured. A point of a module that has several instances or parameter sets counts once and is covered when any of them reaches it. Verilator counts a line point for every block of statements, which includes each arm of an ``if`` or ``case``, and a branch point for each outcome of a ``?:`` and of an ``if`` that has no ``else``. Continuous assignments without a condition have no point.
 
-The target fails when the total of lines or of branches over all runs is below 90%, when a cover point is never hit, when a run leaves no data, or when a run fails and is not listed as a known issue. A run that stops on an assertion writes no coverage data, so a known failing case adds nothing to the figures. The points that were never reached are listed in ``$(BUILD_DIR)/coverage/uncovered.txt`` with file and line.
+A top-level run passes when the binary exits with status 0 after ``TEST PASSED`` and has printed no error. A unit run passes when it exits with status 0, prints its own pass line (``1 passed, 0 failed`` or ``TEST PASSED``) and prints no error. Only passing runs count towards the figures. The report fails in any of these cases:
+
+- A run fails and is not listed as a known issue in ``dv/known_issues.txt``.
+- An expected run has no result, or a passing run left no data.
+- A data file or a known-issue line cannot be parsed.
+- The total of lines or of branches over all runs is below 90%, or nothing was measured.
+- A cover point of ``dv/coverage/gha_cover.sv`` is never hit or is missing from the data.
+
+The figures of each module and of each build are printed for information, and a module below 90% is marked. The points that were never reached are listed in ``$(BUILD_DIR)/coverage/uncovered.txt`` with file and line.
 
 Exclusions
 ~~~~~~~~~~
 
-All exclusions are in ``dv/coverage/exclusions.vlt``, a Verilator configuration file that is passed to every coverage build, and each one has its reason written above it. The testbenches, the bound checkers and the simulation models of the RAM macros are left out because they are not part of the design.
+All exclusions are in ``dv/coverage/exclusions.vlt``, a Verilator configuration file that is passed to every coverage build, and each one has its reason written above it.
+
+=======================================  ================================================================
+Excluded                                 Reason
+=======================================  ================================================================
+``dv/*``, the generated cases file       testbench, not part of the design
+``rtl/checkers/*``                       bound assertion checkers, not part of the design
+``rtl/lib/models/*``                     simulation models of the RAM macros, which synthesis takes from
+                                         the PDK
+``verilated_std.sv``                     the standard package that Verilator supplies
+``rtl/include/gha_secded.vh``            constant function of the SECDED check matrix, evaluated while
+                                         Verilator elaborates and never at run time
+``gha_secded_enc.v`` lines 14 to 25      the same for the encoder's check bit masks
+=======================================  ================================================================
 
 Cover points
 ~~~~~~~~~~~~
 
-The cover points are in ``dv/coverage/gha_cover.sv``, which is bound into ``gha_top`` only in the coverage builds. Verilator's ``get_coverage()`` returns 0, so the report reads every bin from the merged data file.
+The cover points are in ``dv/coverage/gha_cover.sv``, which is bound into ``gha_top`` only in the coverage builds. Verilator's ``get_coverage()`` returns 0, so the report reads every bin from the merged data file. It also reads the source and fails when a cover property, a named bin or a coverpoint has no point in the data.
 
 =================  ==========================================================================
 Group              Bins
@@ -39,17 +62,37 @@ events             filter hit, miss and victim, recall, chain append, handoff, f
 Results
 ~~~~~~~
 
-Only part of the target has been run. Its first full run was started on a machine whose 8 cores were shared with many other jobs (load average between 100 and 290). The small top-level testbench finished building after about 80 minutes and its 26 cases then ran in 21 s. The large testbench and the unit testbenches had not finished building, so the figures below are the small build at the top level alone, taken before the latest cases and RTL changes were merged, and they are not the target's total.
+The figures below are from one full run of ``make coverage COV_JOBS=4`` on a fresh build folder. Every run of both builds and every unit run was made, and the report passed.
 
-=================  ==================  ==================
-Small build        Lines               Branches
-=================  ==================  ==================
-top-level cases    266 of 297 (89.6%)  650 of 692 (93.9%)
-=================  ==================  ==================
+======================  ====================  ====================
+Runs                    Lines                 Branches
+======================  ====================  ====================
+large build, top level  400 of 410 (97.6%)    903 of 918 (98.4%)
+small build, top level  402 of 412 (97.6%)    908 of 922 (98.5%)
+unit testbenches        250 of 256 (97.7%)    637 of 648 (98.3%)
+all runs                406 of 412 (98.5%)    914 of 922 (99.1%)
+======================  ====================  ====================
 
-The modules below 90% in that run were ``gha_regs`` (60.0% of lines, 83.3% of branches), ``gha_secded_enc`` and ``gha_secded_dec`` (no point reached, because no top-level case injects a single-bit filter error), ``gha_sf_victim`` (87.5% of branches), ``gha_trk_alloc`` (85.0% of branches) and ``gha_trk_chain`` (87.0% of branches). The register unit and the SECDED library are exercised by their own unit testbenches, which were not in this run. Two cases failed under Verilator. ``random_recall`` stopped on the tracker chain checker (``a_one_head``, a known issue), and ``throughput_full_sf`` stopped on the testbench watchdog at cycle 89,315 with no request completed for 20,000 cycles, although it passes in the simulator. Of the cover points, the corrected ECC error event was never reached.
+Of the 65 top-level cases, 61 pass in each build. The other four are ``dbg_example_checker``, ``dbg_example_trigger``, ``dbg_non_intrusion`` and ``dbg_random_programs``, which stop on the debug checker's ``a_counter_steps`` in both builds and are listed as known issues. In Verilator 5.052, ``$past`` of a wire declared inside a generate loop takes the wire of the other iteration, so the rule compared counter 1 with the past of counter 0 while the counters stepped legally. The simulator passes all four. Their coverage is not counted. All fifteen unit runs pass, and all 48 cover points are hit.
+
+Over all runs, every module but two is at 90% or more of lines and of branches. ``gha_dbg_trigger`` has 11 of 12 lines and 13 of 14 branches, because no passing case takes a trigger branch that clears a counter, and a counter saturates only after 2^32 steps. ``gha_secded_dec`` has none of its 4 lines and 4 branches. They are the decoder's copy of the SECDED column function, which is only evaluated while Verilator elaborates, and the file exclusion that removes the encoder's copy is not applied to it. The remaining points that no run reaches are the recovery arm of the data buffer's merge state machine (encoding 3 is never entered), and one branch each in ``gha_bie_walk``, ``gha_ingress`` (a request dropped for lack of a credit) and ``gha_trk_retire``.
+
+At the top level alone, ``gha_regs`` is at 92.3% of lines and 94.8% of branches. No case reads ``EVC_HI``, ``ERR_ADDR_HI``, ``HWM_CTRL`` or an unmapped word of the event counter window, or writes ``EVC_CTRL``, and the register unit testbench covers these.
 
 Run time
 --------
 
-Building the top-level testbench of one build takes most of the time. Without coverage, on the same shared machine, it took 98 s with 8 compile jobs and 204 s with one, almost all of it in the C++ compiler. The outer make of ``make coverage`` hands its job slots (``COV_JOBS``, the number of cores) to the compiler runs of every build, so the two top-level builds and the fifteen unit builds share them. The runs themselves are short, because Verilator runs the smoke case in well under a second.
+Building the top-level testbenches takes most of the time. The full run above took 36 minutes (2,184 s) on the shared 8-core machine, whose one-minute load average was between 7 and 34 during the run (median 15). Its parts were as follows.
+
+==================================  ==========================================================
+Step                                Time
+==================================  ==========================================================
+top-level build, large              902 s (C++ compile 716 s), four builds side by side
+top-level build, small              588 s (C++ compile 474 s)
+``dbg_non_intrusion`` builds        830 s large, 380 s small
+unit builds                         80 to 200 s each, the tracker 515 s and 530 s
+top-level runs                      1,365 s of CPU time for the large build, 249 s for the small
+unit runs                           36 s of CPU time in all
+==================================  ==========================================================
+
+The longest runs are ``throughput_full_sf`` (209 s of CPU time) and ``dbg_trace`` (193 s) in the large build. The C++ is compiled at ``-O0``, so these runs are slower than they would be at ``-Os``. In exchange a sample file of the small testbench compiled in 8.5 s of CPU time instead of 16.1 s. The tracker unit testbench also gives one C++ function of 284,000 lines, because its cycle task is inlined at every call.
