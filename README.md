@@ -130,12 +130,15 @@ paths get inside the whole design. Every unit runs with the default memory limit
   both builds (unbounded proofs, see the mutation page). Both allowed waivers are taken, so we propose
   raising the limit to four for rows proved equivalent from reset. Until then gha_dbg stays out of
   `MUTANT_UNITS`.
-- Coverage and formal targets are not in CI yet. `make coverage` has only a partial first run: the
-  small build's top-level cases reach 89.6% of lines and 93.9% of branches, below the 90% target, and
-  the large build and unit testbenches were not measured. In that coverage run `throughput_full_sf`
-  (small) stopped on the testbench watchdog at cycle 89,315. The hang has not been reproduced since.
-  The test's own Verilator build passes on seeds 1 to 6, and the simulator passes it on seeds 1 to 52
-  in the small build and 1 to 12 in the large one. The coverage build has not been run again.
+- Coverage and formal targets are not in CI yet. `make coverage COV_JOBS=4` passes, with 98.5% of
+  lines and 99.1% of branches over all runs (97.6% and 98.4% for the large build's top-level cases,
+  97.6% and 98.5% for the small build's). It took 36 minutes on the shared machine, mostly in
+  building the Verilator testbenches, so it does not fit in the CI's half hour yet. Under Verilator
+  the cases `dbg_example_checker`, `dbg_example_trigger`, `dbg_non_intrusion` and
+  `dbg_random_programs` stop on the debug checker's counter rule in both builds, because Verilator
+  takes `$past` of the wrong generate iteration. The simulator passes them, and they are listed as
+  known issues until the checker takes `$past` of the port slice. `throughput_full_sf` passed in
+  both builds of that run.
 - `make formal` runs its proofs side by side and proves the FIFO and the filter's issue rules. Since
   the request port got its P0 register, the ingress order, credit and offer proofs run into their
   time limits (600 and 900 s) without a counterexample, on a loaded machine, so `make formal` fails
