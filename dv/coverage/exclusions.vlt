@@ -15,3 +15,8 @@ coverage_off -file "*verilated_std.sv"
 // evaluates them while it elaborates and no run can reach their lines.
 coverage_off -file "rtl/include/gha_secded.vh"
 coverage_off -file "rtl/lib/gha_secded_enc.v" -lines 14-25
+
+// The decoder holds only continuous assignments, which have no point, and its copy of the column
+// function above. The include file's exclusion does not reach that copy in the decoder's parameter
+// sets, and the decoder's own file exclusion does.
+coverage_off -file "rtl/lib/gha_secded_dec.v"
