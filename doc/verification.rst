@@ -38,6 +38,8 @@ Excluded                                 Reason
 ``rtl/include/gha_secded.vh``            constant function of the SECDED check matrix, evaluated while
                                          Verilator elaborates and never at run time
 ``gha_secded_enc.v`` lines 14 to 25      the same for the encoder's check bit masks
+``gha_secded_dec.v``                     continuous assignments only, and its copy of the column
+                                         function, which the include file's exclusion does not reach
 =======================================  ================================================================
 
 Cover points
@@ -73,9 +75,9 @@ unit testbenches        250 of 256 (97.7%)    637 of 648 (98.3%)
 all runs                406 of 412 (98.5%)    914 of 922 (99.1%)
 ======================  ====================  ====================
 
-Of the 65 top-level cases, 61 pass in each build. The other four are ``dbg_example_checker``, ``dbg_example_trigger``, ``dbg_non_intrusion`` and ``dbg_random_programs``, which stop on the debug checker's ``a_counter_steps`` in both builds and are listed as known issues. In Verilator 5.052, ``$past`` of a wire declared inside a generate loop takes the wire of the other iteration, so the rule compared counter 1 with the past of counter 0 while the counters stepped legally. The simulator passes all four. Their coverage is not counted. All fifteen unit runs pass, and all 48 cover points are hit.
+Of the 65 top-level cases, 61 pass in each build. The other four are ``dbg_example_checker``, ``dbg_example_trigger``, ``dbg_non_intrusion`` and ``dbg_random_programs``, which stop on the debug checker's ``a_counter_steps`` in both builds and are listed as known issues until the checker's fix is merged. In Verilator 5.052, ``$past`` of a wire declared inside a generate loop takes the wire of the other iteration, so the rule compared counter 1 with the past of counter 0 while the counters stepped legally. The simulator passes all four. Their coverage is not counted. All fifteen unit runs pass, and all 48 cover points are hit.
 
-Over all runs, every module but two is at 90% or more of lines and of branches. ``gha_dbg_trigger`` has 11 of 12 lines and 13 of 14 branches, because no passing case takes a trigger branch that clears a counter, and a counter saturates only after 2^32 steps. ``gha_secded_dec`` has none of its 4 lines and 4 branches. They are the decoder's copy of the SECDED column function, which is only evaluated while Verilator elaborates, and the file exclusion that removes the encoder's copy is not applied to it. The remaining points that no run reaches are the recovery arm of the data buffer's merge state machine (encoding 3 is never entered), and one branch each in ``gha_bie_walk``, ``gha_ingress`` (a request dropped for lack of a credit) and ``gha_trk_retire``.
+Over all runs, every module but two is at 90% or more of lines and of branches. ``gha_dbg_trigger`` has 11 of 12 lines and 13 of 14 branches, because no passing case takes a trigger branch that clears a counter, and a counter saturates only after 2^32 steps. ``gha_secded_dec`` has none of its 4 lines and 4 branches. They are the decoder's copy of the SECDED column function, which is only evaluated while Verilator elaborates, and the exclusion of the include file does not reach it. The decoder's file has been excluded since that run, which removes these 8 points. This was checked with the snoop filter unit run alone, and the figures above still count them. The remaining points that no run reaches are the recovery arm of the data buffer's merge state machine (encoding 3 is never entered), and one branch each in ``gha_bie_walk``, ``gha_ingress`` (a request dropped for lack of a credit) and ``gha_trk_retire``.
 
 At the top level alone, ``gha_regs`` is at 92.3% of lines and 94.8% of branches. No case reads ``EVC_HI``, ``ERR_ADDR_HI``, ``HWM_CTRL`` or an unmapped word of the event counter window, or writes ``EVC_CTRL``, and the register unit testbench covers these.
 
