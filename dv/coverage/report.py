@@ -248,7 +248,7 @@ def main():
             print(f"coverage {group} build: lines {figures['line']:.1f}%, branches {figures['branch']:.1f}%")
     figures = summary["all"]
     print(f"coverage total: lines {figures['line']:.1f}%, branches {figures['branch']:.1f}%, "
-          f"minimum {minimum:.0f}%")
+          f"minimum {minimum:g}%")
     if "unit" in summary:
         figures_unit = summary["unit"]
         print(f"coverage unit testbenches: lines {figures_unit['line']:.1f}%, "
