@@ -1,10 +1,9 @@
 // Fields of the Comp of WriteUnique, CleanShared and CleanInvalid
 `include "gha_defs.vh"
 
-// The interface specification gives a granted state in Comp only for an
-// Upgrade and none for these requests, so the state field is printed and
-// not checked. ack_cnt counts SnpInv with ack_to_req, which these flows
-// never send, and no data comes as FwdData, so both must be 0.
+// Only an Upgrade's Comp grants a state, so every Comp here carries I.
+// ack_cnt counts SnpInv with ack_to_req, which these flows never send, and
+// no data comes as FwdData, so both must be 0.
 module gha_tb_test;
   import gha_tb_pkg::*;
 
@@ -52,7 +51,7 @@ module gha_tb_test;
       expect_equal({what, ": ack_cnt"}, comps[i].ack_cnt, 0);
       expect_equal({what, ": fwd"}, comps[i].fwd, 0);
       expect_equal({what, ": err"}, comps[i].err, `GHA_ERR_OK);
-      $display("COMP_STATE %s: state field %0d (%s)", what, comps[i].state, state_name(comps[i].state));
+      expect_equal({what, ": state"}, comps[i].state, `GHA_ST_I);
     end
     expect_equal({what, ": Comp messages"}, found, 1);
   endtask
