@@ -24,6 +24,9 @@ module gha_sf_formal #(
     input wire [$clog2(N_TRK)-1:0] hf_trk2,
     input wire [`GHA_LINE_W-1:0] hf_line,
     input wire [$clog2(SF_SETS)-1:0] hf_set,
+    input wire hf_now,
+    input wire hf_queue_valid,
+    input wire [$clog2(SF_SETS)-1:0] hf_queue_set,
     input wire wake_valid,
     input wire [$clog2(N_TRK)-1:0] wake_trk,
     input wire [`GHA_LINE_W-1:0] wake_line,
@@ -95,6 +98,9 @@ module gha_sf_formal #(
       .hf_trk2(hf_trk2),
       .hf_line(hf_line),
       .hf_set(hf_set),
+      .hf_now(hf_now),
+      .hf_queue_valid(hf_queue_valid),
+      .hf_queue_set(hf_queue_set),
       .hf_grant(hf_grant),
       .wake_valid(wake_valid),
       .wake_trk(wake_trk),
@@ -178,6 +184,24 @@ module gha_sf_formal #(
   reg started = 1'b0;
   always @(posedge clk) started <= 1'b1;
   always @(*) if (!started) assume (!rst_n);
+
+  // The tracker offers its queue head for the checks here, or a CompAck op
+  // whose set and bank it has found free itself.
+  reg hf_now_free;
+  integer lock;
+  always @(*) begin
+    hf_now_free = issue_bank_ok[hf_set[BANK_W-1:0]];
+    for (lock = 0; lock < `GHA_SF_LOCK_STAGES; lock = lock + 1) begin
+      if (pipe_set_valid[lock] && pipe_set[lock*SET_W+:SET_W] == hf_set) begin
+        hf_now_free = 1'b0;
+      end
+    end
+  end
+
+  always @(*) begin
+    if (hf_queue_valid) assume (hf_valid && !hf_now && hf_queue_set == hf_set);
+    if (hf_now) assume (hf_valid && hf_now_free);
+  end
 
   // Stage occupancy seen from the ports. S3 follows S2, S6 follows S5, and every op at S5 is taken
   // to write its row at S6.

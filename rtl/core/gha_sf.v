@@ -37,6 +37,9 @@ module gha_sf #(
     input  wire [  $clog2(N_TRK)-1:0] hf_trk2,
     input  wire [    `GHA_LINE_W-1:0] hf_line,
     input  wire [$clog2(SF_SETS)-1:0] hf_set,
+    input  wire                       hf_now,
+    input  wire                       hf_queue_valid,
+    input  wire [$clog2(SF_SETS)-1:0] hf_queue_set,
     output wire                       hf_grant,
 
     // wake
@@ -285,6 +288,9 @@ module gha_sf #(
       .hf_trk2       (hf_trk2),
       .hf_line       (hf_line),
       .hf_set        (hf_set),
+      .hf_now        (hf_now),
+      .hf_queue_valid(hf_queue_valid),
+      .hf_queue_set  (hf_queue_set),
       .hf_grant      (hf_grant),
       .wake_valid    (wake_valid),
       .wake_trk      (wake_trk),

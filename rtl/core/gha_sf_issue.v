@@ -4,8 +4,10 @@
 
 // One op issues a cycle, from the first source in the order handoff/finalize,
 // wake, back-invalidation, new request, exit walk whose bank and set are both
-// free. A walk op that has been passed over three times takes the next slot
-// ahead of every other source, so the walk keeps one slot in four. An
+// free. A handoff or finalize op raised by a CompAck in this cycle comes
+// with its checks already made by the tracker, so the port reaches the pick
+// through one bit. A walk op that has been passed over three times takes the
+// next slot ahead of every other source, so the walk keeps one slot in four. An
 // op reads its bank in S2 and writes it four cycles later in S6, so each bank
 // keeps a shift register of the write slots it has promised. A bank is free
 // for a new op unless the op now in S5 will write it next cycle. The set check
@@ -27,6 +29,9 @@ module gha_sf_issue #(
     input  wire [  $clog2(N_TRK)-1:0] hf_trk2,
     input  wire [    `GHA_LINE_W-1:0] hf_line,
     input  wire [$clog2(SF_SETS)-1:0] hf_set,
+    input  wire                       hf_now,
+    input  wire                       hf_queue_valid,
+    input  wire [$clog2(SF_SETS)-1:0] hf_queue_set,
     output wire                       hf_grant,
 
     // wake
@@ -115,10 +120,11 @@ module gha_sf_issue #(
   assign issue_bank_ok = bank_free;
 
   // candidate checks
-  wire [SOURCES-1:0] source_valid = {walk_valid, new_valid, bi_valid, wake_valid, hf_valid};
-  wire [SOURCES*SET_W-1:0] source_set = {walk_set, new_set, bi_set, wake_set, hf_set};
+  wire [SOURCES-1:0] source_valid = {walk_valid, new_valid, bi_valid, wake_valid, hf_queue_valid};
+  wire [SOURCES*SET_W-1:0] source_set = {walk_set, new_set, bi_set, wake_set, hf_queue_set};
   wire [SOURCES-1:0] source_bank_ok;
   wire [SOURCES-1:0] source_set_ok;
+  wire [SOURCES-1:0] checked;
   wire [SOURCES-1:0] candidate;
 
   genvar source;
@@ -132,10 +138,12 @@ module gha_sf_issue #(
       end
       assign source_bank_ok[source] = bank_free[set[BANK_W-1:0]];
       assign source_set_ok[source] = ~|set_clash;
-      assign candidate[source] = source_valid[source] && source_bank_ok[source] &&
+      assign checked[source] = source_valid[source] && source_bank_ok[source] &&
           source_set_ok[source];
     end
   endgenerate
+
+  assign candidate = {checked[SOURCES-1:1], checked[SRC_HF] || hf_now};
 
   // fixed priority pick, with the walk's turn on top
   reg [1:0] walk_passed_reg;
@@ -165,7 +173,10 @@ module gha_sf_issue #(
   assign new_grant = grant[SRC_NEW];
   assign walk_grant = grant[SRC_WALK];
   assign issue_valid = |grant;
-  assign bank_block = sweep_done && |(source_valid & ~source_bank_ok);
+  // a CompAck op held back by its bank counts in its own cycle
+  wire hf_bank_block = hf_valid && !bank_free[hf_set[BANK_W-1:0]];
+  assign bank_block = sweep_done && (|(source_valid[SOURCES-1:1] & ~source_bank_ok[SOURCES-1:1]) ||
+      hf_bank_block);
 
   always @(*) begin
     issue_type = `GHA_OP_NEW;

@@ -212,6 +212,9 @@ module gha_top #(
   wire [TRK_W-1:0] hf_trk2;
   wire [LINE_W-1:0] hf_line;
   wire [SET_W-1:0] hf_set;
+  wire hf_now;
+  wire hf_queue_valid;
+  wire [SET_W-1:0] hf_queue_set;
   wire hf_grant;
   wire wake_valid;
   wire [TRK_W-1:0] wake_trk;
@@ -615,6 +618,9 @@ module gha_top #(
       .hf_trk2(hf_trk2),
       .hf_line(hf_line),
       .hf_set(hf_set),
+      .hf_now(hf_now),
+      .hf_queue_valid(hf_queue_valid),
+      .hf_queue_set(hf_queue_set),
       .hf_grant(hf_grant),
       .wake_valid(wake_valid),
       .wake_trk(wake_trk),
@@ -820,12 +826,17 @@ module gha_top #(
       .hf_trk2(hf_trk2),
       .hf_line(hf_line),
       .hf_set(hf_set),
+      .hf_now(hf_now),
+      .hf_queue_valid(hf_queue_valid),
+      .hf_queue_set(hf_queue_set),
       .hf_grant(hf_grant),
       .wake_valid(wake_valid),
       .wake_trk(wake_trk),
       .wake_line(wake_line),
       .wake_set(wake_set),
       .wake_grant(wake_grant),
+      .pipe_set_valid(pipe_set_valid),
+      .issue_bank_ok(issue_bank_ok),
       .mw_valid(mw_valid),
       .mw_trk(mw_trk),
       .mw_line(mw_line),

@@ -7,6 +7,7 @@
 // also sources the handoff, finalize and wake ops and the deferred memory
 // write and message jobs.
 `include "gha_defs.vh"
+`include "gha_sf.vh"
 
 module gha_trk #(
     parameter N_REQ = 16,
@@ -176,11 +177,18 @@ module gha_trk #(
     output wire [`GHA_LINE_W-1:0] hf_line,
     output wire [$clog2(SF_SETS)-1:0] hf_set,
     input wire hf_grant,
+    output wire hf_now,
+    output wire hf_queue_valid,
+    output wire [$clog2(SF_SETS)-1:0] hf_queue_set,
     output wire wake_valid,
     output wire [$clog2(N_TRK)-1:0] wake_trk,
     output wire [`GHA_LINE_W-1:0] wake_line,
     output wire [$clog2(SF_SETS)-1:0] wake_set,
     input wire wake_grant,
+
+    // issue state, for ops raised by a CompAck
+    input wire [`GHA_SF_LOCK_STAGES-1:0] pipe_set_valid,
+    input wire [`GHA_SF_BANKS-1:0] issue_bank_ok,
 
     // back-invalidation engine
     output wire rc_done_valid,
@@ -276,6 +284,7 @@ module gha_trk #(
   wire [WAY_W-1:0] inherit_way = way_arr[inherit_from];
 
   wire [N_TRK-1:0] fill_pend;
+  wire [N_TRK-1:0] hf_set_free;
 
   genvar e;
   generate
@@ -539,6 +548,7 @@ module gha_trk #(
       .snp_done_trk(snp_done_trk),
       .ack_valid(ack_valid),
       .ack_trk(ack_trk),
+      .hf_set_free(hf_set_free),
       .closing(closing),
       .free_valid(free_valid),
       .free_trk(free_trk),
@@ -556,6 +566,9 @@ module gha_trk #(
       .hf_line(hf_line),
       .hf_set(hf_set),
       .hf_grant(hf_grant),
+      .hf_now(hf_now),
+      .hf_queue_valid(hf_queue_valid),
+      .hf_queue_set(hf_queue_set),
       .wake_valid(wake_valid),
       .wake_trk(wake_trk),
       .wake_line(wake_line),
@@ -611,8 +624,44 @@ module gha_trk #(
   assign slot_clear_valid = free_valid;
   assign slot_clear_trk   = free_trk;
 
-  // busy and reserved ways of the op's set, one stage ahead of S4
+  // set of every entry against the op at S2, kept down to S5
+  reg [N_TRK-1:0] s2_set_match;
   reg [N_TRK-1:0] s3_set_match_reg;
+  reg [N_TRK-1:0] s4_set_match_reg;
+  reg [N_TRK-1:0] s5_set_match_reg;
+  integer p;
+  always @(*) begin
+    for (p = 0; p < N_TRK; p = p + 1) begin
+      s2_set_match[p] = (set_flat[p*SET_W+:SET_W] == s2_set);
+    end
+  end
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      s4_set_match_reg <= {N_TRK{1'b0}};
+      s5_set_match_reg <= {N_TRK{1'b0}};
+    end else begin
+      s4_set_match_reg <= s3_set_match_reg;
+      s5_set_match_reg <= s4_set_match_reg;
+    end
+  end
+
+  // An entry that a CompAck can start has held its set since long before
+  // its decision, so the matches made at S2 still hold at S5. A CompAck op
+  // may issue when its set is in no stage from S2 to S5 and its bank is free.
+  wire [N_TRK-1:0] set_clash = ({N_TRK{pipe_set_valid[0]}} & s2_set_match) |
+      ({N_TRK{pipe_set_valid[1]}} & s3_set_match_reg) |
+      ({N_TRK{pipe_set_valid[2]}} & s4_set_match_reg) |
+      ({N_TRK{pipe_set_valid[3]}} & s5_set_match_reg);
+  genvar f;
+  generate
+    for (f = 0; f < N_TRK; f = f + 1) begin : g_set_free
+      wire [`GHA_SF_BANK_W-1:0] bank = set_flat[f*SET_W+:`GHA_SF_BANK_W];
+      assign hf_set_free[f] = !set_clash[f] && issue_bank_ok[bank];
+    end
+  endgenerate
+
+  // busy and reserved ways of the op's set, one stage ahead of S4
   reg [SF_WAYS-1:0] busy_ways_next;
   reg [SF_WAYS-1:0] reserved_ways_next;
   integer t;
@@ -637,7 +686,6 @@ module gha_trk #(
   wire [N_TRK-1:0] s3_own_onehot = {{(N_TRK - 1) {1'b0}}, 1'b1} << s3_own_reg;
   wire retry_wait_next = |(s3_set_match_reg & busy & way_wait & ~s3_own_onehot);
 
-  integer m;
   always @(posedge clk) begin
     if (!rst_n) begin
       s3_set_match_reg <= {N_TRK{1'b0}};
@@ -646,9 +694,7 @@ module gha_trk #(
       s4_reserved_ways <= {SF_WAYS{1'b0}};
       s4_retry_wait_reg <= 1'b0;
     end else begin
-      for (m = 0; m < N_TRK; m = m + 1) begin
-        s3_set_match_reg[m] <= (set_flat[m*SET_W+:SET_W] == s2_set);
-      end
+      s3_set_match_reg <= s2_set_match;
       s3_own_reg <= new_alloc ? new_trk : s2_trk;
       s4_busy_ways <= busy_ways_next;
       s4_reserved_ways <= reserved_ways_next;

@@ -6,7 +6,9 @@
 // predecessor has closed or handed off. Trackers close one a cycle (out of the compare from
 // the next cycle) and are freed a cycle later, when the successor linked
 // by then is woken. Handoff and finalize requests come from CompAck and the
-// last snoop answer, and a CompAck request can issue in its own cycle.
+// last snoop answer, and a CompAck request can issue in its own cycle. We
+// work out ahead of time which entries a CompAck would start and whether
+// their set and bank are free, so the port only selects one precomputed bit.
 `include "gha_defs.vh"
 
 module gha_trk_chain #(
@@ -46,6 +48,7 @@ module gha_trk_chain #(
     input wire [$clog2(N_TRK)-1:0] snp_done_trk,
     input wire ack_valid,
     input wire [$clog2(N_TRK)-1:0] ack_trk,
+    input wire [N_TRK-1:0] hf_set_free,
 
     // close and free
     output wire [N_TRK-1:0] closing,
@@ -69,6 +72,9 @@ module gha_trk_chain #(
     output wire [`GHA_LINE_W-1:0] hf_line,
     output wire [$clog2(SF_SETS)-1:0] hf_set,
     input wire hf_grant,
+    output wire hf_now,
+    output wire hf_queue_valid,
+    output wire [$clog2(SF_SETS)-1:0] hf_queue_set,
     output wire wake_valid,
     output wire [$clog2(N_TRK)-1:0] wake_trk,
     output wire [`GHA_LINE_W-1:0] wake_line,
@@ -232,9 +238,22 @@ module gha_trk_chain #(
       (close_pick_valid && (close_pick_index == link_index));
 
   // handoff and finalize requests
-  wire ack_snp_same = snp_done_valid && (snp_done_trk == ack_trk);
-  wire ack_trigger = ack_valid && busy[ack_trk] && ack_pend[ack_trk] && !hf_wait[ack_trk] &&
-      (final_pend[ack_trk] ? (!snp_pend[ack_trk] || ack_snp_same) : has_next[ack_trk]);
+  // A CompAck to an armed entry raises its request. Arming and the issue
+  // checks use registers only, so the response port drives nothing but the
+  // selects of two bits.
+  wire [N_TRK-1:0] ack_armed;
+  wire [N_TRK-1:0] ack_issue_ok;
+  genvar a;
+  generate
+    for (a = 0; a < N_TRK; a = a + 1) begin : g_arm
+      wire snp_same = snp_done_valid && (snp_done_trk == a[TRK_W-1:0]);
+      assign ack_armed[a] = busy[a] && ack_pend[a] && !hf_wait[a] &&
+          (final_pend[a] ? (!snp_pend[a] || snp_same) : has_next[a]);
+      assign ack_issue_ok[a] = ack_armed[a] && hf_set_free[a];
+    end
+  endgenerate
+
+  wire ack_trigger = ack_valid && ack_armed[ack_trk];
   wire snp_trigger = snp_done_valid && busy[snp_done_trk] && final_pend[snp_done_trk] &&
       !ack_pend[snp_done_trk] && !hf_wait[snp_done_trk];
 
@@ -269,7 +288,11 @@ module gha_trk_chain #(
   assign hf_req_b = snp_trigger;
   assign hf_req_b_trk = snp_done_trk;
 
+  // The queue head is checked by the issue stage, a CompAck op here.
   assign hf_valid = !hf_empty || ack_trigger;
+  assign hf_now = ack_valid && hf_empty && ack_issue_ok[ack_trk];
+  assign hf_queue_valid = !hf_empty;
+  assign hf_queue_set = set_arr[hf_head];
   assign hf_type = hf_is_handoff ? `GHA_OP_HANDOFF : `GHA_OP_FINAL;
   assign hf_trk = hf_sel;
   assign hf_trk2 = next_arr[hf_sel];

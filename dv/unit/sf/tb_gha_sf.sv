@@ -69,6 +69,10 @@ module tb_gha_sf;
   logic [TRK_W-1:0] hf_trk = 0, hf_trk2 = 0;
   logic [     41:0] hf_line = 0;
   logic [SET_W-1:0] hf_set = 0;
+  logic             hf_now = 0;
+  logic             hf_queue_valid = 0;
+  logic [SET_W-1:0] hf_queue_set = 0;
+  logic             hf_from_ack = 0;
   logic             hf_grant;
   logic             wake_valid = 0;
   logic [TRK_W-1:0] wake_trk = 0;
@@ -158,6 +162,9 @@ module tb_gha_sf;
       .hf_trk2              (hf_trk2),
       .hf_line              (hf_line),
       .hf_set               (hf_set),
+      .hf_now               (hf_now),
+      .hf_queue_valid       (hf_queue_valid),
+      .hf_queue_set         (hf_queue_set),
       .hf_grant             (hf_grant),
       .wake_valid           (wake_valid),
       .wake_trk             (wake_trk),
@@ -462,7 +469,7 @@ module tb_gha_sf;
   int cov_hit, cov_miss, cov_free, cov_clean, cov_owned, cov_busy, cov_none, cov_wildcard;
   int cov_corr, cov_uncorr, cov_inj_single, cov_inj_double, cov_disable_ignored, cov_chained;
   int cov_override_changed;
-  int cov_bank_block, cov_set_block, cov_grant[4], cov_reserved_skip, cov_fixed_writeback;
+  int cov_bank_block, cov_set_block, cov_grant[4], cov_hf_now, cov_reserved_skip, cov_fixed_writeback;
 
   // expected S5 record of an op at S4
   function automatic void predict(inout op_t op, input logic [SF_WAYS-1:0] busy,
@@ -596,6 +603,10 @@ module tb_gha_sf;
         hf_trk2  = $urandom;
         hf_line  = pick_line();
         hf_set   = set_of(hf_line);
+        hf_from_ack = $urandom_range(1);
+      end else if (hf_from_ack && !hf_now) begin
+        // a CompAck op that could not issue at once waits in the tracker's queue
+        hf_from_ack = 0;
       end
       if (!wake_valid || $urandom_range(9) == 0) begin
         wake_valid = ($urandom_range(99) < source_rate / 2);
@@ -626,6 +637,13 @@ module tb_gha_sf;
       bi_valid   = 0;
       new_valid  = 0;
     end
+
+    // The tracker checks the set and bank of a CompAck op itself and offers
+    // only its queue head for the checks of the issue stage.
+    hf_queue_valid = hf_valid && !hf_from_ack;
+    hf_queue_set = hf_set;
+    hf_now = hf_valid && hf_from_ack && !sweeping_expected && !lock_clash(hf_set) &&
+        !(st5.valid && st5.set[1:0] == hf_set[1:0]);
 
     // tracker side
     s2_alloc_trk = $urandom;
@@ -803,6 +821,7 @@ module tb_gha_sf;
       grant_seen = {new_grant, bi_grant, wake_grant, hf_grant};
       expect_eq("grant", grant_seen, grant_want);
       for (int k = 0; k < 4; k++) if (grant_want[k]) cov_grant[k]++;
+      if (grant_want[0] && hf_now) cov_hf_now++;
 
       // op entering S2
       next_op = empty_op;
@@ -1075,12 +1094,14 @@ module tb_gha_sf;
     $display("coverage: chained %0d bank blocked %0d set blocked %0d grants %0d %0d %0d %0d",
              cov_chained, cov_bank_block, cov_set_block, cov_grant[0], cov_grant[1], cov_grant[2],
              cov_grant[3]);
+    $display("coverage: grants to a CompAck op checked by the tracker %0d", cov_hf_now);
     if (cov_hit == 0 || cov_miss == 0 || cov_free == 0 || cov_clean == 0 || cov_owned == 0 ||
         cov_busy == 0 || cov_none == 0 || cov_wildcard == 0 || cov_corr == 0 || cov_uncorr == 0 ||
         cov_inj_single == 0 || cov_inj_double == 0 || cov_disable_ignored == 0 ||
         cov_override_changed == 0 ||
         cov_chained == 0 || cov_bank_block == 0 || cov_set_block == 0 || cov_fixed_writeback == 0 ||
-        cov_grant[0] == 0 || cov_grant[1] == 0 || cov_grant[2] == 0 || cov_grant[3] == 0)
+        cov_grant[0] == 0 || cov_grant[1] == 0 || cov_grant[2] == 0 || cov_grant[3] == 0 ||
+        cov_hf_now == 0 || cov_hf_now == cov_grant[0])
       fail("a case of the test plan was never reached");
 
     $display("tb_gha_sf: %0d checks, %0d errors", checks, errors);

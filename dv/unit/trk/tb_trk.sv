@@ -170,6 +170,11 @@ module tb_trk;
   wire [LINE_W-1:0] hf_line;
   wire [SET_W-1:0] hf_set;
   logic hf_grant;
+  wire hf_now;
+  wire hf_queue_valid;
+  wire [SET_W-1:0] hf_queue_set;
+  logic [3:0] pipe_set_valid;
+  logic [3:0] issue_bank_ok;
   wire wake_valid;
   wire [TRK_W-1:0] wake_trk;
   wire [LINE_W-1:0] wake_line;
@@ -328,11 +333,16 @@ module tb_trk;
       .hf_line(hf_line),
       .hf_set(hf_set),
       .hf_grant(hf_grant),
+      .hf_now(hf_now),
+      .hf_queue_valid(hf_queue_valid),
+      .hf_queue_set(hf_queue_set),
       .wake_valid(wake_valid),
       .wake_trk(wake_trk),
       .wake_line(wake_line),
       .wake_set(wake_set),
       .wake_grant(wake_grant),
+      .pipe_set_valid(pipe_set_valid),
+      .issue_bank_ok(issue_bank_ok),
       .rc_done_valid(rc_done_valid),
       .rc_done_recall_trk(rc_done_recall_trk),
       .rc_done_miss_trk(rc_done_miss_trk),
@@ -368,6 +378,7 @@ module tb_trk;
   int p_recall;  // percent of memory reads that recall a victim
   int p_retry;  // percent of reads that wait for a retry
   int p_ready;  // percent of cycles with mw_ready and egr2_ready
+  int p_bank;  // percent of cycles in which a bank has no issue slot
   int p_err;  // percent of read, write and WrData completions that carry an error
   int max_delay;
   int rc_delay;
@@ -504,6 +515,7 @@ module tb_trk;
   bit m_ack_manual[N_TRK];
   longint hf_due_cycle[N_TRK];
   int handoff_same_cycle;
+  int handoff_issuable;
   int handoff_checked;
   int n_append;
   int n_append_closing;
@@ -1231,6 +1243,16 @@ module tb_trk;
     end else if (hf_q.size() != 0 && hf_due_cycle[hf_q[0]] < cycle) begin
       fail($sformatf("hf op for %0d due but not shown", hf_q[0]));
     end
+
+    // the queued op is checked at issue, a CompAck op by the tracker itself
+    if (hf_queue_valid && (hf_now || !hf_valid || hf_queue_set != hf_set))
+      fail("queued hf op not shown as the op source");
+    if (hf_now) begin
+      if (!hf_valid || hf_queue_valid || !ack_valid || hf_trk != ack_this)
+        fail($sformatf("hf op for %0d offered as issued by a CompAck, but none is due", hf_trk));
+      else if (set_held(hf_set) || !issue_bank_ok[hf_set[1:0]])
+        fail($sformatf("CompAck op of %0d offered while its set or bank is busy", hf_trk));
+    end
     if (wake_valid) begin
       if (wake_q.size() == 0) fail($sformatf("wake for %0d not due", wake_trk));
       else if (wake_trk != wake_q[0]) fail($sformatf("wake for %0d, expected %0d", wake_trk, wake_q[0]));
@@ -1240,8 +1262,14 @@ module tb_trk;
     // handoff timing: due now with nothing ahead of it, so it shows at once
     if (ack_valid && hf_q.size() == 1 && hf_q[0] == ack_this) begin
       handoff_checked++;
-      if (hf_valid && hf_trk == ack_this) handoff_same_cycle++;
-      else begin
+      if (hf_valid && hf_trk == ack_this) begin
+        bit issue_free = !set_held(hf_set) && issue_bank_ok[hf_set[1:0]];
+        handoff_same_cycle++;
+        if (issue_free) handoff_issuable++;
+        if (hf_now != issue_free)
+          fail($sformatf("CompAck op of %0d ready %0d with its set and bank free %0d", ack_this, hf_now,
+                         issue_free));
+      end else begin
         fail($sformatf("handoff of %0d not requested in the CompAck cycle", ack_this));
         $display("  model: flow %0d final %0d snp %0d succ %0d pos %0d/%0d wild %0d/%0d", m_flow[ack_this],
                  m_final_pend[ack_this], m_snp_pend[ack_this], successor(ack_this), chain_pos(ack_this),
@@ -1274,8 +1302,9 @@ module tb_trk;
       end
     end
 
-    if (hf_valid && !set_held(hf_set)) begin
+    if (hf_valid && !set_held(hf_set) && issue_bank_ok[hf_set[1:0]]) begin
       t = hf_trk;
+      if (!hf_queue_valid && !hf_now) fail($sformatf("hf op for %0d free to issue but not offered", t));
       hf_grant = 1'b1;
       s1_op.valid = 1'b1;
       s1_op.typ = hf_type;
@@ -1374,6 +1403,7 @@ module tb_trk;
     s2_src = p2.src[REQ_W-1:0];
     s2_txn_id = p2.txn[`GHA_TXN_W-1:0];
     s2_qos = 2'd0;
+    pipe_set_valid = {p5.valid, p4.valid, p3.valid, p2.valid};
     s4_valid = p4.valid;
     s4_type = p4.typ[`GHA_OP_TYPE_W-1:0];
     s4_trk = p4.trk[TRK_W-1:0];
@@ -1566,6 +1596,7 @@ module tb_trk;
     count_errors();
     mw_ready = chance(p_ready);
     egr2_ready = chance(p_ready);
+    for (int b = 0; b < 4; b++) issue_bank_ok[b] = sweep_mode || !chance(p_bank);
     #1;
     stage2_alloc();
     if (dut.u_chain.append && |(dut.u_chain.rc_sel & dut.u_chain.tail_hit)) n_race++;
@@ -1598,6 +1629,7 @@ module tb_trk;
     wake_grant = 1'b0;
     mw_ready = 1'b0;
     egr2_ready = 1'b0;
+    issue_bank_ok = 4'hf;
     snp_done_valid = 1'b0;
     ack_valid = 1'b0;
     wrdata_done_valid = 1'b0;
@@ -1681,8 +1713,10 @@ module tb_trk;
       one_cycle();
     end
     drain(DONE_LIMIT * 4);
-    $display("random: %0d requests, %0d handoffs timed, %0d in the CompAck cycle", n_requests, handoff_checked,
-             handoff_same_cycle);
+    $display("random: %0d requests, %0d handoffs timed, %0d in the CompAck cycle, %0d of them free to issue",
+             n_requests, handoff_checked, handoff_same_cycle, handoff_issuable);
+    if (handoff_issuable == 0 || handoff_issuable == handoff_same_cycle)
+      fail("CompAck ops with and without a free set and bank not both covered");
     $display("random: %0d appends (%0d behind a finished tail), %0d wakes, %0d handoffs (%0d to a recall), %0d finalize",
              n_append, n_append_closing, n_wake, n_handoff, n_handoff_recall, n_final);
     $display("random: %0d recalls linked, %0d recalls woken alone, %0d on shared trackers, %0d reserved allocations",
@@ -1768,6 +1802,7 @@ module tb_trk;
     race_miss_req = -1;
     race_late_req = -1;
     handoff_same_cycle = 0;
+    handoff_issuable = 0;
     handoff_checked = 0;
     reqs_issued = 0;
     reqs_finished = 0;
@@ -1779,6 +1814,7 @@ module tb_trk;
     if (!$value$plusargs("recall=%d", p_recall)) p_recall = 50;
     if (!$value$plusargs("retry=%d", p_retry)) p_retry = 6;
     if (!$value$plusargs("ready=%d", p_ready)) p_ready = 70;
+    if (!$value$plusargs("bank=%d", p_bank)) p_bank = 10;
     if (!$value$plusargs("err=%d", p_err)) p_err = 10;
     if (!$value$plusargs("delay=%d", max_delay)) max_delay = 30;
     if (!$value$plusargs("rc_delay=%d", rc_delay)) rc_delay = max_delay;
@@ -1799,7 +1835,8 @@ module tb_trk;
         sweep_case(off, 1);
         sweep_case(off, 2);
       end
-      $display("sweep: %0d handoffs timed, %0d in the CompAck cycle", handoff_checked, handoff_same_cycle);
+      $display("sweep: %0d handoffs timed, %0d in the CompAck cycle, %0d free to issue", handoff_checked,
+               handoff_same_cycle, handoff_issuable);
     end
 
     race_case();
