@@ -39,7 +39,9 @@ module gha_trk_checker #(
     input wire [`GHA_EGR_KIND_W-1:0] egr2_kind,
     input wire hf_valid,
     input wire hf_grant,
+    input wire [`GHA_OP_TYPE_W-1:0] hf_type,
     input wire [$clog2(N_TRK)-1:0] hf_trk,
+    input wire [N_TRK-1:0] mem_settled,
     input wire wake_valid,
     input wire wake_grant,
     input wire [$clog2(N_TRK)-1:0] wake_trk
@@ -117,6 +119,10 @@ module gha_trk_checker #(
   ));
   a_hf_grant :
   assert property (hf_grant |-> hf_valid);
+
+  // a head hands off only once its data, memory read and write with B are in
+  a_handoff_settled :
+  assert property (hf_grant && (hf_type == `GHA_OP_HANDOFF) |-> mem_settled[hf_trk]);
   a_wake_grant :
   assert property (wake_grant |-> wake_valid);
 
@@ -176,7 +182,9 @@ bind gha_trk gha_trk_checker #(
     .egr2_kind(egr2_kind),
     .hf_valid(hf_valid),
     .hf_grant(hf_grant),
+    .hf_type(hf_type),
     .hf_trk(hf_trk),
+    .mem_settled(mem_settled),
     .wake_valid(wake_valid),
     .wake_grant(wake_grant),
     .wake_trk(wake_trk)

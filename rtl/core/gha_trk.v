@@ -387,6 +387,7 @@ module gha_trk #(
   wire [N_TRK-1:0] decided;
   wire [N_TRK-1:0] first_live;
   wire [N_TRK-1:0] owes_message;
+  wire [N_TRK-1:0] mem_settled;
   // verilator lint_on UNUSEDSIGNAL
   wire [N_TRK-1:0] snp_pend;
   wire [N_TRK-1:0] ack_pend;
@@ -489,6 +490,7 @@ module gha_trk #(
       .wildcard_done(wildcard_done),
       .way_wait(way_wait),
       .owes_message(owes_message),
+      .mem_settled(mem_settled),
       .mw_valid(mw_valid),
       .mw_trk(mw_trk),
       .mw_line(mw_line),

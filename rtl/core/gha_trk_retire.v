@@ -95,6 +95,7 @@ module gha_trk_retire #(
     output wire [N_TRK-1:0] wildcard_done,
     output wire [N_TRK-1:0] way_wait,
     output wire [N_TRK-1:0] owes_message,
+    output wire [N_TRK-1:0] mem_settled,
 
     // memory write jobs
     output reg mw_valid,
@@ -500,6 +501,8 @@ module gha_trk_retire #(
       assign err_arr[e] = err_reg;
       assign owes_message[e] = comp_deferred_reg || compdata_reg || egr2_req_reg ||
           (rsp_owed_reg != 2'd0) || dat_owed_reg;
+      assign mem_settled[e] = !wrdata_pend_reg && !(with_data_reg && !snpdata_got_reg) && !rd_pend_reg &&
+          mw_all_done;
       assign expect_wrdata[e] = wrdata_pend_reg;
       assign expect_snpdata[e] = snp_pend_reg || (with_data_reg && !snpdata_got_reg);
 

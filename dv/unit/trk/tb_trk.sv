@@ -388,6 +388,11 @@ module tb_trk;
   int bad_ack_src;
   int race_miss_req;
   int race_late_req;
+  int written_req;
+  int written_flow;
+  longint written_b_cycle;
+  longint written_start_cycle;
+  string written_start_how;
   int n_race;
   int err_src_q[$];
   int err_expected;
@@ -594,6 +599,10 @@ module tb_trk;
       return;
     end
     if (m_started[t]) fail($sformatf("%s: tracker %0d started twice", how, t));
+    if (!m_recall[t] && written_req >= 0 && m_req[t] == written_req + 1) begin
+      written_start_cycle = cycle;
+      written_start_how = how;
+    end
     for (int i = 0; i < p; i++) begin
       int a = chain_q[l][i];
       if (!m_started[a]) fail($sformatf("%s: tracker %0d starts ahead of older %0d", how, t, a));
@@ -671,6 +680,7 @@ module tb_trk;
     bit race_miss = sweep_mode && (m_req[t] == race_miss_req);
     if (m_recall[t]) flow = F_RECALL;
     else if (race_miss) flow = F_MEM;
+    else if (m_req[t] == written_req) flow = (written_flow == F_WILD && m_wild_done[t]) ? F_MEM : written_flow;
     else if (sweep_mode && m_req[t] == 1000) begin
       flow = sweep_head_flow;
       m_ack_manual[t] = 1'b1;
@@ -831,7 +841,7 @@ module tb_trk;
         m_comp_def[t] = 1'b1;
         m_state[t] = 0;
         m_ack_cnt[t] = 0;
-        m_with_data[t] = chance(50);
+        m_with_data[t] = (m_req[t] == written_req) || chance(50);
         m_snpdata_pend[t] = m_with_data[t];
         m_mw_need[t] = m_with_data[t];
         t_snp[t] = cycle + rnd(4, max_delay);
@@ -852,7 +862,7 @@ module tb_trk;
         m_ack_flow[t] = 1'b0;
         m_wild[t] = 1'b1;
         m_snp_pend[t] = 1'b1;
-        m_with_data[t] = chance(50);
+        m_with_data[t] = (m_req[t] == written_req) || chance(50);
         m_snpdata_pend[t] = m_with_data[t];
         m_mw_need[t] = m_with_data[t];
         t_snp[t] = cycle + rnd(4, max_delay);
@@ -1053,6 +1063,7 @@ module tb_trk;
     t = due(t_wr);
     if (t >= 0) begin
       t_wr[t] = 0;
+      if (!m_recall[t] && m_req[t] == written_req) written_b_cycle = cycle;
       wr_done_valid = 1'b1;
       wr_done_trk = t[TRK_W-1:0];
       m_wr_pend[t] = 1'b0;
@@ -1110,7 +1121,7 @@ module tb_trk;
         if (mw_line != line_of[m_lid[t]]) fail($sformatf("memory write line of %0d wrong", t));
         m_mw_need[t] = 1'b0;
         m_wr_pend[t] = 1'b1;
-        t_wr[t] = cycle + rnd(2, max_delay);
+        t_wr[t] = cycle + ((!m_recall[t] && m_req[t] == written_req) ? 300 : rnd(2, max_delay));
       end
     end
     if (egr2_valid && egr2_ready) begin
@@ -1315,6 +1326,9 @@ module tb_trk;
       begin
         int s = successor(t);
         if (m_ack_flow[t] && s >= 0) begin
+          // a successor starts only after every answer of its head is in
+          if (m_wrdata_pend[t] || m_snpdata_pend[t] || m_mw_need[t] || m_wr_pend[t] || m_rd_pend[t])
+            fail($sformatf("head %0d hands off while it still waits for data, a memory write or its B", t));
           if (hf_type != `GHA_OP_HANDOFF || hf_trk2 != s)
             fail($sformatf("head %0d with successor %0d not handed off (type %0d trk2 %0d)", t, s, hf_type,
                            hf_trk2));
@@ -1568,6 +1582,13 @@ module tb_trk;
     bad_ack_cycle = -1;
   endtask
 
+  // bank slots for CompAck ops
+  always @(negedge clk) begin
+    if (rst_n) begin
+      for (int b = 0; b < 4; b++) issue_bank_ok[b] = sweep_mode || (($urandom % 100) >= p_bank);
+    end
+  end
+
   task automatic one_cycle();
     @(negedge clk);
     cycle++;
@@ -1596,7 +1617,6 @@ module tb_trk;
     count_errors();
     mw_ready = chance(p_ready);
     egr2_ready = chance(p_ready);
-    for (int b = 0; b < 4; b++) issue_bank_ok[b] = sweep_mode || !chance(p_bank);
     #1;
     stage2_alloc();
     if (dut.u_chain.append && |(dut.u_chain.rc_sel & dut.u_chain.tail_hit)) n_race++;
@@ -1796,11 +1816,45 @@ module tb_trk;
     else $display("race: append and recall link on one member in one cycle, both served");
   endtask
 
+  // A head that brings dirty data home writes memory, and its B comes 300
+  // cycles later. A same-line request behind it starts only after that B,
+  // whether the head ends with a finalize (CleanShared) or hands off after
+  // its CompAck (a ReadShared whose wildcard broadcast wrote the data).
+  task automatic written_case(int flow, int head_req);
+    longint t0;
+    sweep_mode = 1'b1;
+    do_reset();
+    written_req = head_req;
+    written_flow = flow;
+    written_b_cycle = 0;
+    written_start_cycle = 0;
+    repeat (2) one_cycle();
+    add_request(head_req, 2, (flow == F_CLEAN) ? `GHA_REQ_CLEAN_SHARED : `GHA_REQ_READ_SHARED, cycle);
+    add_request(head_req + 1, 2, `GHA_REQ_READ_UNIQUE, cycle + 1);
+    t0 = cycle;
+    while (!req_done[head_req + 1] && cycle - t0 < 2000) one_cycle();
+    if (written_b_cycle == 0 || written_start_cycle == 0)
+      fail($sformatf("written head, flow %0d: B seen %0d, successor started %0d", flow, written_b_cycle,
+                     written_start_cycle));
+    else if (written_start_cycle <= written_b_cycle)
+      fail($sformatf("written head, flow %0d: successor started in cycle %0d, B came in cycle %0d", flow,
+                     written_start_cycle, written_b_cycle));
+    else if (written_start_how != ((flow == F_WILD) ? "handoff" : "wake"))
+      fail($sformatf("written head, flow %0d: successor started by %s", flow, written_start_how));
+    else
+      $display("written head, flow %0d: B in cycle %0d, successor started by %s in cycle %0d", flow,
+               written_b_cycle, written_start_how, written_start_cycle);
+    sweep_mode = 1'b0;
+    written_req = -1;
+    drain(DONE_LIMIT);
+  endtask
+
   initial begin
     errors = 0;
     cycle = 0;
     race_miss_req = -1;
     race_late_req = -1;
+    written_req = -1;
     handoff_same_cycle = 0;
     handoff_issuable = 0;
     handoff_checked = 0;
@@ -1840,6 +1894,8 @@ module tb_trk;
     end
 
     race_case();
+    written_case(F_CLEAN, 4000);
+    written_case(F_WILD, 4002);
 
     // CompAck to an idle tracker and to one that waits for no CompAck
     sweep_mode = 1'b1;
