@@ -411,6 +411,18 @@ module gha_snp #(
   wire ack_take = s_rsp_valid && is_comp_ack && rsp_trk_ok;
   wire rsp_bad = s_rsp_valid && !resp_take && !ack_take;
 
+  // An entry counts its own answers from its own count, so the port only
+  // decodes the HTID and no count passes through the 128-way select.
+  wire rsp_snp = s_rsp_valid && is_snp_resp && rsp_trk_ok;
+  reg [N_TRK-1:0] entry_take;
+  integer entry;
+  always @(*) begin
+    for (entry = 0; entry < N_TRK; entry = entry + 1) begin
+      entry_take[entry] = rsp_snp && (rsp_trk == entry[TRK_W-1:0]) &&
+          (expect_cnt_reg[entry*HOME_CNT_W+:HOME_CNT_W] != {HOME_CNT_W{1'b0}});
+    end
+  end
+
   // expected answers a tracker; a new job overwrites its tracker's entry
   integer trk;
   always @(posedge clk) begin
@@ -420,8 +432,9 @@ module gha_snp #(
       for (trk = 0; trk < N_TRK; trk = trk + 1) begin
         if (sj_valid && (sj_trk == trk[TRK_W-1:0])) begin
           expect_cnt_reg[trk*HOME_CNT_W+:HOME_CNT_W] <= sj_home_cnt;
-        end else if (resp_take && (rsp_trk == trk[TRK_W-1:0])) begin
-          expect_cnt_reg[trk*HOME_CNT_W+:HOME_CNT_W] <= rsp_cnt - 1'b1;
+        end else if (entry_take[trk]) begin
+          expect_cnt_reg[trk*HOME_CNT_W+:HOME_CNT_W] <=
+              expect_cnt_reg[trk*HOME_CNT_W+:HOME_CNT_W] - 1'b1;
         end
       end
     end
@@ -433,7 +446,7 @@ module gha_snp #(
         from_buf_reg[trk]   <= 1'b0;
         pass_dirty_reg[trk] <= 1'b0;
         with_data_reg[trk]  <= 1'b0;
-      end else if (resp_take && (rsp_trk == trk[TRK_W-1:0])) begin
+      end else if (entry_take[trk]) begin
         from_buf_reg[trk]   <= from_buf_reg[trk] | s_rsp_from_buf;
         pass_dirty_reg[trk] <= pass_dirty_reg[trk] | s_rsp_pass_dirty;
         with_data_reg[trk]  <= with_data_reg[trk] | s_rsp_with_data;
