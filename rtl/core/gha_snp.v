@@ -70,6 +70,8 @@ module gha_snp #(
     output wire snp_done_with_data,
     output wire ack_valid,
     output wire [$clog2(N_TRK)-1:0] ack_trk,
+    output wire resp_valid,
+    output wire [N_TRK-1:0] resp_one_left,
 
     // error log and counters
     output wire err_valid,
@@ -484,9 +486,19 @@ module gha_snp #(
   assign snp_done_pass_dirty = done_pass_dirty_reg;
   assign snp_done_with_data = done_with_data_reg;
 
-  // CompAck goes on in the port cycle so that a handoff can issue at once
+  // CompAck and SnpResp go on in the port cycle so that a handoff can issue
+  // at once. ack_trk carries the HTID of either, and resp_one_left flags the
+  // entries whose next SnpResp is their last.
   assign ack_valid = ack_take;
   assign ack_trk = rsp_trk;
+  assign resp_valid = rsp_snp;
+  genvar g;
+  generate
+    for (g = 0; g < N_TRK; g = g + 1) begin : g_one_left
+      assign resp_one_left[g] =
+          (expect_cnt_reg[g*HOME_CNT_W+:HOME_CNT_W] == {{(HOME_CNT_W - 1) {1'b0}}, 1'b1});
+    end
+  endgenerate
 
   assign err_valid = err_valid_reg;
   assign err_class = `GHA_ERRC_UNEXPECTED_RSP;

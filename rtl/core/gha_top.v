@@ -357,6 +357,8 @@ module gha_top #(
   wire snp_done_with_data;
   wire ack_valid;
   wire [TRK_W-1:0] ack_trk;
+  wire resp_valid;
+  wire [N_TRK-1:0] resp_one_left;
 
   // memory jobs
   wire ar_valid;
@@ -804,6 +806,8 @@ module gha_top #(
       .snp_done_with_data(snp_done_with_data),
       .ack_valid(ack_valid),
       .ack_trk(ack_trk),
+      .resp_valid(resp_valid),
+      .resp_one_left(resp_one_left),
       .ack_src(s_rsp_src[REQ_W-1:0]),
       .wrdata_done_valid(wrdata_done_valid),
       .wrdata_done_trk(wrdata_done_trk),
@@ -1051,6 +1055,8 @@ module gha_top #(
       .snp_done_with_data(snp_done_with_data),
       .ack_valid(ack_valid),
       .ack_trk(ack_trk),
+      .resp_valid(resp_valid),
+      .resp_one_left(resp_one_left),
       .err_valid(snp_err_valid),
       .err_class(snp_err_class),
       .err_src(snp_err_src),

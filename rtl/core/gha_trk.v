@@ -128,6 +128,8 @@ module gha_trk #(
     input wire ack_valid,
     input wire [$clog2(N_TRK)-1:0] ack_trk,
     input wire [$clog2(N_REQ)-1:0] ack_src,
+    input wire resp_valid,
+    input wire [N_TRK-1:0] resp_one_left,
 
     // data buffer
     input wire wrdata_done_valid,
@@ -550,6 +552,8 @@ module gha_trk #(
       .snp_done_trk(snp_done_trk),
       .ack_valid(ack_valid),
       .ack_trk(ack_trk),
+      .resp_valid(resp_valid),
+      .resp_one_left(resp_one_left),
       .hf_set_free(hf_set_free),
       .closing(closing),
       .free_valid(free_valid),

@@ -6,9 +6,9 @@
 // predecessor has closed or handed off. Trackers close one a cycle (out of the compare from
 // the next cycle) and are freed a cycle later, when the successor linked
 // by then is woken. Handoff and finalize requests come from CompAck and the
-// last snoop answer, and a CompAck request can issue in its own cycle. We
-// work out ahead of time which entries a CompAck would start and whether
-// their set and bank are free, so the port only selects one precomputed bit.
+// last SnpResp, and either can issue in its own port cycle. We work out
+// ahead of time which entries such an answer would start and whether their
+// set and bank are free, so the port only selects precomputed bits.
 `include "gha_defs.vh"
 
 module gha_trk_chain #(
@@ -48,6 +48,8 @@ module gha_trk_chain #(
     input wire [$clog2(N_TRK)-1:0] snp_done_trk,
     input wire ack_valid,
     input wire [$clog2(N_TRK)-1:0] ack_trk,
+    input wire resp_valid,
+    input wire [N_TRK-1:0] resp_one_left,
     input wire [N_TRK-1:0] hf_set_free,
 
     // close and free
@@ -238,11 +240,15 @@ module gha_trk_chain #(
       (close_pick_valid && (close_pick_index == link_index));
 
   // handoff and finalize requests
-  // A CompAck to an armed entry raises its request. Arming and the issue
-  // checks use registers only, so the response port drives nothing but the
-  // selects of two bits.
+  // A CompAck, or the last SnpResp, to an armed entry raises its request.
+  // Arming and the issue checks use registers only, so the response port
+  // drives nothing but the selects of a few bits. ack_trk is the HTID of
+  // either answer. The gathered snoop results reach the entry a cycle after
+  // the SnpResp, which is still two cycles ahead of the op's S5.
   wire [N_TRK-1:0] ack_armed;
   wire [N_TRK-1:0] ack_issue_ok;
+  wire [N_TRK-1:0] snp_armed;
+  wire [N_TRK-1:0] snp_issue_ok;
   genvar a;
   generate
     for (a = 0; a < N_TRK; a = a + 1) begin : g_arm
@@ -250,12 +256,14 @@ module gha_trk_chain #(
       assign ack_armed[a] = busy[a] && ack_pend[a] && !hf_wait[a] &&
           (final_pend[a] ? (!snp_pend[a] || snp_same) : has_next[a]);
       assign ack_issue_ok[a] = ack_armed[a] && hf_set_free[a];
+      assign snp_armed[a] = resp_one_left[a] && busy[a] && final_pend[a] && !ack_pend[a] && !hf_wait[a];
+      assign snp_issue_ok[a] = snp_armed[a] && hf_set_free[a];
     end
   endgenerate
 
   wire ack_trigger = ack_valid && ack_armed[ack_trk];
-  wire snp_trigger = snp_done_valid && busy[snp_done_trk] && final_pend[snp_done_trk] &&
-      !ack_pend[snp_done_trk] && !hf_wait[snp_done_trk];
+  wire snp_trigger = resp_valid && snp_armed[ack_trk];
+  wire rsp_trigger = ack_trigger || snp_trigger;
 
   wire hf_empty;
   wire [TRK_W-1:0] hf_head;
@@ -273,10 +281,10 @@ module gha_trk_chain #(
   ) u_hf_queue (
       .clk(clk),
       .rst_n(rst_n),
-      .push_a(ack_trigger && !(hf_empty && hf_grant)),
+      .push_a(rsp_trigger && !(hf_empty && hf_grant)),
       .push_a_data(ack_trk),
-      .push_b(snp_trigger),
-      .push_b_data(snp_done_trk),
+      .push_b(1'b0),
+      .push_b_data(ack_trk),
       .pop(!hf_empty && hf_grant),
       .pop_data(hf_head),
       .empty(hf_empty),
@@ -286,11 +294,11 @@ module gha_trk_chain #(
   assign hf_req_a = ack_trigger;
   assign hf_req_a_trk = ack_trk;
   assign hf_req_b = snp_trigger;
-  assign hf_req_b_trk = snp_done_trk;
+  assign hf_req_b_trk = ack_trk;
 
   // The queue head is checked by the issue stage, a CompAck op here.
-  assign hf_valid = !hf_empty || ack_trigger;
-  assign hf_now = ack_valid && hf_empty && ack_issue_ok[ack_trk];
+  assign hf_valid = !hf_empty || rsp_trigger;
+  assign hf_now = hf_empty && ((ack_valid && ack_issue_ok[ack_trk]) || (resp_valid && snp_issue_ok[ack_trk]));
   assign hf_queue_valid = !hf_empty;
   assign hf_queue_set = set_arr[hf_head];
   assign hf_type = hf_is_handoff ? `GHA_OP_HANDOFF : `GHA_OP_FINAL;

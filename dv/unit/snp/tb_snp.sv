@@ -113,6 +113,8 @@ module tb_snp;
       .snp_done_with_data(snp_done_with_data),
       .ack_valid(ack_valid),
       .ack_trk(ack_trk),
+      .resp_valid(resp_valid),
+      .resp_one_left(resp_one_left),
       .err_valid(err_valid),
       .err_class(err_class),
       .err_src(err_src),
@@ -171,6 +173,11 @@ module tb_snp;
   logic expect_err;
   logic expect_bypass;
   logic expect_ack;
+  logic expect_resp = 1'b0;
+  logic expect_resp_last = 1'b0;
+  logic resp_valid;
+  logic [N_TRK-1:0] resp_one_left;
+  int resp_last_seen;
 
   task automatic fail(input string what);
     errors++;
@@ -271,6 +278,8 @@ module tb_snp;
       s_rsp_valid = 1'b0;
       expect_bypass = 1'b0;
       expect_ack = 1'b0;
+      expect_resp = 1'b0;
+      expect_resp_last = 1'b0;
 
       // new job, sometimes in bursts to fill the queue
       if (sweep_done && cycle < CYCLES && ($urandom_range(99) < ((cycle / 2000) % 2 ? 240 / N_REQ : 60 / N_REQ))) begin
@@ -313,6 +322,8 @@ module tb_snp;
           s_rsp_with_data = r.with_data;
           s_rsp_pass_dirty = r.pass_dirty;
           s_rsp_from_buf = r.from_buf;
+          expect_resp = 1'b1;
+          expect_resp_last = (count_left[r.trk] == 1);
           answers_left[r.trk]--;
           count_left[r.trk]--;
           flags_model[r.trk] |= {r.with_data, r.pass_dirty, r.from_buf};
@@ -336,6 +347,7 @@ module tb_snp;
             expect_ack = 1'b1;
           end else if (count_left[trk] == 0) begin
             s_rsp_opcode = `GHA_RSP_SNP_RESP;
+            expect_resp = 1'b1;
             expect_err = 1'b1;
             bad_sent++;
           end else begin
@@ -351,6 +363,7 @@ module tb_snp;
     sj_valid = 1'b0;
     m_snp_crd_rtn = 1'b0;
     s_rsp_valid = 1'b0;
+    expect_resp = 1'b0;
     repeat (4) @(posedge clk);
     if (flits_expected.size() != 0) fail($sformatf("%0d flits never sent", flits_expected.size()));
     if (queue_depth != 0) fail($sformatf("queue_depth %0d after the drain", queue_depth));
@@ -358,6 +371,8 @@ module tb_snp;
     if (resp_pending.size() != 0) fail($sformatf("%0d answers never delivered", resp_pending.size()));
     $display("tb_snp: %0d jobs, %0d flits, %0d done, %0d bypass checks, %0d stray answers logged, depth %0d",
              jobs_sent, flits_seen, dones_seen, bypass_checked, bad_seen, max_depth);
+    $display("tb_snp: %0d last SnpResps flagged in their port cycle", resp_last_seen);
+    if (resp_last_seen != dones_seen) fail($sformatf("%0d last SnpResps for %0d rounds done", resp_last_seen, dones_seen));
     if (errors == 0 && jobs_sent > 100 && dones_seen > 50 && bypass_checked > 10 && bad_seen > 5)
       $display("tb_snp: 1 passed, 0 failed");
     else begin
@@ -393,6 +408,14 @@ module tb_snp;
       end else if (ack_valid) begin
         fail("ack_valid without CompAck");
       end
+
+      // SnpResp in the port cycle, flagged when it is its tracker's last
+      if (resp_valid !== expect_resp) fail("resp_valid does not follow the SnpResp flits");
+      if (expect_resp && (ack_trk != s_rsp_htid[TRK_W-1:0] ||
+                          resp_one_left[s_rsp_htid[TRK_W-1:0]] !== expect_resp_last))
+        fail($sformatf("SnpResp to %0d: last %0d, expected %0d", s_rsp_htid, resp_one_left[s_rsp_htid[TRK_W-1:0]],
+                       expect_resp_last));
+      if (expect_resp && expect_resp_last) resp_last_seen++;
 
       // flit order and fields
       if (m_snp_valid) begin

@@ -129,6 +129,8 @@ module tb_trk;
   logic ack_valid;
   logic [TRK_W-1:0] ack_trk;
   logic [REQ_W-1:0] ack_src;
+  logic resp_valid;
+  logic [N_TRK-1:0] resp_one_left;
   logic wrdata_done_valid;
   logic [TRK_W-1:0] wrdata_done_trk;
   logic snpdata_done_valid;
@@ -292,6 +294,8 @@ module tb_trk;
       .ack_valid(ack_valid),
       .ack_trk(ack_trk),
       .ack_src(ack_src),
+      .resp_valid(resp_valid),
+      .resp_one_left(resp_one_left),
       .wrdata_done_valid(wrdata_done_valid),
       .wrdata_done_trk(wrdata_done_trk),
       .snpdata_done_valid(snpdata_done_valid),
@@ -521,6 +525,7 @@ module tb_trk;
   longint hf_due_cycle[N_TRK];
   int handoff_same_cycle;
   int handoff_issuable;
+  int handoff_by_snp;
   int handoff_checked;
   int n_append;
   int n_append_closing;
@@ -943,6 +948,10 @@ module tb_trk;
 
   int ack_this;
   int snp_this;
+  int resp_this;
+  int snp_done_next;
+  // SnpResps still to come in a tracker's snoop round
+  int m_snp_left[N_TRK];
 
   task automatic model_hf_request(int t);
     m_hf_wait[t] = 1'b1;
@@ -952,6 +961,7 @@ module tb_trk;
 
   task automatic drive_events();
     int t;
+    bit port_busy;
     snp_done_valid = 1'b0;
     snp_done_trk = '0;
     snp_done_from_buf = 1'b0;
@@ -977,11 +987,13 @@ module tb_trk;
     dat_sent_trk = '0;
     ack_this = -1;
     snp_this = -1;
+    resp_this = -1;
+    resp_valid = 1'b0;
 
-    if (snp_force_cycle == cycle) t = ack_force_trk;
-    else t = due(t_snp);
-    if (t >= 0) begin
-      t_snp[t] = 0;
+    // A snoop round is done in the cycle after its last SnpResp.
+    if (snp_done_next >= 0) begin
+      t = snp_done_next;
+      snp_done_next = -1;
       snp_done_valid = 1'b1;
       snp_done_trk = t[TRK_W-1:0];
       snp_done_with_data = m_with_data[t];
@@ -991,8 +1003,38 @@ module tb_trk;
       snp_this = t;
     end
 
+    // answers a round still waits for, as the snoop gather counts them
+    if (snp_force_cycle == cycle) m_snp_left[ack_force_trk] = 1;
+    for (int k = 0; k < N_TRK; k++) begin
+      if (t_snp[k] != 0 && m_snp_left[k] == 0) m_snp_left[k] = sweep_mode ? 1 : rnd(1, 3);
+      resp_one_left[k] = (m_snp_left[k] == 1);
+    end
+
+    // The response port takes one flit a cycle: a forced or stray CompAck
+    // first, then a due SnpResp, then a due CompAck.
+    port_busy = (ack_force_cycle == cycle) || (bad_ack_cycle == cycle);
+    if (!port_busy) begin
+      if (snp_force_cycle == cycle) t = ack_force_trk;
+      else t = due(t_snp);
+      if (t >= 0) begin
+        port_busy = 1'b1;
+        resp_valid = 1'b1;
+        ack_trk = t[TRK_W-1:0];
+        m_snp_left[t]--;
+        if (m_snp_left[t] != 0) begin
+          t_snp[t] = cycle + rnd(1, 4);
+        end else begin
+          t_snp[t] = 0;
+          snp_done_next = t;
+          resp_this = t;
+          if (m_final_pend[t] && !m_ack_pend[t]) model_hf_request(t);
+        end
+      end
+    end
+
     if (ack_force_cycle == cycle) t = ack_force_trk;
-    else t = due(t_ack);
+    else if (!port_busy) t = due(t_ack);
+    else t = -1;
     if (bad_ack_cycle == cycle) begin
       // a CompAck that no tracker waits for
       t = -1;
@@ -1012,9 +1054,6 @@ module tb_trk;
       ack_this = t;
       if (m_final_pend[t] && !m_snp_pend[t]) model_hf_request(t);
       else if (!m_final_pend[t] && successor(t) >= 0) model_hf_request(t);
-    end
-    if (snp_this >= 0 && snp_this != ack_this) begin
-      if (m_final_pend[snp_this] && !m_ack_pend[snp_this]) model_hf_request(snp_this);
     end
 
     t = due(t_wrdata);
@@ -1240,6 +1279,7 @@ module tb_trk;
   task automatic stage1();
     bit blocked;
     int pick;
+    int port_this;
     int t;
     s1_op = '{default: 0};
     hf_grant = 1'b0;
@@ -1255,12 +1295,13 @@ module tb_trk;
       fail($sformatf("hf op for %0d due but not shown", hf_q[0]));
     end
 
-    // the queued op is checked at issue, a CompAck op by the tracker itself
+    // the queued op is checked at issue, an op raised by an answer now by the tracker itself
+    port_this = (ack_this >= 0) ? ack_this : resp_this;
     if (hf_queue_valid && (hf_now || !hf_valid || hf_queue_set != hf_set))
       fail("queued hf op not shown as the op source");
     if (hf_now) begin
-      if (!hf_valid || hf_queue_valid || !ack_valid || hf_trk != ack_this)
-        fail($sformatf("hf op for %0d offered as issued by a CompAck, but none is due", hf_trk));
+      if (!hf_valid || hf_queue_valid || port_this < 0 || hf_trk != port_this)
+        fail($sformatf("hf op for %0d offered as raised by its answer, but none is due", hf_trk));
       else if (set_held(hf_set) || !issue_bank_ok[hf_set[1:0]])
         fail($sformatf("CompAck op of %0d offered while its set or bank is busy", hf_trk));
     end
@@ -1271,23 +1312,24 @@ module tb_trk;
     end
 
     // handoff timing: due now with nothing ahead of it, so it shows at once
-    if (ack_valid && hf_q.size() == 1 && hf_q[0] == ack_this) begin
+    if (port_this >= 0 && hf_q.size() == 1 && hf_q[0] == port_this) begin
       handoff_checked++;
-      if (hf_valid && hf_trk == ack_this) begin
+      if (resp_this >= 0) handoff_by_snp++;
+      if (hf_valid && hf_trk == port_this) begin
         bit issue_free = !set_held(hf_set) && issue_bank_ok[hf_set[1:0]];
         handoff_same_cycle++;
         if (issue_free) handoff_issuable++;
         if (hf_now != issue_free)
-          fail($sformatf("CompAck op of %0d ready %0d with its set and bank free %0d", ack_this, hf_now,
+          fail($sformatf("answer op of %0d ready %0d with its set and bank free %0d", port_this, hf_now,
                          issue_free));
       end else begin
-        fail($sformatf("handoff of %0d not requested in the CompAck cycle", ack_this));
-        $display("  model: flow %0d final %0d snp %0d succ %0d pos %0d/%0d wild %0d/%0d", m_flow[ack_this],
-                 m_final_pend[ack_this], m_snp_pend[ack_this], successor(ack_this), chain_pos(ack_this),
-                 chain_q[m_lid[ack_this]].size(), m_wild[ack_this], m_wild_done[ack_this]);
-        $display("  dut: ack %0d final %0d snp %0d hfw %0d next %0d busy %0d", dut.ack_pend[ack_this],
-                 dut.final_pend[ack_this], dut.snp_pend[ack_this], dut.hf_wait[ack_this],
-                 dut.u_chain.has_next[ack_this], dut.busy[ack_this]);
+        fail($sformatf("handoff of %0d not requested in its answer's cycle", port_this));
+        $display("  model: flow %0d final %0d snp %0d succ %0d pos %0d/%0d wild %0d/%0d", m_flow[port_this],
+                 m_final_pend[port_this], m_snp_pend[port_this], successor(port_this), chain_pos(port_this),
+                 chain_q[m_lid[port_this]].size(), m_wild[port_this], m_wild_done[port_this]);
+        $display("  dut: ack %0d final %0d snp %0d hfw %0d next %0d busy %0d", dut.ack_pend[port_this],
+                 dut.final_pend[port_this], dut.snp_pend[port_this], dut.hf_wait[port_this],
+                 dut.u_chain.has_next[port_this], dut.busy[port_this]);
       end
     end
 
@@ -1565,6 +1607,8 @@ module tb_trk;
       t_rsp2[t] = 0;
       t_dat[t] = 0;
     end
+    for (int t = 0; t < N_TRK; t++) m_snp_left[t] = 0;
+    snp_done_next = -1;
     for (int l = 0; l < N_LINES; l++) chain_q[l].delete();
     hf_q.delete();
     wake_q.delete();
@@ -1652,6 +1696,8 @@ module tb_trk;
     issue_bank_ok = 4'hf;
     snp_done_valid = 1'b0;
     ack_valid = 1'b0;
+    resp_valid = 1'b0;
+    resp_one_left = '0;
     wrdata_done_valid = 1'b0;
     snpdata_done_valid = 1'b0;
     rd_done_valid = 1'b0;
@@ -1733,10 +1779,11 @@ module tb_trk;
       one_cycle();
     end
     drain(DONE_LIMIT * 4);
-    $display("random: %0d requests, %0d handoffs timed, %0d in the CompAck cycle, %0d of them free to issue",
-             n_requests, handoff_checked, handoff_same_cycle, handoff_issuable);
-    if (handoff_issuable == 0 || handoff_issuable == handoff_same_cycle)
-      fail("CompAck ops with and without a free set and bank not both covered");
+    $display("random: %0d requests, %0d handoff and finalize ops timed (%0d on the last SnpResp), %0d in their answer's cycle, %0d of them free to issue",
+             n_requests, handoff_checked, handoff_by_snp, handoff_same_cycle, handoff_issuable);
+    if (handoff_issuable == 0 || handoff_issuable == handoff_same_cycle || handoff_by_snp == 0 ||
+        handoff_by_snp == handoff_checked)
+      fail("ops raised by a CompAck and by a SnpResp, with and without a free set and bank, not all covered");
     $display("random: %0d appends (%0d behind a finished tail), %0d wakes, %0d handoffs (%0d to a recall), %0d finalize",
              n_append, n_append_closing, n_wake, n_handoff, n_handoff_recall, n_final);
     $display("random: %0d recalls linked, %0d recalls woken alone, %0d on shared trackers, %0d reserved allocations",
@@ -1750,7 +1797,8 @@ module tb_trk;
 
   // CompAck to a chain head and a same-line request, offset by off cycles.
   // Modes: 0 a forwarded read, 1 a memory read whose entry was written at
-  // S5, 2 a forwarded read whose last snoop answer comes with the CompAck.
+  // S5, 2 a forwarded read whose last SnpResp comes in the cycle before the
+  // CompAck, so that its round is done in the CompAck cycle.
   task automatic sweep_case(int off, int mode);
     int h;
     longint t0;
@@ -1775,7 +1823,7 @@ module tb_trk;
     repeat (3) one_cycle();
     ack_force_trk = h;
     ack_force_cycle = cycle + 8;
-    if (mode == 2) snp_force_cycle = ack_force_cycle;
+    if (mode == 2) snp_force_cycle = ack_force_cycle - 1;
     add_request(1001, 0, `GHA_REQ_READ_UNIQUE, cycle + 8 + off);
     add_request(1002, 0, `GHA_REQ_READ_SHARED, cycle + 8 + off + 3);
     repeat (12) one_cycle();
@@ -1857,6 +1905,7 @@ module tb_trk;
     written_req = -1;
     handoff_same_cycle = 0;
     handoff_issuable = 0;
+    handoff_by_snp = 0;
     handoff_checked = 0;
     reqs_issued = 0;
     reqs_finished = 0;
@@ -1889,8 +1938,8 @@ module tb_trk;
         sweep_case(off, 1);
         sweep_case(off, 2);
       end
-      $display("sweep: %0d handoffs timed, %0d in the CompAck cycle, %0d free to issue", handoff_checked,
-               handoff_same_cycle, handoff_issuable);
+      $display("sweep: %0d handoff and finalize ops timed, %0d in their answer's cycle, %0d free to issue",
+               handoff_checked, handoff_same_cycle, handoff_issuable);
     end
 
     race_case();
