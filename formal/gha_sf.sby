@@ -6,7 +6,7 @@ timeout 600
 abc pdr
 
 [script]
-read_slang -I . --top gha_sf_formal gha_sf_formal.sv gha_sf.v gha_sf_issue.v gha_sf_lookup.v gha_sf_victim.v gha_plru.v gha_secded_enc.v gha_secded_dec.v gha_ram_sp.v gha_set_index.v
+read_slang -I . --top gha_sf_formal gha_sf_formal.sv gha_sf.v gha_sf_issue.v gha_sf_lookup.v gha_sf_victim.v gha_sf_walk.v gha_plru.v gha_secded_enc.v gha_secded_dec.v gha_ram_sp.v gha_set_index.v
 prep -top gha_sf_formal
 
 [files]
@@ -15,6 +15,7 @@ rtl/core/gha_sf.v
 rtl/core/gha_sf_issue.v
 rtl/core/gha_sf_lookup.v
 rtl/core/gha_sf_victim.v
+rtl/core/gha_sf_walk.v
 rtl/lib/gha_plru.v
 rtl/lib/gha_secded_enc.v
 rtl/lib/gha_secded_dec.v

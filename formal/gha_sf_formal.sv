@@ -37,6 +37,11 @@ module gha_sf_formal #(
     input wire [$clog2(N_TRK)-1:0] bi_trk2,
     input wire [`GHA_LINE_W-1:0] bi_line,
     input wire [$clog2(SF_SETS)-1:0] bi_set,
+    input wire walk_valid,
+    input wire [$clog2(SF_SETS)-1:0] walk_set,
+    input wire [$clog2(N_REQ)-1:0] walk_req,
+    input wire [$clog2(SF_WAYS)-1:0] walk_cursor,
+    input wire force_bcast,
     input wire [$clog2(N_TRK)-1:0] s2_alloc_trk,
     input wire s3_chained,
     input wire [SF_WAYS-1:0] s4_busy_ways,
@@ -64,6 +69,7 @@ module gha_sf_formal #(
   wire hf_grant;
   wire wake_grant;
   wire bi_grant;
+  wire walk_grant;
   wire [`GHA_SF_BANKS-1:0] issue_bank_ok;
   wire [`GHA_SF_LOCK_STAGES-1:0] pipe_set_valid;
   wire [`GHA_SF_LOCK_STAGES*SET_W-1:0] pipe_set;
@@ -114,6 +120,12 @@ module gha_sf_formal #(
       .bi_line(bi_line),
       .bi_set(bi_set),
       .bi_grant(bi_grant),
+      .walk_valid(walk_valid),
+      .walk_set(walk_set),
+      .walk_req(walk_req),
+      .walk_cursor(walk_cursor),
+      .walk_grant(walk_grant),
+      .force_bcast(force_bcast),
       .issue_bank_ok(issue_bank_ok),
       .pipe_set_valid(pipe_set_valid),
       .pipe_set(pipe_set),
@@ -205,7 +217,7 @@ module gha_sf_formal #(
 
   // Stage occupancy seen from the ports. S3 follows S2, S6 follows S5, and every op at S5 is taken
   // to write its row at S6.
-  wire issue = hf_grant || wake_grant || bi_grant || new_grant;
+  wire issue = hf_grant || wake_grant || bi_grant || new_grant || walk_grant;
   reg s3_valid;
   reg [SET_W-1:0] s3_set;
   reg s6_valid;
@@ -260,6 +272,6 @@ module gha_sf_formal #(
   // at most one grant a cycle
   a_one_grant :
   assert property (@(posedge clk) !rst_n ||
-      ((hf_grant + wake_grant + bi_grant + new_grant) <= 1));
+      ((hf_grant + wake_grant + bi_grant + new_grant + walk_grant) <= 1));
 
 endmodule
