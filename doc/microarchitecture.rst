@@ -57,7 +57,11 @@ Ending takes two steps. The entry first closes, which takes it out of the addres
 
 Each entry keeps the way it holds under the busy-way rule of the interface specification (section Victim recall). The decision at S5 writes the way, a recall gets its victim's way when it is allocated, and a successor woken by a free takes over its predecessor's way when it has none. At S3 the tracker ORs the ways of every busy entry of the op's set into a busy mask, except those of misses waiting for a fill, which go into the reserved mask, and S4 picks the victim from both. Between the masks and the decision a way can stop being busy but never become busy, because a new holder appears only at an S5 decision in the same set, which the set interlock keeps out, or takes over a way that was already held. A miss whose victim way is busy links its recall at S5 behind the first live member of the victim's chain. When the way is busy only because of an entry that has handed off, closed or written another line, the compare finds no live member and the recall is queued as a wake op at once.
 
-The decision at S5 writes the final entry whenever the flow sends no snoop. Otherwise it only adds the requester's presence bit, and one later op writes the rest. When a head with a successor gets the last answer it waits for, the tracker raises a HANDOFF request in the same cycle, straight from the response port. For a forwarded read that is the later of the CompAck and the owner's SnpResp, which can come in either order, and the protocol model showed that a handoff on CompAck alone loses the owner's answer. The op writes the head's final entry and decides for the successor, so the successor's snoop leaves at most 5 cycles after that answer was on the port. A hot line therefore costs one op a handoff.
+The decision at S5 writes the final entry whenever the flow sends no snoop. Otherwise it only adds the requester's presence bit, and one later op writes the rest. When a head with a successor gets the last answer it waits for, the tracker raises a HANDOFF request in the same cycle, and the op can issue in that cycle. For a forwarded read that is the later of the CompAck and the owner's SnpResp, which can come in either order, and the protocol model showed that a handoff on CompAck alone loses the owner's answer. The op writes the head's final entry and decides for the successor, so the successor's snoop leaves at most 5 cycles after that answer was on the port. A hot line therefore costs one op a handoff. A head whose last answer finds no successor raises a FINAL op in the same way.
+
+The response port arrives late in the cycle, so we do not let it reach the issue pick through the tracker fields. Every cycle the tracker works out from its registers which entries an answer would start, and whether each one's set is clear of S2 to S5 and its bank is free. An entry is armed for CompAck when it waits for nothing else but its CompAck (or its CompAck and a snoop round that ends in this cycle) and has a successor or a final write to make. It is armed for SnpResp when it waits for its final write and no CompAck, and the snoop gather flags that its next SnpResp is its last one. The HTID of the answer then selects one precomputed bit, which is the only part of the port that reaches the pick. The set match is made once against the op at S2 and shifted along with it, which is exact because an armed entry has held its set since long before its decision. An answer whose op cannot issue at once goes into the handoff queue, and the queue head is checked by the issue stage like any other source. The snoop gather registers the SnpResp's results one cycle after the port, which is still two cycles before the op reads them at S5.
+
+A successor never starts while its head still waits for data or for memory. Only a read expects a CompAck, so only a read hands off. A read that wrote memory (dirty data from a wildcard broadcast) gets its retry, and with it its CompData and CompAck, only after the B of that write. Every other head ends with a FINAL op, and its successor is woken when the head is freed, which needs the B. The bound checker asserts this for every handoff.
 
 A miss that finds every candidate way of its set reserved, or no recall tracker free, waits for a retry. Its memory read has already left. The back-invalidation engine keeps the waiting misses in one queue in age order and sends only the oldest into the pipeline, as a RETRY op. If that retry fails again, the engine learns it six cycles after the grant and keeps the miss at the head, so the head is tried at most once every eight cycles. While any miss of a set waits, every other miss of that set (a new request, a woken successor or a handoff successor) leaves the ways alone and joins the queue behind it. The exception is a miss whose line already sits in an empty way of its own. Without that rule a stream of new misses could take each way as soon as its fill freed it, and the head could wait without bound.
 
@@ -88,7 +92,7 @@ request ingress and QoS arbiter  gha_ingress   request flits, online mask, credi
 snoop filter pipeline            gha_sf        op candidates from every source, busy and reserved ways, the S5 row write, way disable, injection                  issue grants, the S2 and S4 op records, the S5 record with entry, hit, victim and wildcard, ECC events, sweep done
 tracker and ordered queue        gha_trk       the S2 to S5 op records, decision updates, snoop, data, memory and egress completions                              allocation, chain append, busy and reserved ways, handoff, finalize and wake ops, memory write jobs, deferred messages, recall done and retry requests
 coherence decision               gha_dec       the S5 record and the tracker's fields                                                                             the row write, tracker updates, snoop jobs, AR requests, immediate messages, protocol errors
-snoop fan-out and gather         gha_snp       snoop jobs, response flits, online mask                                                                            snoop flits, response credits, snoop done with gathered flags, CompAck
+snoop fan-out and gather         gha_snp       snoop jobs, response flits, online mask                                                                            snoop flits, response credits, snoop done with gathered flags, CompAck and SnpResp
 back-invalidation and domain     gha_bie       recall done, retry and chained-recall requests, dom_req, end of an exit                                            recall, fill and retry ops, dom_ack, online mask, credit grants
 domain exit walk                 gha_bie_walk  accepted DomainExit, buffered and live requests a requester, walk results, row writes                               walk ops, DOM_EXIT, requesters left out of decisions, release of the DomainExit Comp, end of an exit
 data buffer and merge            gha_dbuf      inbound data beats, R beats, slot clear and expect masks                                                           data done, CompData beats for egress, W beats with strobes for AXI

@@ -45,7 +45,7 @@ versions are listed in `tools/README.rst`.
   errors corrected and written back, double errors kept as wildcards and answered by a broadcast),
   tree pseudo-LRU, victim choice and back-invalidation.
 - 128 trackers with a reserved entry for each requester and four for recalls, same-line chains with
-  the two-step close, the handoff op issued from the CompAck cycle.
+  the two-step close, the handoff op issued in the cycle of the last answer (CompAck or SnpResp).
 - The full protocol table: forwarding, AckCnt (zero included), upgrade conversion, stale write-backs,
   write-backs crossing forwards, WriteUnique full and partial with merge, CleanShared and CleanInvalid.
 - AXI4 master with tracker-index IDs and the read limit; poisoned data and logged errors on SLVERR and
@@ -94,7 +94,7 @@ beside the estimate with the number of endpoints that fail by it. Layout has not
 
 | Design | Worst setup slack, estimate | Worst path | Ideal clock: worst, failing endpoints | Cells | Registers | Macros |
 |---|---|---|---|---|---|---|
-| gha_top, large build | +32 ps | filter S3 set register to the S4 uncorrectable-way flags | -515 ps, 5,322 | 363,650 | 70,037 | 64 SRAM 256 x 256, 8 SRAM 256 x 128, 13 register files 128 x 64 |
+| gha_top, large build | +47 ps | filter S5 owner register to the exit walk's mark register | -145 ps, 430 | 367,299 | 70,294 | 64 SRAM 256 x 256, 8 SRAM 256 x 128, 13 register files 128 x 64 |
 
 The run uses the default memory limit of 4,096 bits, so every array above it is a PDK macro.
 
@@ -108,10 +108,10 @@ paths get inside the whole design. Every unit runs with the default memory limit
 | Unit | Worst setup slack, estimate | Worst path | Ideal clock: worst, failing endpoints | Cells | Registers | Macros |
 |---|---|---|---|---|---|---|
 | gha_ingress | +4 ps | pipe_set port to the new_line port | -20 ps, 9 (all port to port) | 48,644 | 11,396 | none |
-| gha_sf | +18 ps | s3_set_reg to s4_way_uncorr_reg (S3 bank select, correction) | -181 ps, 542 | 22,018 | 3,606 | 64 SRAM 256 x 256 |
-| gha_trk | +42 ps | ack_trk port to the hf_valid port (CompAck handoff request) | -162 ps, 4 | 157,604 | 23,263 | none |
+| gha_sf | +7 ps | s3_set_reg to s4_way_uncorr_reg (S3 bank select, correction) | -193 ps, 67 | 22,795 | 3,644 | 64 SRAM 256 x 256 |
+| gha_trk | -5 ps | s2_set port to the hf_now port (set match of an op raised by an answer) | -104 ps, 88 | 159,547 | 23,499 | none |
 | gha_dec | +1 ps | s5_type port to the wr_presence port | -49 ps, 25 | 1,489 | 48 | none |
-| gha_snp | +24 ps | rd_pending_reg to the job queue count | -91 ps, 2 | 9,061 | 2,167 | 2 register files 128 x 64 |
+| gha_snp | +10 ps | sj_inv_mask port to the job queue count | -179 ps, 4 | 10,679 | 2,167 | 2 register files 128 x 64 |
 | gha_bie | +5 ps | retry_trk port to the retry queue count | -137 ps, 3 | 11,140 | 2,916 | none |
 | gha_dbuf | +2 ps | m_beat_reg to the r_wr_ready port | +37 ps, 0 | 59,632 | 13,277 | 8 register files 128 x 64 |
 | gha_axi | +30 ps | u_r_skid read pointer to the r_wr_beat port | +58 ps, 0 | 12,498 | 3,263 | 3 register files 128 x 64 |
@@ -141,11 +141,15 @@ paths get inside the whole design. Every unit runs with the default memory limit
   time limits (600 and 900 s) without a counterexample, on a loaded machine, so `make formal` fails
   there. The data buffer merge proof is written but undecided within its limit, so only its
   simulation checker runs, and the tracker chain proofs are not written.
-- Timing (see Timing above) is met by the estimate in every run, but the ideal-clock figure still
-  fails (make synth-large: -515 ps, 5,322 endpoints). Nearly every failing path in the whole design
-  starts at the response port (s_rsp_htid). A CompAck raises the handoff request in its arrival cycle,
-  and that request reaches the issue grant and from there the tracker's handoff queue (-515 ps), the
-  back-invalidation fill queue (-492 ps), the exit walk's redo queue (-433 ps), the ingress counts
-  (-363 ps) and the filter's bank slots (-356 ps). Registering the response port would cost the
-  handoff a cycle against its budget of 5, so it needs a restructured handoff request, which has not
-  been done. The next worst path is the S5 owner record into the snoop job queue (-77 ps).
+- Timing (see Timing above) is met by the estimate in every run but that of the tracker alone, and the
+  ideal-clock figure still fails (make synth-large: -145 ps, 430 endpoints). The tracker alone misses
+  by 5 ps on the set match of an op raised by an answer, which runs from the s2_set port to the hf_now
+  port in the 40% of the period that a unit gives such a path. In the whole design s2_set is the
+  filter's S2 register, and no failing endpoint has its worst path there. No failing path starts at
+  the response port any more, because a CompAck or a last SnpResp only selects a bit that the tracker
+  works out from its registers. Most failing paths now start at the read pointer of the tracker's
+  handoff queue. The queue head selects its set through two 128-way selects ahead of the set and bank
+  checks of the issue pick, and from the grant the paths reach the wake queue count (-145 ps), the
+  back-invalidation fill queue (-97 ps) and the handoff queue count (-97 ps). Keeping the head's set
+  in a register, as the wake queue already does, would take them off the pick. The recall link from S5
+  into the chain entries follows (-72 ps).
