@@ -21,7 +21,7 @@ No.  Failing case                                                               
 10   With a full snoop filter every miss needs a recall. Four recall trackers and two banks cap the R channel near 50%, and the plan's bank arithmetic was off by a factor of two.                                                                                           major     Four banks, a recall of an idle victim starts from the miss's own S5, recalls may use the shared pool, and the budget is counted in ops a miss.                                                                                                                                 dv/tests/cases/throughput_cold and throughput_full_sf (make figures)
 11   On a hot line each handoff cost a finalize pass and a wake pass, and appended requests held the set interlock. The 16th ReadUnique took 234 + 16D cycles against a limit of 144 + 16D.                                                                                  critical  One handoff op writes the head's final entry and decides for the successor. It issues straight from the response port on the last of CompAck and the owner's SnpResp, so the next snoop leaves within 5 cycles of that answer, and appended requests drop the interlock at S3.  dv/tests/cases/hot_line (make figures)
 12   The oldest ingress head fails the set interlock 5 cycles in 6, and walk ops above new requests take every free slot of a bank, so other addresses wait.                                                                                                                 major     The pick masks candidates that fail bank or set checks before it chooses. Walk ops sit below new requests with one slot in four.                                                                                                                                                dv/tests/cases/random_contention, dv/tests/cases/hot_line_mixed, dv/tests/cases/dom_exit_traffic (an exit under traffic)
-13   The 128-entry address match with allocation at S2, and SECDED with tag match and victim choice at S4, each need 18 to 20 logic levels against about 12 in a cycle.                                                                                                      major     The address compare is at S2 and its reduction at S3, the syndromes at S3 on the RAM outputs, and correction, tag match and victim choice at S4.                                                                                                                                synthesis of each unit (make synth-unit) and of the whole large build (make synth-large), met by the estimate with placed wires; the ideal-clock figure still fails from the response port, listed in the known issues
+13   The 128-entry address match with allocation at S2, and SECDED with tag match and victim choice at S4, each need 18 to 20 logic levels against about 12 in a cycle.                                                                                                      major     The address compare is at S2 and its reduction at S3, the syndromes at S3 on the RAM outputs, and correction, tag match and victim choice at S4.                                                                                                                                synthesis of each unit (make synth-unit) and of the whole large build (make synth-large), met by the estimate with placed wires; the ideal-clock figure still fails, listed in the known issues
 ===  ======================================================================================================================================================================================================================================================================  ========  ==============================================================================================================================================================================================================================================================================  ============================================================================================================================================================================================
 
 Second review
