@@ -4,9 +4,9 @@
 
 // One op issues a cycle, from the first source in the order handoff/finalize,
 // wake, back-invalidation, new request, exit walk whose bank and set are both
-// free. A handoff or finalize op raised by a CompAck in this cycle comes
-// with its checks already made by the tracker, so the port reaches the pick
-// through one bit. A walk op that has been passed over three times takes the
+// free. A handoff or finalize op raised by a CompAck or a last SnpResp in
+// this cycle comes with its checks already made by the tracker, so the port
+// reaches the pick through one bit. A walk op that has been passed over three times takes the
 // next slot ahead of every other source, so the walk keeps one slot in four. An
 // op reads its bank in S2 and writes it four cycles later in S6, so each bank
 // keeps a shift register of the write slots it has promised. A bank is free
@@ -173,7 +173,7 @@ module gha_sf_issue #(
   assign new_grant = grant[SRC_NEW];
   assign walk_grant = grant[SRC_WALK];
   assign issue_valid = |grant;
-  // a CompAck op held back by its bank counts in its own cycle
+  // an op raised by an answer and held back by its bank counts in its own cycle
   wire hf_bank_block = hf_valid && !bank_free[hf_set[BANK_W-1:0]];
   assign bank_block = sweep_done && (|(source_valid[SOURCES-1:1] & ~source_bank_ok[SOURCES-1:1]) ||
       hf_bank_block);

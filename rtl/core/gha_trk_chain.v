@@ -296,9 +296,10 @@ module gha_trk_chain #(
   assign hf_req_b = snp_trigger;
   assign hf_req_b_trk = ack_trk;
 
-  // The queue head is checked by the issue stage, a CompAck op here.
+  // The queue head is checked by the issue stage, an op raised by an answer here.
   assign hf_valid = !hf_empty || rsp_trigger;
-  assign hf_now = hf_empty && ((ack_valid && ack_issue_ok[ack_trk]) || (resp_valid && snp_issue_ok[ack_trk]));
+  assign hf_now = hf_empty &&
+      ((ack_valid && ack_issue_ok[ack_trk]) || (resp_valid && snp_issue_ok[ack_trk]));
   assign hf_queue_valid = !hf_empty;
   assign hf_queue_set = set_arr[hf_head];
   assign hf_type = hf_is_handoff ? `GHA_OP_HANDOFF : `GHA_OP_FINAL;
