@@ -1303,7 +1303,7 @@ module tb_trk;
       if (!hf_valid || hf_queue_valid || port_this < 0 || hf_trk != port_this)
         fail($sformatf("hf op for %0d offered as raised by its answer, but none is due", hf_trk));
       else if (set_held(hf_set) || !issue_bank_ok[hf_set[1:0]])
-        fail($sformatf("CompAck op of %0d offered while its set or bank is busy", hf_trk));
+        fail($sformatf("answer op of %0d offered while its set or bank is busy", hf_trk));
     end
     if (wake_valid) begin
       if (wake_q.size() == 0) fail($sformatf("wake for %0d not due", wake_trk));
@@ -1626,7 +1626,7 @@ module tb_trk;
     bad_ack_cycle = -1;
   endtask
 
-  // bank slots for CompAck ops
+  // bank slots for ops raised by an answer
   always @(negedge clk) begin
     if (rst_n) begin
       for (int b = 0; b < 4; b++) issue_bank_ok[b] = sweep_mode || (($urandom % 100) >= p_bank);
