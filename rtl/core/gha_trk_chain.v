@@ -145,20 +145,53 @@ module gha_trk_chain #(
   assign evt_append = append;
 
   // close one ready tracker a cycle, free it the cycle after
+  // The pick takes the lowest ready entry above the one closed last, and
+  // the lowest one when none is above it. A plain lowest-first pick let
+  // low entries that keep becoming ready hold a high one back without bound,
+  // while this way every ready entry closes within N_TRK cycles.
   wire close_pick_valid;
   wire [N_TRK-1:0] close_pick_onehot;
   wire [TRK_W-1:0] close_pick_index;
   reg close_valid_reg;
   reg [TRK_W-1:0] close_trk_reg;
+  reg [N_TRK-1:0] close_above_reg;
+
+  wire above_valid;
+  wire [N_TRK-1:0] above_onehot;
+  wire [TRK_W-1:0] above_index;
+  wire lowest_valid;
+  wire [N_TRK-1:0] lowest_onehot;
+  wire [TRK_W-1:0] lowest_index;
 
   gha_trk_pick #(
       .N(N_TRK)
-  ) u_close_pick (
-      .req(ready),
-      .valid(close_pick_valid),
-      .onehot(close_pick_onehot),
-      .index(close_pick_index)
+  ) u_close_pick_above (
+      .req(ready & close_above_reg),
+      .valid(above_valid),
+      .onehot(above_onehot),
+      .index(above_index)
   );
+
+  gha_trk_pick #(
+      .N(N_TRK)
+  ) u_close_pick_lowest (
+      .req(ready),
+      .valid(lowest_valid),
+      .onehot(lowest_onehot),
+      .index(lowest_index)
+  );
+
+  assign close_pick_valid = lowest_valid;
+  assign close_pick_onehot = above_valid ? above_onehot : lowest_onehot;
+  assign close_pick_index = above_valid ? above_index : lowest_index;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      close_above_reg <= {N_TRK{1'b1}};
+    end else if (close_pick_valid) begin
+      close_above_reg <= ~((close_pick_onehot << 1) - {{(N_TRK - 1) {1'b0}}, 1'b1});
+    end
+  end
 
   wire tail_close_pick = close_pick_valid && (close_pick_index == tail_index);
 
