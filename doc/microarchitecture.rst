@@ -154,7 +154,7 @@ Budgets
 
 Cycle time. The target is 480 MHz on ASAP7 at the slow corner (2,083 ps), which holds about 12 logic levels or two 32-bit adds. The widest jobs are split across stages: the address compare against every tracker at S2 with its reduction at S3, the syndromes and correction at S3 on the RAM outputs, and tag match with victim choice at S4. The 48-bit event counters are built as two 24-bit halves with a registered carry.
 
-Ops. A read miss needs one op from a cold snoop filter. In steady state every miss brings one line into the caches, so one line must leave, either by an Evict op (which frees its way) or by a victim recall (whose fill op writes the new entry). A miss therefore costs two ops on average, never three, and at 0.5 misses a cycle the single pipeline carries one op a cycle. The full-filter test throughput_full_sf, run by make figures, measures the R channel 99.5% busy in the large build.
+Ops. A read miss needs one op from a cold snoop filter. In steady state every miss brings one line into the caches, so one line must leave, either by an Evict op (which frees its way) or by a victim recall (whose fill op writes the new entry). A miss therefore costs two ops on average, never three, and at 0.5 misses a cycle the single pipeline carries one op a cycle. The full-filter test throughput_full_sf, run by make figures, measures the R channel 99.6% busy in the large build.
 
 Trackers and reads. A tracker lives from allocation to CompAck, some 180 cycles against a 150-cycle memory, so a full-rate read stream keeps about 90 trackers and 75 reads in flight against 124 trackers open to requests and the limit of 96 reads. A recall lives for a snoop round trip plus one op, so 10 to 20 are live in steady state, drawn from the shared pool beyond the four reserved ones.
 

@@ -68,8 +68,8 @@ Figures come from `make figures` (top-level testbench in the simulator, fixed se
 | request port to snoop, no contention | at most 6 cycles | 6 cycles | 6 cycles |
 | request port to AR, no contention | at most 6 cycles | 6 cycles | 6 cycles |
 | R channel busy, read misses every 2 cycles, 150-cycle memory, cold filter | at least 90% | 100% | 31% (24 reads in flight) |
-| the same with full caches (32 lines a cache, filter not full) | reported | 99.9% | 30.0% |
-| the same with full caches and a full snoop filter (every miss recalls a victim) | reported | 99.5% | 26.3% |
+| the same with full caches (32 lines a cache, filter not full) | reported | 100.0% (99.98%) | 30.0% |
+| the same with full caches and a full snoop filter (every miss recalls a victim) | reported | 99.6% | 26.6% |
 | 16 ReadUnique to one line, worst latency in single handoffs | at most 16 | 15.24 (single handoff 21 cycles) | 4.24 |
 | trace trigger-to-stop latency, measured from the trigger sample's cycle | fixed and documented (6 cycles) | 6 cycles | 6 cycles |
 | DomainExit to the fall of dom_ack, no traffic, no line held | reported | 5,133 cycles | 1,293 cycles |
