@@ -96,7 +96,9 @@ beside the estimate with the number of endpoints that fail by it. Layout has not
 |---|---|---|---|---|---|---|
 | gha_top, large build | +47 ps | filter S5 owner register to the exit walk's mark register | -145 ps, 430 | 367,299 | 70,294 | 64 SRAM 256 x 256, 8 SRAM 256 x 128, 13 register files 128 x 64 |
 
-The run uses the default memory limit of 4,096 bits, so every array above it is a PDK macro.
+The run uses the default memory limit of 4,096 bits, so every array above it is a PDK macro. The
+figures of both tables were taken before the tracker's close pick became round robin, and synthesis
+has not been run since.
 
 ### make synth-unit UNIT=gha_&lt;unit&gt;
 
