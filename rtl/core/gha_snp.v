@@ -70,6 +70,8 @@ module gha_snp #(
     output wire snp_done_with_data,
     output wire ack_valid,
     output wire [$clog2(N_TRK)-1:0] ack_trk,
+    output wire resp_valid,
+    output wire [N_TRK-1:0] resp_one_left,
 
     // error log and counters
     output wire err_valid,
@@ -411,6 +413,18 @@ module gha_snp #(
   wire ack_take = s_rsp_valid && is_comp_ack && rsp_trk_ok;
   wire rsp_bad = s_rsp_valid && !resp_take && !ack_take;
 
+  // An entry counts its own answers from its own count, so the port only
+  // decodes the HTID and no count passes through the 128-way select.
+  wire rsp_snp = s_rsp_valid && is_snp_resp && rsp_trk_ok;
+  reg [N_TRK-1:0] entry_take;
+  integer entry;
+  always @(*) begin
+    for (entry = 0; entry < N_TRK; entry = entry + 1) begin
+      entry_take[entry] = rsp_snp && (rsp_trk == entry[TRK_W-1:0]) &&
+          (expect_cnt_reg[entry*HOME_CNT_W+:HOME_CNT_W] != {HOME_CNT_W{1'b0}});
+    end
+  end
+
   // expected answers a tracker; a new job overwrites its tracker's entry
   integer trk;
   always @(posedge clk) begin
@@ -420,8 +434,9 @@ module gha_snp #(
       for (trk = 0; trk < N_TRK; trk = trk + 1) begin
         if (sj_valid && (sj_trk == trk[TRK_W-1:0])) begin
           expect_cnt_reg[trk*HOME_CNT_W+:HOME_CNT_W] <= sj_home_cnt;
-        end else if (resp_take && (rsp_trk == trk[TRK_W-1:0])) begin
-          expect_cnt_reg[trk*HOME_CNT_W+:HOME_CNT_W] <= rsp_cnt - 1'b1;
+        end else if (entry_take[trk]) begin
+          expect_cnt_reg[trk*HOME_CNT_W+:HOME_CNT_W] <=
+              expect_cnt_reg[trk*HOME_CNT_W+:HOME_CNT_W] - 1'b1;
         end
       end
     end
@@ -433,7 +448,7 @@ module gha_snp #(
         from_buf_reg[trk]   <= 1'b0;
         pass_dirty_reg[trk] <= 1'b0;
         with_data_reg[trk]  <= 1'b0;
-      end else if (resp_take && (rsp_trk == trk[TRK_W-1:0])) begin
+      end else if (entry_take[trk]) begin
         from_buf_reg[trk]   <= from_buf_reg[trk] | s_rsp_from_buf;
         pass_dirty_reg[trk] <= pass_dirty_reg[trk] | s_rsp_pass_dirty;
         with_data_reg[trk]  <= with_data_reg[trk] | s_rsp_with_data;
@@ -471,9 +486,19 @@ module gha_snp #(
   assign snp_done_pass_dirty = done_pass_dirty_reg;
   assign snp_done_with_data = done_with_data_reg;
 
-  // CompAck goes on in the port cycle so that a handoff can issue at once
+  // CompAck and SnpResp go on in the port cycle so that a handoff can issue
+  // at once. ack_trk carries the HTID of either, and resp_one_left flags the
+  // entries whose next SnpResp is their last.
   assign ack_valid = ack_take;
   assign ack_trk = rsp_trk;
+  assign resp_valid = rsp_snp;
+  genvar g;
+  generate
+    for (g = 0; g < N_TRK; g = g + 1) begin : g_one_left
+      assign resp_one_left[g] =
+          (expect_cnt_reg[g*HOME_CNT_W+:HOME_CNT_W] == {{(HOME_CNT_W - 1) {1'b0}}, 1'b1});
+    end
+  endgenerate
 
   assign err_valid = err_valid_reg;
   assign err_class = `GHA_ERRC_UNEXPECTED_RSP;

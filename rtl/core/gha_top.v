@@ -213,6 +213,9 @@ module gha_top #(
   wire [TRK_W-1:0] hf_trk2;
   wire [LINE_W-1:0] hf_line;
   wire [SET_W-1:0] hf_set;
+  wire hf_now;
+  wire hf_queue_valid;
+  wire [SET_W-1:0] hf_queue_set;
   wire hf_grant;
   wire wake_valid;
   wire [TRK_W-1:0] wake_trk;
@@ -355,6 +358,8 @@ module gha_top #(
   wire snp_done_with_data;
   wire ack_valid;
   wire [TRK_W-1:0] ack_trk;
+  wire resp_valid;
+  wire [N_TRK-1:0] resp_one_left;
 
   // memory jobs
   wire ar_valid;
@@ -634,6 +639,9 @@ module gha_top #(
       .hf_trk2(hf_trk2),
       .hf_line(hf_line),
       .hf_set(hf_set),
+      .hf_now(hf_now),
+      .hf_queue_valid(hf_queue_valid),
+      .hf_queue_set(hf_queue_set),
       .hf_grant(hf_grant),
       .wake_valid(wake_valid),
       .wake_trk(wake_trk),
@@ -818,6 +826,8 @@ module gha_top #(
       .snp_done_with_data(snp_done_with_data),
       .ack_valid(ack_valid),
       .ack_trk(ack_trk),
+      .resp_valid(resp_valid),
+      .resp_one_left(resp_one_left),
       .ack_src(s_rsp_src[REQ_W-1:0]),
       .wrdata_done_valid(wrdata_done_valid),
       .wrdata_done_trk(wrdata_done_trk),
@@ -840,12 +850,17 @@ module gha_top #(
       .hf_trk2(hf_trk2),
       .hf_line(hf_line),
       .hf_set(hf_set),
+      .hf_now(hf_now),
+      .hf_queue_valid(hf_queue_valid),
+      .hf_queue_set(hf_queue_set),
       .hf_grant(hf_grant),
       .wake_valid(wake_valid),
       .wake_trk(wake_trk),
       .wake_line(wake_line),
       .wake_set(wake_set),
       .wake_grant(wake_grant),
+      .pipe_set_valid(pipe_set_valid),
+      .issue_bank_ok(issue_bank_ok),
       .mw_valid(mw_valid),
       .mw_trk(mw_trk),
       .mw_line(mw_line),
@@ -1060,6 +1075,8 @@ module gha_top #(
       .snp_done_with_data(snp_done_with_data),
       .ack_valid(ack_valid),
       .ack_trk(ack_trk),
+      .resp_valid(resp_valid),
+      .resp_one_left(resp_one_left),
       .err_valid(snp_err_valid),
       .err_class(snp_err_class),
       .err_src(snp_err_src),

@@ -6,7 +6,9 @@
 // predecessor has closed or handed off. Trackers close one a cycle (out of the compare from
 // the next cycle) and are freed a cycle later, when the successor linked
 // by then is woken. Handoff and finalize requests come from CompAck and the
-// last snoop answer, and a CompAck request can issue in its own cycle.
+// last SnpResp, and either can issue in its own port cycle. We work out
+// ahead of time which entries such an answer would start and whether their
+// set and bank are free, so the port only selects precomputed bits.
 `include "gha_defs.vh"
 
 module gha_trk_chain #(
@@ -46,6 +48,9 @@ module gha_trk_chain #(
     input wire [$clog2(N_TRK)-1:0] snp_done_trk,
     input wire ack_valid,
     input wire [$clog2(N_TRK)-1:0] ack_trk,
+    input wire resp_valid,
+    input wire [N_TRK-1:0] resp_one_left,
+    input wire [N_TRK-1:0] hf_set_free,
 
     // close and free
     output wire [N_TRK-1:0] closing,
@@ -69,6 +74,9 @@ module gha_trk_chain #(
     output wire [`GHA_LINE_W-1:0] hf_line,
     output wire [$clog2(SF_SETS)-1:0] hf_set,
     input wire hf_grant,
+    output wire hf_now,
+    output wire hf_queue_valid,
+    output wire [$clog2(SF_SETS)-1:0] hf_queue_set,
     output wire wake_valid,
     output wire [$clog2(N_TRK)-1:0] wake_trk,
     output wire [`GHA_LINE_W-1:0] wake_line,
@@ -137,20 +145,53 @@ module gha_trk_chain #(
   assign evt_append = append;
 
   // close one ready tracker a cycle, free it the cycle after
+  // The pick takes the lowest ready entry above the one closed last, and
+  // the lowest one when none is above it. A plain lowest-first pick let
+  // low entries that keep becoming ready hold a high one back without bound,
+  // while this way every ready entry closes within N_TRK cycles.
   wire close_pick_valid;
   wire [N_TRK-1:0] close_pick_onehot;
   wire [TRK_W-1:0] close_pick_index;
   reg close_valid_reg;
   reg [TRK_W-1:0] close_trk_reg;
+  reg [N_TRK-1:0] close_above_reg;
+
+  wire above_valid;
+  wire [N_TRK-1:0] above_onehot;
+  wire [TRK_W-1:0] above_index;
+  wire lowest_valid;
+  wire [N_TRK-1:0] lowest_onehot;
+  wire [TRK_W-1:0] lowest_index;
 
   gha_trk_pick #(
       .N(N_TRK)
-  ) u_close_pick (
-      .req(ready),
-      .valid(close_pick_valid),
-      .onehot(close_pick_onehot),
-      .index(close_pick_index)
+  ) u_close_pick_above (
+      .req(ready & close_above_reg),
+      .valid(above_valid),
+      .onehot(above_onehot),
+      .index(above_index)
   );
+
+  gha_trk_pick #(
+      .N(N_TRK)
+  ) u_close_pick_lowest (
+      .req(ready),
+      .valid(lowest_valid),
+      .onehot(lowest_onehot),
+      .index(lowest_index)
+  );
+
+  assign close_pick_valid = lowest_valid;
+  assign close_pick_onehot = above_valid ? above_onehot : lowest_onehot;
+  assign close_pick_index = above_valid ? above_index : lowest_index;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      close_above_reg <= {N_TRK{1'b1}};
+    end else if (close_pick_valid) begin
+      close_above_reg <= ~((close_pick_onehot << 1) - {{(N_TRK - 1) {1'b0}}, 1'b1});
+    end
+  end
 
   wire tail_close_pick = close_pick_valid && (close_pick_index == tail_index);
 
@@ -232,11 +273,30 @@ module gha_trk_chain #(
       (close_pick_valid && (close_pick_index == link_index));
 
   // handoff and finalize requests
-  wire ack_snp_same = snp_done_valid && (snp_done_trk == ack_trk);
-  wire ack_trigger = ack_valid && busy[ack_trk] && ack_pend[ack_trk] && !hf_wait[ack_trk] &&
-      (final_pend[ack_trk] ? (!snp_pend[ack_trk] || ack_snp_same) : has_next[ack_trk]);
-  wire snp_trigger = snp_done_valid && busy[snp_done_trk] && final_pend[snp_done_trk] &&
-      !ack_pend[snp_done_trk] && !hf_wait[snp_done_trk];
+  // A CompAck, or the last SnpResp, to an armed entry raises its request.
+  // Arming and the issue checks use registers only, so the response port
+  // drives nothing but the selects of a few bits. ack_trk is the HTID of
+  // either answer. The gathered snoop results reach the entry a cycle after
+  // the SnpResp, which is still two cycles ahead of the op's S5.
+  wire [N_TRK-1:0] ack_armed;
+  wire [N_TRK-1:0] ack_issue_ok;
+  wire [N_TRK-1:0] snp_armed;
+  wire [N_TRK-1:0] snp_issue_ok;
+  genvar a;
+  generate
+    for (a = 0; a < N_TRK; a = a + 1) begin : g_arm
+      wire snp_same = snp_done_valid && (snp_done_trk == a[TRK_W-1:0]);
+      assign ack_armed[a] = busy[a] && ack_pend[a] && !hf_wait[a] &&
+          (final_pend[a] ? (!snp_pend[a] || snp_same) : has_next[a]);
+      assign ack_issue_ok[a] = ack_armed[a] && hf_set_free[a];
+      assign snp_armed[a] = resp_one_left[a] && busy[a] && final_pend[a] && !ack_pend[a] && !hf_wait[a];
+      assign snp_issue_ok[a] = snp_armed[a] && hf_set_free[a];
+    end
+  endgenerate
+
+  wire ack_trigger = ack_valid && ack_armed[ack_trk];
+  wire snp_trigger = resp_valid && snp_armed[ack_trk];
+  wire rsp_trigger = ack_trigger || snp_trigger;
 
   wire hf_empty;
   wire [TRK_W-1:0] hf_head;
@@ -254,10 +314,10 @@ module gha_trk_chain #(
   ) u_hf_queue (
       .clk(clk),
       .rst_n(rst_n),
-      .push_a(ack_trigger && !(hf_empty && hf_grant)),
+      .push_a(rsp_trigger && !(hf_empty && hf_grant)),
       .push_a_data(ack_trk),
-      .push_b(snp_trigger),
-      .push_b_data(snp_done_trk),
+      .push_b(1'b0),
+      .push_b_data(ack_trk),
       .pop(!hf_empty && hf_grant),
       .pop_data(hf_head),
       .empty(hf_empty),
@@ -267,9 +327,14 @@ module gha_trk_chain #(
   assign hf_req_a = ack_trigger;
   assign hf_req_a_trk = ack_trk;
   assign hf_req_b = snp_trigger;
-  assign hf_req_b_trk = snp_done_trk;
+  assign hf_req_b_trk = ack_trk;
 
-  assign hf_valid = !hf_empty || ack_trigger;
+  // The queue head is checked by the issue stage, an op raised by an answer here.
+  assign hf_valid = !hf_empty || rsp_trigger;
+  assign hf_now = hf_empty &&
+      ((ack_valid && ack_issue_ok[ack_trk]) || (resp_valid && snp_issue_ok[ack_trk]));
+  assign hf_queue_valid = !hf_empty;
+  assign hf_queue_set = set_arr[hf_head];
   assign hf_type = hf_is_handoff ? `GHA_OP_HANDOFF : `GHA_OP_FINAL;
   assign hf_trk = hf_sel;
   assign hf_trk2 = next_arr[hf_sel];

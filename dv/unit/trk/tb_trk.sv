@@ -129,6 +129,8 @@ module tb_trk;
   logic ack_valid;
   logic [TRK_W-1:0] ack_trk;
   logic [REQ_W-1:0] ack_src;
+  logic resp_valid;
+  logic [N_TRK-1:0] resp_one_left;
   logic wrdata_done_valid;
   logic [TRK_W-1:0] wrdata_done_trk;
   logic snpdata_done_valid;
@@ -170,6 +172,11 @@ module tb_trk;
   wire [LINE_W-1:0] hf_line;
   wire [SET_W-1:0] hf_set;
   logic hf_grant;
+  wire hf_now;
+  wire hf_queue_valid;
+  wire [SET_W-1:0] hf_queue_set;
+  logic [3:0] pipe_set_valid;
+  logic [3:0] issue_bank_ok;
   wire wake_valid;
   wire [TRK_W-1:0] wake_trk;
   wire [LINE_W-1:0] wake_line;
@@ -287,6 +294,8 @@ module tb_trk;
       .ack_valid(ack_valid),
       .ack_trk(ack_trk),
       .ack_src(ack_src),
+      .resp_valid(resp_valid),
+      .resp_one_left(resp_one_left),
       .wrdata_done_valid(wrdata_done_valid),
       .wrdata_done_trk(wrdata_done_trk),
       .snpdata_done_valid(snpdata_done_valid),
@@ -328,11 +337,16 @@ module tb_trk;
       .hf_line(hf_line),
       .hf_set(hf_set),
       .hf_grant(hf_grant),
+      .hf_now(hf_now),
+      .hf_queue_valid(hf_queue_valid),
+      .hf_queue_set(hf_queue_set),
       .wake_valid(wake_valid),
       .wake_trk(wake_trk),
       .wake_line(wake_line),
       .wake_set(wake_set),
       .wake_grant(wake_grant),
+      .pipe_set_valid(pipe_set_valid),
+      .issue_bank_ok(issue_bank_ok),
       .rc_done_valid(rc_done_valid),
       .rc_done_recall_trk(rc_done_recall_trk),
       .rc_done_miss_trk(rc_done_miss_trk),
@@ -368,6 +382,7 @@ module tb_trk;
   int p_recall;  // percent of memory reads that recall a victim
   int p_retry;  // percent of reads that wait for a retry
   int p_ready;  // percent of cycles with mw_ready and egr2_ready
+  int p_bank;  // percent of cycles in which a bank has no issue slot
   int p_err;  // percent of read, write and WrData completions that carry an error
   int max_delay;
   int rc_delay;
@@ -377,6 +392,11 @@ module tb_trk;
   int bad_ack_src;
   int race_miss_req;
   int race_late_req;
+  int written_req;
+  int written_flow;
+  longint written_b_cycle;
+  longint written_start_cycle;
+  string written_start_how;
   int n_race;
   int err_src_q[$];
   int err_expected;
@@ -504,6 +524,8 @@ module tb_trk;
   bit m_ack_manual[N_TRK];
   longint hf_due_cycle[N_TRK];
   int handoff_same_cycle;
+  int handoff_issuable;
+  int handoff_by_snp;
   int handoff_checked;
   int n_append;
   int n_append_closing;
@@ -582,6 +604,10 @@ module tb_trk;
       return;
     end
     if (m_started[t]) fail($sformatf("%s: tracker %0d started twice", how, t));
+    if (!m_recall[t] && written_req >= 0 && m_req[t] == written_req + 1) begin
+      written_start_cycle = cycle;
+      written_start_how = how;
+    end
     for (int i = 0; i < p; i++) begin
       int a = chain_q[l][i];
       if (!m_started[a]) fail($sformatf("%s: tracker %0d starts ahead of older %0d", how, t, a));
@@ -659,6 +685,7 @@ module tb_trk;
     bit race_miss = sweep_mode && (m_req[t] == race_miss_req);
     if (m_recall[t]) flow = F_RECALL;
     else if (race_miss) flow = F_MEM;
+    else if (m_req[t] == written_req) flow = (written_flow == F_WILD && m_wild_done[t]) ? F_MEM : written_flow;
     else if (sweep_mode && m_req[t] == 1000) begin
       flow = sweep_head_flow;
       m_ack_manual[t] = 1'b1;
@@ -819,7 +846,7 @@ module tb_trk;
         m_comp_def[t] = 1'b1;
         m_state[t] = 0;
         m_ack_cnt[t] = 0;
-        m_with_data[t] = chance(50);
+        m_with_data[t] = (m_req[t] == written_req) || chance(50);
         m_snpdata_pend[t] = m_with_data[t];
         m_mw_need[t] = m_with_data[t];
         t_snp[t] = cycle + rnd(4, max_delay);
@@ -840,7 +867,7 @@ module tb_trk;
         m_ack_flow[t] = 1'b0;
         m_wild[t] = 1'b1;
         m_snp_pend[t] = 1'b1;
-        m_with_data[t] = chance(50);
+        m_with_data[t] = (m_req[t] == written_req) || chance(50);
         m_snpdata_pend[t] = m_with_data[t];
         m_mw_need[t] = m_with_data[t];
         t_snp[t] = cycle + rnd(4, max_delay);
@@ -921,6 +948,10 @@ module tb_trk;
 
   int ack_this;
   int snp_this;
+  int resp_this;
+  int snp_done_next;
+  // SnpResps still to come in a tracker's snoop round
+  int m_snp_left[N_TRK];
 
   task automatic model_hf_request(int t);
     m_hf_wait[t] = 1'b1;
@@ -930,6 +961,7 @@ module tb_trk;
 
   task automatic drive_events();
     int t;
+    bit port_busy;
     snp_done_valid = 1'b0;
     snp_done_trk = '0;
     snp_done_from_buf = 1'b0;
@@ -955,11 +987,13 @@ module tb_trk;
     dat_sent_trk = '0;
     ack_this = -1;
     snp_this = -1;
+    resp_this = -1;
+    resp_valid = 1'b0;
 
-    if (snp_force_cycle == cycle) t = ack_force_trk;
-    else t = due(t_snp);
-    if (t >= 0) begin
-      t_snp[t] = 0;
+    // A snoop round is done in the cycle after its last SnpResp.
+    if (snp_done_next >= 0) begin
+      t = snp_done_next;
+      snp_done_next = -1;
       snp_done_valid = 1'b1;
       snp_done_trk = t[TRK_W-1:0];
       snp_done_with_data = m_with_data[t];
@@ -969,8 +1003,38 @@ module tb_trk;
       snp_this = t;
     end
 
+    // answers a round still waits for, as the snoop gather counts them
+    if (snp_force_cycle == cycle) m_snp_left[ack_force_trk] = 1;
+    for (int k = 0; k < N_TRK; k++) begin
+      if (t_snp[k] != 0 && m_snp_left[k] == 0) m_snp_left[k] = sweep_mode ? 1 : rnd(1, 3);
+      resp_one_left[k] = (m_snp_left[k] == 1);
+    end
+
+    // The response port takes one flit a cycle: a forced or stray CompAck
+    // first, then a due SnpResp, then a due CompAck.
+    port_busy = (ack_force_cycle == cycle) || (bad_ack_cycle == cycle);
+    if (!port_busy) begin
+      if (snp_force_cycle == cycle) t = ack_force_trk;
+      else t = due(t_snp);
+      if (t >= 0) begin
+        port_busy = 1'b1;
+        resp_valid = 1'b1;
+        ack_trk = t[TRK_W-1:0];
+        m_snp_left[t]--;
+        if (m_snp_left[t] != 0) begin
+          t_snp[t] = cycle + rnd(1, 4);
+        end else begin
+          t_snp[t] = 0;
+          snp_done_next = t;
+          resp_this = t;
+          if (m_final_pend[t] && !m_ack_pend[t]) model_hf_request(t);
+        end
+      end
+    end
+
     if (ack_force_cycle == cycle) t = ack_force_trk;
-    else t = due(t_ack);
+    else if (!port_busy) t = due(t_ack);
+    else t = -1;
     if (bad_ack_cycle == cycle) begin
       // a CompAck that no tracker waits for
       t = -1;
@@ -990,9 +1054,6 @@ module tb_trk;
       ack_this = t;
       if (m_final_pend[t] && !m_snp_pend[t]) model_hf_request(t);
       else if (!m_final_pend[t] && successor(t) >= 0) model_hf_request(t);
-    end
-    if (snp_this >= 0 && snp_this != ack_this) begin
-      if (m_final_pend[snp_this] && !m_ack_pend[snp_this]) model_hf_request(snp_this);
     end
 
     t = due(t_wrdata);
@@ -1041,6 +1102,7 @@ module tb_trk;
     t = due(t_wr);
     if (t >= 0) begin
       t_wr[t] = 0;
+      if (!m_recall[t] && m_req[t] == written_req) written_b_cycle = cycle;
       wr_done_valid = 1'b1;
       wr_done_trk = t[TRK_W-1:0];
       m_wr_pend[t] = 1'b0;
@@ -1098,7 +1160,7 @@ module tb_trk;
         if (mw_line != line_of[m_lid[t]]) fail($sformatf("memory write line of %0d wrong", t));
         m_mw_need[t] = 1'b0;
         m_wr_pend[t] = 1'b1;
-        t_wr[t] = cycle + rnd(2, max_delay);
+        t_wr[t] = cycle + ((!m_recall[t] && m_req[t] == written_req) ? 300 : rnd(2, max_delay));
       end
     end
     if (egr2_valid && egr2_ready) begin
@@ -1217,6 +1279,7 @@ module tb_trk;
   task automatic stage1();
     bit blocked;
     int pick;
+    int port_this;
     int t;
     s1_op = '{default: 0};
     hf_grant = 1'b0;
@@ -1231,6 +1294,17 @@ module tb_trk;
     end else if (hf_q.size() != 0 && hf_due_cycle[hf_q[0]] < cycle) begin
       fail($sformatf("hf op for %0d due but not shown", hf_q[0]));
     end
+
+    // the queued op is checked at issue, an op raised by an answer now by the tracker itself
+    port_this = (ack_this >= 0) ? ack_this : resp_this;
+    if (hf_queue_valid && (hf_now || !hf_valid || hf_queue_set != hf_set))
+      fail("queued hf op not shown as the op source");
+    if (hf_now) begin
+      if (!hf_valid || hf_queue_valid || port_this < 0 || hf_trk != port_this)
+        fail($sformatf("hf op for %0d offered as raised by its answer, but none is due", hf_trk));
+      else if (set_held(hf_set) || !issue_bank_ok[hf_set[1:0]])
+        fail($sformatf("answer op of %0d offered while its set or bank is busy", hf_trk));
+    end
     if (wake_valid) begin
       if (wake_q.size() == 0) fail($sformatf("wake for %0d not due", wake_trk));
       else if (wake_trk != wake_q[0]) fail($sformatf("wake for %0d, expected %0d", wake_trk, wake_q[0]));
@@ -1238,17 +1312,24 @@ module tb_trk;
     end
 
     // handoff timing: due now with nothing ahead of it, so it shows at once
-    if (ack_valid && hf_q.size() == 1 && hf_q[0] == ack_this) begin
+    if (port_this >= 0 && hf_q.size() == 1 && hf_q[0] == port_this) begin
       handoff_checked++;
-      if (hf_valid && hf_trk == ack_this) handoff_same_cycle++;
-      else begin
-        fail($sformatf("handoff of %0d not requested in the CompAck cycle", ack_this));
-        $display("  model: flow %0d final %0d snp %0d succ %0d pos %0d/%0d wild %0d/%0d", m_flow[ack_this],
-                 m_final_pend[ack_this], m_snp_pend[ack_this], successor(ack_this), chain_pos(ack_this),
-                 chain_q[m_lid[ack_this]].size(), m_wild[ack_this], m_wild_done[ack_this]);
-        $display("  dut: ack %0d final %0d snp %0d hfw %0d next %0d busy %0d", dut.ack_pend[ack_this],
-                 dut.final_pend[ack_this], dut.snp_pend[ack_this], dut.hf_wait[ack_this],
-                 dut.u_chain.has_next[ack_this], dut.busy[ack_this]);
+      if (resp_this >= 0) handoff_by_snp++;
+      if (hf_valid && hf_trk == port_this) begin
+        bit issue_free = !set_held(hf_set) && issue_bank_ok[hf_set[1:0]];
+        handoff_same_cycle++;
+        if (issue_free) handoff_issuable++;
+        if (hf_now != issue_free)
+          fail($sformatf("answer op of %0d ready %0d with its set and bank free %0d", port_this, hf_now,
+                         issue_free));
+      end else begin
+        fail($sformatf("handoff of %0d not requested in its answer's cycle", port_this));
+        $display("  model: flow %0d final %0d snp %0d succ %0d pos %0d/%0d wild %0d/%0d", m_flow[port_this],
+                 m_final_pend[port_this], m_snp_pend[port_this], successor(port_this), chain_pos(port_this),
+                 chain_q[m_lid[port_this]].size(), m_wild[port_this], m_wild_done[port_this]);
+        $display("  dut: ack %0d final %0d snp %0d hfw %0d next %0d busy %0d", dut.ack_pend[port_this],
+                 dut.final_pend[port_this], dut.snp_pend[port_this], dut.hf_wait[port_this],
+                 dut.u_chain.has_next[port_this], dut.busy[port_this]);
       end
     end
 
@@ -1274,8 +1355,9 @@ module tb_trk;
       end
     end
 
-    if (hf_valid && !set_held(hf_set)) begin
+    if (hf_valid && !set_held(hf_set) && issue_bank_ok[hf_set[1:0]]) begin
       t = hf_trk;
+      if (!hf_queue_valid && !hf_now) fail($sformatf("hf op for %0d free to issue but not offered", t));
       hf_grant = 1'b1;
       s1_op.valid = 1'b1;
       s1_op.typ = hf_type;
@@ -1286,6 +1368,9 @@ module tb_trk;
       begin
         int s = successor(t);
         if (m_ack_flow[t] && s >= 0) begin
+          // a successor starts only after every answer of its head is in
+          if (m_wrdata_pend[t] || m_snpdata_pend[t] || m_mw_need[t] || m_wr_pend[t] || m_rd_pend[t])
+            fail($sformatf("head %0d hands off while it still waits for data, a memory write or its B", t));
           if (hf_type != `GHA_OP_HANDOFF || hf_trk2 != s)
             fail($sformatf("head %0d with successor %0d not handed off (type %0d trk2 %0d)", t, s, hf_type,
                            hf_trk2));
@@ -1374,6 +1459,7 @@ module tb_trk;
     s2_src = p2.src[REQ_W-1:0];
     s2_txn_id = p2.txn[`GHA_TXN_W-1:0];
     s2_qos = 2'd0;
+    pipe_set_valid = {p5.valid, p4.valid, p3.valid, p2.valid};
     s4_valid = p4.valid;
     s4_type = p4.typ[`GHA_OP_TYPE_W-1:0];
     s4_trk = p4.trk[TRK_W-1:0];
@@ -1521,6 +1607,8 @@ module tb_trk;
       t_rsp2[t] = 0;
       t_dat[t] = 0;
     end
+    for (int t = 0; t < N_TRK; t++) m_snp_left[t] = 0;
+    snp_done_next = -1;
     for (int l = 0; l < N_LINES; l++) chain_q[l].delete();
     hf_q.delete();
     wake_q.delete();
@@ -1537,6 +1625,13 @@ module tb_trk;
     snp_force_cycle = -1;
     bad_ack_cycle = -1;
   endtask
+
+  // bank slots for ops raised by an answer
+  always @(negedge clk) begin
+    if (rst_n) begin
+      for (int b = 0; b < 4; b++) issue_bank_ok[b] = sweep_mode || (($urandom % 100) >= p_bank);
+    end
+  end
 
   task automatic one_cycle();
     @(negedge clk);
@@ -1598,8 +1693,11 @@ module tb_trk;
     wake_grant = 1'b0;
     mw_ready = 1'b0;
     egr2_ready = 1'b0;
+    issue_bank_ok = 4'hf;
     snp_done_valid = 1'b0;
     ack_valid = 1'b0;
+    resp_valid = 1'b0;
+    resp_one_left = '0;
     wrdata_done_valid = 1'b0;
     snpdata_done_valid = 1'b0;
     rd_done_valid = 1'b0;
@@ -1681,8 +1779,11 @@ module tb_trk;
       one_cycle();
     end
     drain(DONE_LIMIT * 4);
-    $display("random: %0d requests, %0d handoffs timed, %0d in the CompAck cycle", n_requests, handoff_checked,
-             handoff_same_cycle);
+    $display("random: %0d requests, %0d handoff and finalize ops timed (%0d on the last SnpResp), %0d in their answer's cycle, %0d of them free to issue",
+             n_requests, handoff_checked, handoff_by_snp, handoff_same_cycle, handoff_issuable);
+    if (handoff_issuable == 0 || handoff_issuable == handoff_same_cycle || handoff_by_snp == 0 ||
+        handoff_by_snp == handoff_checked)
+      fail("ops raised by a CompAck and by a SnpResp, with and without a free set and bank, not all covered");
     $display("random: %0d appends (%0d behind a finished tail), %0d wakes, %0d handoffs (%0d to a recall), %0d finalize",
              n_append, n_append_closing, n_wake, n_handoff, n_handoff_recall, n_final);
     $display("random: %0d recalls linked, %0d recalls woken alone, %0d on shared trackers, %0d reserved allocations",
@@ -1696,7 +1797,8 @@ module tb_trk;
 
   // CompAck to a chain head and a same-line request, offset by off cycles.
   // Modes: 0 a forwarded read, 1 a memory read whose entry was written at
-  // S5, 2 a forwarded read whose last snoop answer comes with the CompAck.
+  // S5, 2 a forwarded read whose last SnpResp comes in the cycle before the
+  // CompAck, so that its round is done in the CompAck cycle.
   task automatic sweep_case(int off, int mode);
     int h;
     longint t0;
@@ -1721,7 +1823,7 @@ module tb_trk;
     repeat (3) one_cycle();
     ack_force_trk = h;
     ack_force_cycle = cycle + 8;
-    if (mode == 2) snp_force_cycle = ack_force_cycle;
+    if (mode == 2) snp_force_cycle = ack_force_cycle - 1;
     add_request(1001, 0, `GHA_REQ_READ_UNIQUE, cycle + 8 + off);
     add_request(1002, 0, `GHA_REQ_READ_SHARED, cycle + 8 + off + 3);
     repeat (12) one_cycle();
@@ -1762,12 +1864,48 @@ module tb_trk;
     else $display("race: append and recall link on one member in one cycle, both served");
   endtask
 
+  // A head that brings dirty data home writes memory, and its B comes 300
+  // cycles later. A same-line request behind it starts only after that B,
+  // whether the head ends with a finalize (CleanShared) or hands off after
+  // its CompAck (a ReadShared whose wildcard broadcast wrote the data).
+  task automatic written_case(int flow, int head_req);
+    longint t0;
+    sweep_mode = 1'b1;
+    do_reset();
+    written_req = head_req;
+    written_flow = flow;
+    written_b_cycle = 0;
+    written_start_cycle = 0;
+    repeat (2) one_cycle();
+    add_request(head_req, 2, (flow == F_CLEAN) ? `GHA_REQ_CLEAN_SHARED : `GHA_REQ_READ_SHARED, cycle);
+    add_request(head_req + 1, 2, `GHA_REQ_READ_UNIQUE, cycle + 1);
+    t0 = cycle;
+    while (!req_done[head_req + 1] && cycle - t0 < 2000) one_cycle();
+    if (written_b_cycle == 0 || written_start_cycle == 0)
+      fail($sformatf("written head, flow %0d: B seen %0d, successor started %0d", flow, written_b_cycle,
+                     written_start_cycle));
+    else if (written_start_cycle <= written_b_cycle)
+      fail($sformatf("written head, flow %0d: successor started in cycle %0d, B came in cycle %0d", flow,
+                     written_start_cycle, written_b_cycle));
+    else if (written_start_how != ((flow == F_WILD) ? "handoff" : "wake"))
+      fail($sformatf("written head, flow %0d: successor started by %s", flow, written_start_how));
+    else
+      $display("written head, flow %0d: B in cycle %0d, successor started by %s in cycle %0d", flow,
+               written_b_cycle, written_start_how, written_start_cycle);
+    sweep_mode = 1'b0;
+    written_req = -1;
+    drain(DONE_LIMIT);
+  endtask
+
   initial begin
     errors = 0;
     cycle = 0;
     race_miss_req = -1;
     race_late_req = -1;
+    written_req = -1;
     handoff_same_cycle = 0;
+    handoff_issuable = 0;
+    handoff_by_snp = 0;
     handoff_checked = 0;
     reqs_issued = 0;
     reqs_finished = 0;
@@ -1779,6 +1917,7 @@ module tb_trk;
     if (!$value$plusargs("recall=%d", p_recall)) p_recall = 50;
     if (!$value$plusargs("retry=%d", p_retry)) p_retry = 6;
     if (!$value$plusargs("ready=%d", p_ready)) p_ready = 70;
+    if (!$value$plusargs("bank=%d", p_bank)) p_bank = 10;
     if (!$value$plusargs("err=%d", p_err)) p_err = 10;
     if (!$value$plusargs("delay=%d", max_delay)) max_delay = 30;
     if (!$value$plusargs("rc_delay=%d", rc_delay)) rc_delay = max_delay;
@@ -1799,10 +1938,13 @@ module tb_trk;
         sweep_case(off, 1);
         sweep_case(off, 2);
       end
-      $display("sweep: %0d handoffs timed, %0d in the CompAck cycle", handoff_checked, handoff_same_cycle);
+      $display("sweep: %0d handoff and finalize ops timed, %0d in their answer's cycle, %0d free to issue",
+               handoff_checked, handoff_same_cycle, handoff_issuable);
     end
 
     race_case();
+    written_case(F_CLEAN, 4000);
+    written_case(F_WILD, 4002);
 
     // CompAck to an idle tracker and to one that waits for no CompAck
     sweep_mode = 1'b1;
