@@ -20,6 +20,8 @@ include tools/synth.mk
 ci:
 	$(MAKE) -j4 lint elab test
 	$(MAKE) mutants
+	$(MAKE) formal
+	$(MAKE) coverage
 
 # lint: Verilator and slang on each shipped build, waivers in rtl/lint/waivers.vlt
 lint: $(addprefix lint-verilator-,$(BUILDS)) $(addprefix lint-slang-,$(BUILDS))

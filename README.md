@@ -24,12 +24,12 @@ header for software is `sw/gha_regs.h`.
 ## Running the checks
 
 ```
-make -j4 lint elab test && make mutants
-                              # the CI command: lint, design read-in check, unit and
-                              # top-level tests, then one-line RTL faults against their tests
+make -j4 lint elab test && make mutants && make formal && make coverage
+                              # the CI command: lint, design read-in check, unit and top-level
+                              # tests, one-line RTL faults against their tests, the proofs, and
+                              # line and branch coverage with every case run again under Verilator
 make model                    # the Murphi protocol models (rumur), outside CI
-make formal                   # SymbiYosys proofs at small sizes, outside CI
-make coverage                 # line and branch coverage under Verilator, outside CI
+make model-full               # the pipeline model on both sets, outside CI
 make figures                  # the performance figures
 make synth                    # synthesis and timing of the large build (make synth-large)
 make synth-unit UNIT=gha_sf   # synthesis and timing of one unit
