@@ -46,9 +46,6 @@ module gha_ingress_checker #(
   integer held[0:N_REQ-1];
   integer buffered[0:N_REQ-1];
   reg [N_REQ-1:0] exited;
-  reg throttled_last;
-  reg [REQ_W-1:0] throttle_req_last;
-  reg [2:0] throttle_limit_last;
 
   wire [REQ_W-1:0] src = s_req_src[REQ_W-1:0];
   wire [31:0] src_wide = {{(32 - `GHA_NODE_W) {1'b0}}, s_req_src};
@@ -62,18 +59,12 @@ module gha_ingress_checker #(
       arrival_count <= 32'd0;
       sweep_seen <= 1'b0;
       exited <= {N_REQ{1'b0}};
-      throttled_last <= 1'b0;
-      throttle_req_last <= {REQ_W{1'b0}};
-      throttle_limit_last <= 3'd0;
       for (req = 0; req < N_REQ; req = req + 1) begin
         held[req] <= 0;
         buffered[req] <= 0;
       end
     end else begin
       sweep_seen <= sweep_seen || sweep_done;
-      throttled_last <= throttle_en;
-      throttle_req_last <= throttle_req;
-      throttle_limit_last <= throttle_limit;
       if (issue) begin
         shadow_valid[issue_entry] <= 1'b0;
       end
@@ -151,8 +142,8 @@ module gha_ingress_checker #(
 
       throttle_kept :
       assert property (@(posedge clk) disable iff (!rst_n)
-          s_req_crd_rtn[r] && throttled_last && (throttle_req_last == r) |->
-          held[r] + buffered[r] + 1 <= int'(throttle_limit_last));
+          s_req_crd_rtn[r] && throttle_en && (throttle_req == r) |->
+          held[r] + buffered[r] + 1 <= int'(throttle_limit));
     end
   endgenerate
 

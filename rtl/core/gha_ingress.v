@@ -151,6 +151,24 @@ module gha_ingress #(
   // A requester whose DomainExit was accepted has left the domain as far as new requests go.
   wire arrival_online = arrival_src_ok && online[arrival_src] &&
       (member_reg[arrival_src] || credit_grant[arrival_src]);
+
+  // A pulse is decided a cycle ahead, under the limit of that cycle. When a lower LIMIT has taken
+  // effect since, we drop the pulse and take the credit off the count, because the new limit
+  // already governs the returns of this cycle.
+  reg [N_REQ-1:0] withdraw;
+  reg [N_REQ*COUNT_W-1:0] credit_held;
+  reg [COUNT_W-1:0] limit_now;
+  always @(*) begin
+    limit_now = (throttle_limit < FULL_COUNT) ? throttle_limit[COUNT_W-1:0] : FULL_COUNT;
+    for (req = 0; req < N_REQ; req = req + 1) begin
+      withdraw[req] = credit_return_reg[req] && throttle_en && (throttle_req == req[REQ_W-1:0]) &&
+          (credit_out_reg[req*COUNT_W+:COUNT_W] + count_reg[req*COUNT_W+:COUNT_W] +
+           {{(COUNT_W - 1) {1'b0}}, p0_valid_reg && (p0_entry_reg[ENTRY_W-1:SLOT_W] == req[REQ_W-1:0])} > limit_now);
+      credit_held[req*COUNT_W+:COUNT_W] = credit_out_reg[req*COUNT_W+:COUNT_W] -
+          {{(COUNT_W - 1) {1'b0}}, withdraw[req]};
+    end
+  end
+
   // state of the arriving requester
   reg [COUNT_W-1:0] arrival_credit;
   reg [SLOT_W-1:0] arrival_write_ptr;
@@ -159,7 +177,7 @@ module gha_ingress #(
     arrival_write_ptr = {SLOT_W{1'b0}};
     for (req = 0; req < N_REQ; req = req + 1) begin
       if (arrival_src == req[REQ_W-1:0]) begin
-        arrival_credit = credit_out_reg[req*COUNT_W+:COUNT_W];
+        arrival_credit = credit_held[req*COUNT_W+:COUNT_W];
         arrival_write_ptr = write_ptr_reg[req*SLOT_W+:SLOT_W];
       end
     end
@@ -369,7 +387,7 @@ module gha_ingress #(
       store = pending && !issue_bypass;
       pop = (issue_buffered && pick[req]) || (issue_bypass && pending);
       count_now = count_reg[req*COUNT_W+:COUNT_W];
-      credit_now = credit_out_reg[req*COUNT_W+:COUNT_W];
+      credit_now = credit_held[req*COUNT_W+:COUNT_W];
 
       read_ptr_next[req*SLOT_W+:SLOT_W] = read_ptr_reg[req*SLOT_W+:SLOT_W] + {{(SLOT_W - 1) {1'b0}}, pop};
       write_ptr_next[req*SLOT_W+:SLOT_W] = write_ptr_reg[req*SLOT_W+:SLOT_W] + {{(SLOT_W - 1) {1'b0}}, push};
@@ -522,7 +540,7 @@ module gha_ingress #(
     end
   end
 
-  assign s_req_crd_rtn = credit_return_reg;
+  assign s_req_crd_rtn = credit_return_reg & ~withdraw;
   assign err_valid = err_valid_reg;
   assign err_class = err_class_reg;
   assign err_src = err_src_reg;
