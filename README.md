@@ -94,11 +94,9 @@ beside the estimate with the number of endpoints that fail by it. Layout has not
 
 | Design | Worst setup slack, estimate | Worst path | Ideal clock: worst, failing endpoints | Cells | Registers | Macros |
 |---|---|---|---|---|---|---|
-| gha_top, large build | +47 ps | filter S5 owner register to the exit walk's mark register | -145 ps, 430 | 367,299 | 70,294 | 64 SRAM 256 x 256, 8 SRAM 256 x 128, 13 register files 128 x 64 |
+| gha_top, large build | +103 ps | filter S3 set register to the S4 uncorrectable-way flags | -256 ps, 1,721 | 371,665 | 71,454 | 64 SRAM 256 x 256, 8 SRAM 256 x 128, 13 register files 128 x 64 |
 
-The run uses the default memory limit of 4,096 bits, so every array above it is a PDK macro. The
-figures of both tables were taken before the tracker's close pick became round robin, and synthesis
-has not been run since.
+The run uses the default memory limit of 4,096 bits, so every array above it is a PDK macro.
 
 ### make synth-unit UNIT=gha_&lt;unit&gt;
 
@@ -115,11 +113,11 @@ paths get inside the whole design. Every unit runs with the default memory limit
 | gha_dec | +1 ps | s5_type port to the wr_presence port | -49 ps, 25 | 1,489 | 48 | none |
 | gha_snp | +10 ps | sj_inv_mask port to the job queue count | -179 ps, 4 | 10,679 | 2,167 | 2 register files 128 x 64 |
 | gha_bie | +5 ps | retry_trk port to the retry queue count | -137 ps, 3 | 11,140 | 2,916 | none |
-| gha_dbuf | +2 ps | m_beat_reg to the r_wr_ready port | +37 ps, 0 | 59,632 | 13,277 | 8 register files 128 x 64 |
-| gha_axi | +30 ps | u_r_skid read pointer to the r_wr_beat port | +58 ps, 0 | 12,498 | 3,263 | 3 register files 128 x 64 |
-| gha_egr | +601 ps | egr2_kind port to the egr2_ready port | +650 ps, 0 | 16,024 | 4,608 | none |
-| gha_regs | +50 ps | s_apb_psel port to the evc_clear port | +108 ps, 0 | 2,014 | 381 | none |
-| gha_evc | +81 ps | evc_clear port to a counter's low half | +253 ps, 0 | 5,113 | 1,240 | none |
+| gha_dbuf | +6 ps | m_beat_reg to the r_wr_ready port | -50 ps, 1 | 59,718 | 13,405 | 8 register files 128 x 64 |
+| gha_axi | +19 ps | u_r_skid read pointer to the r_wr_beat port | +23 ps, 0 | 15,117 | 3,783 | 3 register files 128 x 64 |
+| gha_egr | +627 ps | egr2_kind port to the egr2_ready port | +665 ps, 0 | 16,012 | 4,596 | none |
+| gha_regs | +12 ps | s_apb_psel port to the evc_clear port | +67 ps, 0 | 2,112 | 380 | none |
+| gha_evc | +226 ps | evc_clear port to a counter's high half | +259 ps, 0 | 7,234 | 1,600 | none |
 | gha_dbg | +6 ps | dbg_reg_addr port to the dbg_reg_rdata port (register read) | +84 ps, 0 | 18,501 | 5,013 | 8 SRAM 256 x 128 |
 | gha_bie_walk | +725 ps | exit queue read pointer to the drained flag | +652 ps, 0 | 1,875 | 420 | none |
 
