@@ -38,7 +38,7 @@ gha_trk_chain (once)  every member starts exactly once, is      as above        
                       freed only after it started, and while                       depth 3
                       it waits has an older member of its line
                       that has not handed off
-gha_trk_chain         a ready tracker is picked to close        as above           k-induction,  137 s
+gha_trk_chain         a ready tracker is picked to close        as above           k-induction,  135 s
 (progress)            within 4 cycles                                              depth 5
 ====================  ========================================  =================  ============  ==========
 
@@ -55,7 +55,7 @@ The ingress model keeps one queue a requester, an arrival-order bit for every pa
 
 Since the request port got its P0 register, PDR no longer closes the ingress proofs within their limit, so they are proved by k-induction with a set of link invariants (``a_link``) that hold the unit's state to the model in every task. A request in the model sits in exactly one of P0 and its buffer, and P0 holds the newest request of its requester. The read and write pointers, the counts and the credits out match the model's queues and credits. Every buffered request and the P0 request carry the model's fields. A buffered request depends exactly on the older buffered requests of its line, and for one cycle more on one that has just issued. The model's arrival order is a strict total order of the requests it holds. With these the induction closes at depth 2. The link invariants are checked like any other assertion, so a wrong one fails the proof rather than weakening it.
 
-The tracker chain harness drives ``gha_trk_chain`` through its own model of the rest of the tracker and of the pipeline. Ops go from an S1 pick (a new request, a granted wake or a granted handoff or finalize op) through S2 to S6, one op a cycle, and the pick keeps to the set interlock, so no op is picked while a non-bubble op of its line is in S2 to S5. A request that S3 appends is a bubble from S4. A new request allocates a free tracker at S2. A new head, a woken member and the successor of a handoff are decided at S5 of their op, and the decision sets any mix of the CompAck, snoop and finalize waits. CompAck and the last snoop answer arrive at any time, and the handoff or finalize op clears its waits at S5. A tracker may be ready only when it is decided and waits for nothing, and a ready tracker stays ready until it closes. Beside this the harness keeps the chains as the specification describes them. It records the members of each line in the order in which they passed S3, which of them have started (as a new head at S3, by the free of their predecessor or by a handoff grant) and which have handed off. The chain proofs use the same approach as ingress, with link invariants on the unit's successor links, tail flags, close and free registers and both index queues, and close at depth 3. The progress proof also keeps the last four close picks and holds them to the waiting trackers, because a tracker picked to close cannot be ready again within four cycles, and it closes at depth 5.
+The tracker chain harness drives ``gha_trk_chain`` through its own model of the rest of the tracker and of the pipeline. Ops go from an S1 pick (a new request, a granted wake or a granted handoff or finalize op) through S2 to S6, one op a cycle, and the pick keeps to the set interlock, so no op is picked while a non-bubble op of its line is in S2 to S5. A request that S3 appends is a bubble from S4. A new request allocates a free tracker at S2. A new head, a woken member and the successor of a handoff are decided at S5 of their op, and the decision sets any mix of the CompAck, snoop and finalize waits. CompAck and the last snoop answer arrive at any time, and the handoff or finalize op clears its waits at S5. A tracker may be ready only when it is decided and waits for nothing, and a ready tracker stays ready until it closes. Beside this the harness keeps the chains as the specification describes them. It records the members of each line in the order in which they passed S3, which of them have started (as a new head at S3, by the free of their predecessor or by a handoff grant) and which have handed off. The chain proofs use the same approach as ingress, with link invariants on the unit's successor links, tail flags, close and free registers and both index queues, and close at depth 3. The progress proof also keeps the last four close picks and holds them to the waiting trackers, because a tracker picked to close cannot be ready again within four cycles. The close pick is round robin, so the proof also holds the pick's mask to a pointer and bounds the wait of every ready tracker by its distance from that pointer, which falls by at least one in every cycle that it waits. It closes at depth 5.
 
 The snoop filter proof reads the stage occupancy from the ports. S3 is S2 a cycle later and S6 is S5 a cycle later, and every op at S5 is taken to write its row at S6, which is stricter than the design needs.
 

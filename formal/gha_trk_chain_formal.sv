@@ -392,6 +392,7 @@ module gha_trk_chain_formal #(
   wire free_unstarted = free_valid && member_reg[free_trk] && !began_reg[free_trk];
 
   reg close_late;
+  integer close_ptr;
   always @(*) begin
     close_late = 1'b0;
     for (t = 0; t < N_TRK; t = t + 1) begin
@@ -540,8 +541,8 @@ module gha_trk_chain_formal #(
     if (two_heads) link_fail[31] = 1'b1;
 
     // A tracker picked in the last N_TRK cycles is closing or not yet decided again, so the picks
-    // that a waiting tracker has seen are of distinct lower trackers. Only the progress task needs
-    // this, and at the induction depth of the others it is not inductive.
+    // that a waiting tracker has seen are of distinct trackers. Only the progress task needs this,
+    // and at the induction depth of the others it is not inductive.
     for (int age = 0; age < N_TRK && GROUP == PROGRESS; age = age + 1) begin
       if (pick_seen[age] && !closing[pick_trk[age*TRK_W+:TRK_W]] && decided_reg[pick_trk[age*TRK_W+:TRK_W]])
         link_fail[43] = 1'b1;
@@ -549,10 +550,22 @@ module gha_trk_chain_formal #(
         if (pick_seen[age] && pick_seen[other_age] && pick_trk[age*TRK_W+:TRK_W] == pick_trk[other_age*TRK_W+:TRK_W])
           link_fail[43] = 1'b1;
       end
-      for (int t = 0; t < N_TRK; t = t + 1) begin
-        if (!closing[t] && wait_count[t] > age && !(pick_seen[age] && pick_trk[age*TRK_W+:TRK_W] < t))
+    end
+
+    // The close pick is round robin from the entry after the last one picked, so its mask holds
+    // the entries from the pointer up. Every cycle that a ready tracker waits, the pointer moves
+    // towards it, so its wait and its distance from the pointer add up to at most N_TRK - 1.
+    if (GROUP == PROGRESS) begin
+      close_ptr = 0;
+      for (int entry = 0; entry < N_TRK; entry = entry + 1) begin
+        if (entry < N_TRK - 1 && dut.close_above_reg[entry] && !dut.close_above_reg[entry+1])
           link_fail[44] = 1'b1;
-        if (wait_count[t] > t + 1) link_fail[44] = 1'b1;
+        if (!dut.close_above_reg[entry]) close_ptr = entry + 1;
+      end
+      if (close_ptr == N_TRK) close_ptr = 0;
+      for (int t = 0; t < N_TRK; t = t + 1) begin
+        if (!closing[t] && int'(wait_count[t]) + ((t - close_ptr + N_TRK) % N_TRK) > N_TRK - 1)
+          link_fail[44] = 1'b1;
       end
     end
 
