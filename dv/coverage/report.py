@@ -99,7 +99,12 @@ def read_cover_names(path):
     for match in data_lines(path):
         fields = dict(item.split("\x02", 1) for item in match.group(1).split("\x01") if item)
         if fields.get("t") in ("covergroup", "user"):
-            names.append((fields.get("h", ""), int(match.group(2))))
+            # A cover property counts once whichever home reached it. The twin testbench has two,
+            # and Verilator names their shared points with a wildcard (gha_tb.u_*ut.u_cover...).
+            name = fields.get("h", "")
+            if ".u_cover." in name:
+                name = name[name.index(".u_cover.") + 1:]
+            names.append((name, int(match.group(2))))
     merged = defaultdict(int)
     for name, count in names:
         merged[name] += count
