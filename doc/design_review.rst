@@ -12,12 +12,12 @@ No.  Failing case                                                               
 1    Owner X in M sends WriteBack, and R's ReadShared is forwarded to X first. X answers from its WriteBack buffer and R gets S. The WriteBack then finds X no longer owner and gets CompStale, so memory keeps the old data and the write is lost when R drops its S copy.  critical  A forward answered from a WriteBack buffer passes the line dirty (R gets O), and the final entry makes R the owner and removes X.                                                                                                                                               dv/tests/cases/wb_cross_snoops, with every load and the final flush checked by the reference model
 2    R is the only sharer and sends Upgrade. No snoop goes out, ack_cnt is 0 and no later op runs, so the entry keeps R as a plain sharer while R writes in M. A later reader gets stale data from memory.                                                                   critical  The S5 decision writes the final entry whenever the flow sends no snoop.                                                                                                                                                                                                        dv/tests/cases/ack_count_zero
 3    A chain head with no successor retires on CompAck in the cycle in which a new request for its line is appended behind it. The link is never read and the new request hangs.                                                                                             critical  A tracker closes first (out of the address match) and is freed one cycle later, waking any successor appended up to the closing cycle. A new request always reads its set, so an unmatched one starts as head.                                                                  dv/tests/cases/compack_same_cycle, and the chain checker bound in every run
-4    Requester 2's older ReadUnique of a line waits behind a head blocked on its bank, and requester 9's later ReadUnique of the same line is an eligible head and overtakes it. QoS promotion does the same.                                                                major     On arrival a request notes every older buffered request for its line and waits until they have issued. The pick masks blocked heads before it applies age.                                                                                                                      the arrival-order check in every top-level test, dv/tests/cases/hot_line, dv/tests/cases/blocked_head_pool (known issue)
+4    Requester 2's older ReadUnique of a line waits behind a head blocked on its bank, and requester 9's later ReadUnique of the same line is an eligible head and overtakes it. QoS promotion does the same.                                                                major     On arrival a request notes every older buffered request for its line and waits until they have issued. The pick masks blocked heads before it applies age.                                                                                                                      the arrival-order check in every top-level test, dv/tests/cases/hot_line, dv/tests/cases/blocked_head_pool
 5    A WriteUniqueFull invalidates sharers 4 and 6 with acks to the home. B returns and Comp reaches the writer while cache 6 still holds the old line, so a flag written next is seen before the new data.                                                                  major     The Comp of a WriteUnique or a clean request leaves only when B and the last snoop answer are both in.                                                                                                                                                                          dv/tests/cases/write_unique_outcomes, dv/tests/cases/slow_snooper_flag
-6    The snoop filter RAM keeps old rows through a reset, or random bits at power-on. After a mid-traffic reset a request is forwarded to a cache that no longer holds the line, and random rows become permanent wildcards.                                                 critical  A reset sweep writes every row empty with valid check bits, and no port takes a transfer before it ends.                                                                                                                                                                        dv/tests/cases/reset_mid_traffic (known issue in the large build), dv/tests/cases/random_init, dv/tests/cases/reset_alone, dv/tests/cases/reset_first_cycle (known issue)
+6    The snoop filter RAM keeps old rows through a reset, or random bits at power-on. After a mid-traffic reset a request is forwarded to a cache that no longer holds the line, and random rows become permanent wildcards.                                                 critical  A reset sweep writes every row empty with valid check bits, and no port takes a transfer before it ends.                                                                                                                                                                        dv/tests/cases/reset_mid_traffic, dv/tests/cases/random_init, dv/tests/cases/reset_alone, dv/tests/cases/reset_first_cycle
 7    An exiting requester still holds a credit and sends ReadShared after the last clean pass of the walk. Its new E line survives the exit, and later forwards go to an offline cache.                                                                                      critical  DomainExit is the requester's last request, any write of its bit during the exit starts another pass, and the exit ends only when no live tracker names it.                                                                                                                     dv/tests/cases/dom_exit_traffic (reads still in flight at DomainExit, three seeds) and dom_exit_errors (requests after DomainExit)
 8    An uncorrectable way hides an exiting requester's dirty line. The walk cannot name the line and the wildcard broadcast skips offline requesters, so the dirty data is lost.                                                                                             critical  Rule 6: an exiting requester writes back or evicts its E, M and O lines first, so its WriteBack into a wildcard set triggers the broadcast while it is still online. The walk also recalls each wildcard way it meets by broadcast, for the line its stored tag names.          dv/tests/cases/dom_exit_ecc
-9    Every way of a set holds a line with a live tracker, or 15 ways are disabled and the last is busy. The miss retries forever and its requester starves.                                                                                                                  major     The oldest waiting miss takes a busy way anyway, through a recall ordered behind that line's head. The disable mask is ignored in a set with no enabled good way, and waiting misses are served in age order.                                                                   dv/tests/cases/recall_same_cycle, dv/tests/cases/random_recall (known issue), dv/tests/cases/all_ways_busy (known issue in the small build), dv/tests/cases/ways_disabled_busy (known issue)
+9    Every way of a set holds a line with a live tracker, or 15 ways are disabled and the last is busy. The miss retries forever and its requester starves.                                                                                                                  major     The oldest waiting miss takes a busy way anyway, through a recall ordered behind that line's head. The disable mask is ignored in a set with no enabled good way, and waiting misses are served in age order.                                                                   dv/tests/cases/recall_same_cycle, dv/tests/cases/random_recall, dv/tests/cases/all_ways_busy, dv/tests/cases/ways_disabled_busy
 10   With a full snoop filter every miss needs a recall. Four recall trackers and two banks cap the R channel near 50%, and the plan's bank arithmetic was off by a factor of two.                                                                                           major     Four banks, a recall of an idle victim starts from the miss's own S5, recalls may use the shared pool, and the budget is counted in ops a miss.                                                                                                                                 dv/tests/cases/throughput_cold and throughput_full_sf (make figures)
 11   On a hot line each handoff cost a finalize pass and a wake pass, and appended requests held the set interlock. The 16th ReadUnique took 234 + 16D cycles against a limit of 144 + 16D.                                                                                  critical  One handoff op writes the head's final entry and decides for the successor. It issues straight from the response port on the last of CompAck and the owner's SnpResp, so the next snoop leaves within 5 cycles of that answer, and appended requests drop the interlock at S3.  dv/tests/cases/hot_line (make figures)
 12   The oldest ingress head fails the set interlock 5 cycles in 6, and walk ops above new requests take every free slot of a bank, so other addresses wait.                                                                                                                 major     The pick masks candidates that fail bank or set checks before it chooses. Walk ops sit below new requests with one slot in four.                                                                                                                                                dv/tests/cases/random_contention, dv/tests/cases/hot_line_mixed, dv/tests/cases/dom_exit_traffic (an exit under traffic)
@@ -33,7 +33,7 @@ No.  Failing case                                                               
 S1   Egress queues hold tracker indices and read a message's fields from the tracker entry when they send it. A stale WriteBack's tracker has nothing to wait for and ends at once while its CompStale still waits for a response credit. A new request takes the same entry, and the queued CompStale then leaves with the new request's target and transaction id, so one completion is lost and another is sent twice.  critical  A tracker ends only when every message it owes (Comp, CompStale, DBIDResp, CompData) has left on the port.                                                                                               dv/tests/cases/random_traffic (outbound credit stalls) and the tracker checker
 S2   X's WriteBack buffer answers a SnpFwdShared and passes the dirty line to R, which then writes it. A wildcard broadcast then reaches both. R answers with the new data and X answers from its buffer with the old data, and the old data can reach memory last.                                                                                                                                                        critical  Rule 3 is extended: once an eviction buffer has answered a snoop, the line counts as invalid there and later snoops get an answer without data.                                                          the cache models obey the extended rule, dv/tests/cases/wildcard_after_buffer
 S3   With full caches and a full snoop filter a read miss needs up to three ops. At 0.45 misses a cycle that is 1.35 ops a cycle, and one pipeline issues one op a cycle.                                                                                                                                                                                                                                                  major     The case does not hold. A line leaves the caches by an Evict or by a recall, not both, so a miss costs two ops and one pipeline suffices.                                                                dv/tests/cases/throughput_full_sf, 99.5% busy (make figures)
-S4   A miss needs a way and every candidate is busy, so its recall joins the tail of the victim line's chain. A request already waiting in that chain is itself a miss that needs a way of the same set, so the two wait for each other.                                                                                                                                                                                   critical  The recall is linked directly behind the current head of the victim's chain, ahead of waiting requests, reads the entry when it becomes head, and sends no snoop if the way no longer holds the victim.  make model (pipeline model), dv/tests/cases/random_recall (known issue)
+S4   A miss needs a way and every candidate is busy, so its recall joins the tail of the victim line's chain. A request already waiting in that chain is itself a miss that needs a way of the same set, so the two wait for each other.                                                                                                                                                                                   critical  The recall is linked directly behind the current head of the victim's chain, ahead of waiting requests, reads the entry when it becomes head, and sends no snoop if the way no longer holds the victim.  make model (pipeline model), dv/tests/cases/random_recall
 S5   A WriteUniquePtl finds an owner in E. The plan sent SnpCleanInv and waited for the owner's data to merge, but a clean owner has no dirty data to send, so the write hung.                                                                                                                                                                                                                                             critical  A clean owner answers SnpCleanInv without data. The home then writes only the requester's bytes with their strobes, and merges over the owner's line only when dirty data comes.                         dv/tests/cases/write_unique_outcomes
 S6   The mesh picks the slice from a hash of line-address bits, so within one slice some low line-address bits can be constant. With a plain low-bit set index those lines fall into a few sets and one bank.                                                                                                                                                                                                              major     The set index XOR-folds the tag into the low line-address bits, so every set and bank is reachable whatever bits the slice fixes.                                                                        every random test and the inclusion checker use the folded index, dv/tests/cases/slice_constant_bits
 ===  ====================================================================================================================================================================================================================================================================================================================================================================================================================  ========  =======================================================================================================================================================================================================  ===============================================================================================================

@@ -64,27 +64,23 @@ events             filter hit, miss and victim, recall, chain append, handoff, f
 Results
 ~~~~~~~
 
-The figures below are from one full run of ``make coverage COV_JOBS=4`` on a fresh build folder. Every run of both builds and every unit run was made, and the report passed.
+The figures below are from one full run of ``make coverage`` (eight jobs) on a fresh build folder. Every case of both builds and every unit run passed, and the report passed with all 48 cover points hit. The cover points of the second home in the ``dbg_non_intrusion`` binary count together with those of the first, as for any module with several instances.
 
 ======================  ====================  ====================
 Runs                    Lines                 Branches
 ======================  ====================  ====================
-large build, top level  400 of 410 (97.6%)    903 of 918 (98.4%)
-small build, top level  402 of 412 (97.6%)    908 of 922 (98.5%)
-unit testbenches        250 of 256 (97.7%)    637 of 648 (98.3%)
-all runs                406 of 412 (98.5%)    914 of 922 (99.1%)
+large build, top level  424 of 428 (99.1%)    929 of 938 (99.0%)
+small build, top level  427 of 430 (99.3%)    934 of 942 (99.2%)
+unit testbenches        265 of 269 (98.5%)    649 of 656 (98.9%)
+all runs                427 of 430 (99.3%)    939 of 942 (99.7%)
 ======================  ====================  ====================
 
-Of the 65 top-level cases, 61 pass in each build. The other four are ``dbg_example_checker``, ``dbg_example_trigger``, ``dbg_non_intrusion`` and ``dbg_random_programs``, which stop on the debug checker's ``a_counter_steps`` in both builds and are listed as known issues until the checker's fix is merged. In Verilator 5.052, ``$past`` of a wire declared inside a generate loop takes the wire of the other iteration, so the rule compared counter 1 with the past of counter 0 while the counters stepped legally. The simulator passes all four. Their coverage is not counted. All fifteen unit runs pass, and all 48 cover points are hit.
-
-Over all runs, every module but two is at 90% or more of lines and of branches. ``gha_dbg_trigger`` has 11 of 12 lines and 13 of 14 branches, because no passing case takes a trigger branch that clears a counter, and a counter saturates only after 2^32 steps. ``gha_secded_dec`` has none of its 4 lines and 4 branches. They are the decoder's copy of the SECDED column function, which is only evaluated while Verilator elaborates, and the exclusion of the include file does not reach it. The decoder's file has been excluded since that run, which removes these 8 points. This was checked with the snoop filter unit run alone, and the figures above still count them. The remaining points that no run reaches are the recovery arm of the data buffer's merge state machine (encoding 3 is never entered), and one branch each in ``gha_bie_walk``, ``gha_ingress`` (a request dropped for lack of a credit) and ``gha_trk_retire``.
-
-At the top level alone, ``gha_regs`` is at 92.3% of lines and 94.8% of branches. No case reads ``EVC_HI``, ``ERR_ADDR_HI``, ``HWM_CTRL`` or an unmapped word of the event counter window, or writes ``EVC_CTRL``, and the register unit testbench covers these.
+Over all runs, every module but one is at 90% or more of lines and of branches. ``gha_trk_queue`` has 9 of 11 lines, because no instance pushes on both of its ports in one cycle (the handoff queue ties its second push to 0). The other points that no run reaches are the recovery arm of the data buffer's merge state machine (encoding 3 is never entered), a trigger branch that clears a counter while it saturates, and one branch each in ``gha_bie_walk`` and ``gha_trk_retire``.
 
 Run time
 --------
 
-Building the top-level testbenches takes most of the time. The full run above took 36 minutes (2,184 s) on the shared 8-core machine, whose one-minute load average was between 7 and 34 during the run (median 15). Its parts were as follows.
+Building the top-level testbenches takes most of the time. The full run above took 22 minutes (1,348 s) on the 8-core machine, beside one proof run and with the machine otherwise nearly idle at its end. An earlier full run took 36 minutes (2,184 s) with the one-minute load average between 7 and 34 (median 15), and its parts were as follows.
 
 ==================================  ==========================================================
 Step                                Time
