@@ -61,25 +61,33 @@ versions are listed in `tools/README.rst`.
 
 ## Measured results
 
-Figures come from `make figures` (top-level testbench in the simulator, fixed seeds).
+Figures come from the tests of `make figures` (top-level testbench in the simulator, fixed seeds), read
+from their logs in the last CI run, which runs them within `make test`.
 
 | Figure | Requirement | Large build | Small build |
 |---|---|---|---|
 | request port to snoop, no contention | at most 6 cycles | 6 cycles | 6 cycles |
 | request port to AR, no contention | at most 6 cycles | 6 cycles | 6 cycles |
 | R channel busy, read misses every 2 cycles, 150-cycle memory, cold filter | at least 90% | 100% | 31% (24 reads in flight) |
-| the same with full caches (32 lines a cache, filter not full) | reported | 100.0% (99.98%) | 30.0% |
-| the same with full caches and a full snoop filter (every miss recalls a victim) | reported | 99.6% | 26.6% |
+| the same with full caches (32 lines a cache, filter not full) | reported | 99.98% | 30.0% |
+| the same with full caches and a full snoop filter (every miss recalls a victim) | reported | 99.58% | 26.6% |
 | 16 ReadUnique to one line, worst latency in single handoffs | at most 16 | 15.24 (single handoff 21 cycles) | 4.24 |
 | trace trigger-to-stop latency, measured from the trigger sample's cycle | fixed and documented (6 cycles) | 6 cycles | 6 cycles |
 | DomainExit to the fall of dom_ack, no traffic, no line held | reported | 5,133 cycles | 1,293 cycles |
-| the same with 16 lines to recall | reported | 10,279 cycles | 2,594 cycles |
+| the same with 16 lines to recall | reported | 10,279 cycles | 2,603 cycles |
 
 The test `dbg_non_intrusion` runs random traffic into two homes, one with the trigger engine armed and
 a capture running and one whose debug unit is never accessed, and finds every functional port
-identical in every cycle (21,948 cycles in the large build, 20,925 in the small one).
+identical in every cycle (21,942 cycles in the large build, 20,946 in the small one).
 The small build's R-channel figures are bounded by its 24 reads in flight against a 150-cycle memory.
 The hot-line figure uses a 4-cycle memory in its test, so that the first miss costs about one handoff.
+
+`make coverage` runs every case of both builds and every unit testbench again under Verilator, and
+all of them pass. Over all runs it counts 99.3% of the RTL's lines and 99.7% of its branches (99.1%
+and 99.0% for the large build's cases, 99.3% and 99.2% for the small build's), against a target of
+90%, and hits all 48 cover points of the test plan. `make formal` proves its nine properties
+(ingress order, credits and offers, the FIFO at two depths, the filter's issue rules, and the tracker
+chains' arrival order, exactly-once start and close bound), all unbounded, in 266 s with three jobs.
 
 ## Timing
 
@@ -94,7 +102,7 @@ beside the estimate with the number of endpoints that fail by it. Layout has not
 
 | Design | Worst setup slack, estimate | Worst path | Ideal clock: worst, failing endpoints | Cells | Registers | Macros |
 |---|---|---|---|---|---|---|
-| gha_top, large build | +103 ps | filter S3 set register to the S4 uncorrectable-way flags | -256 ps, 1,721 | 371,665 | 71,454 | 64 SRAM 256 x 256, 8 SRAM 256 x 128, 13 register files 128 x 64 |
+| gha_top, large build | +51 ps | filter S3 set register to the S4 uncorrectable-way flags | -186 ps, 2,813 | 372,436 | 71,454 | 64 SRAM 256 x 256, 8 SRAM 256 x 128, 13 register files 128 x 64 |
 
 The run uses the default memory limit of 4,096 bits, so every array above it is a PDK macro.
 
@@ -107,9 +115,9 @@ paths get inside the whole design. Every unit runs with the default memory limit
 
 | Unit | Worst setup slack, estimate | Worst path | Ideal clock: worst, failing endpoints | Cells | Registers | Macros |
 |---|---|---|---|---|---|---|
-| gha_ingress | +4 ps | pipe_set port to the new_line port | -20 ps, 9 (all port to port) | 48,644 | 11,396 | none |
+| gha_ingress | +12 ps | pipe_set port to the new_line port | -38 ps, 40 (39 port to port) | 48,684 | 11,396 | none |
 | gha_sf | +7 ps | s3_set_reg to s4_way_uncorr_reg (S3 bank select, correction) | -193 ps, 67 | 22,795 | 3,644 | 64 SRAM 256 x 256 |
-| gha_trk | -5 ps | s2_set port to the hf_now port (set match of an op raised by an answer) | -104 ps, 88 | 159,547 | 23,499 | none |
+| gha_trk | -18 ps | s2_set port to the hf_now port (set match of an op raised by an answer) | -117 ps, 108 | 160,990 | 23,627 | none |
 | gha_dec | +1 ps | s5_type port to the wr_presence port | -49 ps, 25 | 1,489 | 48 | none |
 | gha_snp | +10 ps | sj_inv_mask port to the job queue count | -179 ps, 4 | 10,679 | 2,167 | 2 register files 128 x 64 |
 | gha_bie | +5 ps | retry_trk port to the retry queue count | -137 ps, 3 | 11,140 | 2,916 | none |
@@ -124,35 +132,24 @@ paths get inside the whole design. Every unit runs with the default memory limit
 ## Known issues
 
 - The debug unit's mutant rows (M37 to M44) run against `test-unit-dbg`, the debug tests on the small
-  build, and are not in CI. The last run killed 6 of 8. M42 and M43 survive because they only change
-  the reset value of the trace buffer's lane valid bits and of a lane select stage, and both are
-  reloaded in the first cycle after reset. `dv/mutants/equiv.py` proves both equivalent from reset in
-  both builds (unbounded proofs, see the mutation page). Both allowed waivers are taken, so we propose
-  raising the limit to four for rows proved equivalent from reset. Until then gha_dbg stays out of
-  `MUTANT_UNITS`.
-- Coverage and formal targets are not in CI yet. `make coverage COV_JOBS=4` passes, with 98.5% of
-  lines and 99.1% of branches over all runs (97.6% and 98.4% for the large build's top-level cases,
-  97.6% and 98.5% for the small build's). It took 36 minutes on the shared machine, mostly in
-  building the Verilator testbenches, so it does not fit in the CI's half hour yet. Under Verilator
-  the cases `dbg_example_checker`, `dbg_example_trigger`, `dbg_non_intrusion` and
-  `dbg_random_programs` stop on the debug checker's counter rule in both builds, because Verilator
-  takes `$past` of the wrong generate iteration. The simulator passes them, and they are listed as
-  known issues until the checker takes `$past` of the port slice. `throughput_full_sf` passed in
-  both builds of that run.
-- `make formal` runs its proofs side by side and proves the FIFO and the filter's issue rules. Since
-  the request port got its P0 register, the ingress order, credit and offer proofs run into their
-  time limits (600 and 900 s) without a counterexample, on a loaded machine, so `make formal` fails
-  there. The data buffer merge proof is written but undecided within its limit, so only its
-  simulation checker runs, and the tracker chain proofs are not written.
-- Timing (see Timing above) is met by the estimate in every run but that of the tracker alone, and the
-  ideal-clock figure still fails (make synth-large: -145 ps, 430 endpoints). The tracker alone misses
-  by 5 ps on the set match of an op raised by an answer, which runs from the s2_set port to the hf_now
-  port in the 40% of the period that a unit gives such a path. In the whole design s2_set is the
-  filter's S2 register, and no failing endpoint has its worst path there. No failing path starts at
-  the response port any more, because a CompAck or a last SnpResp only selects a bit that the tracker
-  works out from its registers. Most failing paths now start at the read pointer of the tracker's
-  handoff queue. The queue head selects its set through two 128-way selects ahead of the set and bank
-  checks of the issue pick, and from the grant the paths reach the wake queue count (-145 ps), the
-  back-invalidation fill queue (-97 ps) and the handoff queue count (-97 ps). Keeping the head's set
-  in a register, as the wake queue already does, would take them off the pick. The recall link from S5
-  into the chain entries follows (-72 ps).
+  build, and are not in CI. M42 and M43 survive because they only change the reset value of the trace
+  buffer's lane valid bits and of a lane select stage, and both are reloaded in the first cycle after
+  reset. `dv/mutants/equiv.py` proves both equivalent from reset in both builds (unbounded proofs, see
+  the mutation page). Both allowed waivers are taken, so we propose raising the limit to four for rows
+  proved equivalent from reset. Until then gha_dbg stays out of `MUTANT_UNITS`.
+- `make formal` proves nine properties, all unbounded (see the formal page). The data buffer merge
+  proof is written but undecided within its limit (600 s), so it is left out and only its simulation
+  checker runs. The tracker chain proofs leave out recall links, and the close bound of N_TRK cycles is
+  proved for four trackers only, while the checker asserts it in simulation on both builds. No proof
+  covers the credit throttle.
+- Timing (see Timing above) is met by the estimate in the whole design, but not by the tracker alone
+  (-18 ps from the s2_set port to the hf_now port, a path that has only 40% of the period in a unit
+  run and starts at the filter's S2 register inside the design). The ideal-clock figure fails
+  (make synth-large: -186 ps, 2,813 endpoints). The worst paths run from a tracker's recall flag
+  into the chain entries' predecessor links (-186 ps), from the allocator's busy flags to its recall
+  pick (-150 ps), from the read pointer of the tracker's handoff queue through the issue pick to the
+  wake and handoff queues (-137 ps), and from the free tracker index to the wake queue head (-108 ps).
+  None starts at the response port. Layout (make pnr) has not been run.
+- CI takes about 38 minutes on this 8-core machine, above the half hour it aims at. Lint, the
+  read-in check, the tests, the mutants and the proofs took 922 s in one run, and `make coverage`
+  took 1,348 s in another, most of it in building the Verilator testbenches.
