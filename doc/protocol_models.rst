@@ -368,7 +368,7 @@ With set 0 alone the model keeps every rule, check and cover except the
 one on both sets, and its liveness pass too.
 
 The message-level runs took 6 min 12 s (284 s CPU) for ``gha_protocol`` and
-1 min 36 s (80 s CPU) for ``gha_protocol_one_line`` in the same session, at a
+1 min 36 s (80 s CPU) for ``gha_protocol_one_line`` in the same set of runs, at a
 load average of 23 to 56. Their CPU time is below five minutes, so they are
 left whole. The times in the table of that section were measured by
 ``make model`` with one thread a core.
