@@ -96,16 +96,31 @@ module gha_ram_sp #(
       end
 
       if (ROWS > 1) begin : g_row_mux
-        reg [ROW_SEL_W-1:0] row_sel_reg;
+        wire    [ ROWS-1:0] row_hot;
+        reg     [ ROWS-1:0] row_hot_reg;
+        reg     [WIDTH-1:0] row_data;
+        integer             index;
 
-        // row of the last read
+        for (row = 0; row < ROWS; row = row + 1) begin : g_decode
+          assign row_hot[row] = (row_sel == row);
+        end
+
+        // Keep the row of the last read one-hot, so that the output select
+        // needs no decode behind the register.
         always @(posedge clk) begin
           if (ce && !we) begin
-            row_sel_reg <= row_sel;
+            row_hot_reg <= row_hot;
           end
         end
 
-        assign rdata = tile_rdata[row_sel_reg][WIDTH-1:0];
+        always @(*) begin
+          row_data = {WIDTH{1'b0}};
+          for (index = 0; index < ROWS; index = index + 1) begin
+            row_data = row_data | (tile_rdata[index][WIDTH-1:0] & {WIDTH{row_hot_reg[index]}});
+          end
+        end
+
+        assign rdata = row_data;
       end else begin : g_one_row
         assign rdata = tile_rdata[0][WIDTH-1:0];
       end
