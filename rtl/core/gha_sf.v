@@ -400,8 +400,29 @@ module gha_sf #(
     s3_set_reg  <= s2_set_reg;
   end
 
-  wire [ROW_BITS-1:0] bank_rdata[0:BANKS-1];
-  wire [ROW_BITS-1:0] s3_row = bank_rdata[s3_set_reg[BANK_W-1:0]];
+  // The bank read at S2 is kept one-hot, so the row select at S3 starts
+  // straight from a register instead of a decode of the set.
+  wire    [   BANKS-1:0] s2_bank_read;
+  reg     [   BANKS-1:0] s3_bank_reg;
+  wire    [ROW_BITS-1:0] bank_rdata   [0:BANKS-1];
+  reg     [ROW_BITS-1:0] s3_row;
+  integer                bank_index;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      s3_bank_reg <= {BANKS{1'b0}};
+    end else begin
+      s3_bank_reg <= s2_bank_read;
+    end
+  end
+
+  always @(*) begin
+    s3_row = {ROW_BITS{1'b0}};
+    for (bank_index = 0; bank_index < BANKS; bank_index = bank_index + 1) begin
+      s3_row = s3_row | (bank_rdata[bank_index] & {ROW_BITS{s3_bank_reg[bank_index]}});
+    end
+  end
+
   wire [SF_WAYS*ECC_W-1:0] s3_syndrome;
   wire [ROW_BITS-1:0] s3_fixed_row;
   wire [SF_WAYS-1:0] s3_way_fixed;
@@ -686,9 +707,12 @@ module gha_sf #(
   reg [WAY_W-1:0] s6_inj_way_reg;
 
   wire s6_write_next = s5_valid_reg && (wr_en || s5_fixed_reg);
-  wire [EN_W-1:0] wr_entry = wr_valid ?
-      {wr_owner, wr_owner_valid, wr_presence, s5_line_reg[LINE_W-1:SET_W], 1'b1} :
-      {EN_W{1'b0}};
+
+  // The write command comes late from the decision, so its fields load as
+  // they are and the valid bit clears an invalid entry at S6.
+  wire [EN_W-1:0] wr_entry = {
+    wr_owner, wr_owner_valid, wr_presence, s5_line_reg[LINE_W-1:SET_W], wr_valid
+  };
 
   // The row and write enable are zero without an op, so the sweep can write s6_wdata as its
   // empty row. A sweep multiplexer on the write data would load one net with every data pin of
@@ -713,12 +737,13 @@ module gha_sf #(
 
   assign inj_done = s6_inj_reg;
 
+  wire [ EN_W-1:0] s6_entry = s6_entry_reg & {EN_W{s6_entry_reg[F_VALID]}};
   wire [ECC_W-1:0] s6_entry_check;
 
   gha_secded_enc #(
       .DATA_W(EN_W)
   ) u_entry_enc (
-      .data (s6_entry_reg),
+      .data (s6_entry),
       .check(s6_entry_check)
   );
 
@@ -743,7 +768,7 @@ module gha_sf #(
     for (way = 0; way < SF_WAYS; way = way + 1) begin : g_write_way
       wire replace = s6_wr_en_reg && (s6_wr_way_reg == way);
       wire inject = s6_inj_reg && (s6_inj_way_reg == way);
-      wire [CW-1:0] word = replace ? {s6_entry_check, s6_entry_reg} : s6_row_reg[way*CW+:CW];
+      wire [CW-1:0] word = replace ? {s6_entry_check, s6_entry} : s6_row_reg[way*CW+:CW];
       reg [CW-1:0] flip;
 
       always @(*) begin
@@ -764,6 +789,8 @@ module gha_sf #(
   generate
     for (bank = 0; bank < BANKS; bank = bank + 1) begin : g_bank
       wire read = s2_valid_reg && (s2_set_reg[BANK_W-1:0] == bank);
+
+      assign s2_bank_read[bank] = read;
       wire write = s6_write_reg && (s6_set_reg[BANK_W-1:0] == bank);
       wire ce = sweeping || read || write;
       wire we = sweeping || write;
