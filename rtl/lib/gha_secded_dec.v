@@ -39,9 +39,32 @@ module gha_secded_dec #(
     end
   endgenerate
 
+  // Syndromes that name one bit, as a table indexed by the syndrome. The
+  // flags then come from the seven syndrome bits alone rather than from an
+  // OR over every column compare.
+  localparam SYNDROMES = 1 << `GHA_ECC_W;
+
+  function [SYNDROMES-1:0] single_table;
+    input integer width;
+    integer index;
+    reg [`GHA_ECC_W-1:0] column;
+    begin
+      single_table = {SYNDROMES{1'b0}};
+      for (index = 0; index < width; index = index + 1) begin
+        column = gha_secded_column(index);
+        single_table[column] = 1'b1;
+      end
+      for (index = 0; index < `GHA_ECC_W; index = index + 1) begin
+        single_table[1<<index] = 1'b1;
+      end
+    end
+  endfunction
+
+  localparam [SYNDROMES-1:0] SINGLE = single_table(DATA_W);
+
   assign data_fixed = data ^ data_flip;
   assign check_fixed = check ^ check_flip;
-  assign corrected = (|data_flip) | (|check_flip);
+  assign corrected = SINGLE[syndrome];
   assign uncorrectable = (|syndrome) & ~corrected;
 
 endmodule
