@@ -60,31 +60,78 @@ N_REQ
   wire any_clean = |clean_ways;
   wire any_idle = |idle_ways;
 
-  wire [SF_WAYS-1:0] class_ways = any_free ? free_ways :
-                                  any_clean ? clean_ways :
-                                  any_idle ? idle_ways : live_ways;
-
-  wire [SF_WAYS-1:0] victim;
-  wire [SF_WAYS-2:0] touch_unused;
+  // One pick a class, all four in parallel, so that the class order only
+  // chooses between finished picks. A free way carries no line, so only the
+  // three held classes feed the field select below, and its fields read as
+  // zero when a free way or nothing is picked.
+  wire [SF_WAYS-1:0] free_pick;
+  wire [SF_WAYS-1:0] clean_pick;
+  wire [SF_WAYS-1:0] idle_pick;
+  wire [SF_WAYS-1:0] live_pick;
+  wire any_live;
+  wire [4*(SF_WAYS-1)-1:0] touch_unused;
+  wire [2:0] pick_valid_unused;
 
   gha_plru #(
       .WAYS(SF_WAYS)
-  ) u_plru (
+  ) u_free_plru (
       .tree        (fixed_row[SF_WAYS*CW+:SF_WAYS-1]),
-      .candidates  (class_ways),
-      .victim      (victim),
-      .victim_valid(victim_valid),
+      .candidates  (free_ways),
+      .victim      (free_pick),
+      .victim_valid(pick_valid_unused[0]),
       .touch_way   ({WAY_W{1'b0}}),
-      .touch_tree  (touch_unused)
+      .touch_tree  (touch_unused[0*(SF_WAYS-1)+:SF_WAYS-1])
   );
 
-  assign victim_free = any_free;
-  assign victim_busy = victim_valid && !any_free && !any_idle;
+  gha_plru #(
+      .WAYS(SF_WAYS)
+  ) u_clean_plru (
+      .tree        (fixed_row[SF_WAYS*CW+:SF_WAYS-1]),
+      .candidates  (clean_ways),
+      .victim      (clean_pick),
+      .victim_valid(pick_valid_unused[1]),
+      .touch_way   ({WAY_W{1'b0}}),
+      .touch_tree  (touch_unused[1*(SF_WAYS-1)+:SF_WAYS-1])
+  );
+
+  gha_plru #(
+      .WAYS(SF_WAYS)
+  ) u_idle_plru (
+      .tree        (fixed_row[SF_WAYS*CW+:SF_WAYS-1]),
+      .candidates  (idle_ways),
+      .victim      (idle_pick),
+      .victim_valid(pick_valid_unused[2]),
+      .touch_way   ({WAY_W{1'b0}}),
+      .touch_tree  (touch_unused[2*(SF_WAYS-1)+:SF_WAYS-1])
+  );
+
+  gha_plru #(
+      .WAYS(SF_WAYS)
+  ) u_live_plru (
+      .tree        (fixed_row[SF_WAYS*CW+:SF_WAYS-1]),
+      .candidates  (live_ways),
+      .victim      (live_pick),
+      .victim_valid(any_live),
+      .touch_way   ({WAY_W{1'b0}}),
+      .touch_tree  (touch_unused[3*(SF_WAYS-1)+:SF_WAYS-1])
+  );
+
+  wire use_clean = !any_free && any_clean;
+  wire use_idle = !any_free && !any_clean && any_idle;
+  wire use_live = !any_free && !any_idle;
+
+  wire [SF_WAYS-1:0] held_pick = (clean_pick & {SF_WAYS{use_clean}}) |
+      (idle_pick & {SF_WAYS{use_idle}}) | (live_pick & {SF_WAYS{use_live}});
+  wire [SF_WAYS-1:0] victim = free_pick | held_pick;
+
+  assign victim_valid = any_free || any_idle || any_live;
+  assign victim_free  = any_free;
+  assign victim_busy  = victim_valid && !any_free && !any_idle;
 
   // Each way's line is rebuilt beside the pick, so the pick only has to select it.
   wire [SF_WAYS*`GHA_LINE_W-1:0] way_line;
-  wire [  SF_WAYS*SET_W-1:0] set_unused;
-  wire [  SF_WAYS*TAG_W-1:0] tag_unused;
+  wire [SF_WAYS*SET_W-1:0] set_unused;
+  wire [SF_WAYS*TAG_W-1:0] tag_unused;
 
   genvar way;
   generate
@@ -110,13 +157,20 @@ N_REQ
   integer                   index;
   always @(*) begin
     victim_way = {WAY_W{1'b0}};
+    for (index = 0; index < SF_WAYS; index = index + 1) begin
+      if (victim[index]) begin
+        victim_way = victim_way | index[WAY_W-1:0];
+      end
+    end
+  end
+
+  always @(*) begin
     line = {`GHA_LINE_W{1'b0}};
     presence = {N_REQ{1'b0}};
     owner_valid = 1'b0;
     owner = {REQ_W{1'b0}};
     for (index = 0; index < SF_WAYS; index = index + 1) begin
-      if (victim[index]) begin
-        victim_way = victim_way | index[WAY_W-1:0];
+      if (held_pick[index]) begin
         line = line | way_line[index*`GHA_LINE_W+:`GHA_LINE_W];
         presence = presence | fixed_row[index*CW+F_PRESENCE+:N_REQ];
         owner_valid = owner_valid | fixed_row[index*CW+F_OWNER_VALID];
@@ -125,17 +179,14 @@ N_REQ
     end
   end
 
-  // A free way carries no line, so its fields read as zero.
-  wire victim_held = victim_valid && !any_free;
-
-  assign victim_line = victim_held ? line : {`GHA_LINE_W{1'b0}};
-  assign victim_presence = victim_held ? presence : {N_REQ{1'b0}};
-  assign victim_owner_valid = victim_held && owner_valid;
-  assign victim_owner = victim_held ? owner : {REQ_W{1'b0}};
+  assign victim_line = line;
+  assign victim_presence = presence;
+  assign victim_owner_valid = owner_valid;
+  assign victim_owner = owner;
 
   // verilator lint_off UNUSEDSIGNAL
   // The touch half of the PLRU and the forward half of the index are not used here.
-  wire unused_ok = &{1'b0, touch_unused, set_unused, tag_unused};
+  wire unused_ok = &{1'b0, touch_unused, pick_valid_unused, set_unused, tag_unused};
   // verilator lint_on UNUSEDSIGNAL
 
 endmodule
