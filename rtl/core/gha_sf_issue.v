@@ -178,36 +178,30 @@ module gha_sf_issue #(
   assign bank_block = sweep_done && (|(source_valid[SOURCES-1:1] & ~source_bank_ok[SOURCES-1:1]) ||
       hf_bank_block);
 
+  // Grants exclude each other, so the op fields are an AND-OR of the
+  // sources rather than a priority chain behind the late grants. With no
+  // grant the fields are those of the new request.
+  wire [SOURCES-1:0] pick = {
+    grant[SRC_WALK], !(|{grant[SRC_WALK], grant[SRC_BI:SRC_HF]}), grant[SRC_BI:SRC_HF]
+  };
+  wire [TRK_W-1:0] walk_trk = {{(TRK_W - $clog2(N_REQ)) {1'b0}}, walk_req};
+
   always @(*) begin
-    issue_type = `GHA_OP_NEW;
-    issue_trk  = {TRK_W{1'b0}};
-    issue_trk2 = {TRK_W{1'b0}};
-    issue_line = new_line;
-    issue_set  = new_set;
-    if (grant[SRC_HF]) begin
-      issue_type = hf_type;
-      issue_trk  = hf_trk;
-      issue_trk2 = hf_trk2;
-      issue_line = hf_line;
-      issue_set  = hf_set;
-    end else if (grant[SRC_WAKE]) begin
-      issue_type = `GHA_OP_WAKE;
-      issue_trk  = wake_trk;
-      issue_line = wake_line;
-      issue_set  = wake_set;
-    end else if (grant[SRC_BI]) begin
-      issue_type = bi_type;
-      issue_trk  = bi_trk;
-      issue_trk2 = bi_trk2;
-      issue_line = bi_line;
-      issue_set  = bi_set;
-    end else if (grant[SRC_WALK]) begin
-      issue_type = `GHA_OP_WALK;
-      issue_trk  = {{(TRK_W - $clog2(N_REQ)) {1'b0}}, walk_req};
-      issue_trk2 = walk_cursor;
-      issue_line = {`GHA_LINE_W{1'b0}};
-      issue_set  = walk_set;
-    end
+    issue_type = (hf_type & {`GHA_OP_TYPE_W{pick[SRC_HF]}}) |
+        (`GHA_OP_WAKE & {`GHA_OP_TYPE_W{pick[SRC_WAKE]}}) |
+        (bi_type & {`GHA_OP_TYPE_W{pick[SRC_BI]}}) |
+        (`GHA_OP_NEW & {`GHA_OP_TYPE_W{pick[SRC_NEW]}}) |
+        (`GHA_OP_WALK & {`GHA_OP_TYPE_W{pick[SRC_WALK]}});
+    issue_trk = (hf_trk & {TRK_W{pick[SRC_HF]}}) | (wake_trk & {TRK_W{pick[SRC_WAKE]}}) |
+        (bi_trk & {TRK_W{pick[SRC_BI]}}) | (walk_trk & {TRK_W{pick[SRC_WALK]}});
+    issue_trk2 = (hf_trk2 & {TRK_W{pick[SRC_HF]}}) | (bi_trk2 & {TRK_W{pick[SRC_BI]}}) |
+        (walk_cursor & {TRK_W{pick[SRC_WALK]}});
+    issue_line = (hf_line & {`GHA_LINE_W{pick[SRC_HF]}}) |
+        (wake_line & {`GHA_LINE_W{pick[SRC_WAKE]}}) | (bi_line & {`GHA_LINE_W{pick[SRC_BI]}}) |
+        (new_line & {`GHA_LINE_W{pick[SRC_NEW]}});
+    issue_set = (hf_set & {SET_W{pick[SRC_HF]}}) | (wake_set & {SET_W{pick[SRC_WAKE]}}) |
+        (bi_set & {SET_W{pick[SRC_BI]}}) | (new_set & {SET_W{pick[SRC_NEW]}}) |
+        (walk_set & {SET_W{pick[SRC_WALK]}});
   end
 
   // request fields travel with NEW ops only
@@ -217,14 +211,28 @@ module gha_sf_issue #(
   assign issue_qos = grant[SRC_NEW] ? new_qos : {`GHA_QOS_W{1'b0}};
 
   // write slot bookkeeping
+  // The bank of the issued op is taken from each source's own set, so the
+  // slot register does not wait for the set multiplexer.
+  wire [SOURCES*BANK_W-1:0] source_bank = {
+    walk_set[BANK_W-1:0],
+    new_set[BANK_W-1:0],
+    bi_set[BANK_W-1:0],
+    wake_set[BANK_W-1:0],
+    hf_set[BANK_W-1:0]
+  };
+
   generate
     for (bank = 0; bank < BANKS; bank = bank + 1) begin : g_slot
       localparam [BANK_W-1:0] BANK_ID = bank;
+      wire [SOURCES-1:0] in_bank;
+      for (source = 0; source < SOURCES; source = source + 1) begin : g_in_bank
+        assign in_bank[source] = (source_bank[source*BANK_W+:BANK_W] == BANK_ID);
+      end
       always @(posedge clk) begin
         if (!rst_n) begin
           slot_reg[bank] <= {SLOTS{1'b0}};
         end else begin
-          slot_reg[bank][0] <= issue_valid && (issue_set[BANK_W-1:0] == BANK_ID);
+          slot_reg[bank][0] <= |(grant & in_bank);
           slot_reg[bank][SLOT_S3] <= slot_reg[bank][0];
           slot_reg[bank][SLOT_S3+1] <= slot_reg[bank][SLOT_S3] && !s3_drop;
           slot_reg[bank][SLOT_S5] <= slot_reg[bank][SLOT_S3+1];
