@@ -2,6 +2,7 @@
 `include "gha_defs.vh"
 
 module gha_sf_checker #(
+    parameter N_REQ   = 16,
     parameter SF_WAYS = 16,
     parameter SF_SETS = 4096
 ) (
@@ -33,6 +34,8 @@ module gha_sf_checker #(
     input wire                       s2_valid,
     input wire [$clog2(SF_SETS)-1:0] s2_set,
     input wire                       s3_valid,
+    input wire [$clog2(SF_SETS)-1:0] s3_set,
+    input wire [                3:0] s3_bank,
     input wire                       s3_chained,
     input wire                       s4_valid,
     input wire                       s5_valid,
@@ -40,12 +43,16 @@ module gha_sf_checker #(
     input wire                       s6_write,
     input wire [$clog2(SF_SETS)-1:0] s6_set,
 
-    input wire               s5_hit,
-    input wire               s5_wildcard,
-    input wire               s5_way_valid,
-    input wire               s5_way_free,
-    input wire               s5_victim_busy,
-    input wire [SF_WAYS-1:0] s4_way_match,
+    input wire                     s5_hit,
+    input wire                     s5_wildcard,
+    input wire                     s5_way_valid,
+    input wire                     s5_way_free,
+    input wire                     s5_victim_busy,
+    input wire [  `GHA_LINE_W-1:0] s5_victim_line,
+    input wire [        N_REQ-1:0] s5_victim_presence,
+    input wire                     s5_victim_owner_valid,
+    input wire [$clog2(N_REQ)-1:0] s5_victim_owner,
+    input wire [      SF_WAYS-1:0] s4_way_match,
 
     input wire wr_en,
     input wire ecc_corr_valid,
@@ -191,6 +198,11 @@ module gha_sf_checker #(
   a_writer_apart :
   assert property (@(posedge clk) disable iff (!rst_n) !(s6_write && s2_valid && s6_set == s2_set));
 
+  // The S3 row select is the one-hot bank of the S2 read, and zero for a bubble.
+  a_s3_bank :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      s3_bank == (s3_valid ? 4'd1 << s3_set[1:0] : 4'd0));
+
   a_chained_bubble :
   assert property (@(posedge clk) disable iff (!rst_n) (s3_valid && s3_chained) |=> !s4_valid);
 
@@ -207,6 +219,12 @@ module gha_sf_checker #(
   a_busy_victim :
   assert property (@(posedge clk) disable iff (!rst_n)
       (s5_valid && s5_victim_busy) |-> s5_way_valid && !s5_way_free);
+
+  a_victim_fields :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (s5_valid && (s5_way_free || !s5_way_valid)) |->
+      s5_victim_line == '0 && s5_victim_presence == '0 && !s5_victim_owner_valid &&
+      s5_victim_owner == '0);
 
   a_write_needs_op :
   assert property (@(posedge clk) disable iff (!rst_n) wr_en |-> s5_valid);
@@ -255,53 +273,60 @@ module gha_sf_checker #(
 endmodule
 
 bind gha_sf gha_sf_checker #(
+    .N_REQ  (N_REQ),
     .SF_WAYS(SF_WAYS),
     .SF_SETS(SF_SETS)
 ) u_checker (
-    .clk             (clk),
-    .rst_n           (rst_n),
-    .sweep_done      (sweep_done),
-    .sweeping        (sweeping),
-    .sweep_last      (sweep_last),
-    .hf_valid        (hf_valid),
-    .hf_set          (hf_set),
-    .hf_grant        (hf_grant),
-    .wake_valid      (wake_valid),
-    .wake_set        (wake_set),
-    .wake_grant      (wake_grant),
-    .bi_valid        (bi_valid),
-    .bi_set          (bi_set),
-    .bi_grant        (bi_grant),
-    .new_valid       (new_valid),
-    .new_set         (new_set),
-    .new_grant       (new_grant),
-    .walk_grant      (walk_grant),
-    .issue_bank_ok   (issue_bank_ok),
-    .pipe_set_valid  (pipe_set_valid),
-    .pipe_set        (pipe_set),
-    .s2_valid        (s2_valid),
-    .s2_set          (s2_set),
-    .s3_valid        (s3_valid_reg),
-    .s3_chained      (s3_chained),
-    .s4_valid        (s4_valid),
-    .s5_valid        (s5_valid),
-    .s5_set          (s5_set),
-    .s6_write        (s6_write_reg),
-    .s6_set          (s6_set_reg),
-    .s5_hit          (s5_hit),
-    .s5_wildcard     (s5_wildcard),
-    .s5_way_valid    (s5_way_valid),
-    .s5_way_free     (s5_way_free),
-    .s5_victim_busy  (s5_victim_busy),
-    .s4_way_match    (u_lookup.way_match),
-    .wr_en           (wr_en),
-    .ecc_corr_valid  (ecc_corr_valid),
-    .ecc_uncorr_valid(ecc_uncorr_valid),
-    .inj_arm         (inj_arm),
-    .inj_done        (inj_done),
-    .evt_op_issue    (evt_op_issue),
-    .evt_hit         (evt_hit),
-    .evt_miss        (evt_miss),
-    .evt_victim      (evt_victim),
-    .evt_bank_block  (evt_bank_block)
+    .clk                  (clk),
+    .rst_n                (rst_n),
+    .sweep_done           (sweep_done),
+    .sweeping             (sweeping),
+    .sweep_last           (sweep_last),
+    .hf_valid             (hf_valid),
+    .hf_set               (hf_set),
+    .hf_grant             (hf_grant),
+    .wake_valid           (wake_valid),
+    .wake_set             (wake_set),
+    .wake_grant           (wake_grant),
+    .bi_valid             (bi_valid),
+    .bi_set               (bi_set),
+    .bi_grant             (bi_grant),
+    .new_valid            (new_valid),
+    .new_set              (new_set),
+    .new_grant            (new_grant),
+    .walk_grant           (walk_grant),
+    .issue_bank_ok        (issue_bank_ok),
+    .pipe_set_valid       (pipe_set_valid),
+    .pipe_set             (pipe_set),
+    .s2_valid             (s2_valid),
+    .s2_set               (s2_set),
+    .s3_valid             (s3_valid_reg),
+    .s3_set               (s3_set_reg),
+    .s3_bank              (s3_bank_reg),
+    .s3_chained           (s3_chained),
+    .s4_valid             (s4_valid),
+    .s5_valid             (s5_valid),
+    .s5_set               (s5_set),
+    .s6_write             (s6_write_reg),
+    .s6_set               (s6_set_reg),
+    .s5_hit               (s5_hit),
+    .s5_wildcard          (s5_wildcard),
+    .s5_way_valid         (s5_way_valid),
+    .s5_way_free          (s5_way_free),
+    .s5_victim_busy       (s5_victim_busy),
+    .s5_victim_line       (s5_victim_line),
+    .s5_victim_presence   (s5_victim_presence),
+    .s5_victim_owner_valid(s5_victim_owner_valid),
+    .s5_victim_owner      (s5_victim_owner),
+    .s4_way_match         (u_lookup.way_match),
+    .wr_en                (wr_en),
+    .ecc_corr_valid       (ecc_corr_valid),
+    .ecc_uncorr_valid     (ecc_uncorr_valid),
+    .inj_arm              (inj_arm),
+    .inj_done             (inj_done),
+    .evt_op_issue         (evt_op_issue),
+    .evt_hit              (evt_hit),
+    .evt_miss             (evt_miss),
+    .evt_victim           (evt_victim),
+    .evt_bank_block       (evt_bank_block)
 );
