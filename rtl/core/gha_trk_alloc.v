@@ -66,9 +66,38 @@ module gha_trk_alloc #(
   wire [N_TRK-1:0] rc_pool_cand = ~busy_reg & recall_mask & ~rc_onehot;
 
   // lowest shared entry for requests, with and without this cycle's grant
-  wire [N_TRK-1:0] new_next_kept = shared_free & ~(shared_free -{{(N_TRK - 1) {1'b0}}, 1'b1});
-  wire [N_TRK-1:0] new_next_taken = shared_free_taken &
-      ~(shared_free_taken -{{(N_TRK - 1) {1'b0}}, 1'b1});
+  wire [N_TRK-1:0] new_next_kept;
+  wire [N_TRK-1:0] new_next_taken;
+  // verilator lint_off UNUSEDSIGNAL
+  // The picks are kept one-hot, and valid comes from the free count.
+  wire new_kept_any;
+  wire new_taken_any;
+  wire rc_kept_any;
+  wire rc_taken_any;
+  wire [TRK_W-1:0] new_kept_index;
+  wire [TRK_W-1:0] new_taken_index;
+  wire [TRK_W-1:0] rc_kept_index;
+  wire [TRK_W-1:0] rc_taken_index;
+  // verilator lint_on UNUSEDSIGNAL
+
+  gha_trk_pick #(
+      .N(N_TRK)
+  ) u_new_pick_kept (
+      .req(shared_free),
+      .valid(new_kept_any),
+      .onehot(new_next_kept),
+      .index(new_kept_index)
+  );
+
+  gha_trk_pick #(
+      .N(N_TRK)
+  ) u_new_pick_taken (
+      .req(shared_free_taken),
+      .valid(new_taken_any),
+      .onehot(new_next_taken),
+      .index(new_taken_index)
+  );
+
   wire [N_TRK-1:0] new_next = new_shared ? new_next_taken : new_next_kept;
 
   // recall pool first, else the highest shared entry
@@ -77,8 +106,27 @@ module gha_trk_alloc #(
   wire [N_TRK-1:0] rc_sh_rev_taken;
   wire [N_TRK-1:0] rc_sh_next_kept;
   wire [N_TRK-1:0] rc_sh_next_taken;
-  wire [N_TRK-1:0] rc_sh_low_kept = rc_sh_rev_kept & ~(rc_sh_rev_kept -{{(N_TRK - 1) {1'b0}}, 1'b1});
-  wire [N_TRK-1:0] rc_sh_low_taken = rc_sh_rev_taken & ~(rc_sh_rev_taken -{{(N_TRK - 1) {1'b0}}, 1'b1});
+  wire [N_TRK-1:0] rc_sh_low_kept;
+  wire [N_TRK-1:0] rc_sh_low_taken;
+
+  gha_trk_pick #(
+      .N(N_TRK)
+  ) u_rc_pick_kept (
+      .req(rc_sh_rev_kept),
+      .valid(rc_kept_any),
+      .onehot(rc_sh_low_kept),
+      .index(rc_kept_index)
+  );
+
+  gha_trk_pick #(
+      .N(N_TRK)
+  ) u_rc_pick_taken (
+      .req(rc_sh_rev_taken),
+      .valid(rc_taken_any),
+      .onehot(rc_sh_low_taken),
+      .index(rc_taken_index)
+  );
+
   genvar b;
   generate
     for (b = 0; b < N_TRK; b = b + 1) begin : g_reverse
@@ -88,8 +136,13 @@ module gha_trk_alloc #(
       assign rc_sh_next_taken[b] = rc_sh_low_taken[N_TRK-1-b];
     end
   endgenerate
-  wire rc_sh_ok_kept = |rc_sh_next_kept && (rc_sh_next_kept != new_next_kept);
-  wire rc_sh_ok_taken = |rc_sh_next_taken && (rc_sh_next_taken != new_next_taken);
+  // The highest free shared entry differs from the lowest exactly when two
+  // or more are free, which the free count tells without comparing picks.
+  // The count leaves out a shared recall pick, and the request pick is one
+  // of those counted.
+  wire [CNT_W-1:0] sh_pickable = sh_free_reg - {{(CNT_W - 1) {1'b0}}, rc_pick_shared_reg};
+  wire rc_sh_ok_kept = (sh_pickable >= {{(CNT_W - 2) {1'b0}}, 2'd2});
+  wire rc_sh_ok_taken = (sh_pickable >= {{(CNT_W - 2) {1'b0}}, 2'd3});
   wire [N_TRK-1:0] rc_sh_next = new_shared ? rc_sh_next_taken : rc_sh_next_kept;
   wire rc_sh_ok = new_shared ? rc_sh_ok_taken : rc_sh_ok_kept;
   wire rc_pool_ok = |rc_pool_next;

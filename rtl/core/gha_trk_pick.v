@@ -10,7 +10,18 @@ module gha_trk_pick #(
 
   localparam W = $clog2(N);
 
-  assign onehot = req & ~(req -{{(N - 1) {1'b0}}, 1'b1});
+  // Requests at or below each bit, by a prefix OR of log depth. The borrow
+  // chain of req - 1 came out of synthesis as a ripple through every bit.
+  wire [N-1:0] below[0:W];
+  assign below[0] = req;
+  genvar level;
+  generate
+    for (level = 0; level < W; level = level + 1) begin : g_prefix
+      assign below[level+1] = below[level] | (below[level] << (1 << level));
+    end
+  endgenerate
+
+  assign onehot = req & ~(below[W] << 1);
   assign valid  = |req;
 
   integer i;
