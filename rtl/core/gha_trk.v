@@ -289,6 +289,7 @@ module gha_trk #(
 
   wire [N_TRK-1:0] fill_pend;
   wire [N_TRK-1:0] hf_set_free;
+  wire ack_s2_clash;
 
   genvar e;
   generate
@@ -557,6 +558,7 @@ module gha_trk #(
       .resp_valid(resp_valid),
       .resp_one_left(resp_one_left),
       .hf_set_free(hf_set_free),
+      .ack_s2_clash(ack_s2_clash),
       .closing(closing),
       .free_valid(free_valid),
       .free_trk(free_trk),
@@ -657,8 +659,10 @@ module gha_trk #(
   // An entry that a CompAck can start has held its set since long before
   // its decision, so the matches made at S2 still hold at S5. A CompAck op
   // may issue when its set is in no stage from S2 to S5 and its bank is free.
-  wire [N_TRK-1:0] set_clash = ({N_TRK{pipe_set_valid[0]}} & s2_set_match) |
-      ({N_TRK{pipe_set_valid[1]}} & s3_set_match_reg) |
+  // The S2 stage is compared with the answer's own entry alone, after the
+  // select by ack_trk, which keeps the port's s2_set off the wide compare.
+  assign ack_s2_clash = pipe_set_valid[0] && (set_arr[ack_trk] == s2_set);
+  wire [N_TRK-1:0] set_clash = ({N_TRK{pipe_set_valid[1]}} & s3_set_match_reg) |
       ({N_TRK{pipe_set_valid[2]}} & s4_set_match_reg) |
       ({N_TRK{pipe_set_valid[3]}} & s5_set_match_reg);
   genvar f;

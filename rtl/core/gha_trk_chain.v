@@ -8,7 +8,8 @@
 // by then is woken. Handoff and finalize requests come from CompAck and the
 // last SnpResp, and either can issue in its own port cycle. We work out
 // ahead of time which entries such an answer would start and whether their
-// set and bank are free, so the port only selects precomputed bits.
+// set and bank are free, so the port only selects precomputed bits. Both
+// op queues keep their oldest entry in registers for the issue pick.
 `include "gha_defs.vh"
 
 module gha_trk_chain #(
@@ -51,6 +52,7 @@ module gha_trk_chain #(
     input wire resp_valid,
     input wire [N_TRK-1:0] resp_one_left,
     input wire [N_TRK-1:0] hf_set_free,
+    input wire ack_s2_clash,
 
     // close and free
     output wire [N_TRK-1:0] closing,
@@ -181,7 +183,10 @@ module gha_trk_chain #(
       .index(lowest_index)
   );
 
-  assign close_pick_valid = lowest_valid;
+  // A held recall wake stops the closes, so that the frees behind them
+  // leave the wake queue's push port to it within two cycles.
+  wire link_held_any;
+  assign close_pick_valid = lowest_valid && !link_held_any;
   assign close_pick_onehot = above_valid ? above_onehot : lowest_onehot;
   assign close_pick_index = above_valid ? above_index : lowest_index;
 
@@ -192,8 +197,6 @@ module gha_trk_chain #(
       close_above_reg <= ~((close_pick_onehot << 1) - {{(N_TRK - 1) {1'b0}}, 1'b1});
     end
   end
-
-  wire tail_close_pick = close_pick_valid && (close_pick_index == tail_index);
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -269,8 +272,7 @@ module gha_trk_chain #(
   end
   wire link_has_next = |(link_sel_reg & has_next_save);
   wire link_tail = |(link_sel_reg & tail);
-  wire link_pred_closing = (close_valid_reg && (close_trk_reg == link_index)) ||
-      (close_pick_valid && (close_pick_index == link_index));
+  wire link_pred_closing = close_valid_reg && (close_trk_reg == link_index);
 
   // handoff and finalize requests
   // A CompAck, or the last SnpResp, to an armed entry raises its request.
@@ -298,15 +300,27 @@ module gha_trk_chain #(
   wire snp_trigger = resp_valid && snp_armed[ack_trk];
   wire rsp_trigger = ack_trigger || snp_trigger;
 
-  wire hf_empty;
-  wire [TRK_W-1:0] hf_head;
+  // The oldest queued op waits in a head register with its line and set,
+  // so the issue pick compares flops. Behind it is a queue of indices.
+  reg hf_head_valid_reg;
+  reg [TRK_W-1:0] hf_head_trk_reg;
+  reg [LINE_W-1:0] hf_head_line_reg;
+  reg [SET_W-1:0] hf_head_set_reg;
+  wire hf_rest_empty;
+  wire [TRK_W-1:0] hf_rest_head;
   // verilator lint_off UNUSEDSIGNAL
   // Queue fill levels are read by the bound checker only.
   wire [CNT_W-1:0] hf_count;
   wire [CNT_W-1:0] wake_count;
   // verilator lint_on UNUSEDSIGNAL
-  wire [TRK_W-1:0] hf_sel = hf_empty ? ack_trk : hf_head;
+  wire [TRK_W-1:0] hf_sel = hf_head_valid_reg ? hf_head_trk_reg : ack_trk;
   wire hf_is_handoff = ack_exp[hf_sel] && has_next[hf_sel];
+
+  // An op raised with nothing queued and granted at once is never stored.
+  wire hf_load = !hf_head_valid_reg || hf_grant;
+  wire hf_push = rsp_trigger && hf_head_valid_reg;
+  wire hf_raise_held = rsp_trigger && !hf_grant;
+  wire hf_to_rest = hf_push && !(hf_load && hf_rest_empty);
 
   gha_trk_queue #(
       .WIDTH(TRK_W),
@@ -314,41 +328,124 @@ module gha_trk_chain #(
   ) u_hf_queue (
       .clk(clk),
       .rst_n(rst_n),
-      .push_a(rsp_trigger && !(hf_empty && hf_grant)),
-      .push_a_data(ack_trk),
-      .push_b(1'b0),
-      .push_b_data(ack_trk),
-      .pop(!hf_empty && hf_grant),
-      .pop_data(hf_head),
-      .empty(hf_empty),
+      .push(hf_to_rest),
+      .push_data(ack_trk),
+      .pop(hf_load && !hf_rest_empty),
+      .pop_data(hf_rest_head),
+      .empty(hf_rest_empty),
       .count(hf_count)
   );
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      hf_head_valid_reg <= 1'b0;
+    end else if (hf_load) begin
+      hf_head_valid_reg <= !hf_rest_empty || hf_push || hf_raise_held;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (hf_load) begin
+      if (!hf_rest_empty) begin
+        hf_head_trk_reg  <= hf_rest_head;
+        hf_head_line_reg <= line_arr[hf_rest_head];
+        hf_head_set_reg  <= set_arr[hf_rest_head];
+      end else begin
+        hf_head_trk_reg  <= ack_trk;
+        hf_head_line_reg <= line_arr[ack_trk];
+        hf_head_set_reg  <= set_arr[ack_trk];
+      end
+    end
+  end
 
   assign hf_req_a = ack_trigger;
   assign hf_req_a_trk = ack_trk;
   assign hf_req_b = snp_trigger;
   assign hf_req_b_trk = ack_trk;
 
-  // The queue head is checked by the issue stage, an op raised by an answer here.
-  assign hf_valid = !hf_empty || rsp_trigger;
-  assign hf_now = hf_empty &&
+  // The head is checked by the issue stage, an op raised by an answer here.
+  assign hf_valid = hf_head_valid_reg || rsp_trigger;
+  assign hf_now = !hf_head_valid_reg && !ack_s2_clash &&
       ((ack_valid && ack_issue_ok[ack_trk]) || (resp_valid && snp_issue_ok[ack_trk]));
-  assign hf_queue_valid = !hf_empty;
-  assign hf_queue_set = set_arr[hf_head];
+  assign hf_queue_valid = hf_head_valid_reg;
+  assign hf_queue_set = hf_head_set_reg;
   assign hf_type = hf_is_handoff ? `GHA_OP_HANDOFF : `GHA_OP_FINAL;
   assign hf_trk = hf_sel;
   assign hf_trk2 = next_arr[hf_sel];
-  assign hf_line = line_arr[hf_sel];
-  assign hf_set = set_arr[hf_sel];
+  assign hf_line = hf_head_valid_reg ? hf_head_line_reg : line_arr[ack_trk];
+  assign hf_set = hf_head_valid_reg ? hf_head_set_reg : set_arr[ack_trk];
   wire handoff_go = hf_grant && hf_is_handoff;
   assign evt_handoff = handoff_go;
 
   // wake on free, or at once for a recall that found no live member
-  wire free_wake = free_valid && has_next[free_trk] && !handed_off[free_trk];
-  wire [TRK_W-1:0] free_next = next_arr[free_trk];
+  // The wake of a free is worked out a cycle ahead from the closing entry,
+  // so the free cycle reads registers. Only an S3 append to that entry can
+  // still change its successor in the close cycle, and it is taken here.
+  wire close_append = append && tail_hit[close_trk_reg];
+  reg free_wake_reg;
+  reg [TRK_W-1:0] free_next_reg;
+  reg [LINE_W-1:0] free_line_reg;
+  reg [SET_W-1:0] free_set_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      free_wake_reg <= 1'b0;
+    end else begin
+      free_wake_reg <= close_valid_reg && (has_next[close_trk_reg] || close_append) &&
+          !handed_off[close_trk_reg];
+    end
+  end
+
+  always @(posedge clk) begin
+    if (close_valid_reg) begin
+      free_next_reg <= close_append ? s3_trk : next_arr[close_trk_reg];
+      free_line_reg <= line_arr[close_trk_reg];
+      free_set_reg  <= set_arr[close_trk_reg];
+    end
+  end
+
+  wire free_wake = free_wake_reg;
+  wire [TRK_W-1:0] free_next = free_next_reg;
+
+  // The queue takes one wake a cycle, a free's first. A recall wake that
+  // meets one is held as a bit of its tracker and pushed, lowest first, in
+  // a later cycle without a free wake.
+  reg [N_TRK-1:0] link_held_reg;
+  wire link_held_pick_any;
+  wire [N_TRK-1:0] link_held_onehot;
+  wire [TRK_W-1:0] link_held_index;
+
+  gha_trk_pick #(
+      .N(N_TRK)
+  ) u_link_held_pick (
+      .req(link_held_reg),
+      .valid(link_held_pick_any),
+      .onehot(link_held_onehot),
+      .index(link_held_index)
+  );
+
+  assign link_held_any = link_held_pick_any;
+  wire link_held_push = !free_wake && link_held_any;
+  wire link_new_push = !free_wake && !link_held_any && link_wake_reg;
+  wire link_new_hold = link_wake_reg && !link_new_push;
+  wire [N_TRK-1:0] link_new_onehot = {{(N_TRK - 1) {1'b0}}, 1'b1} << link_rc_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      link_held_reg <= {N_TRK{1'b0}};
+    end else begin
+      link_held_reg <= (link_held_reg & ~(link_held_push ? link_held_onehot : {N_TRK{1'b0}})) |
+          (link_new_hold ? link_new_onehot : {N_TRK{1'b0}});
+    end
+  end
+
+  wire wake_push = free_wake || link_held_push || link_new_push;
+  wire [TRK_W-1:0] wake_push_trk = free_wake ? free_next : (link_held_push ? link_held_index : link_rc_reg);
+
   // The queue holds tracker indices only. The oldest wake waits in a head
   // register with its line and set, loaded from the queue, or straight from
-  // a push when the queue is empty, so the issue pick reads flops.
+  // a free or a new recall wake when the queue is empty, so the issue pick
+  // reads flops.
   wire wake_empty;
   wire [TRK_W-1:0] wake_queue_head;
   reg wake_head_valid_reg;
@@ -357,8 +454,7 @@ module gha_trk_chain #(
   reg [SET_W-1:0] wake_head_set_reg;
 
   wire wake_load = !wake_head_valid_reg || wake_grant;
-  wire wake_from_a = wake_load && wake_empty && free_wake;
-  wire wake_from_b = wake_load && wake_empty && !free_wake && link_wake_reg;
+  wire wake_direct = wake_load && wake_empty && (free_wake || link_new_push);
 
   gha_trk_queue #(
       .WIDTH(TRK_W),
@@ -366,10 +462,8 @@ module gha_trk_chain #(
   ) u_wake_queue (
       .clk(clk),
       .rst_n(rst_n),
-      .push_a(free_wake && !wake_from_a),
-      .push_a_data(free_next),
-      .push_b(link_wake_reg && !wake_from_b),
-      .push_b_data(link_rc_reg),
+      .push(wake_push && !wake_direct),
+      .push_data(wake_push_trk),
       .pop(wake_load && !wake_empty),
       .pop_data(wake_queue_head),
       .empty(wake_empty),
@@ -380,7 +474,7 @@ module gha_trk_chain #(
     if (!rst_n) begin
       wake_head_valid_reg <= 1'b0;
     end else if (wake_load) begin
-      wake_head_valid_reg <= !wake_empty || free_wake || link_wake_reg;
+      wake_head_valid_reg <= !wake_empty || wake_direct;
     end
   end
 
@@ -393,8 +487,8 @@ module gha_trk_chain #(
         wake_head_set_reg  <= set_arr[wake_queue_head];
       end else if (free_wake) begin
         wake_head_trk_reg  <= free_next;
-        wake_head_line_reg <= line_arr[free_trk];
-        wake_head_set_reg  <= set_arr[free_trk];
+        wake_head_line_reg <= free_line_reg;
+        wake_head_set_reg  <= free_set_reg;
       end else begin
         wake_head_trk_reg  <= link_rc_reg;
         wake_head_line_reg <= link_line_reg;
@@ -435,8 +529,8 @@ module gha_trk_chain #(
       reg has_next_save_reg;
       reg [TRK_W-1:0] next_save_reg;
 
-      // predecessor closing now or handed off
-      wire prev_close_pick = close_pick_valid && (prev_reg == close_pick_index);
+      // predecessor closed last cycle or handed off now
+      wire prev_closed = close_valid_reg && (prev_reg == close_trk_reg);
       wire prev_handoff = handoff_go && (hf_trk2 == index);
       wire prev_relink = link_valid_reg && (prev_reg == link_index) && !link_rc_hit;
 
@@ -457,10 +551,11 @@ module gha_trk_chain #(
             handed_off_reg <= 1'b1;
           end
 
-          // The link to a predecessor is dropped once it closes or hands
-          // off, so a reused index can never be taken for it. A new link
-          // below overrides the drop, which saw the old pointer.
-          if (prev_close_pick || prev_handoff) begin
+          // The link to a predecessor is dropped in the cycle after its
+          // close pick, a cycle before its free, or as it hands off, so a
+          // reused index can never be taken for it. A new link below
+          // overrides the drop, which saw the old pointer.
+          if (prev_closed || prev_handoff) begin
             prev_valid_reg <= 1'b0;
           end
 
@@ -469,7 +564,7 @@ module gha_trk_chain #(
             linked_reg <= 1'b1;
             tail_reg <= 1'b1;
             has_next_reg <= 1'b0;
-            prev_valid_reg <= append && !tail_gone && !tail_close_pick;
+            prev_valid_reg <= append && !tail_gone;
           end
           if (tail_append) begin
             tail_reg <= 1'b0;
@@ -537,7 +632,9 @@ module gha_trk_chain #(
       assign closing[e] = closing_reg;
       assign has_next_save[e] = has_next_save_reg;
       assign next_save_flat[e*TRK_W+:TRK_W] = next_save_reg;
-      assign first_live[e] = busy[e] && linked_reg && !closing_reg && !handed_off_reg && !prev_valid_reg;
+      // A predecessor that closed last cycle still shows in prev_valid_reg.
+      assign first_live[e] = busy[e] && linked_reg && !closing_reg && !handed_off_reg &&
+          (!prev_valid_reg || prev_closed);
     end
   endgenerate
 

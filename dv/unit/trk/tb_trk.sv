@@ -516,6 +516,9 @@ module tb_trk;
   int retry_q[$];
   int rc_wake_trk;
   longint rc_wake_cycle;
+  // recall wakes held while a free wake takes the queue's port
+  bit rc_held[N_TRK];
+  int n_rc_held;
 
   // sweep bookkeeping
   longint ack_force_cycle;
@@ -1223,9 +1226,10 @@ module tb_trk;
   endtask
 
   // frees, seen on the registered slot clear
-  task automatic observe_free();
+  task automatic observe_free(output bit woke);
     int t;
     int s;
+    woke = 1'b0;
     if (!slot_clear_valid) return;
     t = slot_clear_trk;
     if (!m_busy[t]) begin
@@ -1234,7 +1238,10 @@ module tb_trk;
     end
     if (!model_ready(t)) fail($sformatf("tracker %0d freed before it was done", t));
     s = successor(t);
-    if (s >= 0 && !m_released[t]) wake_q.push_back(s);
+    if (s >= 0 && !m_released[t]) begin
+      wake_q.push_back(s);
+      woke = 1'b1;
+    end
     chain_q[m_lid[t]].delete(chain_pos(t));
     m_busy[t] = 1'b0;
     m_free_cycle[t] = cycle;
@@ -1616,6 +1623,7 @@ module tb_trk;
     retry_q.delete();
     rc_wake_trk = -1;
     rc_wake_cycle = -1;
+    for (int t = 0; t < N_TRK; t++) rc_held[t] = 1'b0;
     arrivals.delete();
     p2 = '{default: 0};
     p3 = '{default: 0};
@@ -1633,7 +1641,32 @@ module tb_trk;
     end
   end
 
+  // The wake queue takes one push a cycle: a free's wake, else the lowest
+  // held recall wake, else the recall wake due now, which is held otherwise.
+  task automatic recall_wakes(bit free_woke);
+    int low = -1;
+    for (int k = 0; k < N_TRK; k++) begin
+      if (rc_held[k]) begin
+        low = k;
+        break;
+      end
+    end
+    if (!free_woke && low >= 0) begin
+      wake_q.push_back(low);
+      rc_held[low] = 1'b0;
+    end
+    if (rc_wake_cycle == cycle) begin
+      if (!free_woke && low < 0) begin
+        wake_q.push_back(rc_wake_trk);
+      end else begin
+        rc_held[rc_wake_trk] = 1'b1;
+        n_rc_held++;
+      end
+    end
+  endtask
+
   task automatic one_cycle();
+    bit free_woke;
     @(negedge clk);
     cycle++;
     if (reqs_finished != progress_finished || reqs_finished == reqs_issued) begin
@@ -1651,9 +1684,9 @@ module tb_trk;
     p3 = p2;
     p2 = s1_op;
 
-    observe_free();
+    observe_free(free_woke);
     if (rc_avail && m_busy[rc_trk]) fail($sformatf("recall tracker %0d offered while busy", rc_trk));
-    if (rc_wake_cycle == cycle) wake_q.push_back(rc_wake_trk);
+    recall_wakes(free_woke);
     stage2_drive();
     // port events see the chains as registered, before this cycle's S5 link
     drive_events();
@@ -1786,8 +1819,8 @@ module tb_trk;
       fail("ops raised by a CompAck and by a SnpResp, with and without a free set and bank, not all covered");
     $display("random: %0d appends (%0d behind a finished tail), %0d wakes, %0d handoffs (%0d to a recall), %0d finalize",
              n_append, n_append_closing, n_wake, n_handoff, n_handoff_recall, n_final);
-    $display("random: %0d recalls linked, %0d recalls woken alone, %0d on shared trackers, %0d reserved allocations",
-             n_rc_linked, n_rc_alone, n_rc_shared, n_reserved);
+    $display("random: %0d recalls linked, %0d recalls woken alone (%0d held behind a free wake), %0d on shared trackers, %0d reserved allocations",
+             n_rc_linked, n_rc_alone, n_rc_held, n_rc_shared, n_reserved);
     $display("random: %0d data errors (%0d beside another decision, %0d with their own), %0d poisoned snoop data, %0d deferred messages with err DATA",
              n_err_alone + n_err_upd_other + n_err_upd_same, n_err_upd_other, n_err_upd_same, n_poison_snp,
              n_err_checked);
