@@ -78,6 +78,10 @@ module gha_trk_alloc #(
   wire [TRK_W-1:0] new_taken_index;
   wire [TRK_W-1:0] rc_kept_index;
   wire [TRK_W-1:0] rc_taken_index;
+  wire [N_TRK-1:0] new_kept_above;
+  wire [N_TRK-1:0] new_taken_above;
+  wire [N_TRK-1:0] rc_kept_above;
+  wire [N_TRK-1:0] rc_taken_above;
   // verilator lint_on UNUSEDSIGNAL
 
   gha_trk_pick #(
@@ -86,6 +90,7 @@ module gha_trk_alloc #(
       .req(shared_free),
       .valid(new_kept_any),
       .onehot(new_next_kept),
+      .above(new_kept_above),
       .index(new_kept_index)
   );
 
@@ -95,6 +100,7 @@ module gha_trk_alloc #(
       .req(shared_free_taken),
       .valid(new_taken_any),
       .onehot(new_next_taken),
+      .above(new_taken_above),
       .index(new_taken_index)
   );
 
@@ -115,6 +121,7 @@ module gha_trk_alloc #(
       .req(rc_sh_rev_kept),
       .valid(rc_kept_any),
       .onehot(rc_sh_low_kept),
+      .above(rc_kept_above),
       .index(rc_kept_index)
   );
 
@@ -124,6 +131,7 @@ module gha_trk_alloc #(
       .req(rc_sh_rev_taken),
       .valid(rc_taken_any),
       .onehot(rc_sh_low_taken),
+      .above(rc_taken_above),
       .index(rc_taken_index)
   );
 

@@ -1,10 +1,11 @@
-// Lowest request bit of a vector, as one-hot and index
+// Lowest request bit of a vector, as one-hot and index, and the bits above it
 module gha_trk_pick #(
     parameter N = 128
 ) (
     input wire [N-1:0] req,
     output wire valid,
     output wire [N-1:0] onehot,
+    output wire [N-1:0] above,
     output reg [$clog2(N)-1:0] index
 );
 
@@ -21,7 +22,8 @@ module gha_trk_pick #(
     end
   endgenerate
 
-  assign onehot = req & ~(below[W] << 1);
+  assign above = below[W] << 1;
+  assign onehot = req & ~above;
   assign valid  = |req;
 
   integer i;

@@ -169,6 +169,13 @@ module gha_trk_retire #(
   wire wc_pick_valid;
   wire [N_TRK-1:0] wc_pick_onehot;
   wire [TRK_W-1:0] wc_pick_index;
+  // verilator lint_off UNUSEDSIGNAL
+  // The job picks take the lowest entry and need no mask above it.
+  wire [N_TRK-1:0] mw_pick_above;
+  wire [N_TRK-1:0] egr2_pick_above;
+  wire [N_TRK-1:0] rc_pick_above;
+  wire [N_TRK-1:0] wc_pick_above;
+  // verilator lint_on UNUSEDSIGNAL
 
   gha_trk_pick #(
       .N(N_TRK)
@@ -176,6 +183,7 @@ module gha_trk_retire #(
       .req(mw_req),
       .valid(mw_pick_valid),
       .onehot(mw_pick_onehot),
+      .above(mw_pick_above),
       .index(mw_pick_index)
   );
 
@@ -185,6 +193,7 @@ module gha_trk_retire #(
       .req(egr2_req),
       .valid(egr2_pick_valid),
       .onehot(egr2_pick_onehot),
+      .above(egr2_pick_above),
       .index(egr2_pick_index)
   );
 
@@ -194,6 +203,7 @@ module gha_trk_retire #(
       .req(rc_done_req),
       .valid(rc_pick_valid),
       .onehot(rc_pick_onehot),
+      .above(rc_pick_above),
       .index(rc_pick_index)
   );
 
@@ -203,6 +213,7 @@ module gha_trk_retire #(
       .req(wc_retry_req),
       .valid(wc_pick_valid),
       .onehot(wc_pick_onehot),
+      .above(wc_pick_above),
       .index(wc_pick_index)
   );
 
