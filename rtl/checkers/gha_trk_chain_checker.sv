@@ -68,11 +68,17 @@ module gha_trk_chain_checker #(
   a_close_live :
   assert property (close_valid_reg |-> busy[close_trk_reg]);
 
-  // queues of indices never pass the tracker count
+  // The free wake is worked out in the close cycle, so a closing entry
+  // must not hand off.
+  a_closing_no_handoff :
+  assert property (handoff_go |-> !closing[hf_sel]);
+
+  // Each queue keeps its oldest entry in a head register, so the queue
+  // behind it never fills and its tail slot can be written ahead.
   a_hf_depth :
-  assert property (hf_count <= N_TRK[CNT_W-1:0]);
+  assert property (hf_count < N_TRK[CNT_W-1:0]);
   a_wake_depth :
-  assert property (wake_count <= N_TRK[CNT_W-1:0]);
+  assert property (wake_count < N_TRK[CNT_W-1:0]);
 
   // Every member starts exactly once: as a new head at S3, as a recall that
   // starts at once, or by a wake or a handoff. A free never wakes a started

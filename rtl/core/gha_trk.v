@@ -635,6 +635,8 @@ module gha_trk #(
   assign slot_clear_trk   = free_trk;
 
   // set of every entry against the op at S2, kept down to S5
+  localparam SET_LO_W = SET_W / 2;
+  reg [N_TRK-1:0] s2_set_lo_match;
   reg [N_TRK-1:0] s2_set_match;
   reg [N_TRK-1:0] s3_set_match_reg;
   reg [N_TRK-1:0] s4_set_match_reg;
@@ -642,7 +644,9 @@ module gha_trk #(
   integer p;
   always @(*) begin
     for (p = 0; p < N_TRK; p = p + 1) begin
-      s2_set_match[p] = (set_flat[p*SET_W+:SET_W] == s2_set);
+      s2_set_lo_match[p] = (set_flat[p*SET_W+:SET_LO_W] == s2_set[SET_LO_W-1:0]);
+      s2_set_match[p] = s2_set_lo_match[p] &&
+          (set_flat[p*SET_W+SET_LO_W+:SET_W-SET_LO_W] == s2_set[SET_W-1:SET_LO_W]);
     end
   end
 
@@ -659,9 +663,12 @@ module gha_trk #(
   // An entry that a CompAck can start has held its set since long before
   // its decision, so the matches made at S2 still hold at S5. A CompAck op
   // may issue when its set is in no stage from S2 to S5 and its bank is free.
-  // The S2 stage is compared with the answer's own entry alone, after the
-  // select by ack_trk, which keeps the port's s2_set off the wide compare.
-  assign ack_s2_clash = pipe_set_valid[0] && (set_arr[ack_trk] == s2_set);
+  // The S2 stage is checked for the answer's own entry alone. Both the set
+  // and the HTID come late, so the low half of the set is compared for every
+  // entry and selected by ack_trk, and the high half after the select.
+  wire [SET_W-SET_LO_W-1:0] ack_set_hi = set_flat[ack_trk*SET_W+SET_LO_W+:SET_W-SET_LO_W];
+  assign ack_s2_clash = pipe_set_valid[0] && s2_set_lo_match[ack_trk] &&
+      (ack_set_hi == s2_set[SET_W-1:SET_LO_W]);
   wire [N_TRK-1:0] set_clash = ({N_TRK{pipe_set_valid[1]}} & s3_set_match_reg) |
       ({N_TRK{pipe_set_valid[2]}} & s4_set_match_reg) |
       ({N_TRK{pipe_set_valid[3]}} & s5_set_match_reg);

@@ -160,9 +160,11 @@ module gha_trk_chain #(
 
   wire above_valid;
   wire [N_TRK-1:0] above_onehot;
+  wire [N_TRK-1:0] above_mask;
   wire [TRK_W-1:0] above_index;
   wire lowest_valid;
   wire [N_TRK-1:0] lowest_onehot;
+  wire [N_TRK-1:0] lowest_mask;
   wire [TRK_W-1:0] lowest_index;
 
   gha_trk_pick #(
@@ -171,6 +173,7 @@ module gha_trk_chain #(
       .req(ready & close_above_reg),
       .valid(above_valid),
       .onehot(above_onehot),
+      .above(above_mask),
       .index(above_index)
   );
 
@@ -180,6 +183,7 @@ module gha_trk_chain #(
       .req(ready),
       .valid(lowest_valid),
       .onehot(lowest_onehot),
+      .above(lowest_mask),
       .index(lowest_index)
   );
 
@@ -187,14 +191,14 @@ module gha_trk_chain #(
   // leave the wake queue's push port to it within two cycles.
   wire link_held_any;
   assign close_pick_valid = lowest_valid && !link_held_any;
-  assign close_pick_onehot = above_valid ? above_onehot : lowest_onehot;
+  assign close_pick_onehot = link_held_any ? {N_TRK{1'b0}} : (above_valid ? above_onehot : lowest_onehot);
   assign close_pick_index = above_valid ? above_index : lowest_index;
 
   always @(posedge clk) begin
     if (!rst_n) begin
       close_above_reg <= {N_TRK{1'b1}};
     end else if (close_pick_valid) begin
-      close_above_reg <= ~((close_pick_onehot << 1) - {{(N_TRK - 1) {1'b0}}, 1'b1});
+      close_above_reg <= above_valid ? above_mask : lowest_mask;
     end
   end
 
@@ -328,6 +332,7 @@ module gha_trk_chain #(
   ) u_hf_queue (
       .clk(clk),
       .rst_n(rst_n),
+      .write(hf_push),
       .push(hf_to_rest),
       .push_data(ack_trk),
       .pop(hf_load && !hf_rest_empty),
@@ -414,6 +419,10 @@ module gha_trk_chain #(
   wire link_held_pick_any;
   wire [N_TRK-1:0] link_held_onehot;
   wire [TRK_W-1:0] link_held_index;
+  // verilator lint_off UNUSEDSIGNAL
+  // Held wakes go lowest first, with no mask above.
+  wire [N_TRK-1:0] link_held_above;
+  // verilator lint_on UNUSEDSIGNAL
 
   gha_trk_pick #(
       .N(N_TRK)
@@ -421,6 +430,7 @@ module gha_trk_chain #(
       .req(link_held_reg),
       .valid(link_held_pick_any),
       .onehot(link_held_onehot),
+      .above(link_held_above),
       .index(link_held_index)
   );
 
@@ -462,6 +472,7 @@ module gha_trk_chain #(
   ) u_wake_queue (
       .clk(clk),
       .rst_n(rst_n),
+      .write(wake_push),
       .push(wake_push && !wake_direct),
       .push_data(wake_push_trk),
       .pop(wake_load && !wake_empty),

@@ -1,10 +1,11 @@
-// Index queue with one push port
+// Index queue with one push port, its tail slot written ahead of the push
 module gha_trk_queue #(
     parameter WIDTH = 7,
     parameter DEPTH = 128
 ) (
     input wire clk,
     input wire rst_n,
+    input wire write,
     input wire push,
     input wire [WIDTH-1:0] push_data,
     input wire pop,
@@ -22,20 +23,12 @@ module gha_trk_queue #(
   reg [CNT_W-1:0] count_reg;
 
   // The depth is a power of two here, so the pointers wrap by themselves.
-  // Pushes and pops come late in the cycle, after the issue grant, so the
-  // sums and the write decodes are formed first and only selected by them.
+  // Pushes and pops come late in the cycle, after the issue grant. The tail
+  // slot is free, so the caller writes it whenever it may push, and the
+  // grant only moves the pointer and the count.
   wire do_pop = pop && (count_reg != {CNT_W{1'b0}});
   wire [CNT_W-1:0] count_minus1 = count_reg - 1'b1;
   wire [CNT_W-1:0] count_plus1 = count_reg + 1'b1;
-
-  reg [CNT_W-1:0] count_next;
-  always @(*) begin
-    case ({push, do_pop})
-      2'b10:   count_next = count_plus1;
-      2'b01:   count_next = count_minus1;
-      default: count_next = count_reg;
-    endcase
-  end
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -49,7 +42,10 @@ module gha_trk_queue #(
       if (do_pop) begin
         rd_ptr_reg <= rd_ptr_reg + 1'b1;
       end
-      count_reg <= count_next;
+      // The push only enables and selects, so it never enters the adder.
+      if (push != do_pop) begin
+        count_reg <= push ? count_plus1 : count_minus1;
+      end
     end
   end
 
@@ -57,10 +53,10 @@ module gha_trk_queue #(
   genvar i;
   generate
     for (i = 0; i < DEPTH; i = i + 1) begin : g_store
-      wire write = push && (wr_ptr_reg == i[PTR_W-1:0]);
+      wire write_here = write && (wr_ptr_reg == i[PTR_W-1:0]);
 
       always @(posedge clk) begin
-        if (write) begin
+        if (write_here) begin
           store_reg[i] <= push_data;
         end
       end
