@@ -207,8 +207,8 @@ module gha_trk #(
     output wire [$clog2(SF_SETS)-1:0] retry_look_set,
 
     // domain exit
-    input wire [N_REQ-1:0] exit_release,
-    output reg [N_REQ-1:0] req_live,
+    input  wire [N_REQ-1:0] exit_release,
+    output reg  [N_REQ-1:0] req_live,
     output wire [N_TRK-1:0] busy_live,
 
     // status
@@ -597,7 +597,7 @@ module gha_trk #(
   generate
     for (x = 0; x < N_TRK; x = x + 1) begin : g_exit_kind
       wire opcode_exit = (opcode_arr[x] == `GHA_REQ_DOMAIN_EXIT);
-      assign exit_request[x] = !kind_recall[x] && opcode_exit;
+      assign exit_request[x]  = !kind_recall[x] && opcode_exit;
       assign victim_recall[x] = kind_recall[x] && !opcode_exit;
     end
   endgenerate
@@ -623,16 +623,16 @@ module gha_trk #(
   end
 
   // line and set of the back-invalidation queue heads
-  assign fill_look_line  = line_arr[fill_look_trk];
-  assign fill_look_set   = set_arr[fill_look_trk];
+  assign fill_look_line = line_arr[fill_look_trk];
+  assign fill_look_set = set_arr[fill_look_trk];
   assign retry_look_line = line_arr[retry_look_trk];
-  assign retry_look_set  = set_arr[retry_look_trk];
+  assign retry_look_set = set_arr[retry_look_trk];
 
   // Data slots are cleared as trackers are freed. Two trackers can be
   // allocated in one cycle but only one is freed, and a slot is always
   // clean again before its tracker can be reallocated.
   assign slot_clear_valid = free_valid;
-  assign slot_clear_trk   = free_trk;
+  assign slot_clear_trk = free_trk;
 
   // set of every entry against the op at S2, kept down to S5
   localparam SET_LO_W = SET_W / 2;
@@ -645,8 +645,7 @@ module gha_trk #(
   always @(*) begin
     for (p = 0; p < N_TRK; p = p + 1) begin
       s2_set_lo_match[p] = (set_flat[p*SET_W+:SET_LO_W] == s2_set[SET_LO_W-1:0]);
-      s2_set_match[p] = s2_set_lo_match[p] &&
-          (set_flat[p*SET_W+SET_LO_W+:SET_W-SET_LO_W] == s2_set[SET_W-1:SET_LO_W]);
+      s2_set_match[p] = s2_set_lo_match[p] && (set_flat[p*SET_W+SET_LO_W+:SET_W-SET_LO_W] == s2_set[SET_W-1:SET_LO_W]);
     end
   end
 
@@ -667,8 +666,7 @@ module gha_trk #(
   // and the HTID come late, so the low half of the set is compared for every
   // entry and selected by ack_trk, and the high half after the select.
   wire [SET_W-SET_LO_W-1:0] ack_set_hi = set_flat[ack_trk*SET_W+SET_LO_W+:SET_W-SET_LO_W];
-  assign ack_s2_clash = pipe_set_valid[0] && s2_set_lo_match[ack_trk] &&
-      (ack_set_hi == s2_set[SET_W-1:SET_LO_W]);
+  assign ack_s2_clash = pipe_set_valid[0] && s2_set_lo_match[ack_trk] && (ack_set_hi == s2_set[SET_W-1:SET_LO_W]);
   wire [N_TRK-1:0] set_clash = ({N_TRK{pipe_set_valid[1]}} & s3_set_match_reg) |
       ({N_TRK{pipe_set_valid[2]}} & s4_set_match_reg) |
       ({N_TRK{pipe_set_valid[3]}} & s5_set_match_reg);

@@ -138,9 +138,9 @@ module gha_trk_alloc #(
   genvar b;
   generate
     for (b = 0; b < N_TRK; b = b + 1) begin : g_reverse
-      assign rc_sh_rev_kept[b] = shared_free[N_TRK-1-b];
-      assign rc_sh_rev_taken[b] = shared_free_taken[N_TRK-1-b];
-      assign rc_sh_next_kept[b] = rc_sh_low_kept[N_TRK-1-b];
+      assign rc_sh_rev_kept[b]   = shared_free[N_TRK-1-b];
+      assign rc_sh_rev_taken[b]  = shared_free_taken[N_TRK-1-b];
+      assign rc_sh_next_kept[b]  = rc_sh_low_kept[N_TRK-1-b];
       assign rc_sh_next_taken[b] = rc_sh_low_taken[N_TRK-1-b];
     end
   endgenerate

@@ -190,9 +190,9 @@ module gha_trk_chain #(
   // A held recall wake stops the closes, so that the frees behind them
   // leave the wake queue's push port to it within two cycles.
   wire link_held_any;
-  assign close_pick_valid = lowest_valid && !link_held_any;
+  assign close_pick_valid  = lowest_valid && !link_held_any;
   assign close_pick_onehot = link_held_any ? {N_TRK{1'b0}} : (above_valid ? above_onehot : lowest_onehot);
-  assign close_pick_index = above_valid ? above_index : lowest_index;
+  assign close_pick_index  = above_valid ? above_index : lowest_index;
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -304,11 +304,10 @@ module gha_trk_chain #(
   wire snp_trigger = resp_valid && snp_armed[ack_trk];
   wire rsp_trigger = ack_trigger || snp_trigger;
 
-  // The oldest queued op waits in a head register with its line and set,
-  // so the issue pick compares flops. Behind it is a queue of indices.
+  // The oldest queued op waits in a head register with its set, so the
+  // issue pick compares flops. Behind it is a queue of indices.
   reg hf_head_valid_reg;
   reg [TRK_W-1:0] hf_head_trk_reg;
-  reg [LINE_W-1:0] hf_head_line_reg;
   reg [SET_W-1:0] hf_head_set_reg;
   wire hf_rest_empty;
   wire [TRK_W-1:0] hf_rest_head;
@@ -352,13 +351,11 @@ module gha_trk_chain #(
   always @(posedge clk) begin
     if (hf_load) begin
       if (!hf_rest_empty) begin
-        hf_head_trk_reg  <= hf_rest_head;
-        hf_head_line_reg <= line_arr[hf_rest_head];
-        hf_head_set_reg  <= set_arr[hf_rest_head];
+        hf_head_trk_reg <= hf_rest_head;
+        hf_head_set_reg <= set_arr[hf_rest_head];
       end else begin
-        hf_head_trk_reg  <= ack_trk;
-        hf_head_line_reg <= line_arr[ack_trk];
-        hf_head_set_reg  <= set_arr[ack_trk];
+        hf_head_trk_reg <= ack_trk;
+        hf_head_set_reg <= set_arr[ack_trk];
       end
     end
   end
@@ -377,7 +374,7 @@ module gha_trk_chain #(
   assign hf_type = hf_is_handoff ? `GHA_OP_HANDOFF : `GHA_OP_FINAL;
   assign hf_trk = hf_sel;
   assign hf_trk2 = next_arr[hf_sel];
-  assign hf_line = hf_head_valid_reg ? hf_head_line_reg : line_arr[ack_trk];
+  assign hf_line = line_arr[hf_sel];
   assign hf_set = hf_head_valid_reg ? hf_head_set_reg : set_arr[ack_trk];
   wire handoff_go = hf_grant && hf_is_handoff;
   assign evt_handoff = handoff_go;
@@ -396,8 +393,7 @@ module gha_trk_chain #(
     if (!rst_n) begin
       free_wake_reg <= 1'b0;
     end else begin
-      free_wake_reg <= close_valid_reg && (has_next[close_trk_reg] || close_append) &&
-          !handed_off[close_trk_reg];
+      free_wake_reg <= close_valid_reg && (has_next[close_trk_reg] || close_append) && !handed_off[close_trk_reg];
     end
   end
 

@@ -22,7 +22,7 @@ module gha_trk_pick #(
     end
   endgenerate
 
-  assign above = below[W] << 1;
+  assign above  = below[W] << 1;
   assign onehot = req & ~above;
   assign valid  = |req;
 

@@ -309,14 +309,12 @@ module gha_trk_retire #(
       wire mw_all_done = (!mw_needed || mw_started_reg) && !mw_fire && !mw_req_reg && !wr_pend_reg;
 
       // deferred messages
-      wire comp_fire = comp_deferred_reg && decided_reg && !wrdata_pend_reg && snoops_ok && mw_all_done &&
-          !exit_held;
+      wire comp_fire = comp_deferred_reg && decided_reg && !wrdata_pend_reg && snoops_ok && mw_all_done && !exit_held;
       wire compdata_fire = compdata_reg && !rd_pend_reg && !fill_pend_reg && !retry_pend_reg;
       wire egr2_fire = comp_fire || compdata_fire;
 
       // recall done, wildcard broadcast done
-      wire rc_fire = kind_recall[e] && !is_exit && decided_reg && !rc_done_sent_reg && snoops_ok &&
-          mw_all_done;
+      wire rc_fire = kind_recall[e] && !is_exit && decided_reg && !rc_done_sent_reg && snoops_ok && mw_all_done;
       wire wc_fire = wildcard_reg && !wildcard_done_reg && decided_reg && snoops_ok && mw_all_done;
 
       wire [ERR_W-1:0] data_err = (err_reg == `GHA_ERR_OK) ? `GHA_ERR_DATA : err_reg;
@@ -512,8 +510,7 @@ module gha_trk_retire #(
       assign err_arr[e] = err_reg;
       assign owes_message[e] = comp_deferred_reg || compdata_reg || egr2_req_reg ||
           (rsp_owed_reg != 2'd0) || dat_owed_reg;
-      assign mem_settled[e] = !wrdata_pend_reg && !(with_data_reg && !snpdata_got_reg) && !rd_pend_reg &&
-          mw_all_done;
+      assign mem_settled[e] = !wrdata_pend_reg && !(with_data_reg && !snpdata_got_reg) && !rd_pend_reg && mw_all_done;
       assign expect_wrdata[e] = wrdata_pend_reg;
       assign expect_snpdata[e] = snp_pend_reg || (with_data_reg && !snpdata_got_reg);
 
