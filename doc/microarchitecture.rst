@@ -49,17 +49,21 @@ Tracker and chains
 
 A tracker entry holds one transaction: its line, set and way, opcode, requester, transaction id and QoS, whether it is a request or a recall, its chain link, and the flags of what it still waits for (snoop answers, CompAck, WrData, snoop data, memory read, memory write and its B, final write, fill, retry). It also keeps the gathered snoop results and the fields of any message it has yet to send.
 
-Entries 0 to N_REQ - 1 are the requesters' reserved entries, the next four belong to recalls, and the rest are shared. A request takes a shared entry when one is free and its requester's own entry otherwise, and ingress only offers a request when one of the two is free. A recall takes one of its four or a shared one.
+Entries 0 to N_REQ - 1 are the requesters' reserved entries, the next four belong to recalls, and the rest are shared. A request takes a shared entry when one is free and its requester's own entry otherwise, and ingress only offers a request when one of the two is free. A recall takes one of its four or a shared one. Both picks for the next cycle are made a cycle ahead and registered. The recall's shared pick is the highest free shared entry, and the request's is the lowest, so the two differ exactly when two or more shared entries are free. We read that from the count of free shared entries, less a shared recall pick, rather than by comparing the two 128-bit picks.
 
 Requests for one line form a chain through the tracker, in arrival order, and only the head works on the line. A tracker ends when every home-directed snoop answer, the CompAck where one is due, its data, its memory read or its memory write with B, and its final snoop filter write are in, and every message it owes has left on the port. Waiting for B keeps same-line memory accesses ordered at AXI, and waiting for the last message keeps an HTID from being reused while a message naming it is still queued.
 
 Ending takes two steps. The entry first closes, which takes it out of the address match, and it is freed in the next cycle, when it wakes any successor appended up to and including the closing cycle. A new request that arrives as the head closes is therefore either woken as a successor or misses the match and starts as head with a fresh read of its set. A head that hands off leaves the address match in the handoff cycle, because from then on its successor serves the line and may close first. Were the handed-off entry still matched, a request arriving after its successor closed would find a chain with no tail.
 
+The close pick takes the lowest ready entry above the one closed last and sets only that entry's closing flag. Its successor drops the link to it one cycle later, from the registered close, which is still a cycle before the free, so the index cannot have been reused. In that cycle the successor already counts as first live through the same compare. Everything the free will do is worked out in the close cycle from registers: whether it wakes a successor, which one, and the line and set of the wake. The only late change there is an S3 append to the closing tail in that cycle, which is taken in, and a closing entry never hands off, which the bound checker asserts.
+
 Each entry keeps the way it holds under the busy-way rule of the interface specification (section Victim recall). The decision at S5 writes the way, a recall gets its victim's way when it is allocated, and a successor woken by a free takes over its predecessor's way when it has none. At S3 the tracker ORs the ways of every busy entry of the op's set into a busy mask, except those of misses waiting for a fill, which go into the reserved mask, and S4 picks the victim from both. Between the masks and the decision a way can stop being busy but never become busy, because a new holder appears only at an S5 decision in the same set, which the set interlock keeps out, or takes over a way that was already held. A miss whose victim way is busy links its recall at S5 behind the first live member of the victim's chain. When the way is busy only because of an entry that has handed off, closed or written another line, the compare finds no live member and the recall is queued as a wake op at once.
+
+The wake queue takes one push a cycle. A free's wake goes first. A recall wake that meets one is held as a bit of its tracker and pushed, lowest tracker first, in a later cycle with no free wake. While a recall wake is held no entry closes, so the frees already on their way leave the push port to it within two cycles. The close-bound assertion (a ready tracker closes within N_TRK cycles) holds with this pause in every test run.
 
 The decision at S5 writes the final entry whenever the flow sends no snoop. Otherwise it only adds the requester's presence bit, and one later op writes the rest. When a head with a successor gets the last answer it waits for, the tracker raises a HANDOFF request in the same cycle, and the op can issue in that cycle. For a forwarded read that is the later of the CompAck and the owner's SnpResp, which can come in either order, and the protocol model showed that a handoff on CompAck alone loses the owner's answer. The op writes the head's final entry and decides for the successor, so the successor's snoop leaves at most 5 cycles after that answer was on the port. A hot line therefore costs one op a handoff. A head whose last answer finds no successor raises a FINAL op in the same way.
 
-The response port arrives late in the cycle, so we do not let it reach the issue pick through the tracker fields. Every cycle the tracker works out from its registers which entries an answer would start, and whether each one's set is clear of S2 to S5 and its bank is free. An entry is armed for CompAck when it waits for nothing else but its CompAck (or its CompAck and a snoop round that ends in this cycle) and has a successor or a final write to make. It is armed for SnpResp when it waits for its final write and no CompAck, and the snoop gather flags that its next SnpResp is its last one. The HTID of the answer then selects one precomputed bit, which is the only part of the port that reaches the pick. The set match is made once against the op at S2 and shifted along with it, which is exact because an armed entry has held its set since long before its decision. An answer whose op cannot issue at once goes into the handoff queue, and the queue head is checked by the issue stage like any other source. The snoop gather registers the SnpResp's results one cycle after the port, which is still two cycles before the op reads them at S5.
+The response port arrives late in the cycle, so we do not let it reach the issue pick through the tracker fields. Every cycle the tracker works out from its registers which entries an answer would start, and whether each one's set is clear of S2 to S5 and its bank is free. An entry is armed for CompAck when it waits for nothing else but its CompAck (or its CompAck and a snoop round that ends in this cycle) and has a successor or a final write to make. It is armed for SnpResp when it waits for its final write and no CompAck, and the snoop gather flags that its next SnpResp is its last one. The HTID of the answer then selects one precomputed bit, which is the only part of the port that reaches the pick. The set match for S3 to S5 is made once against the op at S2 and shifted along with it, which is exact because an armed entry has held its set since long before its decision. Against S2 itself only the answering entry counts. The low half of every entry's set is compared with the S2 set and selected by the HTID, and the high half is compared after the select, so that neither late input meets the whole compare. An answer whose op cannot issue at once goes into the handoff queue. The oldest queued op waits in a head register with its set, and the issue stage checks it like any other source, so no queue pointer reaches the issue pick. Both queues write their tail slot whenever they may push, and the grant only moves the pointer and the count. The snoop gather registers the SnpResp's results one cycle after the port, which is still two cycles before the op reads them at S5.
 
 A successor never starts while its head still waits for data or for memory. Only a read expects a CompAck, so only a read hands off. A read that wrote memory (dirty data from a wildcard broadcast) gets its retry, and with it its CompData and CompAck, only after the B of that write. Every other head ends with a FINAL op, and its successor is woken when the head is freed, which needs the B. The bound checker asserts this for every handoff.
 
