@@ -207,8 +207,8 @@ module gha_trk #(
     output wire [$clog2(SF_SETS)-1:0] retry_look_set,
 
     // domain exit
-    input  wire [N_REQ-1:0] exit_release,
-    output reg  [N_REQ-1:0] req_live,
+    input wire [N_REQ-1:0] exit_release,
+    output reg [N_REQ-1:0] req_live,
     output wire [N_TRK-1:0] busy_live,
 
     // status
@@ -289,7 +289,6 @@ module gha_trk #(
 
   wire [N_TRK-1:0] fill_pend;
   wire [N_TRK-1:0] hf_set_free;
-  wire ack_s2_clash;
 
   genvar e;
   generate
@@ -558,7 +557,6 @@ module gha_trk #(
       .resp_valid(resp_valid),
       .resp_one_left(resp_one_left),
       .hf_set_free(hf_set_free),
-      .ack_s2_clash(ack_s2_clash),
       .closing(closing),
       .free_valid(free_valid),
       .free_trk(free_trk),
@@ -597,7 +595,7 @@ module gha_trk #(
   generate
     for (x = 0; x < N_TRK; x = x + 1) begin : g_exit_kind
       wire opcode_exit = (opcode_arr[x] == `GHA_REQ_DOMAIN_EXIT);
-      assign exit_request[x]  = !kind_recall[x] && opcode_exit;
+      assign exit_request[x] = !kind_recall[x] && opcode_exit;
       assign victim_recall[x] = kind_recall[x] && !opcode_exit;
     end
   endgenerate
@@ -623,20 +621,18 @@ module gha_trk #(
   end
 
   // line and set of the back-invalidation queue heads
-  assign fill_look_line = line_arr[fill_look_trk];
-  assign fill_look_set = set_arr[fill_look_trk];
+  assign fill_look_line  = line_arr[fill_look_trk];
+  assign fill_look_set   = set_arr[fill_look_trk];
   assign retry_look_line = line_arr[retry_look_trk];
-  assign retry_look_set = set_arr[retry_look_trk];
+  assign retry_look_set  = set_arr[retry_look_trk];
 
   // Data slots are cleared as trackers are freed. Two trackers can be
   // allocated in one cycle but only one is freed, and a slot is always
   // clean again before its tracker can be reallocated.
   assign slot_clear_valid = free_valid;
-  assign slot_clear_trk = free_trk;
+  assign slot_clear_trk   = free_trk;
 
   // set of every entry against the op at S2, kept down to S5
-  localparam SET_LO_W = SET_W / 2;
-  reg [N_TRK-1:0] s2_set_lo_match;
   reg [N_TRK-1:0] s2_set_match;
   reg [N_TRK-1:0] s3_set_match_reg;
   reg [N_TRK-1:0] s4_set_match_reg;
@@ -644,8 +640,7 @@ module gha_trk #(
   integer p;
   always @(*) begin
     for (p = 0; p < N_TRK; p = p + 1) begin
-      s2_set_lo_match[p] = (set_flat[p*SET_W+:SET_LO_W] == s2_set[SET_LO_W-1:0]);
-      s2_set_match[p] = s2_set_lo_match[p] && (set_flat[p*SET_W+SET_LO_W+:SET_W-SET_LO_W] == s2_set[SET_W-1:SET_LO_W]);
+      s2_set_match[p] = (set_flat[p*SET_W+:SET_W] == s2_set);
     end
   end
 
@@ -662,12 +657,8 @@ module gha_trk #(
   // An entry that a CompAck can start has held its set since long before
   // its decision, so the matches made at S2 still hold at S5. A CompAck op
   // may issue when its set is in no stage from S2 to S5 and its bank is free.
-  // The S2 stage is checked for the answer's own entry alone. Both the set
-  // and the HTID come late, so the low half of the set is compared for every
-  // entry and selected by ack_trk, and the high half after the select.
-  wire [SET_W-SET_LO_W-1:0] ack_set_hi = set_flat[ack_trk*SET_W+SET_LO_W+:SET_W-SET_LO_W];
-  assign ack_s2_clash = pipe_set_valid[0] && s2_set_lo_match[ack_trk] && (ack_set_hi == s2_set[SET_W-1:SET_LO_W]);
-  wire [N_TRK-1:0] set_clash = ({N_TRK{pipe_set_valid[1]}} & s3_set_match_reg) |
+  wire [N_TRK-1:0] set_clash = ({N_TRK{pipe_set_valid[0]}} & s2_set_match) |
+      ({N_TRK{pipe_set_valid[1]}} & s3_set_match_reg) |
       ({N_TRK{pipe_set_valid[2]}} & s4_set_match_reg) |
       ({N_TRK{pipe_set_valid[3]}} & s5_set_match_reg);
   genvar f;

@@ -18,33 +18,27 @@ module gha_trk_queue #(
   localparam CNT_W = $clog2(DEPTH + 1);
 
   reg [WIDTH-1:0] store_reg[0:DEPTH-1];
-  reg [PTR_W-1:0] rd_ptr_reg;
-  reg [PTR_W-1:0] wr_ptr_reg;
-  reg [CNT_W-1:0] count_reg;
+  reg [PTR_W:0] rd_ptr_reg;
+  reg [PTR_W:0] wr_ptr_reg;
 
-  // The depth is a power of two here, so the pointers wrap by themselves.
-  // Pushes and pops come late in the cycle, after the issue grant. The tail
-  // slot is free, so the caller writes it whenever it may push, and the
-  // grant only moves the pointer and the count.
-  wire do_pop = pop && (count_reg != {CNT_W{1'b0}});
-  wire [CNT_W-1:0] count_minus1 = count_reg - 1'b1;
-  wire [CNT_W-1:0] count_plus1 = count_reg + 1'b1;
+  // The depth is a power of two here, so the pointers wrap by themselves,
+  // and their top bits tell a full queue from an empty one. Pushes and pops
+  // come late in the cycle, after the issue grant, so they only enable the
+  // pointer flops. The tail slot is free, so the caller writes it whenever
+  // it may push.
+  wire [PTR_W:0] fill = wr_ptr_reg - rd_ptr_reg;
+  wire do_pop = pop && !empty;
 
   always @(posedge clk) begin
     if (!rst_n) begin
-      rd_ptr_reg <= {PTR_W{1'b0}};
-      wr_ptr_reg <= {PTR_W{1'b0}};
-      count_reg  <= {CNT_W{1'b0}};
+      rd_ptr_reg <= {(PTR_W + 1) {1'b0}};
+      wr_ptr_reg <= {(PTR_W + 1) {1'b0}};
     end else begin
       if (push) begin
         wr_ptr_reg <= wr_ptr_reg + 1'b1;
       end
       if (do_pop) begin
         rd_ptr_reg <= rd_ptr_reg + 1'b1;
-      end
-      // The push only enables and selects, so it never enters the adder.
-      if (push != do_pop) begin
-        count_reg <= push ? count_plus1 : count_minus1;
       end
     end
   end
@@ -53,7 +47,7 @@ module gha_trk_queue #(
   genvar i;
   generate
     for (i = 0; i < DEPTH; i = i + 1) begin : g_store
-      wire write_here = write && (wr_ptr_reg == i[PTR_W-1:0]);
+      wire write_here = write && (wr_ptr_reg[PTR_W-1:0] == i[PTR_W-1:0]);
 
       always @(posedge clk) begin
         if (write_here) begin
@@ -63,8 +57,8 @@ module gha_trk_queue #(
     end
   endgenerate
 
-  assign pop_data = store_reg[rd_ptr_reg];
-  assign empty = (count_reg == {CNT_W{1'b0}});
-  assign count = count_reg;
+  assign pop_data = store_reg[rd_ptr_reg[PTR_W-1:0]];
+  assign empty = (wr_ptr_reg == rd_ptr_reg);
+  assign count = fill[CNT_W-1:0];
 
 endmodule
