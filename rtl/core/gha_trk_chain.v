@@ -52,7 +52,6 @@ module gha_trk_chain #(
     input wire resp_valid,
     input wire [N_TRK-1:0] resp_one_left,
     input wire [N_TRK-1:0] hf_set_free,
-    input wire ack_s2_clash,
 
     // close and free
     output wire [N_TRK-1:0] closing,
@@ -367,8 +366,7 @@ module gha_trk_chain #(
 
   // The head is checked by the issue stage, an op raised by an answer here.
   assign hf_valid = hf_head_valid_reg || rsp_trigger;
-  assign hf_now = !hf_head_valid_reg && !ack_s2_clash &&
-      ((ack_valid && ack_issue_ok[ack_trk]) || (resp_valid && snp_issue_ok[ack_trk]));
+  assign hf_now = !hf_head_valid_reg && ((ack_valid && ack_issue_ok[ack_trk]) || (resp_valid && snp_issue_ok[ack_trk]));
   assign hf_queue_valid = hf_head_valid_reg;
   assign hf_queue_set = hf_head_set_reg;
   assign hf_type = hf_is_handoff ? `GHA_OP_HANDOFF : `GHA_OP_FINAL;
