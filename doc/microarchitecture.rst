@@ -63,7 +63,7 @@ The wake queue takes one push a cycle. A free's wake goes first. A recall wake t
 
 The decision at S5 writes the final entry whenever the flow sends no snoop. Otherwise it only adds the requester's presence bit, and one later op writes the rest. When a head with a successor gets the last answer it waits for, the tracker raises a HANDOFF request in the same cycle, and the op can issue in that cycle. For a forwarded read that is the later of the CompAck and the owner's SnpResp, which can come in either order, and the protocol model showed that a handoff on CompAck alone loses the owner's answer. The op writes the head's final entry and decides for the successor, so the successor's snoop leaves at most 5 cycles after that answer was on the port. A hot line therefore costs one op a handoff. A head whose last answer finds no successor raises a FINAL op in the same way.
 
-The response port arrives late in the cycle, so we do not let it reach the issue pick through the tracker fields. Every cycle the tracker works out from its registers which entries an answer would start, and whether each one's set is clear of S2 to S5 and its bank is free. An entry is armed for CompAck when it waits for nothing else but its CompAck (or its CompAck and a snoop round that ends in this cycle) and has a successor or a final write to make. It is armed for SnpResp when it waits for its final write and no CompAck, and the snoop gather flags that its next SnpResp is its last one. The HTID of the answer then selects one precomputed bit, which is the only part of the port that reaches the pick. The set match for S3 to S5 is made once against the op at S2 and shifted along with it, which is exact because an armed entry has held its set since long before its decision. Against S2 itself only the answering entry counts. The low half of every entry's set is compared with the S2 set and selected by the HTID, and the high half is compared after the select, so that neither late input meets the whole compare. An answer whose op cannot issue at once goes into the handoff queue. The oldest queued op waits in a head register with its set, and the issue stage checks it like any other source, so no queue pointer reaches the issue pick. Both queues write their tail slot whenever they may push, and the grant only moves the pointer and the count. The snoop gather registers the SnpResp's results one cycle after the port, which is still two cycles before the op reads them at S5.
+The response port arrives late in the cycle, so we do not let it reach the issue pick through the tracker fields. Every cycle the tracker works out from its registers which entries an answer would start, and whether each one's set is clear of S2 to S5 and its bank is free. An entry is armed for CompAck when it waits for nothing else but its CompAck (or its CompAck and a snoop round that ends in this cycle) and has a successor or a final write to make. It is armed for SnpResp when it waits for its final write and no CompAck, and the snoop gather flags that its next SnpResp is its last one. The HTID of the answer then selects one precomputed bit, which is the only part of the port that reaches the pick. The set match is made once against the op at S2 and shifted along with it, which is exact because an armed entry has held its set since long before its decision. An answer whose op cannot issue at once goes into the handoff queue. The oldest queued op waits in a head register with its set, and the issue stage checks it like any other source, so no queue pointer reaches the issue pick. Both queues write their tail slot whenever they may push, and the grant only enables the pointer flops. The fill level is the difference of the pointers, which carry one bit more than the index to tell a full queue from an empty one. The snoop gather registers the SnpResp's results one cycle after the port, which is still two cycles before the op reads them at S5.
 
 A successor never starts while its head still waits for data or for memory. Only a read expects a CompAck, so only a read hands off. A read that wrote memory (dirty data from a wildcard broadcast) gets its retry, and with it its CompData and CompAck, only after the B of that write. Every other head ends with a FINAL op, and its successor is woken when the head is freed, which needs the B. The bound checker asserts this for every handoff.
 
