@@ -373,7 +373,7 @@ module gha_trk_chain #(
   assign hf_trk = hf_sel;
   assign hf_trk2 = next_arr[hf_sel];
   assign hf_line = line_arr[hf_sel];
-  assign hf_set = hf_head_valid_reg ? hf_head_set_reg : set_arr[ack_trk];
+  assign hf_set = hf_head_valid_reg ? hf_head_set_reg : set_arr[hf_sel];
   wire handoff_go = hf_grant && hf_is_handoff;
   assign evt_handoff = handoff_go;
 
