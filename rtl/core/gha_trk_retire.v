@@ -169,6 +169,13 @@ module gha_trk_retire #(
   wire wc_pick_valid;
   wire [N_TRK-1:0] wc_pick_onehot;
   wire [TRK_W-1:0] wc_pick_index;
+  // verilator lint_off UNUSEDSIGNAL
+  // The job picks take the lowest entry and need no mask above it.
+  wire [N_TRK-1:0] mw_pick_above;
+  wire [N_TRK-1:0] egr2_pick_above;
+  wire [N_TRK-1:0] rc_pick_above;
+  wire [N_TRK-1:0] wc_pick_above;
+  // verilator lint_on UNUSEDSIGNAL
 
   gha_trk_pick #(
       .N(N_TRK)
@@ -176,6 +183,7 @@ module gha_trk_retire #(
       .req(mw_req),
       .valid(mw_pick_valid),
       .onehot(mw_pick_onehot),
+      .above(mw_pick_above),
       .index(mw_pick_index)
   );
 
@@ -185,6 +193,7 @@ module gha_trk_retire #(
       .req(egr2_req),
       .valid(egr2_pick_valid),
       .onehot(egr2_pick_onehot),
+      .above(egr2_pick_above),
       .index(egr2_pick_index)
   );
 
@@ -194,6 +203,7 @@ module gha_trk_retire #(
       .req(rc_done_req),
       .valid(rc_pick_valid),
       .onehot(rc_pick_onehot),
+      .above(rc_pick_above),
       .index(rc_pick_index)
   );
 
@@ -203,6 +213,7 @@ module gha_trk_retire #(
       .req(wc_retry_req),
       .valid(wc_pick_valid),
       .onehot(wc_pick_onehot),
+      .above(wc_pick_above),
       .index(wc_pick_index)
   );
 
@@ -298,14 +309,12 @@ module gha_trk_retire #(
       wire mw_all_done = (!mw_needed || mw_started_reg) && !mw_fire && !mw_req_reg && !wr_pend_reg;
 
       // deferred messages
-      wire comp_fire = comp_deferred_reg && decided_reg && !wrdata_pend_reg && snoops_ok && mw_all_done &&
-          !exit_held;
+      wire comp_fire = comp_deferred_reg && decided_reg && !wrdata_pend_reg && snoops_ok && mw_all_done && !exit_held;
       wire compdata_fire = compdata_reg && !rd_pend_reg && !fill_pend_reg && !retry_pend_reg;
       wire egr2_fire = comp_fire || compdata_fire;
 
       // recall done, wildcard broadcast done
-      wire rc_fire = kind_recall[e] && !is_exit && decided_reg && !rc_done_sent_reg && snoops_ok &&
-          mw_all_done;
+      wire rc_fire = kind_recall[e] && !is_exit && decided_reg && !rc_done_sent_reg && snoops_ok && mw_all_done;
       wire wc_fire = wildcard_reg && !wildcard_done_reg && decided_reg && snoops_ok && mw_all_done;
 
       wire [ERR_W-1:0] data_err = (err_reg == `GHA_ERR_OK) ? `GHA_ERR_DATA : err_reg;
@@ -501,8 +510,7 @@ module gha_trk_retire #(
       assign err_arr[e] = err_reg;
       assign owes_message[e] = comp_deferred_reg || compdata_reg || egr2_req_reg ||
           (rsp_owed_reg != 2'd0) || dat_owed_reg;
-      assign mem_settled[e] = !wrdata_pend_reg && !(with_data_reg && !snpdata_got_reg) && !rd_pend_reg &&
-          mw_all_done;
+      assign mem_settled[e] = !wrdata_pend_reg && !(with_data_reg && !snpdata_got_reg) && !rd_pend_reg && mw_all_done;
       assign expect_wrdata[e] = wrdata_pend_reg;
       assign expect_snpdata[e] = snp_pend_reg || (with_data_reg && !snpdata_got_reg);
 
