@@ -219,7 +219,29 @@ module gha_snp #(
   wire rest_any = rest_fwd_valid || (|rest_inv_mask);
   wire cur_valid_next = src_valid && rest_any;
 
-  wire start_read = !queue_empty && !cur_valid_next;
+  // The table is read only while the queue holds a job, and then no new job can bypass it, so the
+  // read decision looks at the held job alone. That keeps the job port off the queue pointers.
+  wire held_valid = cur_valid_reg || rd_pending_reg;
+  wire held_fwd_valid = cur_valid_reg ? cur_fwd_valid_reg : table_rd_data[JOB_FWD_VALID_BIT];
+  wire [N_REQ-1:0] held_inv_mask =
+      cur_valid_reg ? cur_inv_mask_reg : table_rd_data[JOB_INV_MASK_LSB+:N_REQ];
+
+  reg held_inv_many;
+  reg held_inv_seen;
+  always @(*) begin
+    held_inv_many = 1'b0;
+    held_inv_seen = 1'b0;
+    for (req = 0; req < N_REQ; req = req + 1) begin
+      held_inv_many = held_inv_many || (held_inv_mask[req] && held_inv_seen);
+      held_inv_seen = held_inv_seen || held_inv_mask[req];
+    end
+  end
+
+  wire held_send = credit_reg != {CRD_W{1'b0}};
+  wire held_rest_any = held_send ? (held_fwd_valid ? held_inv_seen : held_inv_many)
+                                 : (held_fwd_valid || held_inv_seen);
+
+  wire start_read = !queue_empty && !(held_valid && held_rest_any);
   wire queue_push = sj_valid && !use_bypass;
 
   always @(posedge clk) begin
