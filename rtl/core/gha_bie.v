@@ -83,7 +83,6 @@ module gha_bie #(
   wire fill_full;
   wire [CNT_W-1:0] fill_count;
   wire retry_full;
-  wire [CNT_W-1:0] retry_count;
   // verilator lint_on UNUSEDSIGNAL
 
   reg retry_busy_reg;
@@ -147,20 +146,47 @@ module gha_bie #(
   wire retry_bypass = retry_load && retry_empty;
   wire [TRK_W-1:0] retry_next = retry_empty ? retry_trk : retry_queue_head;
 
-  gha_fifo #(
-      .WIDTH(TRK_W),
-      .DEPTH(N_TRK)
-  ) u_retry_queue (
-      .clk(clk),
-      .rst_n(rst_n),
-      .push(retry_push && !retry_bypass),
-      .push_data(retry_trk),
-      .pop(retry_load),
-      .pop_data(retry_queue_head),
-      .empty(retry_empty),
-      .full(retry_full),
-      .count(retry_count)
-  );
+  // Retry queue. A report that joins it waits one cycle in a stage register and is written to the
+  // store from there, so the report port drives neither the store nor a pointer. The staged
+  // report already counts as the tail, and a pop that takes it straight from the stage still
+  // moves both pointers. N_TRK is a power of two, so the pointers wrap on their own.
+  reg retry_stage_valid_reg;
+  reg [TRK_W-1:0] retry_stage_trk_reg;
+  reg [TRK_W-1:0] retry_store_reg[0:N_TRK-1];
+  reg [TRK_W:0] retry_rd_ptr_reg;
+  reg [TRK_W:0] retry_wr_ptr_reg;
+
+  wire retry_stored = (retry_rd_ptr_reg != retry_wr_ptr_reg);
+  wire [TRK_W:0] retry_level = retry_wr_ptr_reg - retry_rd_ptr_reg
+      + {{TRK_W{1'b0}}, retry_stage_valid_reg};
+
+  assign retry_empty = !retry_stored && !retry_stage_valid_reg;
+  assign retry_full = (retry_level == N_TRK[TRK_W:0]);
+  assign retry_queue_head =
+      retry_stored ? retry_store_reg[retry_rd_ptr_reg[TRK_W-1:0]] : retry_stage_trk_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      retry_stage_valid_reg <= 1'b0;
+      retry_rd_ptr_reg <= {(TRK_W + 1) {1'b0}};
+      retry_wr_ptr_reg <= {(TRK_W + 1) {1'b0}};
+    end else begin
+      retry_stage_valid_reg <= retry_push && !retry_bypass;
+      if (retry_stage_valid_reg) begin
+        retry_wr_ptr_reg <= retry_wr_ptr_reg + 1'b1;
+      end
+      if (retry_load && !retry_empty) begin
+        retry_rd_ptr_reg <= retry_rd_ptr_reg + 1'b1;
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    retry_stage_trk_reg <= retry_trk;
+    if (retry_stage_valid_reg) begin
+      retry_store_reg[retry_wr_ptr_reg[TRK_W-1:0]] <= retry_stage_trk_reg;
+    end
+  end
 
   assign retry_look_trk = retry_next;
 
