@@ -476,8 +476,13 @@ module gha_dbuf #(
   wire done_from_merge = merge_wr_fire && m_done;
   wire done_kind = done_from_c ? c_kind_reg : m_kind;
   wire [TRK_W-1:0] done_slot = done_from_c ? c_slot_reg : m_slot;
-  wire done_poison = (done_kind == KIND_SNP) ?
-      msg_poison_snp_reg[done_slot] : msg_poison_wr_reg[done_slot];
+
+  // Poison of both candidates is looked up in parallel, so the written flags
+  // only pick between them at the end.
+  wire c_msg_poison = (c_kind_reg == KIND_SNP) ?
+      msg_poison_snp_reg[c_slot_reg] : msg_poison_wr_reg[c_slot_reg];
+  wire m_msg_poison = (m_kind == KIND_SNP) ? msg_poison_snp_reg[m_slot] : msg_poison_wr_reg[m_slot];
+  wire done_poison = done_from_c ? c_msg_poison : m_msg_poison;
 
   always @(posedge clk) begin
     if (!rst_n) begin
