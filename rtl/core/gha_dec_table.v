@@ -284,11 +284,18 @@ module gha_dec_table #(
   // Row write. Snooping flows only add the requester's bit; flows with no snoop write the final
   // entry. A miss writes its new entry into a free way, or into the line's own way when the entry
   // there holds nobody.
-  wire unique_final = (f_ru_mem || f_upg) && !inv_any;
-  wire add_req = f_fwd || f_rs_mem || ((f_ru_mem || f_upg) && inv_any);
+  //
+  // A ReadUnique from memory or an Upgrade invalidates exactly the pool less the requester, so
+  // whether it snoops is known from the entry without waiting for the snoop mask.
+  wire [N_REQ-1:0] read_inv_pool = (force_bcast ? online : ent_presence) & ~req_bit;
+  wire read_inv_any = |read_inv_pool;
+  wire unique_final = (f_ru_mem || f_upg) && !read_inv_any;
+  wire add_req = f_fwd || f_rs_mem || ((f_ru_mem || f_upg) && read_inv_any);
   wire own_req = unique_final || (f_miss && miss_way_here);
   wire drop_req = f_wb_own || ((f_wb_stale || f_ev) && present);
   wire free_way = ((f_wu && !ent_valid) || f_ci_now) && in_way;
+  wire write_row = f_fwd || f_rs_mem || f_ru_mem || f_upg || (f_miss && miss_way_here) || drop_req
+      || free_way;
 
   reg [N_REQ-1:0] write_presence;
   reg write_owner_valid;
@@ -313,7 +320,7 @@ module gha_dec_table #(
     end
   end
 
-  assign wr_en = own_req || drop_req || add_req || free_way;
+  assign wr_en = write_row;
   assign wr_way = (f_miss && !in_way) ? way : hit_way;
   assign wr_valid = |write_presence;
   assign wr_presence = write_presence;
@@ -364,7 +371,7 @@ module gha_dec_table #(
   assign upd_rd_issued = ar_valid;
   assign upd_snp_pend = f_fwd || (f_wu && ent_valid) || f_cs_snp || f_ci_snp || wild_flow
       || recall_holds || walk_holds;
-  assign upd_final_pend = f_fwd || ((f_ru_mem || f_upg) && inv_any) || (f_wu && ent_valid)
+  assign upd_final_pend = f_fwd || ((f_ru_mem || f_upg) && read_inv_any) || (f_wu && ent_valid)
       || f_cs_snp || f_ci_snp || walk_holds;
   assign upd_fill_pend = miss_recall;
   assign upd_retry_pend = miss_retry;
