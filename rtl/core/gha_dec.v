@@ -4,7 +4,7 @@
 // drop offline requesters from the entry, and for HANDOFF and FINAL work out the head's final
 // entry from its opcode and gathered snoop answers. The decision table then runs once, on the
 // fresh entry or, for a HANDOFF, on the head's final entry for the successor. That handoff chain
-// is the longest path (about 22 cells from s5_owner to wr_presence, 850 ps at the slow corner).
+// is the longest path, about 22 cells from s5_hit to the row write and the tracker update.
 `include "gha_defs.vh"
 
 module gha_dec #(
