@@ -573,24 +573,6 @@ module gha_dbuf #(
 
   assign s_dat_crd_rtn = crd_rtn_reg;
 
-  // unexpected data
-  reg err_valid_reg;
-  reg [REQ_W-1:0] err_src_reg;
-
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      err_valid_reg <= 1'b0;
-    end else begin
-      err_valid_reg <= dec_drop;
-    end
-  end
-
-  always @(posedge clk) begin
-    if (dec_drop) begin
-      err_src_reg <= in_src_reg[REQ_W-1:0];
-    end
-  end
-
   // verilator lint_off UNUSEDSIGNAL
   // The merge queue cannot fill while credits are kept, and only the bound
   // checker reads its flags. Node ids above REQ_W bits are zero in the small
@@ -598,9 +580,11 @@ module gha_dbuf #(
   wire unused_ok = &{1'b0, merge_full, merge_count, in_src_reg};
   // verilator lint_on UNUSEDSIGNAL
 
-  assign err_valid = err_valid_reg;
+  // Unexpected data. The drop is known at the decode, one cycle after the port, and that cycle
+  // is its error event, as for the other ports.
+  assign err_valid = dec_drop;
   assign err_class = `GHA_ERRC_UNEXPECTED_DAT;
-  assign err_src   = err_src_reg;
+  assign err_src   = in_src_reg[REQ_W-1:0];
   assign err_line  = {`GHA_LINE_W{1'b0}};
 
 endmodule
