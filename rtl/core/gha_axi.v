@@ -380,10 +380,13 @@ module gha_axi #(
     end
   end
 
-  // read error log, line from a second copy of the AR line table
+  // Read error log, line from a second copy of the AR line table. The error is taken at the R
+  // handshake, ahead of the skid buffer, so that its event follows the beat by one cycle like a
+  // B error.
   reg  err_valid_reg;
   reg  [REQ_W-1:0] err_src_reg;
-  wire err_lookup = r_pop && r_err;
+  wire [TRK_W-1:0] r_port_trk = m_axi_rid[TRK_W-1:0];
+  wire err_lookup = r_port_fire && m_axi_rresp[1];
 
   gha_ram_1r1w #(
       .DEPTH(N_TRK),
@@ -394,7 +397,7 @@ module gha_axi #(
       .wr_addr(ar_trk),
       .wr_data(ar_line),
       .rd_en  (err_lookup),
-      .rd_addr(r_trk),
+      .rd_addr(r_port_trk),
       .rd_data(err_line)
   );
 
@@ -408,7 +411,7 @@ module gha_axi #(
 
   always @(posedge clk) begin
     if (err_lookup) begin
-      err_src_reg <= requester_reg[r_trk];
+      err_src_reg <= requester_reg[r_port_trk];
     end
   end
 
