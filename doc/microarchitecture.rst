@@ -154,6 +154,8 @@ Budgets
 
 Cycle time. The target is 480 MHz on ASAP7 at the slow corner (2,083 ps), which holds about 12 logic levels or two 32-bit adds. The widest jobs are split across stages: the address compare against every tracker at S2 with its reduction at S3, the syndromes and correction at S3 on the RAM outputs, and tag match with victim choice at S4. The 48-bit event counters are built as two 24-bit halves with a registered carry. Each counter registers the event it selects and shows its count plus that registered event, and each half keeps its successor in flops beside it, so the shown value is a choice between registers and a read sees every event up to the cycle before its access phase. The events that come from decision logic (RECALL, CHAIN_APPEND, HANDOFF and ERROR) get one flop in ``gha_top`` before the counters and are counted a cycle late.
 
+Unit boundaries. A unit run of synthesis (``make synth-unit``) leaves a path from an input port to a register 70% of the period and a path from port to port 40%, because the neighbours on both sides get their share. Where such a path starts at a neighbour's register in the whole design we still keep it short in the unit. The snoop fan-out decides its job table read from the job it already holds, since a new job can only bypass an empty queue. The back-invalidation engine holds a retry report for one cycle in a stage register before it enters the queue, and the staged report already counts as the tail, so the order and the cycle of every retry are unchanged. The data buffer looks up the poison of both write sources before it knows which one completes the message. The decision table knows from the entry alone whether a ReadUnique from memory or an Upgrade snoops, so the row write does not wait for the snoop mask. The request pick of ingress is the exception. An op at S2 can come from any source, so the set interlock against it can only be checked when the set arrives, and the check, the QoS and age pick over the 16 heads and the output multiplexer of about 70 bits share the cycle.
+
 Ops. A read miss needs one op from a cold snoop filter. In steady state every miss brings one line into the caches, so one line must leave, either by an Evict op (which frees its way) or by a victim recall (whose fill op writes the new entry). A miss therefore costs two ops on average, never three, and at 0.5 misses a cycle the single pipeline carries one op a cycle. The full-filter test throughput_full_sf, run by make figures, measures the R channel 99.6% busy in the large build.
 
 Trackers and reads. A tracker lives from allocation to CompAck, some 180 cycles against a 150-cycle memory, so a full-rate read stream keeps about 90 trackers and 75 reads in flight against 124 trackers open to requests and the limit of 96 reads. A recall lives for a snoop round trip plus one op, so 10 to 20 are live in steady state, drawn from the shared pool beyond the four reserved ones.
