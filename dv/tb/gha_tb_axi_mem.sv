@@ -101,6 +101,19 @@ module gha_tb_axi_mem #(
   // accesses that start within 32 cycles of the end of the line's previous one
   int line_follow_ups;
 
+  // B handshakes of each line
+  int b_seen[line_t];
+
+  // Each access of a line that had an earlier one: the cycles from the
+  // earlier one's last handshake to its own first.
+  typedef struct {
+    line_t line;
+    bit write;
+    bit after_write;
+    longint gap;
+  } follow_up_t;
+  follow_up_t follow_ups[$];
+
   function automatic string access_name(access_t access);
     return $sformatf("%s ID %0d", access.write ? "write" : "read", access.id);
   endfunction
@@ -119,6 +132,10 @@ module gha_tb_axi_mem #(
     end
     if (line_last.exists(line) && line_last[line].finish >= start) overlap_error(line, access, line_last[line]);
     if (line_last.exists(line) && start - line_last[line].finish <= 32) line_follow_ups++;
+    if (line_last.exists(line)) begin
+      follow_ups.push_back('{line: line, write: write, after_write: line_last[line].write,
+                             gap: start - line_last[line].finish});
+    end
     line_open[line].push_back(access);
   endfunction
 
@@ -191,6 +208,8 @@ module gha_tb_axi_mem #(
     wlasts.delete();
     line_open.delete();
     line_last.delete();
+    b_seen.delete();
+    follow_ups.delete();
     w_early.delete();
     aw_count = 0;
     w_beat_count = 0;
@@ -326,6 +345,7 @@ module gha_tb_axi_mem #(
       // write response
       if (m_axi_bvalid && m_axi_bready) begin
         access_end(b_addr[`GHA_ADDR_W-1:`GHA_OFFSET_W], 1'b1, m_axi_bid);
+        b_seen[b_addr[`GHA_ADDR_W-1:`GHA_OFFSET_W]]++;
         m_axi_bvalid <= 1'b0;
       end
       axi_outstanding = reads.size() + writes_addr.size() + writes_done.size() + wbeats.size()

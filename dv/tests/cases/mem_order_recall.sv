@@ -6,20 +6,6 @@ module gha_tb_test;
 
   localparam int B_LATENCY = 600;
 
-  line_t aw_line[int];
-  int b_seen[line_t];
-
-  always @(posedge gha_tb.clk) begin
-    if (gha_tb.rst_n) begin
-      if (gha_tb.m_axi_awvalid && gha_tb.m_axi_awready) begin
-        aw_line[int'(gha_tb.m_axi_awid)] = gha_tb.m_axi_awaddr[`GHA_ADDR_W-1:`GHA_OFFSET_W];
-      end
-      if (gha_tb.m_axi_bvalid && gha_tb.m_axi_bready && aw_line.exists(int'(gha_tb.m_axi_bid))) begin
-        b_seen[aw_line[int'(gha_tb.m_axi_bid)]]++;
-      end
-    end
-  end
-
   // Fill one set with dirty lines of cache 1, miss into it from cache 2,
   // and send a request for the victim from `third` as soon as its recall
   // snoop is out.
@@ -34,7 +20,7 @@ module gha_tb_test;
     for (int i = 0; i < ways; i++) write_line(1, same_set_line(base, i));
     miss = same_set_line(base, ways);
     clear_logs();
-    b_seen.delete();
+    gha_tb.u_axi.b_seen.delete();
     do_load(2, miss);
     found = 0;
     waited = 0;
@@ -62,7 +48,7 @@ module gha_tb_test;
       arrival = arrival_of(third, victim);
     end
     expect_equal({what, ": request for the victim at the home before the recall's B"},
-                 arrival >= 0 && !b_seen.exists(victim), 1);
+                 arrival >= 0 && !gha_tb.u_axi.b_seen.exists(victim), 1);
     wait_line(2, miss, 5 * B_LATENCY);
     wait_line(third, victim, 5 * B_LATENCY);
     expect_equal({what, ": victim written once"}, writes_of(victim), 1);

@@ -16,21 +16,6 @@ module gha_tb_test;
     OP_WRITE_PTL
   } op_t;
 
-  // B handshakes of each line
-  line_t aw_line[int];
-  int b_seen[line_t];
-
-  always @(posedge gha_tb.clk) begin
-    if (gha_tb.rst_n) begin
-      if (gha_tb.m_axi_awvalid && gha_tb.m_axi_awready) begin
-        aw_line[int'(gha_tb.m_axi_awid)] = gha_tb.m_axi_awaddr[`GHA_ADDR_W-1:`GHA_OFFSET_W];
-      end
-      if (gha_tb.m_axi_bvalid && gha_tb.m_axi_bready && aw_line.exists(int'(gha_tb.m_axi_bid))) begin
-        b_seen[aw_line[int'(gha_tb.m_axi_bid)]]++;
-      end
-    end
-  end
-
   task automatic start_op(op_t op, int cache, line_t line);
     case (op)
       OP_LOAD: do_load(cache, line);
@@ -53,7 +38,7 @@ module gha_tb_test;
     int waited;
     longint arrival;
     clear_logs();
-    b_seen.delete();
+    gha_tb.u_axi.b_seen.delete();
     start_op(first_op, first, line);
     waited = 0;
     while (writes_of(line) == 0 && waited < 5000) begin
@@ -73,7 +58,8 @@ module gha_tb_test;
       waited++;
       arrival = arrival_of(second, line);
     end
-    expect_equal({what, ": second request at the home before the first B"}, arrival >= 0 && !b_seen.exists(line), 1);
+    expect_equal({what, ": second request at the home before the first B"},
+                 arrival >= 0 && !gha_tb.u_axi.b_seen.exists(line), 1);
 
     wait_line(first, line, 5 * B_LATENCY);
     wait_line(second, line, 5 * B_LATENCY);
