@@ -481,6 +481,8 @@ Memory
 
 The home reads and writes whole lines. A read is one AR with two R beats. A write is one AW with two W beats, and AW and W may come in either order. WSTRB is all ones except for a WriteUniquePtl written without owner data, where it carries R's byte enables (a beat without any written byte has WSTRB 0). Memory may reorder reads across IDs, and the home may hold RREADY low while its data buffer is busy. BREADY may stay high. At most N_RD reads are in flight, counted from the AR handshake to the last R beat. Writes are bounded only by the trackers. EXOKAY counts as OKAY.
 
+A line has at most one memory access in flight. A read is in flight from its AR handshake to its last R handshake and a write from its first AW or W handshake to its B handshake, both cycles included. The next access of the line therefore handshakes no earlier than the cycle after that last R or B, never in the same cycle. The latency section gives the bound from a B to the next request of the line.
+
 Set index
 ---------
 
@@ -501,6 +503,8 @@ Latency
 With no contention, a request on ``s_req`` in cycle t drives ``m_snp_valid`` or ``m_axi_arvalid`` in cycle t + 6 at the latest. "No contention" means that no other op uses the pipeline or the request's bank in that time, the snoop or AR queue is empty, a snoop credit is available and fewer than N_RD reads are in flight.
 
 When the first transaction of a chain of same-line requests receives the last answer it waits for on ``s_rsp`` in cycle t (its CompAck, or the owner's SnpResp if that comes later), the next request's snoop or AR leaves by cycle t + 5 under the same conditions. This is the handoff latency that bounds a hot line.
+
+A transaction whose last answer is the B of its memory write (a WriteBack, a WriteUnique, a clean request that wrote data, or a recall) does not hand off. It closes after the B, and any Comp it owes after the B leaves first. When that B is in cycle t, the next request of the line sends its first message (snoop, AR or DBIDResp) by cycle t + 16 under the same conditions. For example, a ReadShared that waits behind a WriteBack sends its AR 10 cycles after the WriteBack's B, and one behind a WriteUniqueFull 16 cycles after it.
 
 Register map
 ------------
@@ -588,6 +592,8 @@ Error log
 
 Every error event increments ERR_COUNT, which saturates at 0xFFFFFFFF. The first event after the log is cleared is captured in ERR_INFO, ERR_SET and ERR_ADDR_LO/HI and sets VALID. Every event that is not captured sets OVERFLOW and changes no captured field. When several events arrive in one cycle, each of them is counted, one of them is captured if the log is open, and which one is not specified.
 
+An error event happens in the cycle after the one in which the error is found. An error of a port is found in the cycle of its flit or handshake: the request for REQ_OFFLINE and REQ_CREDIT, the response or data beat for UNEXPECTED_RSP and UNEXPECTED_DAT, the R beat for AXI_READ and the B for AXI_WRITE. A snoop filter error is found at the S4 of the op that reads the way, and ILLEGAL_OPCODE and READ_FROM_OWNER at the S5 of the request's decision. For example, an unexpected SnpResp on ``s_rsp`` in cycle t and an unexpected data beat on ``s_dat`` in the same cycle are two error events of cycle t + 1. ERR_COUNT adds 2, the ERROR event counts that cycle once, and ``irq`` rises by cycle t + 5 when PROTOCOL_ERROR is enabled. An AXI_READ error on both R beats of a read is two events in two cycles.
+
 ===========  =====  =========  ======  ========================================================================================================
 Register     Bits   Field      Access  Meaning
 ===========  =====  =========  ======  ========================================================================================================
@@ -626,7 +632,7 @@ An op that finds errors in two ways of one row reports one of them. A wildcard w
 Interrupts
 ~~~~~~~~~~
 
-A source sets its INT_RAW bit whether or not it is enabled. INT_STATUS reads INT_RAW AND INT_ENABLE, and writing 1 to an INT_STATUS bit clears that INT_RAW bit, enabled or not. The ``irq`` output is the OR of the INT_STATUS bits. It rises within 4 cycles of the event and falls within 4 cycles after the APB write that clears the last enabled bit completes. All three registers use the bit layout below.
+A source sets its INT_RAW bit whether or not it is enabled. INT_STATUS reads INT_RAW AND INT_ENABLE, and writing 1 to an INT_STATUS bit clears that INT_RAW bit, enabled or not. The ``irq`` output is the OR of the INT_STATUS bits. It rises within 4 cycles of the event (for an error, the cycle of the error event given in the error log section) and falls within 4 cycles after the APB write that clears the last enabled bit completes. All three registers use the bit layout below.
 
 ===  ================  ==============================================
 Bit  Name              Set by
@@ -658,7 +664,7 @@ WI_THROTTLE     10:8  LIMIT        4      at most LIMIT request credits outstand
 QOS_AGE         7:0   LIMIT        64     cycles a buffered request waits before it is raised to the top QoS class, 0 turns promotion off
 ==============  ====  ===========  =====  ===============================================================================================
 
-A disabled way is still looked up, so a line in it is found and served as usual. When every good way of a set is disabled, the mask is ignored for that set. With FORCE_BCAST set, every transaction whose row of the outcome table sends SnpInv, and every victim recall, sends it to every online requester except the requester of a ReadUnique or Upgrade and the owner that gets a forwarding or cleaning snoop. A requester whose own bit is set is still snooped by a WriteUnique or CleanInvalid. ``ack_cnt`` counts every SnpInv sent with acks to the requester, and each online requester that does not hold the line answers from state I. The throttle counts the credits that the requester holds plus its buffered requests. It withholds credit returns while that count is at LIMIT and never takes back a credit already returned, so lowering LIMIT takes effect as the requester spends its credits. A throttled requester that enters the domain gets LIMIT credits rather than four.
+A disabled way is still looked up, so a line in it is found and served as usual. When every good way of a set is disabled, the mask is ignored for that set. With FORCE_BCAST set, every transaction whose row of the outcome table sends SnpInv, and every victim recall, sends it to every online requester except the requester of a ReadUnique or Upgrade and the owner that gets a forwarding or cleaning snoop. A requester whose own bit is set is still snooped by a WriteUnique or CleanInvalid. ``ack_cnt`` counts every SnpInv sent with acks to the requester, and each online requester that does not hold the line answers from state I. The throttle counts the credits that the requester holds plus its buffered requests. It withholds credit returns while that count is at LIMIT and never takes back a credit already returned, so lowering LIMIT takes effect as the requester spends its credits. Raising LIMIT, or clearing EN, returns the withheld credits at once. The home pulses ``s_req_crd_rtn[r]`` once a cycle, starting within 4 cycles after the write completes, until the count reaches the new limit (four with the throttle off). For example, a requester that has spent every credit under a LIMIT of 0 gets three pulses in a row when LIMIT is raised to 3. A throttled requester that enters the domain gets LIMIT credits rather than four.
 
 ECC error injection
 ~~~~~~~~~~~~~~~~~~~
@@ -667,12 +673,12 @@ ECC error injection
 Register   Bits   Field   Access  Meaning
 =========  =====  ======  ======  ======================================================================
 SF_INJECT  0      ARM     RW      inject at the next row write of SET, cleared by the hardware when done
-SF_INJECT  1      DOUBLE  RW      0 inverts one stored data bit of the way, 1 inverts two
+SF_INJECT  1      DOUBLE  RW      0 inverts stored data bit 0 of the way, 1 inverts bits 0 and 1
 SF_INJECT  7:4    WAY     RW      way to corrupt
 SF_INJECT  27:16  SET     RW      set to corrupt
 =========  =====  ======  ======  ======================================================================
 
-The inversion is applied to the next write of row SET by an op (the reset sweep never injects). In the cycle after that write ARM reads 0 and INT_RAW.INJECT_DONE is set. Writing ARM as 0 cancels an armed injection. The next op that reads the set finds the error. A single-bit error is corrected and logged as class 0x1, and the corrected row goes back at that op's write. A double-bit error turns the way into a wildcard (see the section on the uncorrectable entry).
+The inversion is applied to the next write of row SET by an op (the reset sweep never injects). The check bits are those of the entry as written, and data bit 0 is the way's valid bit and bit 1 the lowest tag bit (see the snoop filter row in the microarchitecture description). An op that reads the way then reports syndrome 0x07 for a single-bit error and 0x0C for a double-bit error in ERR_INFO.SYNDROME. In the cycle after that write ARM reads 0 and INT_RAW.INJECT_DONE is set. Writing ARM as 0 cancels an armed injection. The next op that reads the set finds the error. A single-bit error is corrected and logged as class 0x1, and the corrected row goes back at that op's write. A double-bit error turns the way into a wildcard (see the section on the uncorrectable entry).
 
 Domain state
 ~~~~~~~~~~~~
@@ -698,6 +704,10 @@ Event counters
 
 Counter n adds one in every cycle in which the event chosen by EVC_SEL(n) bits 4:0 occurs, and wraps to 0 after 2^48 - 1. EVC_SEL values 24 to 31 count nothing. EVC_CTRL bit 0 (FREEZE, RW) stops every counter, and bit 1 (CLEAR, WO) zeroes all sixteen in the cycle after the write, frozen or not. EVC_HI returns the live upper bits, so software freezes the counters, or reads high, low and high again, to get a consistent 48-bit value.
 
+A counter adds each event in the cycle after the event, so a CLEAR whose access completes in cycle c leaves the counters holding every event from cycle c on. An event in the cycle of the clear counts, and so does one in cycle c itself. A FREEZE that completes in cycle c keeps the events up to cycle c - 1. The trigger engine sees every event in the cycle in which it happens (see the trigger engine section), and the counters count it in the same way whatever the event. ERROR is the one event that comes a cycle after the port flit that causes it, because an error event happens in the cycle after the error is found.
+
+SF_VICTIM counts once for each miss that reserves a victim's way, in the S4 cycle of the lookup that reserves it. A miss that finds every way reserved and waits for a retry counts it only in the lookup that finally reserves a way, and the fill op that writes the miss's entry counts nothing. A miss that takes a free way is not counted.
+
 =====  =================  ==================================================
 Event  Name               Counted in a cycle with
 =====  =================  ==================================================
@@ -706,7 +716,7 @@ Event  Name               Counted in a cycle with
 2      OP_ISSUE           an op issued into the pipeline
 3      SF_HIT             a lookup that finds its line in a good way
 4      SF_MISS            a lookup that finds no good way holding its line
-5      SF_VICTIM          a victim way chosen for a miss
+5      SF_VICTIM          a victim way reserved for a miss (below)
 6      RECALL             a victim recall or a walk recall started
 7      CHAIN_APPEND       a request appended to a same-line chain
 8      HANDOFF            a handoff op issued
@@ -807,7 +817,7 @@ DBG_CMP_CFG      17:16  LANE      lane compared
 Trigger engine
 ^^^^^^^^^^^^^^
 
-The engine sees eight inputs in every sample: the four comparator matches (bits 0 to 3), the hits of counters 0 and 1 (bits 4 and 5), and the two events chosen by DBG_TRIG_EVT (bits 6 and 7, event numbers as for the event counters, and 24 to 31 never occur). An event is seen in the sample of the cycle in which it happens, so an event and a port flit of the same cycle are seen in one sample. A port event (REQ_ACCEPT, SNP_SENT, SNP_RESP, FWD, the AXI events, RSP_SENT, DAT_SENT and COMP_STALE) happens in the cycle of its flit or handshake. OP_ISSUE, HANDOFF and BANK_BLOCK happen in the op's S1 cycle, CHAIN_APPEND at S3, SF_HIT, SF_MISS, SF_VICTIM, ECC_CORRECTED and ECC_UNCORRECTABLE at S4, and RECALL at S5. ERROR and TRK_FULL happen in the cycle in which the event counters count them, and CYCLE in every sample.
+The engine sees eight inputs in every sample: the four comparator matches (bits 0 to 3), the hits of counters 0 and 1 (bits 4 and 5), and the two events chosen by DBG_TRIG_EVT (bits 6 and 7, event numbers as for the event counters, and 24 to 31 never occur). An event is seen in the sample of the cycle in which it happens, so an event and a port flit of the same cycle are seen in one sample. A port event (REQ_ACCEPT, SNP_SENT, SNP_RESP, FWD, the AXI events, RSP_SENT, DAT_SENT and COMP_STALE) happens in the cycle of its flit or handshake. OP_ISSUE, HANDOFF and BANK_BLOCK happen in the op's S1 cycle, CHAIN_APPEND at S3, SF_HIT, SF_MISS, SF_VICTIM, ECC_CORRECTED and ECC_UNCORRECTABLE at S4, and RECALL at S5. ERROR happens in the cycle of the error event (see the error log section), TRK_FULL in the cycle in which the event counters count it, and CYCLE in every sample. The decision-side events therefore share the samples of the probe groups of their stage with no offset. A HANDOFF is seen in the sample of the handoff op's PIPE_ISSUE, which is the cycle of the answer that started it, a CHAIN_APPEND in that of the chained TRK_ALLOC, and a RECALL in the PIPE_DECIDE sample of the op that starts it. Only ERROR falls one sample after the flit, lookup or decision that found it.
 
 While DBG_TRIG_CTRL.ARM is 0 the engine stays in state 0 with both counters at 0 and takes no action. Once armed, it evaluates in each sample the four branches of its current state in order, branch 0 first, and takes the first one that is enabled and whose condition holds. The condition is the AND, over every input i whose MASK bit is 1, of input i XOR INVERT bit i, so a branch with MASK 0 always holds. A taken branch moves to NEXT and performs its actions. When no branch is taken, the state and the counters hold.
 
