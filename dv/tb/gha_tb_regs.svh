@@ -62,6 +62,23 @@
     return (32'(set) << 16) | (32'(way) << 4) | (32'(double_bit) << 1) | 32'h1;
   endfunction
 
+`include "gha_secded.vh"
+
+  // SF_INJECT inverts data bit 0 of the way, and bit 1 as well for a double-bit error
+  function automatic logic [6:0] sf_inject_syndrome(bit double_bit);
+    return gha_secded_column(0) ^ (double_bit ? gha_secded_column(1) : 7'h0);
+  endfunction
+
+  // timing rules of the register side
+  // an error event comes one cycle after the flit, S4 or S5 that found it
+  localparam int ERR_EVENT_DELAY = 1;
+  // a counter adds an event in the cycle after it, and CLEAR and FREEZE act on what it adds from c + 1
+  localparam int EVC_ADD_DELAY = 1;
+  // withheld credits come back starting within this many cycles of a raised throttle limit
+  localparam int THROTTLE_RETURN_BOUND = 4;
+  // from the B of a closing transaction to the next request's first message of its line
+  localparam int MEM_FOLLOW_BOUND = 16;
+
   localparam logic [11:0] REG_HWM_CTRL = 12'h190;
 
   localparam int INT_ERR_OVERFLOW = 8;

@@ -7,8 +7,6 @@
 module gha_tb_test;
   import gha_tb_pkg::*;
 
-`include "gha_secded.vh"
-
   // syndrome of one stored way: its check bits against those of its data
   // bits (valid, tag, presence, owner valid and owner id)
   function automatic logic [6:0] stored_syndrome(int set, int way);
@@ -40,7 +38,7 @@ module gha_tb_test;
       if (stored_syndrome(set, w) != 0) tb_error($sformatf("%s: way %0d stored with syndrome %h before", what, w,
                                                           stored_syndrome(set, w)));
     end
-    expected = gha_secded_column(0) ^ (double_bit ? gha_secded_column(1) : 7'h0);
+    expected = sf_inject_syndrome(double_bit);
 
     gha_tb.u_apb.write(REG_ERR_STATUS, 32'h103);
     sf_wildcard_sets[set] = 1'b1;

@@ -6,11 +6,11 @@
 module gha_tb_test;
   import gha_tb_pkg::*;
 
-  // an error happens in the cycle after the one in which it is found: the
-  // cycle of its flit or handshake, S4 for the filter, S5 for a decision
-  localparam int PORT_DELAY = 1;
-  localparam int LOOKUP_DELAY = 5;
-  localparam int DECIDE_DELAY = 6;
+  // cycles from the request on the port to the error event of a filter
+  // error found at S4 and of a decision at S5
+  localparam int PORT_DELAY = ERR_EVENT_DELAY;
+  localparam int LOOKUP_DELAY = 4 + ERR_EVENT_DELAY;
+  localparam int DECIDE_DELAY = 5 + ERR_EVENT_DELAY;
   localparam int IRQ_BOUND = 4;
 
   int offline;

@@ -16,8 +16,8 @@ module gha_tb_test;
   localparam int COUNTER_CYCLE = 2;
   localparam int COUNTER_APPEND = 3;
   localparam int COUNTER_HANDOFF = 4;
-  localparam int ERROR_DELAY = 1;
-  localparam int ADD_DELAY = 1;
+  localparam int ERROR_DELAY = ERR_EVENT_DELAY;
+  localparam int ADD_DELAY = EVC_ADD_DELAY;
 
   int htid_serial;
   // positions of the flit against the control write that the sweep reached

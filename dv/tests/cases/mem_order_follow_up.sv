@@ -10,7 +10,7 @@ module gha_tb_test;
   import gha_tb_pkg::*;
 
   localparam int B_LATENCY = 300;
-  localparam int FOLLOW_BOUND = 16;
+  localparam int FOLLOW_BOUND = MEM_FOLLOW_BOUND;
 
   // port cycle of the B of `line` after `from`
   function automatic longint b_cycle(line_t line, longint from);

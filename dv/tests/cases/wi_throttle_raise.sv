@@ -5,8 +5,7 @@ module gha_tb_test;
   import gha_tb_pkg::*;
 
   localparam int THROTTLED = 1;
-  // the first returned credit pulses within this many cycles of the write
-  localparam int RETURN_BOUND = 4;
+  localparam int RETURN_BOUND = THROTTLE_RETURN_BOUND;
 
   function automatic logic [31:0] throttle_value(bit enable, int limit);
     return 32'(enable) | (32'(THROTTLED) << 4) | (32'(limit) << 8);
