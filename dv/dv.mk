@@ -19,7 +19,7 @@ DV_TB_FILES = $(addprefix $(DV_TB_DIR)/, \
 	gha_tb.sv)
 
 DV_TESTS = $(sort $(basename $(notdir $(wildcard $(DV_CASE_DIR)/*.sv))))
-DV_FIGURE_TESTS = latency_figure throughput_cold throughput_full throughput_full_sf hot_line dbg_trace_latency
+DV_FIGURE_TESTS = latency_figure throughput_cold throughput_full throughput_full_sf hot_line hot_line_modified dbg_trace_latency
 DV_RANDOM_INIT_TESTS = random_init
 
 # fixed seed of each test; tests not listed run with seed 1
