@@ -318,6 +318,59 @@ module gha_tb_dbg;
     check_run(name, first, 1, entries, status);
   endtask
 
+  // Event1 and Event2 of the example are comparator matches on ReadShared
+  // requests, told apart by line address bits 41:36.
+  localparam logic [5:0] EXAMPLE_EVENT1 = 6'h31;
+  localparam logic [5:0] EXAMPLE_EVENT2 = 6'h32;
+
+  function automatic dbg_example example_case(string name, int offsets[$], logic [5:0] tags[$], bit expect_hit);
+    dbg_example value;
+    value = new(name, offsets, tags, expect_hit);
+    return value;
+  endfunction
+
+  // Event1 at offset 0 and five Event2, the fifth at offset `last`
+  function automatic dbg_example example_hit_case(int last);
+    int offsets[$];
+    logic [5:0] tags[$];
+    offsets.push_back(0);
+    tags.push_back(EXAMPLE_EVENT1);
+    for (int i = 1; i <= 4; i++) begin
+      offsets.push_back(i * (last - 1) / 4);
+      tags.push_back(EXAMPLE_EVENT2);
+    end
+    offsets.push_back(last);
+    tags.push_back(EXAMPLE_EVENT2);
+    return example_case($sformatf("fifth Event2 at t + %0d", last), offsets, tags, 1);
+  endfunction
+
+  // Every case of the example program, as a trigger or as a checker, with
+  // the trace qualified by `qual`. A fifth Event2 needs five samples after
+  // Event1, so t + 5 is the first cycle that can hit.
+  task automatic run_example_cases(bit as_checker, logic [3:0] qual, output dbg_example cases[$]);
+    logic [5:0] one = EXAMPLE_EVENT1;
+    logic [5:0] two = EXAMPLE_EVENT2;
+    set_lane(0, `GHA_PRB_REQ_IN);
+    set_comparator(0, {one, 36'h0}, {6'h3F, 36'h0}, dbg_cmp_cfg_value(`GHA_REQ_READ_SHARED, 4'hF, 4'h0, 4'h0, 0));
+    set_comparator(1, {two, 36'h0}, {6'h3F, 36'h0}, dbg_cmp_cfg_value(`GHA_REQ_READ_SHARED, 4'hF, 4'h0, 4'h0, 0));
+    program_example(0, 1, as_checker);
+
+    cases.delete();
+    for (int last = 5; last <= 10; last++) cases.push_back(example_hit_case(last));
+    cases.push_back(example_case("only four Event2", '{0, 2, 4, 6, 8}, '{one, two, two, two, two}, 0));
+    cases.push_back(example_case("four Event2 ending at t + 10", '{0, 7, 8, 9, 10}, '{one, two, two, two, two}, 0));
+    cases.push_back(example_case("fifth Event2 at t + 11", '{0, 1, 2, 3, 4, 11}, '{one, two, two, two, two, two}, 0));
+    cases.push_back(example_case("Event1 again, fifth Event2 late for the first", '{0, 4, 8, 9, 10, 11, 12},
+                                 '{one, one, two, two, two, two, two}, 0));
+    cases.push_back(example_case("Event1 again, fifth Event2 in the first window", '{0, 1, 2, 3, 4, 5, 6},
+                                 '{one, two, two, two, one, two, two}, 1));
+    foreach (cases[i]) begin
+      run_example(cases[i].name, cases[i].offsets, cases[i].tags, qual, cases[i].seen, cases[i].engine,
+                  cases[i].entries);
+    end
+    write(REG_DBG_TRIG_CTRL, 32'h0);
+  endtask
+
   // Read so that the access phase begins in cycle `when`, which must be at
   // least 3 cycles ahead.
   task automatic read_at(logic [11:0] addr, longint when, output logic [31:0] value);

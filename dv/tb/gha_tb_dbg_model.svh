@@ -163,6 +163,25 @@
     longint when;
   } dbg_entry_t;
 
+  // One run of the specification's example program: its requests and the
+  // outcome the example table gives, then what the run produced.
+  class dbg_example;
+    string name;
+    int offsets[$];
+    logic [5:0] tags[$];
+    bit expect_hit;
+    longint seen[$];
+    logic [31:0] engine;
+    dbg_entry_t entries[$];
+
+    function new(string name, int offsets[$], logic [5:0] tags[$], bit expect_hit);
+      this.name = name;
+      this.offsets = offsets;
+      this.tags = tags;
+      this.expect_hit = expect_hit;
+    endfunction
+  endclass
+
   class gha_tb_dbg_model;
 
     // read-write registers of the range, by offset
