@@ -35,8 +35,8 @@ module gha_tb_test;
       return;
     end
     for (int w = 0; w < reg_ways(); w++) begin
-      if (stored_syndrome(set, w) != 0) tb_error($sformatf("%s: way %0d stored with syndrome %h before", what, w,
-                                                          stored_syndrome(set, w)));
+      if (stored_syndrome(set, w) != 0)
+        tb_error($sformatf("%s: way %0d stored with syndrome %h before", what, w, stored_syndrome(set, w)));
     end
     expected = sf_inject_syndrome(double_bit);
 
@@ -48,8 +48,15 @@ module gha_tb_test;
     expect_equal({what, ": ARM cleared"}, value[0], 0);
     for (int w = 0; w < reg_ways(); w++) begin
       if (stored_syndrome(set, w) != (w == way ? expected : 7'h0)) begin
-        tb_error($sformatf("%s: way %0d stored with syndrome %h, expected %h", what, w, stored_syndrome(set, w),
-                           w == way ? expected : 7'h0));
+        tb_error($sformatf(
+                 "%s: way %0d stored with syndrome %h, expected %h",
+                 what,
+                 w,
+                 stored_syndrome(
+                     set, w
+                 ),
+                 w == way ? expected : 7'h0
+                 ));
       end
     end
 

@@ -21,7 +21,7 @@ module gha_tb_test;
 
   int htid_serial;
   // positions of the flit against the control write that the sweep reached
-  int reached_clear[int];
+  int reached_clear [int];
   int reached_freeze[int];
 
   function automatic flit_t rogue_response();
@@ -81,12 +81,15 @@ module gha_tb_test;
       tb_error($sformatf("%s: the rogue SnpResp never reached the port", what));
       return;
     end
-    expect_equal($sformatf("%s, flit in cycle %0d, clear in %0d, freeze in %0d: CYCLE", what, flit, clear_done,
-                           freeze_done), cycles, freeze_done - clear_done);
-    expect_equal($sformatf("%s, flit in cycle %0d, clear in %0d, freeze in %0d: SNP_RESP", what, flit, clear_done,
-                           freeze_done), resp, counted(flit, ADD_DELAY, clear_done, freeze_done));
-    expect_equal($sformatf("%s, flit in cycle %0d, clear in %0d, freeze in %0d: ERROR", what, flit, clear_done,
-                           freeze_done), errors, counted(flit + ERROR_DELAY, ADD_DELAY, clear_done, freeze_done));
+    expect_equal($sformatf(
+                 "%s, flit in cycle %0d, clear in %0d, freeze in %0d: CYCLE", what, flit, clear_done, freeze_done),
+                 cycles, freeze_done - clear_done);
+    expect_equal($sformatf(
+                 "%s, flit in cycle %0d, clear in %0d, freeze in %0d: SNP_RESP", what, flit, clear_done, freeze_done),
+                 resp, counted(flit, ADD_DELAY, clear_done, freeze_done));
+    expect_equal($sformatf(
+                 "%s, flit in cycle %0d, clear in %0d, freeze in %0d: ERROR", what, flit, clear_done, freeze_done),
+                 errors, counted(flit + ERROR_DELAY, ADD_DELAY, clear_done, freeze_done));
   endtask
 
   task automatic clear_sweep(int delay);
@@ -101,7 +104,7 @@ module gha_tb_test;
     freeze_done = gha_tb.u_dbg.now();
     wait_cycles(4);
     check_window($sformatf("clear, flit %0d cycles into the write", delay), from, clear_done, freeze_done);
-    reached_clear[int'(response_cycle(from) - clear_done)] = 1;
+    reached_clear[int'(response_cycle(from)-clear_done)] = 1;
   endtask
 
   task automatic freeze_sweep(int delay);
@@ -116,7 +119,7 @@ module gha_tb_test;
     control_with_flit(32'h1, delay, freeze_done);
     wait_cycles(12);
     check_window($sformatf("freeze, flit %0d cycles into the write", delay), from, clear_done, freeze_done);
-    reached_freeze[int'(response_cycle(from) - freeze_done)] = 1;
+    reached_freeze[int'(response_cycle(from)-freeze_done)] = 1;
   endtask
 
   // A hot line with a clear and a freeze `gap` cycles apart in its middle.

@@ -21,7 +21,7 @@ module gha_tb_test;
       logic [63:0] aw;
       logic [63:0] b;
       aw = dbg_samples[t].group[`GHA_PRB_AXI_AW];
-      b = dbg_samples[t].group[`GHA_PRB_AXI_B];
+      b  = dbg_samples[t].group[`GHA_PRB_AXI_B];
       if (aw[`GHA_LANE_VALID] && aw[`GHA_LANE_LINE] == line) begin
         id = aw[`GHA_LANE_HTID];
         known = 1;
@@ -44,7 +44,8 @@ module gha_tb_test;
       if (ar[`GHA_LANE_VALID] && ar[`GHA_LANE_LINE] == line) return t;
       if (snoop[`GHA_LANE_VALID] && snoop[`GHA_LANE_LINE] == line) return t;
       if (response[`GHA_LANE_VALID] && response[`GHA_LANE_NODE] == requester
-          && response[`GHA_LANE_OPCODE] == `GHA_RSP_DBID) return t;
+          && response[`GHA_LANE_OPCODE] == `GHA_RSP_DBID)
+        return t;
     end
     return -1;
   endfunction
@@ -59,7 +60,9 @@ module gha_tb_test;
     if (write_back) do_evict(first, line);
     else do_write_unique(first, line, 1);
     waited = 0;
-    while (writes_of(line) == 0 && waited < 5000) begin
+    while (writes_of(
+        line
+    ) == 0 && waited < 5000) begin
       wait_cycles(1);
       waited++;
     end
@@ -120,8 +123,11 @@ module gha_tb_test;
     gaps = 0;
     foreach (gha_tb.u_axi.follow_ups[i]) begin
       if (gha_tb.u_axi.follow_ups[i].gap < 1) begin
-        tb_error($sformatf("line %h: access %0d cycles after the one before", gha_tb.u_axi.follow_ups[i].line,
-                           gha_tb.u_axi.follow_ups[i].gap));
+        tb_error($sformatf(
+                 "line %h: access %0d cycles after the one before",
+                 gha_tb.u_axi.follow_ups[i].line,
+                 gha_tb.u_axi.follow_ups[i].gap
+                 ));
       end
       gaps++;
     end

@@ -34,12 +34,12 @@ module gha_tb_test;
     logic [31:0] lookups;
     logic [31:0] retries;
     quiet_mesh(4);
-    cfg.capacity = 1000;
+    cfg.capacity   = 1000;
     cfg.miss_queue = 8;
     wait_ready();
-    ways = reg_ways();
+    ways   = reg_ways();
     misses = 2 * ways;
-    base = 42'h1B_0300;
+    base   = 42'h1B_0300;
 
     // the set filled with clean lines held by every requester
     for (int i = 0; i < ways; i++) read_line(i % cfg.n_req, same_set_line(base, i));
@@ -64,8 +64,9 @@ module gha_tb_test;
     counter(COUNTER_MISS, lookups);
     gha_tb.u_dbg.read(reg_dbg_cnt_val(0), retries);
     gha_tb.u_dbg.write(REG_DBG_TRIG_CTRL, 32'h0);
-    note($sformatf("%0d misses: SF_VICTIM %0d, RECALL %0d, SF_MISS %0d, RETRY ops %0d", misses, victims, recalls,
-                   lookups, retries));
+    note($sformatf(
+         "%0d misses: SF_VICTIM %0d, RECALL %0d, SF_MISS %0d, RETRY ops %0d", misses, victims, recalls, lookups, retries
+         ));
     if (retries == 0) tb_error("no miss waited for a retry, so the case was not reached");
     expect_equal("RECALL, one victim recall a miss", recalls, misses);
     expect_equal("SF_VICTIM, once a miss", victims, misses);

@@ -21,15 +21,20 @@ module gha_tb_test;
     gha_tb.u_apb.write(REG_WI_THROTTLE, value);
     done = cycle;
     wait_cycles(RETURN_BOUND + returned + 20);
-    seen = 0;
+    seen  = 0;
     first = -1;
-    last = -1;
+    last  = -1;
     foreach (mesh.req_credit_log[i]) begin
       if (mesh.req_credit_log[i].when <= done - 2 || mesh.req_credit_log[i].flit.src != THROTTLED) continue;
       if (seen == 0) first = mesh.req_credit_log[i].when;
       else if (mesh.req_credit_log[i].when != last + 1) begin
-        tb_error($sformatf("%s: credit %0d in cycle %0d, not one cycle after the last (%0d)", what, seen + 1,
-                           mesh.req_credit_log[i].when, last));
+        tb_error($sformatf(
+                 "%s: credit %0d in cycle %0d, not one cycle after the last (%0d)",
+                 what,
+                 seen + 1,
+                 mesh.req_credit_log[i].when,
+                 last
+                 ));
       end
       last = mesh.req_credit_log[i].when;
       seen++;
