@@ -62,10 +62,9 @@ module gha_tb_test;
     gha_tb.u_apb.read(REG_INT_RAW, value);
     expect_equal("INT_RAW: PROTOCOL_ERROR and ERR_OVERFLOW", value, 32'h108);
     expect_equal("irq with PROTOCOL_ERROR enabled", gha_tb.irq, 1);
-    // One error cycle by the specification, which err_event_cycle checks
-    // exactly. This test keeps the wider bound it has always passed with.
+    // both errors fall in one error cycle
     gha_tb.u_apb.read(reg_evc_lo(0), value);
-    if (value < 1 || value > 2) tb_error($sformatf("ERROR counted %0d for two errors in one port cycle", value));
+    expect_equal("ERROR counts one cycle of two port errors", value, 1);
     gha_tb.u_apb.read(reg_evc_lo(1), value);
     expect_equal("SNP_RESP counts the rogue SnpResp", value, 1);
 
