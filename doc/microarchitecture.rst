@@ -156,7 +156,7 @@ START and STOP each launch a marker into a five-stage shift register that reache
 Budgets
 -------
 
-Cycle time. The target is 480 MHz on ASAP7 at the slow corner (2,083 ps), which holds about 12 logic levels or two 32-bit adds. The widest jobs are split across stages: the address compare against every tracker at S2 with its reduction at S3, the syndromes and correction at S3 on the RAM outputs, and tag match with victim choice at S4. The 48-bit event counters are built as two 24-bit halves with a registered carry. Each counter registers the event it selects and shows its count plus that registered event, and each half keeps its successor in flops beside it, so the shown value is a choice between registers and a read sees every event up to the cycle before its access phase. The events that come from decision logic (RECALL, CHAIN_APPEND, HANDOFF and ERROR) get one flop in ``gha_top`` before the counters and are counted a cycle late.
+Cycle time. The target is 480 MHz on ASAP7 at the slow corner (2,083 ps), which holds about 12 logic levels or two 32-bit adds. The widest jobs are split across stages: the address compare against every tracker at S2 with its reduction at S3, the syndromes and correction at S3 on the RAM outputs, and tag match with victim choice at S4. The 48-bit event counters are built as two 24-bit halves with a registered carry. Each counter registers the event it selects and shows its count plus that registered event, and each half keeps its successor in flops beside it, so the shown value is a choice between registers and a read sees every event up to the cycle before its access phase. The events that come from decision logic (RECALL, CHAIN_APPEND, HANDOFF and ERROR) get one flop in ``gha_top`` before the counters, so that the counters take them in the same cycle relation as the port events.
 
 Snoop filter stages. Most of S3 goes into choosing the row and checking it. The S2 read leaves a one-hot flag for its bank, and each RAM wrapper keeps the tile row of its last read one-hot, so the row select at S3 starts from registers and has no decode in front of its wide fan-out. A way's corrected and uncorrectable flags are read from its 7-bit syndrome in a table of the syndromes that name a single bit (the data columns and the seven check bits), rather than ORed from every column compare. At S4 the victim choice makes one pseudo-LRU pick for each class of candidate (free, clean, idle and live ways) in parallel, and the class order then only chooses among finished picks. The victim's line, presence and owner are selected by the picks of the three held classes alone, so a free way or an empty pick gives zero fields without a gate behind the select. The issue stage builds the op's fields as an AND-OR of its grants, which exclude each other, and takes the bank of the promised write slot from each source's own set. The decision's write command is registered at S5 as it arrives, and the entry's valid bit clears its other fields at S6, just before the check bits are computed. That gate is the one piece of the write that sits at S6 rather than S5. ``make synth-unit UNIT=gha_sf`` meets the clock by both figures (+13 ps by the estimate, +9 ps by the ideal clock with no failing endpoint), and in ``make synth-large`` no path that fails the ideal-clock figure starts or ends in the filter.
 

@@ -539,8 +539,8 @@ module gha_top #(
   assign events[`GHA_EVT_TRK_FULL] = trk_shared_full;
 
   // The counters register the event they select, which adds it in its own cycle only when it
-  // comes from a flop. These four come from decision logic, so we register them here, and they
-  // are counted a cycle late.
+  // comes from a flop. These four come from decision logic, so we register them here, which
+  // puts them in the same cycle relation as the port events.
   localparam [`GHA_EVT_NUM-1:0] LATE_EVENTS = (1 << `GHA_EVT_RECALL) | (1 << `GHA_EVT_CHAIN_APPEND) |
       (1 << `GHA_EVT_HANDOFF) | (1 << `GHA_EVT_ERROR);
   reg [`GHA_EVT_NUM-1:0] late_events_reg;
