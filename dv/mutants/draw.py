@@ -1,5 +1,5 @@
 #!/usr/bin/env python3
-"""Draw RTL lines for the mutant table and pick one fault for each."""
+"""Draw RTL lines for the mutant table and give each one fault."""
 
 import argparse
 import glob
@@ -9,595 +9,258 @@ import re
 import subprocess
 import sys
 
-REPO = os.path.abspath(os.path.join(os.path.dirname(__file__), "..", ".."))
-TABLE = os.path.join("dv", "mutants", "mutants.tsv")
-COLUMNS = ["id", "file", "line", "old", "new", "operator", "class", "unit", "test"]
+import run
 
-FIRST_DRAW_CONTROL = 15
-FIRST_DRAW_DATA = 15
-
-# test target of each unit, where "top:NAME" names a top-level test
+# test target of each unit, "top:NAME" naming a top-level test
 UNIT_TESTS = {
-    "gha_sf": "test-unit-sf",
-    "gha_dbuf": "test-unit-dbuf",
-    "gha_regs": "test-unit-regs",
-    "gha_evc": "test-unit-regs",
-    "gha_snp": "test-unit-snp",
-    "gha_trk": "test-unit-trk",
-    "gha_bie": "test-unit-bie",
-    "gha_dec": "test-unit-dec",
-    "gha_ingress": "top:random_contention",
-    "gha_egr": "top:random_traffic",
-    "gha_axi": "top:axi_errors",
-    "gha_dbg": "test-unit-dbg",
-    "gha_fifo": "test-unit-dbuf",
-    "gha_ram_1r1w": "test-unit-dbuf",
-    "gha_ram_sp": "test-unit-sf",
-    "gha_plru": "test-unit-sf",
-    "gha_set_index": "test-unit-sf",
-    "gha_secded_enc": "test-unit-sf",
-    "gha_secded_dec": "test-unit-sf",
-    "gha_rr_arbiter": "top:random_traffic",
-    "gha_age_matrix": "top:random_contention",
+    "gha_sf": "test-unit-sf", "gha_dbuf": "test-unit-dbuf", "gha_regs": "test-unit-regs",
+    "gha_evc": "test-unit-regs", "gha_snp": "test-unit-snp", "gha_trk": "test-unit-trk",
+    "gha_bie": "test-unit-bie", "gha_dec": "test-unit-dec", "gha_dbg": "test-unit-dbg",
+    "gha_ingress": "top:random_contention", "gha_egr": "top:random_traffic", "gha_axi": "top:axi_errors",
+    "gha_bie_walk": "top:dom_exit_idle", "gha_fifo": "test-unit-dbuf", "gha_ram_1r1w": "test-unit-dbuf",
+    "gha_ram_sp": "test-unit-sf", "gha_plru": "test-unit-sf", "gha_set_index": "test-unit-sf",
+    "gha_secded_enc": "test-unit-sf", "gha_secded_dec": "test-unit-sf",
+    "gha_rr_arbiter": "top:random_traffic", "gha_age_matrix": "top:random_contention",
 }
+# files whose logic only a top-level test reaches
+FILE_TESTS = {"rtl/core/gha_sf_walk.v": "top:dom_exit_idle"}
 
-# files whose logic only a top-level test reaches, ahead of their unit's test
-FILE_TESTS = {
-    "rtl/core/gha_bie_walk.v": "top:dom_exit_idle",
-    "rtl/core/gha_sf_walk.v": "top:dom_exit_idle",
-}
+# in the order preferred on a tie
+OPERATORS = ["invert_condition", "and_to_or", "or_to_and", "eq_to_ne", "ne_to_eq", "lt_to_le", "le_to_lt",
+             "gt_to_ge", "ge_to_gt", "inc_to_dec", "dec_to_inc", "const_bit_flip", "complement_signal",
+             "rhs_to_zero"]
+SWAPS = {"and_to_or": ("&&", "||"), "or_to_and": ("||", "&&"), "eq_to_ne": ("==", "!="),
+         "ne_to_eq": ("!=", "=="), "lt_to_le": ("<", "<="), "le_to_lt": ("<=", "<"),
+         "gt_to_ge": (">", ">="), "ge_to_gt": (">=", ">"), "inc_to_dec": ("+", "-"), "dec_to_inc": ("-", "+")}
 
-# operators, in the order in which they are preferred on a tie
-OPERATORS = [
-    "invert_condition",
-    "and_to_or",
-    "or_to_and",
-    "eq_to_ne",
-    "ne_to_eq",
-    "lt_to_le",
-    "le_to_lt",
-    "gt_to_ge",
-    "ge_to_gt",
-    "inc_to_dec",
-    "dec_to_inc",
-    "const_bit_flip",
-    "complement_signal",
-    "rhs_to_zero",
-]
-
-SKIP_WORDS = {
-    "module", "endmodule", "input", "output", "inout", "parameter", "localparam",
-    "reg", "integer", "genvar", "generate", "endgenerate", "always", "initial",
-    "function", "endfunction", "task", "endtask", "for", "begin", "end", "endcase",
-    "assert", "assume", "cover", "bind", "wait", "repeat", "while", "forever",
-}
-KEYWORDS = SKIP_WORDS | {
-    "if", "else", "case", "casez", "casex", "default", "assign", "wire", "posedge", "negedge",
-    "or", "and", "not",
-}
-
-# last word of a target name that marks control logic
-CONTROL_LAST = {
-    "state", "valid", "vld", "ready", "rdy", "grant", "gnt", "en", "ena", "enable", "count",
-    "cnt", "credit", "credits", "busy", "full", "empty", "ack", "ptr", "push", "pop",
-    "stall", "pend", "pending", "done", "fire", "sel", "we", "ce", "req", "idle", "wait",
-    "settled", "again", "avail", "blocked", "block", "wake", "live", "active", "alloc",
-    "free", "go", "start", "stop", "hit", "match", "granted", "ok", "allowed", "phase",
-}
-# first word of a target name that marks control logic
+# last or first word of a target name that marks control logic
+CONTROL_LAST = set("""state valid vld ready rdy grant gnt en ena enable count cnt credit credits busy full
+    empty ack ptr push pop stall pend pending done fire sel we ce req idle wait settled again avail blocked
+    block wake live active alloc free go start stop hit match granted ok allowed phase""".split())
 CONTROL_FIRST = {"pick", "do", "is", "can", "need", "take", "start", "state"}
-NAME_SUFFIXES = {"reg", "next", "q", "d", "n", "r"}
+DECLARATIONS = set("""module input output inout parameter localparam reg integer genvar for function task
+    initial always assert assume cover bind""".split())
+KEYWORDS = DECLARATIONS | {"if", "else", "case", "begin", "end", "assign", "wire", "default"}
 
-TOKEN = re.compile(
-    r"\d*'[sS]?[bBoOdDhH][0-9a-fA-FxXzZ_?]+"
-    r"|\d[\d_]*"
-    r"|[A-Za-z_][\w$]*"
-    r"|\$\w+"
-    r"|`\w+"
-    r'|"(?:[^"\\]|\\.)*"'
-    r"|===|!==|<<<|>>>|==|!=|<=|>=|&&|\|\||<<|>>|\+:|-:"
-    r"|\S"
-)
+TOKEN = re.compile(r"\d*'[sS]?[bBoOdDhH][0-9a-fA-F_]+|\d[\d_]*|[A-Za-z_][\w$]*|`\w+|\$\w+"
+                   r"|==|!=|<=|>=|&&|\|\||<<|>>|\+:|-:|\S")
+CONDITION = re.compile(r"^(\s*(?:end\s+)?(?:else\s+)?if\s*\()(.*)(\)\s*(?:begin)?\s*)$")
+ASSIGNMENT = re.compile(r"^(\s*(?:[\w`']+\s*:\s*)?(?:assign\s+|wire\s+(?:\[[^\]]*\]\s*)?)?"
+                        r"([A-Za-z_][\w\[\]:+\-*`' ]*?)\s*<?=(?!=)\s*)(.*?)(\s*;\s*)$")
 
 
-def tokens(text):
-    """Tokens of a code fragment as (start, end, text, bracket depth)."""
-    result = []
-    depth = 0
-    for match in TOKEN.finditer(text):
-        tok = match.group(0)
-        if tok == "]":
-            depth -= 1
-        result.append((match.start(), match.end(), tok, depth))
-        if tok == "[":
-            depth += 1
+def top_level(tokens):
+    """Tokens of an expression outside brackets and braces, with their offsets."""
+    depth, result = 0, []
+    for match in tokens:
+        text = match.group(0)
+        depth -= text in "]})"
+        if depth == 0:
+            result.append(match)
+        depth += text in "[{("
     return result
 
 
-def split_comment(line, in_block):
-    """Code, comment and whether a block comment is still open after the line."""
-    code = []
-    index = 0
-    in_string = False
-    while index < len(line):
-        if in_block:
-            end = line.find("*/", index)
-            if end < 0:
-                return "".join(code), "", True
-            index = end + 2
-            in_block = False
-            continue
-        char = line[index]
-        if in_string:
-            code.append(char)
-            if char == "\\" and index + 1 < len(line):
-                code.append(line[index + 1])
-                index += 1
-            elif char == '"':
-                in_string = False
-        elif char == '"':
-            in_string = True
-            code.append(char)
-        elif line.startswith("//", index):
-            return "".join(code), line[index:], False
-        elif line.startswith("/*", index):
-            in_block = True
-            index += 2
-            continue
-        else:
-            code.append(char)
-        index += 1
-    return "".join(code), "", in_block
+def balanced(text):
+    return text.count("(") == text.count(")") and text.count("[") == text.count("]")
 
 
-def paren_delta(text):
-    return sum(1 for _, _, tok, _ in tokens(text) if tok == "(") - sum(
-        1 for _, _, tok, _ in tokens(text) if tok == ")")
-
-
-def target_class(target):
-    words = [w for w in re.split(r"[^A-Za-z0-9]+", target.lower()) if w]
-    while len(words) > 1 and words[-1] in NAME_SUFFIXES:
+def control(target):
+    words = [w for w in re.split(r"[^a-z0-9]+", re.sub(r"\[.*", "", target).lower()) if w]
+    while len(words) > 1 and words[-1] in ("reg", "next", "q", "d", "n", "r"):
         words.pop()
-    if not words:
-        return "data"
-    if words[-1] in CONTROL_LAST or words[0] in CONTROL_FIRST:
-        return "control"
-    return "data"
+    return bool(words) and (words[-1] in CONTROL_LAST or words[0] in CONTROL_FIRST)
 
 
-class Candidate:
-    def __init__(self, path, number, text, code, kind, region, klass, ends):
-        self.path = path
-        self.number = number
-        self.text = text
-        self.code = code
-        self.kind = kind  # cond, label, assign, cont
-        self.region = region  # (start, end) of the part of code an operator may change
-        self.klass = klass
-        self.ends = ends  # the statement ends on this line
-
-
-def logic_lines(path):
-    """Candidate lines of one RTL file, in line order."""
-    with open(os.path.join(REPO, path)) as handle:
+def candidates(path):
+    """(line, text, kind, head, expression, class) of every one-line condition or assignment."""
+    result, in_comment = [], False
+    with open(os.path.join(run.REPO, path)) as handle:
         lines = handle.read().split("\n")
-    result = []
-    in_block = False
-    pending = None  # (kind, class) of a statement that continues on the next line
-    depth = 0
-    case_depth = 0
-    for number, line in enumerate(lines, start=1):
-        code, _, in_block = split_comment(line, in_block)
-        stripped = code.strip()
-        if not stripped:
+    for number, text in enumerate(lines, 1):
+        opened = in_comment
+        in_comment = text.rfind("/*") > text.rfind("*/") or (in_comment and "*/" not in text)
+        code = text.split("//")[0].rstrip()
+        words = re.findall(r"[A-Za-z_]\w*", code)
+        if opened or "/*" in code or not words or words[0] in DECLARATIONS or not balanced(code):
             continue
-        lead = len(code) - len(code.lstrip())
-
-        if pending is not None:
-            kind, klass = pending
-            depth += paren_delta(code)
-            ends = depth <= 0 and (kind == "cond" or stripped.endswith(";"))
-            if kind != "skip":
-                result.append(Candidate(path, number, line, code, "cont", (lead, len(code.rstrip())),
-                                        klass, ends))
-            if ends or (kind == "cond" and depth <= 0):
-                pending = None
-                depth = 0
-            continue
-
-        words = re.findall(r"[A-Za-z_]\w*", stripped)
-        first = words[0] if words else ""
-        if re.match(r"^(case|casez|casex)\b", stripped):
-            case_depth += 1
-        if stripped.startswith("endcase"):
-            case_depth = max(0, case_depth - 1)
-            continue
-
-        # strip leading 'end' and 'else' so that 'end else if (...)' is a condition
-        body = re.sub(r"^(end\s+)?(else\s+)?", "", stripped)
-        body_at = code.find(body) if body else len(code)
-
-        if stripped.startswith("`") or stripped.startswith(".") or stripped.startswith(")"):
-            if paren_delta(code) > 0:
-                pending, depth = ("skip", None), paren_delta(code)
-            continue
-        if re.match(r"^(if|case|casez|casex)\s*\(", body):
-            open_at = code.find("(", body_at)
-            delta = paren_delta(code[open_at:])
-            close_at = None
-            level = 0
-            for start, _, tok, _ in tokens(code[open_at:]):
-                if tok == "(":
-                    level += 1
-                elif tok == ")":
-                    level -= 1
-                    if level == 0:
-                        close_at = open_at + start
-                        break
-            if close_at is None:
-                region = (open_at + 1, len(code.rstrip()))
-                result.append(Candidate(path, number, line, code, "cont", region, "control", False))
-                pending, depth = ("cond", "control"), delta
-            else:
-                kind = "cond" if body.startswith("if") else "case"
-                result.append(Candidate(path, number, line, code, kind, (open_at + 1, close_at),
-                                        "control", True))
-            continue
-        if first in ("wire",) and "=" in stripped:
-            eq = code.find("=")
-            target = re.findall(r"[A-Za-z_]\w*", code[:eq])[-1]
-            ends = stripped.endswith(";")
-            result.append(Candidate(path, number, line, code, "assign", (eq + 1, len(code.rstrip())),
-                                    target_class(target), ends))
-            if not ends:
-                pending, depth = ("assign", target_class(target)), paren_delta(code)
-            continue
-        if first in SKIP_WORDS or first == "wire" or body in ("", "begin", "else") or \
-                re.match(r"^(else\s*)?begin\b", body) or stripped.startswith("end"):
-            if paren_delta(code) > 0:
-                pending, depth = ("skip", None), paren_delta(code)
-            continue
-        if re.match(r"^[A-Za-z_]\w*\s*(#\s*\(|[A-Za-z_]\w*\s*\()", stripped) and \
-                first not in KEYWORDS:
-            pending, depth = ("skip", None), paren_delta(code)
-            if depth <= 0 and stripped.endswith(";"):
-                pending = None
-            continue
-        if first == "assign":
-            eq = code.find("=")
-            target = code[code.find("assign") + 6:eq]
-            klass = target_class(target)
-            ends = stripped.endswith(";")
-            result.append(Candidate(path, number, line, code, "assign", (eq + 1, len(code.rstrip())),
-                                    klass, ends))
-            if not ends:
-                pending, depth = ("assign", klass), paren_delta(code)
-            continue
-
-        # case item
-        if case_depth > 0:
-            colon = None
-            for start, _, tok, level in tokens(code):
-                if tok in ("=", "<=", "?"):
-                    break
-                if tok == ":" and level == 0:
-                    colon = start
-                    break
-            if colon is not None:
-                rest = code[colon + 1:].strip()
-                if rest in ("", "begin", ";") or rest.startswith("begin"):
-                    if first != "default":
-                        result.append(Candidate(path, number, line, code, "label", (lead, colon),
-                                                "control", True))
-                    continue
-                code_rest = code[colon + 1:]
-                match = re.match(r"^\s*([^=<]*?)\s*(<=|=)(?!=)", code_rest)
-                if match:
-                    eq = colon + 1 + match.end()
-                    klass = target_class(re.sub(r"\[.*", "", match.group(1)))
-                    ends = stripped.endswith(";")
-                    result.append(Candidate(path, number, line, code, "assign",
-                                            (eq, len(code.rstrip())), klass, ends))
-                    if not ends:
-                        pending, depth = ("assign", klass), paren_delta(code)
-                continue
-
-        # procedural assignment
-        match = re.match(r"^(\s*)([A-Za-z_][\w\[\]:+\-*.' {},`]*?)\s*(<=|=)(?!=)", code)
-        if match:
-            target = match.group(2)
-            klass = target_class(re.sub(r"\[.*", "", target))
-            ends = stripped.endswith(";")
-            result.append(Candidate(path, number, line, code, "assign", (match.end(), len(code.rstrip())),
-                                    klass, ends))
-            if not ends:
-                pending, depth = ("assign", klass), paren_delta(code)
-            continue
-        if paren_delta(code) > 0:
-            pending, depth = ("skip", None), paren_delta(code)
+        if match := CONDITION.match(code):
+            result.append((number, text, "cond", match.group(1), match.group(2), "control"))
+        elif (match := ASSIGNMENT.match(code)) and not words[0] in ("if", "for"):
+            head, target, value, tail = match.groups()
+            result.append((number, text, "assign", head, value, "control" if control(target) else "data"))
     return result
 
 
-def flip_constant(tok):
-    match = re.match(r"^(\d*)'([sS]?)([bBoOdDhH])([0-9a-fA-F_]+)$", tok)
-    if not match:
-        return None
-    size, signed, base, digits = match.groups()
-    clean = digits.replace("_", "")
-    radix = {"b": 2, "o": 8, "d": 10, "h": 16}[base.lower()]
-    value = int(clean, radix) ^ 1
-    if radix == 2:
-        text = format(value, "b").rjust(len(clean), "0")
-    elif radix == 8:
-        text = format(value, "o").rjust(len(clean), "0")
-    elif radix == 16:
-        text = format(value, "x").rjust(len(clean), "0")
-        if clean.isupper():
-            text = text.upper()
-    else:
-        text = str(value)
-    return "%s'%s%s%s" % (size, signed, base, text)
+def mutate(kind, expression, operator):
+    """The expression with one operator applied, or None where it does not apply."""
+    tokens = list(TOKEN.finditer(expression))
+    outer = top_level(tokens)
 
-
-def operand_before(region, at):
-    """Name of the operand that ends just before offset at, past any bit select."""
-    before = [t for t in tokens(region[:at])]
-    level = 0
-    while before:
-        tok = before.pop()[2]
-        if tok == "]":
-            level += 1
-        elif tok == "[":
-            level -= 1
-        elif level == 0:
-            return tok
-    return ""
-
-
-def is_signal(tok):
-    # an increment of a parameter is a constant expression, not logic
-    return bool(re.match(r"^[A-Za-z_]\w*$", tok)) and not tok.isupper() and tok not in KEYWORDS
-
-
-def apply_operator(candidate, operator):
-    """New line text for one operator, or None where it does not apply."""
-    code = candidate.code
-    start, end = candidate.region
-    region = code[start:end]
-    toks = [t for t in tokens(region) if t[3] == 0]
-    tail = candidate.text[len(code):]
-
-    def replace(at, stop, text):
-        return code[:start + at] + text + code[start + stop:] + tail
+    def replace(match, text):
+        return expression[:match.start()] + text + expression[match.end():]
 
     if operator == "invert_condition":
-        if candidate.kind != "cond":
-            return None
-        return replace(0, len(region), "!(" + region + ")")
-    if candidate.kind == "label" and operator != "const_bit_flip":
-        return None
-    simple = {
-        "and_to_or": ("&&", "||"),
-        "or_to_and": ("||", "&&"),
-        "eq_to_ne": ("==", "!="),
-        "ne_to_eq": ("!=", "=="),
-        "lt_to_le": ("<", "<="),
-        "le_to_lt": ("<=", "<"),
-        "gt_to_ge": (">", ">="),
-        "ge_to_gt": (">=", ">"),
-    }
-    if operator in simple:
-        old, new = simple[operator]
-        for index, (at, stop, tok, _) in enumerate(toks):
-            if tok == old:
-                return replace(at, stop, new)
-        return None
-    if operator in ("inc_to_dec", "dec_to_inc"):
-        old, new = ("+", "-") if operator == "inc_to_dec" else ("-", "+")
-        for index, (at, stop, tok, _) in enumerate(toks[:-1]):
-            following = toks[index + 1][2]
-            if tok == old and re.match(r"^(1|\d*'[sS]?[bBdDhH]0*1)$", following) and \
-                    is_signal(operand_before(region, at)):
-                return replace(at, stop, new)
+        return "!(%s)" % expression if kind == "cond" else None
+    if operator == "rhs_to_zero":
+        zero = re.match(r"^(\{\s*\w+\s*\{\s*)?\d*'[bdh]0+(\s*\}\s*\})?$|^0$", expression)
+        return "0" if kind == "assign" and not zero else None
+    if operator in SWAPS:
+        old, new = SWAPS[operator]
+        for index, match in enumerate(outer):
+            if match.group(0) != old:
+                continue
+            if old not in "+-":
+                return replace(match, new)
+            before, after = outer[index - 1].group(0) if index else "", outer[index + 1:index + 2]
+            if after and re.match(r"^(1|\d*'[sS]?[bBdDhH]0*1)$", after[0].group(0)) and \
+                    re.match(r"^[a-z_]\w*$", before) and before not in KEYWORDS:
+                return replace(match, new)
         return None
     if operator == "const_bit_flip":
-        for at, stop, tok, _ in tokens(region):
-            if "'" in tok and not tok.startswith('"'):
-                flipped = flip_constant(tok)
-                if flipped and flipped != tok:
-                    return replace(at, stop, flipped)
+        for match in tokens:
+            if parts := re.match(r"^(\d*'[sS]?)([bBoOdDhH])([0-9a-fA-F_]+)$", match.group(0)):
+                digits = parts.group(3).replace("_", "")
+                radix = {"b": 2, "o": 8, "d": 10, "h": 16}[parts.group(2).lower()]
+                value = format(int(digits, radix) ^ 1, {2: "b", 8: "o", 10: "d", 16: "x"}[radix])
+                value = value.zfill(len(digits)) if radix != 10 else value
+                return replace(match, parts.group(1) + parts.group(2) + value)
         return None
-    if operator == "complement_signal":
-        for index, (at, stop, tok, _) in enumerate(toks):
-            if not re.match(r"^[A-Za-z_]\w*$", tok) or tok in KEYWORDS or tok.isupper():
-                continue
-            if index + 1 < len(toks) and toks[index + 1][2] == "(":
-                continue
-            if index > 0 and toks[index - 1][2] in (".", "`"):
-                continue
-            return replace(at, at, "~")
-        return None
-    if operator == "rhs_to_zero":
-        if candidate.kind != "assign" or not candidate.ends:
-            return None
-        body = region.rstrip()
-        if not body.endswith(";"):
-            return None
-        value = body[:-1].strip()
-        if value in ("0", "") or re.match(r"^(\{\s*\w+\s*\{\s*)?\d*'[bdh]0+(\s*\}\s*\})?$", value):
-            return None
-        lead = len(region) - len(region.lstrip())
-        return replace(lead, len(body), "0;")
+    for index, match in enumerate(outer):
+        name = match.group(0)
+        following = outer[index + 1].group(0) if index + 1 < len(outer) else ""
+        if re.match(r"^[A-Za-z_]\w*$", name) and not name.isupper() and name not in KEYWORDS and \
+                following != "(":
+            return replace(match, "~" + name)
     return None
 
 
-def builds(path, new_text, number, work_dir):
-    """True when the file with one line replaced still elaborates on its own."""
-    with open(os.path.join(REPO, path)) as handle:
+def builds(path, number, text, folder):
+    """The file with one line replaced still elaborates on its own."""
+    with open(os.path.join(run.REPO, path)) as handle:
         lines = handle.read().split("\n")
-    lines[number - 1] = new_text
-    os.makedirs(work_dir, exist_ok=True)
-    copy = os.path.join(work_dir, os.path.basename(path))
+    lines[number - 1] = text
+    copy = os.path.join(folder, os.path.basename(path))
     with open(copy, "w") as handle:
         handle.write("\n".join(lines))
-    module = os.path.splitext(os.path.basename(path))[0]
-    command = ["slang", "-q", "-I", os.path.join(REPO, "rtl", "include"), "--ignore-unknown-modules",
-               "--top", module, copy]
+    command = ["slang", "-q", "-I", os.path.join(run.REPO, "rtl", "include"), "--ignore-unknown-modules",
+               "--top", os.path.splitext(os.path.basename(path))[0], copy]
     return subprocess.run(command, stdout=subprocess.DEVNULL, stderr=subprocess.DEVNULL).returncode == 0
 
 
-def unit_of(path):
-    name = os.path.splitext(os.path.basename(path))[0]
-    if path.startswith("rtl/lib/"):
-        return name
-    return "_".join(name.split("_")[:2])
+def live_lines(folder):
+    """File and line of every statement that either build elaborates, so that no row lands in a
+    generate branch that neither build takes."""
+    live = set()
+    for build in ("large", "small"):
+        out = os.path.join(folder, build + ".json")
+        models = sorted(glob.glob(os.path.join(run.REPO, "rtl/lib/models/*.v")))
+        subprocess.run(["slang", "-q", "--top", "gha_top", "-I", "rtl/include", "-f", "rtl/gha_%s_synth.f" % build,
+                        "--ast-json", out, "--ast-json-source-info"] + models, cwd=run.REPO, check=True)
+        with open(out) as handle:
+            live |= set(re.findall(r'"source_file(?:_start)?":\s*"([^"]+)",\s*(?:"source_file_end":\s*"[^"]+",\s*)?'
+                                   r'"source_line(?:_start)?":\s*(\d+)', handle.read()))
+        os.remove(out)
+    return {(path, int(line)) for path, line in live}
 
 
 def unit_files():
-    files = sorted(glob.glob(os.path.join(REPO, "rtl", "core", "*.v")))
-    files += sorted(glob.glob(os.path.join(REPO, "rtl", "lib", "*.v")))
-    relative = [os.path.relpath(f, REPO) for f in files]
-    return [f for f in relative if os.path.basename(f) != "gha_top.v"]
-
-
-def random_source(seed, path, size=1 << 20):
-    with open(path, "wb") as handle:
-        counter = 0
-        while counter * 32 < size:
-            handle.write(hashlib.sha256(("gha-mutants:%d:%d" % (seed, counter)).encode()).digest())
-            counter += 1
-
-
-def read_table(path):
-    rows = []
-    draws = []
-    if not os.path.exists(path):
-        return rows, draws
-    with open(path) as handle:
-        for line in handle.read().split("\n"):
-            if not line:
-                continue
-            if line.startswith("# draw"):
-                match = re.match(r"^# draw (\d+) seed (\d+) files: (.*)$", line)
-                if match:
-                    draws.append((int(match.group(1)), int(match.group(2)), match.group(3).split()))
-                continue
-            if line.startswith("#") or line.startswith("id\t"):
-                continue
-            rows.append(dict(zip(COLUMNS, line.split("\t"))))
-    return rows, draws
-
-
-def escape(text):
-    return text.replace("\\", "\\\\").replace("\t", "\\t")
+    """Files of the units, the top excepted, and the unit of each."""
+    with open(os.path.join(run.REPO, "rtl", "core", "gha_top.v")) as handle:
+        units = set(re.findall(r"^\s*(gha_\w+)\s*#?\s*\(", handle.read(), re.M))
+    files = {}
+    for path in sorted(glob.glob(os.path.join(run.REPO, "rtl", "core", "*.v")) +
+                       glob.glob(os.path.join(run.REPO, "rtl", "lib", "*.v"))):
+        name = os.path.splitext(os.path.basename(path))[0]
+        owners = [u for u in units if name == u or name.startswith(u + "_")]
+        if "/lib/" in path or owners:
+            files[os.path.relpath(path, run.REPO)] = max(owners, key=len) if owners else name
+    return files
 
 
 def main():
     parser = argparse.ArgumentParser(description=__doc__)
-    parser.add_argument("--build-dir", default=os.environ.get("BUILD_DIR", "build"))
-    parser.add_argument("--seed", type=int, default=None,
-                        help="seed of this draw (default: the draw number)")
-    parser.add_argument("--dry-run", action="store_true", help="print the rows, write nothing")
+    parser.add_argument("--build-dir", default="build")
+    parser.add_argument("--units", default="", help="draw again in these units, already drawn")
+    parser.add_argument("--rows", type=int, default=2, help="rows for each unit of --units")
+    parser.add_argument("--seed", type=int, help="seed of this draw (default: the next unused one)")
     args = parser.parse_args()
 
-    table = os.path.join(REPO, TABLE)
-    rows, draws = read_table(table)
-    drawn_files = {f for _, _, files in draws for f in files}
-    all_files = unit_files()
-    new_files = [f for f in all_files if f not in drawn_files]
-    if not new_files:
-        print("draw: no unit file outside earlier draws, nothing added")
-        return 0
-
-    pool = []
-    for path in new_files:
-        pool.extend(logic_lines(path))
-    if not draws:
-        want = {"control": FIRST_DRAW_CONTROL, "data": FIRST_DRAW_DATA}
+    with open(os.path.join(run.REPO, run.TABLE)) as handle:
+        text = handle.read()
+    draws = re.findall(r"^# draw (\d+) seed (\d+) (files|units): (.*)$", text, re.M)
+    files = unit_files()
+    seen = {f for _, _, kind, names in draws if kind == "files" for f in names.split()}
+    if args.units:
+        wanted = args.units.split()
+        pool_files = [f for f in files if files[f] in wanted]
+        quota = {(u, c): n for u in wanted for c, n in (("control", args.rows // 2),
+                                                        ("data", args.rows - args.rows // 2))}
     else:
-        # a later draw adds the new files' share of the first draw's size
-        old_lines = sum(len(logic_lines(f)) for f in sorted(drawn_files) if f in all_files)
-        share = round((FIRST_DRAW_CONTROL + FIRST_DRAW_DATA) * len(pool) / max(1, old_lines))
-        share = max(2, share)
-        want = {"control": (share + 1) // 2, "data": share // 2}
+        pool_files = [f for f in files if f not in seen]
+        if not pool_files:
+            print("draw: no unit file outside earlier draws, nothing added")
+            return 0
+        # a later draw takes the new files' share of the first draw's 30 rows
+        old = sum(len(candidates(f)) for f in seen if f in files)
+        share = max(2, round(30 * sum(len(candidates(f)) for f in pool_files) / old)) if draws else 30
+        quota = {(None, "control"): (share + 1) // 2, (None, "data"): share // 2}
 
     number = len(draws) + 1
-    seed = args.seed if args.seed is not None else number
-    build_dir = os.path.abspath(args.build_dir)
-    work_dir = os.path.join(build_dir, "mutants", "draw%d" % number)
-    os.makedirs(work_dir, exist_ok=True)
-    source = os.path.join(work_dir, "random_source")
-    random_source(seed, source)
+    seed = args.seed if args.seed is not None else 1 + max([int(s) for _, s, _, _ in draws] or [0])
+    folder = os.path.join(os.path.abspath(args.build_dir), "mutants", "draw%d" % number)
+    os.makedirs(folder, exist_ok=True)
+    rows = run.read_table()
+    taken = {(r["file"], r["old"]) for r in rows}
+    live = live_lines(folder)
+    pool = {"%s:%d" % (f, c[0]): (f,) + c for f in pool_files for c in candidates(f)
+            if (f, c[1]) not in taken and (f, c[0]) in live}
+    with open(os.path.join(folder, "random_source"), "wb") as handle:
+        for counter in range(1 << 15):
+            handle.write(hashlib.sha256(("gha-mutants:%d:%d" % (seed, counter)).encode()).digest())
+    order = subprocess.run(["shuf", "--random-source=" + os.path.join(folder, "random_source")],
+                           input="\n".join(sorted(pool)) + "\n", text=True, capture_output=True,
+                           check=True).stdout.split()
 
-    by_key = {"%s:%d" % (c.path, c.number): c for c in pool}
-    keys = "\n".join(sorted(by_key, key=lambda k: (k.split(":")[0], int(k.split(":")[1])))) + "\n"
-    order = subprocess.run(["shuf", "--random-source=" + source], input=keys, text=True,
-                           capture_output=True, check=True).stdout.split()
-
-    used = {op: 0 for op in OPERATORS}
-    for row in rows:
-        if row.get("operator") in used:
-            used[row["operator"]] += 1
+    used = {op: sum(r["operator"] == op for r in rows) for op in OPERATORS}
     picked = []
-    count = {"control": 0, "data": 0}
-    for key in order:
-        candidate = by_key[key]
-        if count[candidate.klass] >= want[candidate.klass]:
-            continue
-        if count == want:
-            break
-        options = []
-        for operator in OPERATORS:
-            new_text = apply_operator(candidate, operator)
-            if new_text is not None and new_text != candidate.text:
-                options.append((used[operator], OPERATORS.index(operator), operator, new_text))
-        for _, _, operator, new_text in sorted(options):
-            if builds(candidate.path, new_text, candidate.number, work_dir):
-                picked.append((candidate, operator, new_text))
-                used[operator] += 1
-                count[candidate.klass] += 1
-                break
-    if count != want:
-        print("draw: only %d control and %d data lines found" % (count["control"], count["data"]),
-              file=sys.stderr)
+    # a unit short of lines of one class takes lines of the other in a second pass
+    for spare in (False, True):
+        for key in order:
+            path, line, text, kind, head, expression, klass = pool[key]
+            unit = files[path] if args.units else None
+            mine = [p for p in picked if p["group"] == unit]
+            left = quota[(unit, klass)] - sum(p["class"] == klass for p in mine)
+            room = sum(quota[(unit, c)] for c in ("control", "data")) - len(mine)
+            if any(p["key"] == key for p in picked) or not (left > 0 or (spare and room > 0)):
+                continue
+            for _, _, op in sorted((used[op], OPERATORS.index(op), op) for op in OPERATORS):
+                new = mutate(kind, expression, op)
+                changed = new is not None and text[:len(head)] + new + text[len(head) + len(expression):]
+                if changed and builds(path, line, changed, folder):
+                    picked.append({"key": key, "group": unit, "class": klass, "id": "", "file": path,
+                                   "line": str(line), "old": text, "new": changed, "operator": op,
+                                   "unit": files[path], "test": FILE_TESTS.get(path, UNIT_TESTS.get(
+                                       files[path], "top:smoke"))})
+                    used[op] += 1
+                    break
+    short = sum(quota.values()) - len(picked)
+    if short:
+        print("draw: %d lines short" % short, file=sys.stderr)
         return 1
 
-    next_id = 1 + max([int(r["id"].lstrip("M")) for r in rows] or [0])
-    new_rows = []
-    for index, (candidate, operator, new_text) in enumerate(picked):
-        unit = unit_of(candidate.path)
-        new_rows.append({
-            "id": "M%02d" % (next_id + index),
-            "file": candidate.path,
-            "line": str(candidate.number),
-            "old": candidate.text,
-            "new": new_text,
-            "operator": operator,
-            "class": candidate.klass,
-            "unit": unit,
-            "test": FILE_TESTS.get(candidate.path, UNIT_TESTS.get(unit, "top:smoke")),
-        })
-
-    header = "# draw %d seed %d files: %s" % (number, seed, " ".join(new_files))
-    summary = "# draw %d: %d control and %d data lines from %d candidates" % (
-        number, count["control"], count["data"], len(pool))
-    if args.dry_run:
-        print(header)
-        print(summary)
-        for row in new_rows:
-            print("\t".join(escape(row[c]) for c in COLUMNS))
-        return 0
-
-    exists = os.path.exists(table)
-    with open(table, "a") as handle:
-        if not exists:
-            handle.write("\t".join(COLUMNS) + "\n")
-        handle.write(header + "\n")
-        handle.write(summary + "\n")
-        for row in new_rows:
-            handle.write("\t".join(escape(row[c]) for c in COLUMNS) + "\n")
-    print("draw %d: %d rows added to %s" % (number, len(new_rows), TABLE))
+    next_id = 1 + max(int(r["id"][1:]) for r in rows)
+    counts = [sum(p["class"] == c for p in picked) for c in ("control", "data")]
+    lines = ["# draw %d seed %d %s: %s" % (number, seed, "units" if args.units else "files",
+                                           " ".join(wanted if args.units else pool_files)),
+             "# draw %d: %d control and %d data lines from %d candidates" % ((number,) + tuple(counts) +
+                                                                             (len(pool),))]
+    for index, row in enumerate(picked):
+        row["id"] = "M%02d" % (next_id + index)
+        lines.append("\t".join(row[c] for c in run.COLUMNS))
+    with open(os.path.join(run.REPO, run.TABLE), "a") as handle:
+        handle.write("\n".join(lines) + "\n")
+    print("draw %d: %d rows added" % (number, len(picked)))
     return 0
 
 

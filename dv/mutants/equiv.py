@@ -1,34 +1,30 @@
 #!/usr/bin/env python3
-"""Prove a surviving mutant equivalent to the original RTL, in both builds.
+"""Prove a row of the mutant table equivalent to the original RTL from reset, in both builds."""
 
-A row whose change is combinational is compared with eqy. A row that changes a reset value is
-compared from reset with a SymbiYosys miter of the two copies (see SEQUENTIAL).
-"""
-
-import argparse
 import glob
 import os
 import re
 import subprocess
 import sys
+import time
 
-sys.path.insert(0, os.path.dirname(os.path.abspath(__file__)))
-import run  # noqa: E402
+import run
 
-REPO = run.REPO
 BUILDS = {"large": "rtl/gha_large_params.f", "small": "rtl/gha_small_params.f"}
+TIMEOUT = 1800
 
-# Rows that change a reset value, proved on the module that holds every reader of the register.
-# Both copies get reset in their first cycle and share every input, and PDR proves that their
-# outputs are equal in every cycle after that one, so the proof is unbounded. The first cycle is
-# left out because it shows the state from before the reset. Registers without a reset start
-# from values of their own in each copy.
-#
-# Each single-port RAM is replaced by a stand-in whose read data is an input that both copies
-# share, and whose accesses (enable, write, address while enabled, data while writing) become
-# outputs of the miter. Two RAMs that start alike and see the same accesses return the same data,
-# so the stand-in hides no difference.
-SEQUENTIAL = {
+# Each waived row is proved on a module that holds every reader of what it changes. Both copies share
+# every input, a clocked top is reset in its first cycle, and PDR proves the outputs equal in every
+# later cycle. The first cycle is left out because it shows the state from before the reset, and
+# registers without a reset start from values of their own in each copy. Each single-port RAM becomes a
+# stand-in whose read data is an input that both copies share and whose accesses are outputs, so that a
+# difference in what reaches the RAM still shows.
+PROOFS = {
+    # a row that changes no register is proved for every state, with each register cut into an input
+    # that both copies share and an output that they must agree on
+    "M05": {"top": "gha_regs", "files": "rtl/core/gha_regs.v", "cut": True},
+    # the wrapper compares only what the register block reads of the error report
+    "M18": {"top": "equiv_m18", "top_file": "dv/mutants/equiv/M18.v", "files": "rtl/core/gha_sf_lookup.v"},
     "M42": {"top": "gha_dbg_trace", "files": "rtl/core/gha_dbg_trace.v", "rams": ["u_top.u_ram"]},
     "M43": {"top": "gha_dbg_core", "files": "rtl/core/gha_dbg_*.v", "rams": ["u_top.u_trace.u_ram"]},
 }
@@ -51,172 +47,94 @@ RAM_STAND_IN = """module gha_ram_sp #(
   assign rdata = shared_rdata;
 endmodule
 """
-SEQUENTIAL_TIMEOUT = 3600
+PORT = r"\b(?:input|output)\s+wire\s+(?:\[[^\]]*\]\s*)?(\w+)"
 
 
-def build_parameters(params_file, top_text):
-    """Parameters of one build that the proof's top module declares."""
-    values = []
-    with open(os.path.join(REPO, params_file)) as handle:
-        for word in handle.read().split():
-            match = re.match(r"^-G(\w+)=(\S+)$", word)
-            if match and re.search(r"\bparameter\s+%s\b" % match.group(1), top_text):
-                values.append("%s=%s" % match.groups())
-    return values
+def write(path, lines):
+    os.makedirs(os.path.dirname(path), exist_ok=True)
+    with open(path, "w") as handle:
+        handle.write("\n".join(lines) if isinstance(lines, list) else lines)
+    return path
+
+
+def reader(top, params_file, top_text, sources):
+    """Yosys read-in of one copy with the build's parameters that the top declares."""
+    params = re.findall(r"-G(\w+)=(\S+)", " ".join(run.read_lines(params_file)))
+    values = " ".join("-G %s=%s" % p for p in params if re.search(r"\bparameter\s+%s\b" % p[0], top_text))
+    return "read_slang -I %s --top %s %s %s" % (os.path.join(run.REPO, "rtl", "include"), top, values,
+                                                 " ".join(sources))
 
 
 def reset_wrapper(top_text, module):
-    """Top of one copy: the module with its reset forced low in the first cycle."""
+    """The module with its reset forced low in the first cycle."""
     match = re.search(r"module\s+%s\s*(#\((.*?)\))?\s*\((.*?)\);" % module, top_text, re.S)
     params, ports = match.group(2) or "", match.group(3)
-    names = re.findall(r"\b(?:input|output)\s+wire\s+(?:\[[^\]]*\]\s*)?(\w+)", ports)
     overrides = ", ".join(".%s(%s)" % (p, p) for p in re.findall(r"parameter\s+(\w+)", params))
-    connections = ",\n".join("      .%s(%s)" % (n, "rst_n && started" if n == "rst_n" else n) for n in names)
-    return ("`include \"gha_defs.vh\"\n\nmodule equiv_top %s(%s);\n\n"
-            "  reg started = 1'b0;\n\n  always @(posedge clk) begin\n    started <= 1'b1;\n  end\n\n"
-            "  %s %su_top (\n%s\n  );\n\nendmodule\n") % (
-                "#(%s) " % params if params else "", ports, module,
-                "#(%s) " % overrides if overrides else "", connections)
+    connections = ",\n".join("      .%s(%s)" % (n, "rst_n && started" if n == "rst_n" else n)
+                             for n in re.findall(PORT, ports))
+    return ("`include \"gha_defs.vh\"\n\nmodule equiv_top %s(%s);\n\n  reg started = 1'b0;\n\n"
+            "  always @(posedge clk) begin\n    started <= 1'b1;\n  end\n\n  %s %su_top (\n%s\n  );\n\nendmodule\n"
+            % ("#(%s) " % params if params else "", ports, module, "#(%s) " % overrides if overrides else "",
+               connections))
 
 
-def prove_sequential(row, spec, build, params_file, work):
-    """Miter of the original and the mutant from reset, proved with PDR. Returns the exit code."""
-    top_file = os.path.join(REPO, spec.get("top_file", os.path.join("rtl", "core", spec["top"] + ".v")))
-    with open(top_file) as handle:
-        top_text = handle.read()
-    files = sorted(glob.glob(os.path.join(REPO, spec["files"])))
-    for side in ("gold", "gate"):
-        for path in files:
-            with open(path) as handle:
-                lines = handle.read().split("\n")
-            if side == "gate" and os.path.samefile(path, os.path.join(REPO, row["file"])):
-                lines[row["line"] - 1] = row["new"]
-            with open(os.path.join(work, side, os.path.basename(path)), "w") as handle:
-                handle.write("\n".join(lines))
-    wrapper = os.path.join(work, "equiv_top.v")
-    with open(wrapper, "w") as handle:
-        handle.write(reset_wrapper(top_text, spec["top"]))
-
-    params = " ".join("-G " + p for p in build_parameters(params_file, top_text))
-    include = os.path.join(REPO, "rtl", "include")
-    stand_in = os.path.join(work, "gha_ram_sp.v")
-    with open(stand_in, "w") as handle:
-        handle.write(RAM_STAND_IN)
-    library = [stand_in] + sorted(f for f in glob.glob(os.path.join(REPO, "rtl", "lib", "*.v"))
-                                  if os.path.basename(f) != "gha_ram_sp.v")
+def miter(row, number, spec, params_file, work):
+    """sby configuration of the miter of the original and the mutant."""
+    top_text = "\n".join(run.read_lines(spec.get("top_file", "rtl/core/%s.v" % spec["top"])))
+    files = sorted(os.path.relpath(f, run.REPO) for f in glob.glob(os.path.join(run.REPO, spec["files"])))
+    clocked = re.search(r"\binput\s+wire\s+rst_n\b", top_text) and not spec.get("cut")
+    top = [write(os.path.join(work, "equiv_top.v"), reset_wrapper(top_text, spec["top"]))] if clocked else \
+        [os.path.join(run.REPO, spec["top_file"])] if "top_file" in spec else []
+    library = [write(os.path.join(work, "gha_ram_sp.v"), RAM_STAND_IN)] + sorted(
+        f for f in glob.glob(os.path.join(run.REPO, "rtl", "lib", "*.v")) if not f.endswith("/gha_ram_sp.v"))
+    name = "equiv_top" if clocked else spec["top"]
     script = []
     for side in ("gold", "gate"):
-        sources = [wrapper] + [os.path.join(work, side, os.path.basename(f)) for f in files] + library
-        if "top_file" in spec:
-            sources.append(top_file)
-        script += ["read_slang -I %s --top equiv_top %s %s" % (include, params, " ".join(sources)),
-                   "hierarchy -top equiv_top", "proc", "flatten"]
-        for ram in spec["rams"]:
-            script.append("expose -input w:%s.shared_rdata" % ram)
-            script.append("expose " + " ".join("w:%s.seen_%s" % (ram, p) for p in ("ce", "we", "addr", "wdata")))
-        script += ["opt_clean", "rename equiv_top %s" % side, "design -stash %s" % side]
+        sources = [write(os.path.join(work, side, os.path.basename(f)),
+                         run.mutated(row, run.read_lines(f), number) if side == "gate" and f == row["file"]
+                         else run.read_lines(f)) for f in files]
+        script += [reader(name, params_file, top_text, top + sources + library), "hierarchy -top " + name,
+                   "proc", "flatten"]
+        for ram in spec.get("rams", []):
+            script += ["expose -input w:%s.shared_rdata" % ram,
+                       "expose " + " ".join("w:%s.seen_%s" % (ram, p) for p in ("ce", "we", "addr", "wdata"))]
+        script += ["memory_map", "opt_clean", "expose -evert-dff"] * bool(spec.get("cut"))
+        script += ["opt_clean", "rename %s %s" % (name, side), "design -stash " + side]
     script += ["design -copy-from gold -as gold gold", "design -copy-from gate -as gate gate",
-               "miter -equiv -flatten -make_assert gold gate miter", "hierarchy -top miter",
-               "chformal -assert -skip 1", "memory_map", "opt", "opt_merge -share_all", "opt"]
-    config = os.path.join(work, "%s.sby" % row["id"])
-    with open(config, "w") as handle:
-        handle.write("[options]\nmode prove\n\n[engines]\nabc pdr\n\n[script]\n%s\n" % "\n".join(script))
-    log = os.path.join(work, "sby.log")
-    with open(log, "w") as out:
+               "miter -equiv -flatten -make_assert gold gate miter", "hierarchy -top miter"]
+    script += ["chformal -assert -skip 1"] * bool(clocked) + ["memory_map", "opt", "opt_merge -share_all", "opt"]
+    return write(os.path.join(work, "%s.sby" % row["id"]),
+                 "[options]\nmode prove\n\n[engines]\nabc pdr\n\n[script]\n%s\n" % "\n".join(script))
+
+
+def prove(row, number, build_dir, build):
+    """Whether one build proves the row equivalent, and how it went."""
+    work = os.path.join(os.path.abspath(build_dir), "mutants", "equiv", row["id"], build)
+    config = miter(row, number, PROOFS[row["id"]], BUILDS[build], work)
+    start = time.time()
+    with open(os.path.join(work, "sby.log"), "w") as out:
         try:
             code = subprocess.run(["sby", "-f", config], stdout=out, stderr=subprocess.STDOUT, cwd=work,
-                                  timeout=SEQUENTIAL_TIMEOUT).returncode
+                                  timeout=TIMEOUT).returncode
         except subprocess.TimeoutExpired:
-            out.write("equiv: no result within %d s\n" % SEQUENTIAL_TIMEOUT)
-            code = 1
-    print("equiv: %s %s build: %s (log %s)" % (row["id"], build, "PASS" if code == 0 else "FAIL", log))
-    return code
+            code = None
+    verdict = {0: "proved", None: "no result in %d s" % TIMEOUT}.get(code, "not proved (exit %s)" % code)
+    return code == 0, "%s %s in %.0f s" % (build, verdict, time.time() - start)
 
 
 def main():
-    parser = argparse.ArgumentParser(description=__doc__)
-    parser.add_argument("id", help="row of the mutant table, for example M05")
-    parser.add_argument("--build-dir", default=os.environ.get("BUILD_DIR", "build"))
-    args = parser.parse_args()
-
     rows = {r["id"]: r for r in run.read_table()}
-    if args.id not in rows:
-        print("equiv: no row %s" % args.id, file=sys.stderr)
+    if len(sys.argv) != 3 or sys.argv[2] not in PROOFS:
+        print("usage: equiv.py BUILD_DIR ID, ID a row with a proof: %s" % " ".join(PROOFS))
         return 1
-    row = rows[args.id]
-    module = os.path.splitext(os.path.basename(row["file"]))[0]
-
-    # a wrapper may restrict the comparison to what the rest of the design reads
-    wrapper = os.path.join(REPO, "dv", "mutants", "equiv", "%s.v" % args.id)
-    if os.path.exists(wrapper):
-        with open(wrapper) as handle:
-            top = re.search(r"^\s*module\s+(\w+)", handle.read(), re.M).group(1)
-        top_path = wrapper
-    else:
-        top = module
-        top_path = os.path.join(REPO, row["file"])
-    with open(top_path) as handle:
-        top_text = handle.read()
-
-    failed = 0
-    for build, params_file in sorted(BUILDS.items()):
-        work = os.path.abspath(os.path.join(args.build_dir, "mutants", "equiv", args.id, build))
-        os.makedirs(os.path.join(work, "gold"), exist_ok=True)
-        os.makedirs(os.path.join(work, "gate"), exist_ok=True)
-        if args.id in SEQUENTIAL:
-            with open(os.path.join(REPO, row["file"])) as handle:
-                if handle.read().split("\n")[row["line"] - 1] != row["old"]:
-                    print("equiv: %s line %d no longer holds the old text" % (row["file"], row["line"]))
-                    return 1
-            failed += prove_sequential(row, SEQUENTIAL[args.id], build, params_file, work) != 0
-            continue
-        with open(os.path.join(REPO, row["file"])) as handle:
-            lines = handle.read().split("\n")
-        if lines[row["line"] - 1] != row["old"]:
-            print("equiv: %s line %d no longer holds the old text" % (row["file"], row["line"]))
-            return 1
-        gold = os.path.join(work, "gold", os.path.basename(row["file"]))
-        gate = os.path.join(work, "gate", os.path.basename(row["file"]))
-        with open(gold, "w") as handle:
-            handle.write("\n".join(lines))
-        lines[row["line"] - 1] = row["new"]
-        with open(gate, "w") as handle:
-            handle.write("\n".join(lines))
-
-        sources = [wrapper] if os.path.exists(wrapper) else []
-        params = " ".join("-G " + p for p in build_parameters(params_file, top_text))
-        include = os.path.join(REPO, "rtl", "include")
-        library = " ".join(os.path.join(REPO, "rtl", "lib", f)
-                           for f in sorted(os.listdir(os.path.join(REPO, "rtl", "lib")))
-                           if f.endswith(".v"))
-
-        def read(design):
-            return "read_slang -I %s --top %s %s %s %s %s\nprep -top %s\n" % (
-                include, top, params, " ".join(sources), design,
-                library if not row["file"].startswith("rtl/lib/") else "", top)
-
-        # the net the row assigns may differ inside, so it is not a match point
-        target = re.match(r"^\s*(?:assign\s+|wire\s+(?:\[[^]]*\]\s*)?)?(\w+)", row["old"]).group(1)
-        config = os.path.join(work, "%s.eqy" % args.id)
-        with open(config, "w") as handle:
-            handle.write("[gold]\n%s\n[gate]\n%s\n" % (read(gold), read(gate)))
-            if sources:
-                # a wrapper is compared at its own ports only
-                ports = re.findall(r"\b(?:input|output)\s+wire\s+(?:\[[^\]]*\]\s*)?(\w+)", top_text)
-                handle.write("[match *]\nnodefault\n")
-                handle.write("".join("gold-match %s\n" % port for port in ports) + "\n")
-            else:
-                handle.write("[match *]\ngold-nomatch *%s*\ngate-nomatch *%s*\n\n" % (target, target))
-            handle.write("[strategy abc]\nuse sby\ndepth 5\nengine abc pdr\n")
-        log = os.path.join(work, "eqy.log")
-        with open(log, "w") as out:
-            code = subprocess.run(["eqy", "-f", "-j", str(os.cpu_count() or 2), "-d",
-                                   os.path.join(work, "proof"), config],
-                                  stdout=out, stderr=subprocess.STDOUT, cwd=work).returncode
-        status = "PASS" if code == 0 else "FAIL"
-        print("equiv: %s %s build: %s (log %s)" % (args.id, build, status, log))
-        failed += code != 0
-    return 1 if failed else 0
+    row = rows[sys.argv[2]]
+    number = run.locate(row, run.read_lines(row["file"]))
+    if number is None:
+        print("equiv: the old text of %s is gone" % row["id"])
+        return 1
+    outcome = [prove(row, number, sys.argv[1], build) for build in sorted(BUILDS)]
+    print("equiv: %s %s" % (row["id"], ", ".join(detail for _, detail in outcome)))
+    return 0 if all(proved for proved, _ in outcome) else 1
 
 
 if __name__ == "__main__":

@@ -1,26 +1,28 @@
-# Mutation testing: one-line RTL faults from dv/mutants/mutants.tsv against the unit tests
+# Mutation testing: one-line RTL faults of dv/mutants/mutants.tsv, each in a copy of the tree
 BUILD_DIR ?= build
 
-# units whose rows run; a unit joins in the landing where its own tests first pass
-MUTANT_UNITS = gha_sf gha_dbuf gha_regs gha_evc gha_snp gha_bie gha_dec gha_trk \
+# units whose rows run in CI
+MUTANT_UNITS = gha_sf gha_dbuf gha_regs gha_evc gha_snp gha_bie gha_bie_walk gha_dec gha_trk gha_dbg \
 	gha_fifo gha_ram_1r1w gha_ram_sp gha_plru gha_set_index gha_secded_enc gha_secded_dec \
 	gha_ingress gha_egr gha_axi
 MUTANT_JOBS ?= $(shell nproc)
 MUTANT_DIR = dv/mutants
+MUTANT_PYTHON = PYTHONDONTWRITEBYTECODE=1 python3
 
 .PHONY: mutants mutants-draw mutants-doc mutants-equiv
 
 mutants:
-	python3 $(MUTANT_DIR)/run.py --build-dir $(BUILD_DIR) --units "$(MUTANT_UNITS)" \
-		--jobs $(MUTANT_JOBS)
+	$(MUTANT_PYTHON) $(MUTANT_DIR)/run.py --build-dir $(BUILD_DIR) --units "$(MUTANT_UNITS)" --jobs $(MUTANT_JOBS)
 
-# adds rows for unit files that no earlier draw saw; never changes a row
+# adds rows and never changes one: files that no earlier draw saw, or with UNITS="..." two more rows
+# in each unit named, under a seed of its own (MUTANT_SEED, or the next unused one)
 mutants-draw:
-	python3 $(MUTANT_DIR)/draw.py --build-dir $(BUILD_DIR)
+	$(MUTANT_PYTHON) $(MUTANT_DIR)/draw.py --build-dir $(BUILD_DIR) $(if $(UNITS),--units "$(UNITS)") \
+		$(if $(MUTANT_SEED),--seed $(MUTANT_SEED))
 
 mutants-doc:
-	python3 $(MUTANT_DIR)/run.py --build-dir $(BUILD_DIR) --doc-only --doc doc/mutants.rst
+	$(MUTANT_PYTHON) $(MUTANT_DIR)/run.py --build-dir $(BUILD_DIR) --doc-only --doc doc/mutants.rst
 
-# equivalence proof of one surviving row, for example make mutants-equiv ID=M05
+# equivalence proof of one row in both builds, for example make mutants-equiv ID=M05
 mutants-equiv:
-	python3 $(MUTANT_DIR)/equiv.py --build-dir $(BUILD_DIR) $(ID)
+	$(MUTANT_PYTHON) $(MUTANT_DIR)/equiv.py $(BUILD_DIR) $(ID)

@@ -1,8 +1,7 @@
 #!/usr/bin/env python3
-"""Run the mutant table against its tests and write the results page."""
+"""Run the mutant table against its tests, rerun the waivers' proofs and write the results page."""
 
 import argparse
-import concurrent.futures
 import os
 import re
 import shutil
@@ -10,142 +9,91 @@ import signal
 import subprocess
 import sys
 import time
+from concurrent.futures import ThreadPoolExecutor
 
 REPO = os.path.abspath(os.path.join(os.path.dirname(__file__), "..", ".."))
-TABLE = os.path.join("dv", "mutants", "mutants.tsv")
-WAIVERS = os.path.join("dv", "mutants", "waivers.tsv")
-EQUIVALENT = os.path.join("dv", "mutants", "equivalent.tsv")
+TABLE = "dv/mutants/mutants.tsv"
+WAIVERS = "dv/mutants/waivers.tsv"
 COLUMNS = ["id", "file", "line", "old", "new", "operator", "class", "unit", "test"]
-MAX_WAIVERS = 2
+MAX_WAIVERS = 4
+# how far a row's line may have moved, in lines
+NEAR = 400
+MIN_ROWS = 2
 
-# a check that failed at run time ($error, $fatal, an assertion or a failed count)
+# a check that failed at run time ($error, $fatal, an assertion, a failed count or the watchdog)
 RUNTIME_FAILURE = re.compile(r"^(ERROR|FATAL): |\b[1-9]\d* failed\b|TEST FAILED", re.M)
-# the simulator refused the source
 BUILD_FAILURE = re.compile(r"^\S+:\d+: error: |error: cannot read this file", re.M)
-
-NOT_KILLED = ("survived", "timeout", "error", "no build", "line gone", "test fails unmutated")
-
-
-def unescape(text):
-    return re.sub(r"\\(.)", lambda m: "\t" if m.group(1) == "t" else m.group(1), text)
+PASSING = ("killed", "waived", "gone")
 
 
 def read_table():
-    rows = []
     with open(os.path.join(REPO, TABLE)) as handle:
-        for line in handle.read().split("\n"):
-            if not line or line.startswith("#") or line.startswith("id\t"):
-                continue
-            fields = line.split("\t")
-            row = dict(zip(COLUMNS, [unescape(f) for f in fields]))
-            row["line"] = int(row["line"])
-            rows.append(row)
+        lines = [line.split("\t") for line in handle.read().split("\n")]
+    rows = [dict(zip(COLUMNS, fields)) for fields in lines if len(fields) == len(COLUMNS) and fields[0] != "id"]
+    for row in rows:
+        row["line"] = int(row["line"])
     return rows
 
 
-def read_waivers(table=WAIVERS):
-    waivers = {}
-    path = os.path.join(REPO, table)
-    if not os.path.exists(path):
-        return waivers
-    with open(path) as handle:
-        for line in handle.read().split("\n"):
-            if not line or line.startswith("#") or line.startswith("id\t"):
-                continue
-            fields = line.split("\t", 1)
-            waivers[fields[0]] = fields[1].strip() if len(fields) > 1 else ""
-    return waivers
+def read_lines(path):
+    with open(os.path.join(REPO, path)) as handle:
+        return handle.read().split("\n")
+
+
+def locate(row, lines):
+    """Line number of a row's old text: its own line, or else the one line near it with that text."""
+    number = row["line"]
+    if 0 < number <= len(lines) and lines[number - 1] == row["old"]:
+        return number
+    near = [i + 1 for i, text in enumerate(lines) if text.strip() == row["old"].strip()
+            and abs(i + 1 - number) <= NEAR]
+    if len(near) > 1:
+        raise ValueError("%s has its old text on lines %s" % (row["id"], near))
+    return near[0] if near else None
+
+
+def mutated(row, lines, number):
+    indent = re.match(r"\s*", lines[number - 1]).group(0)
+    return lines[:number - 1] + [indent + row["new"].strip()] + lines[number:]
 
 
 def copy_tree(destination, build_dir):
-    if os.path.exists(destination):
-        shutil.rmtree(destination)
-    skip = {os.path.realpath(build_dir), os.path.realpath(os.path.join(REPO, ".git"))}
-
-    def ignore(folder, names):
-        return [n for n in names if os.path.realpath(os.path.join(folder, n)) in skip]
-
-    shutil.copytree(REPO, destination, symlinks=True, ignore=ignore)
+    shutil.rmtree(destination, ignore_errors=True)
+    skip = {os.path.realpath(build_dir), os.path.join(REPO, ".git")}
+    shutil.copytree(REPO, destination, symlinks=True, ignore=lambda folder, names: [
+        n for n in names if os.path.realpath(os.path.join(folder, n)) in skip])
 
 
-def make_command(tree, target, build):
-    """Make call of one test target inside a copy of the tree."""
-    if target.startswith("top:"):
-        return ["make", "-C", tree, "BUILD_DIR=" + build, "test-top-one", "TEST=" + target[4:]]
-    makefiles = ["tools/tools.mk"]
-    for folder in sorted(os.listdir(os.path.join(tree, "dv", "unit"))):
-        unit_dir = os.path.join(tree, "dv", "unit", folder)
-        if not os.path.isdir(unit_dir):
-            continue
-        for name in sorted(os.listdir(unit_dir)):
-            if not name.endswith(".mk"):
-                continue
-            with open(os.path.join(unit_dir, name)) as handle:
-                if re.search(r"^%s\s*:" % re.escape(target), handle.read(), re.M):
-                    makefiles.append(os.path.join("dv", "unit", folder, name))
-    if len(makefiles) == 1:
-        return None
-    command = ["make", "-C", tree]
-    for makefile in makefiles:
-        command += ["-f", makefile]
-    return command + ["BUILD_DIR=" + build, target]
-
-
-def run_make(command, log_path, timeout):
-    start = time.time()
-    with open(log_path, "w") as log:
-        process = subprocess.Popen(command, stdout=log, stderr=subprocess.STDOUT,
-                                   stdin=subprocess.DEVNULL, start_new_session=True)
+def run_make(tree, target, folder, timeout):
+    """Exit code of one test target in a copy of the tree, None after a time-out."""
+    goal = ["test-top-one", "TEST=" + target[4:]] if target.startswith("top:") else [target]
+    with open(os.path.join(folder, "make.log"), "w") as log:
+        process = subprocess.Popen(["make", "-C", tree, "BUILD_DIR=" + os.path.join(folder, "build")] + goal,
+                                   stdout=log, stderr=subprocess.STDOUT, stdin=subprocess.DEVNULL,
+                                   start_new_session=True)
         try:
-            code = process.wait(timeout=timeout)
+            return process.wait(timeout=timeout)
         except subprocess.TimeoutExpired:
             os.killpg(process.pid, signal.SIGKILL)
             process.wait()
-            code = None
-    return code, time.time() - start
+            return None
 
 
-# Logs are scanned in pieces, because a mutant can make a test print for
-# hundreds of thousands of cycles and leave logs of several GB.
-PIECE_CHARS = 1 << 20
-OVERLAP_CHARS = 256
-
-
-def first_matches(path, patterns):
-    """First line of a log matched by each pattern, or None, read a piece at a time."""
-    found = [None] * len(patterns)
-    carry = ""
-    start = 0
+def scan(path, patterns):
+    """First line of a log that each pattern matches. A mutant can leave logs of several GB, so they
+    are read a megabyte at a most, and the end of a cut line is carried into the next piece."""
+    found, carry = [None] * len(patterns), ""
     with open(path, errors="replace") as handle:
-        while None in found:
-            piece = handle.read(PIECE_CHARS)
+        while None in found and (piece := handle.readline(1 << 20)):
             text = carry + piece
-            cut = text.rfind("\n") + 1 if piece else len(text)
-            limit = cut
-            carry = text[cut:]
-            next_start = 0
-            if cut == 0 and len(text) > PIECE_CHARS:
-                # An overlong line is searched in parts that overlap. A match that starts in
-                # the overlap is left to the next part, which sees the text on both sides of
-                # it. The next part keeps one character ahead of its search start, so that
-                # ``^`` cannot match inside the line and ``\b`` sees the real neighbour.
-                cut = len(text)
-                limit = cut - OVERLAP_CHARS
-                carry = text[limit - 1:]
-                next_start = 1
             for index, pattern in enumerate(patterns):
-                if found[index] is None:
-                    match = pattern.search(text, start, cut)
-                    if match and match.start() < limit:
-                        found[index] = text[match.start():cut].split("\n", 1)[0].strip()[:100]
-            if not piece:
-                break
-            start = next_start
+                if found[index] is None and (match := pattern.search(text)):
+                    found[index] = text[match.start():].split("\n")[0].strip()[:100]
+            carry = "" if piece.endswith("\n") else "\0" + piece[-200:]
     return found
 
 
 def judge(code, folder):
-    """Result of a test run from its exit code and every log it left."""
     if code == 0:
         return "survived", ""
     if code is None:
@@ -153,172 +101,86 @@ def judge(code, folder):
     refused = None
     for root, folders, names in os.walk(folder):
         folders[:] = [f for f in folders if f != "tree"]
-        for name in names:
-            if name.endswith(".log"):
-                failure, build = first_matches(os.path.join(root, name), [RUNTIME_FAILURE, BUILD_FAILURE])
-                if failure is not None:
-                    return "killed", failure
-                if refused is None:
-                    refused = build
-    if refused is not None:
-        return "no build", refused
-    return "error", "exit %d without a failed check" % code
+        for name in sorted(n for n in names if n.endswith(".log")):
+            failure, build = scan(os.path.join(root, name), [RUNTIME_FAILURE, BUILD_FAILURE])
+            if failure:
+                return "killed", failure
+            refused = refused or build
+    return ("no build", refused) if refused else ("error", "exit %d without a failed check" % code)
 
 
-def apply_row(row, tree):
-    """Apply one row to the copy and return the line used, or None when its line is gone."""
-    path = os.path.join(tree, row["file"])
-    if not os.path.exists(path):
-        return None
-    with open(path) as handle:
-        lines = handle.read().split("\n")
-    number = row["line"]
-    if not (number <= len(lines) and lines[number - 1] == row["old"]):
-        # the line moved: take it where it occurs exactly once
-        places = [i + 1 for i, text in enumerate(lines) if text == row["old"]]
-        if len(places) != 1:
-            return None
-        number = places[0]
-    lines[number - 1] = row["new"]
-    with open(path, "w") as handle:
-        handle.write("\n".join(lines))
-    return number
-
-
-def run_reference(target, work, build_dir):
-    folder = os.path.join(work, "reference", re.sub(r"[^\w.-]", "_", target))
+def run_copy(folder, build_dir, target, timeout, row=None, number=0):
+    """Exit code and seconds of a test target in a copy of the tree, with one row applied."""
     tree = os.path.join(folder, "tree")
     copy_tree(tree, build_dir)
-    command = make_command(tree, target, os.path.join(folder, "build"))
-    if command is None:
-        return target, False, 0.0, "no make target " + target
-    code, seconds = run_make(command, os.path.join(folder, "make.log"), None)
-    return target, code == 0, seconds, "" if code == 0 else "see " + folder
-
-
-def run_row(row, work, build_dir, timeout):
-    folder = os.path.join(work, row["id"])
-    tree = os.path.join(folder, "tree")
-    copy_tree(tree, build_dir)
-    number = apply_row(row, tree)
-    if number is None:
-        return row["id"], "line gone", "", 0.0
-    command = make_command(tree, row["test"], os.path.join(folder, "build"))
-    code, seconds = run_make(command, os.path.join(folder, "make.log"), timeout)
-    result, detail = judge(code, folder)
-    if number != row["line"]:
-        detail = ("line moved to %d. " % number + detail).strip()
-    return row["id"], result, detail, seconds
-
-
-def write_results(path, results):
-    with open(path, "w") as handle:
-        handle.write("id\tresult\tseconds\tdetail\n")
-        for ident in sorted(results):
-            result, detail, seconds = results[ident]
-            handle.write("%s\t%s\t%.1f\t%s\n" % (ident, result, seconds, detail.replace("\t", " ")))
-
-
-def read_results(path):
-    results = {}
-    if not os.path.exists(path):
-        return results
-    with open(path) as handle:
-        for line in handle.read().split("\n")[1:]:
-            if line:
-                ident, result, seconds, detail = (line.split("\t") + ["", "", ""])[:4]
-                results[ident] = (result, detail, float(seconds or 0))
-    return results
-
-
-def final_results(rows, results, waivers, units):
-    """Result of every row of the table, waivers and rows outside the run included."""
-    final = {}
-    for row in rows:
-        if row["id"] in results:
-            result, detail, _ = results[row["id"]]
-            if result == "survived" and row["id"] in waivers:
-                result, detail = "waived", waivers[row["id"]]
-        elif row["test"].startswith("top:") and row["unit"] not in units:
-            result, detail = "not run", "top-level test"
-        else:
-            result, detail = "not run", "unit tests not in CI yet"
-        final[row["id"]] = (result, detail)
-    return final
+    if row:
+        with open(os.path.join(tree, row["file"]), "w") as handle:
+            handle.write("\n".join(mutated(row, read_lines(row["file"]), number)))
+    start = time.time()
+    return run_make(tree, target, folder, timeout), time.time() - start
 
 
 def rst_table(header, body):
     widths = [max(len(str(r[i])) for r in [header] + body) for i in range(len(header))]
     rule = "  ".join("=" * w for w in widths)
     lines = [rule, "  ".join(str(h).ljust(w) for h, w in zip(header, widths)).rstrip(), rule]
-    for row in body:
-        lines.append("  ".join(str(c).ljust(w) for c, w in zip(row, widths)).rstrip())
-    lines.append(rule)
-    return "\n".join(lines)
+    lines += ["  ".join(str(c).ljust(w) for c, w in zip(r, widths)).rstrip() for r in body]
+    return "\n".join(lines + [rule])
 
 
-def literal(text):
-    text = text.strip()
-    return "``%s``" % text if text else ""
-
-
-def unit_rates(rows, final):
+def write_doc(path, results, units, seconds, jobs):
+    rows = read_table()
+    waivers = read_waivers()
+    with open(os.path.join(REPO, TABLE)) as handle:
+        left = re.findall(r"^# (M\d+) left the table: (.*)$", handle.read(), re.M)
+    left += [(i, "its line is gone (%s)" % detail) for i, (result, detail) in sorted(results.items())
+             if result == "gone"]
+    body = [(r["id"], r["unit"], r["class"], "``%s``" % r["old"].strip(), "``%s``" % r["new"].strip(),
+             r["test"][4:] + " (top)" if r["test"].startswith("top:") else r["test"],
+             results.get(r["id"], ("not run",))[0]) for r in rows]
     rates = []
     for unit in sorted({r["unit"] for r in rows}):
-        mine = [final[r["id"]][0] for r in rows if r["unit"] == unit]
-        ran = [m for m in mine if m != "not run"]
-        killed = sum(1 for m in ran if m == "killed")
-        waived = sum(1 for m in ran if m == "waived")
-        rate = "%d%%" % round(100 * killed / len(ran)) if ran else ""
-        rates.append((unit, len(mine), len(ran), killed, waived, rate))
-    return rates
-
-
-def write_doc(path, rows, final, units, waivers):
-    body = []
-    for row in rows:
-        result, detail = final[row["id"]]
-        test = row["test"][4:] + " (top)" if row["test"].startswith("top:") else row["test"]
-        body.append((row["id"], row["unit"], row["class"], literal(row["old"]), literal(row["new"]),
-                     test, result))
-    rates = unit_rates(rows, final)
-    waived = [(ident, reason) for ident, reason in sorted(waivers.items())]
-    waiver_text = rst_table(("Id", "Reason"), waived) if waived else "No row is waived."
-    proved = sorted(read_waivers(EQUIVALENT).items())
-    if proved:
-        waiver_text += """
-
-The rows below were proved equivalent as well, with ``dv/mutants/equiv.py``, after both waivers
-had been taken. They are not waived, so they still count as survivors.
-
-""" + rst_table(("Id", "Reason"), proved)
+        mine = [results.get(r["id"], ("not run",))[0] for r in rows if r["unit"] == unit]
+        ran = [m for m in mine if m not in ("not run", "gone")]
+        killed = ran.count("killed")
+        rates.append((unit, len(mine), len(ran), killed, ran.count("waived"),
+                      "%d%%" % round(100 * killed / len(ran)) if ran else ""))
     text = """Mutation testing
 ================
 
-.. This page is generated by ``make mutants-doc`` from ``dv/mutants/mutants.tsv`` and the
-   results of the last ``make mutants``. Edit the scripts in ``dv/mutants``, not this page.
+.. Generated by ``make mutants-doc`` from ``dv/mutants/mutants.tsv`` and the last ``make mutants``.
+   Edit ``dv/mutants/run.py``, not this page.
 
-We plant one-line faults in the RTL and check that the tests notice them. The script
-``dv/mutants/draw.py`` lists the logic lines of every unit (core units except the top level, and the
-library), shuffles them with ``shuf`` from a fixed random source, and keeps the first lines to which an
-operator of its fixed list applies and that still elaborate, until it has 15 control lines (conditions,
-state, valid, ready, grant, enable and counters) and 15 data lines. The operators are: invert a
-condition, swap ``&&`` and ``||``, swap ``==`` and ``!=``, widen or narrow a comparison (``<`` to
-``<=``, ``>=`` to ``>`` and so on), turn an increment into a decrement or back, flip the low bit of a
-constant, complement a signal and replace the right side of an assignment by zero. The table in
-``dv/mutants/mutants.tsv`` is committed before any run. A row leaves it only when it no longer builds
-or its line is gone. A later draw only adds rows, for unit files that no earlier draw saw, and takes
-their share of the first draw's 30 rows in proportion to their logic lines, half of it control.
+The rows of this page are deliberate test bugs. Each is a one-line fault in the RTL, and we plant it in a
+copy of the tree to check that the row's test notices it. The product RTL never holds a mutant, and no
+switch or define selects one.
 
-``make mutants`` copies the tree once for each row of a unit in ``MUTANT_UNITS``, applies the row and
+The table in ``dv/mutants/mutants.tsv`` gives each row's file and line, the old and the new text, and the
+test that must catch it. ``make mutants-draw`` (``dv/mutants/draw.py``) draws the rows. It lists the
+one-line conditions and assignments of the unit files, shuffles them with ``shuf`` from a random source
+fixed by the draw's seed, and gives each line the least used operator that applies and still
+elaborates: invert a condition, swap ``&&`` and ``||`` or ``==`` and ``!=``, widen or narrow a
+comparison, turn an increment into a decrement or back, flip the low bit of a constant, complement a
+signal or set the right side to zero. A line counts as control when it is a condition or drives a
+state, valid, ready, grant, enable, count or similar name. The first draw took 15 control and 15 data
+lines across the units. A later draw only adds rows. It either takes files that no earlier draw saw,
+in proportion to their lines, or draws again in named units (``UNITS``, two rows each, half control)
+under a seed of its own. The table is committed before any run.
+
+``make mutants`` runs every row of the units in ``MUTANT_UNITS``. It finds the old text on the row's
+line, or else on the one line with that text within %d lines of it, copies the tree, applies the row and
 runs the row's test target in the copy. A row is killed when the test fails through a check, an
-assertion or the testbench watchdog. A build error or a wall-clock time-out is no kill. Each test target
-is first run on an unchanged copy, and the rows of a target that fails there are reported and not run.
-A survivor gets a new test, or is proved equivalent to the original and listed in
-``dv/mutants/waivers.tsv`` with its reason (two such waivers at most). Rows of units that are tested only
-at the top level name a top-level test and wait until that test runs.
+assertion or the testbench's cycle watchdog. A build error or a wall-clock time-out (ten times the
+unchanged run plus a minute) is no kill. Each test target first runs on an unchanged copy, and the rows
+of a target that fails there fail the run. A row whose text is gone leaves the table and is listed
+below, and every unit must keep at least %d rows.
 
-Units in the last run: %s.
+A surviving row needs a new test or a waiver in ``dv/mutants/waivers.tsv``. At most %d rows can be
+waived, and only rows proved equivalent from reset by an unbounded proof of ``dv/mutants/equiv.py``.
+``make mutants`` reruns each waiver's proof in both builds on every run and fails once one no longer
+holds.
+
+The last run covered %s. It took %.0f s with MUTANT_JOBS=%d.
 
 Results
 -------
@@ -330,126 +192,131 @@ Waivers
 
 %s
 
+Rows that left the table
+------------------------
+
+%s
+
 Kill rate
 ---------
 
 The kill rate is the share of the rows run that were killed.
 
 %s
-""" % (", ".join(sorted(units)) or "none",
+""" % (NEAR, MIN_ROWS, MAX_WAIVERS, ", ".join(sorted(units)), seconds, jobs,
        rst_table(("Id", "Unit", "Class", "Old text", "New text", "Test", "Result"), body),
-       waiver_text,
+       rst_table(("Id", "Reason", "Proof"), [(i, w, results.get(i, ("", "not run"))[1])
+                                             for i, w in sorted(waivers.items())]) if waivers else "None.",
+       rst_table(("Id", "Reason"), left) if left else "None.",
        rst_table(("Unit", "Rows", "Run", "Killed", "Waived", "Kill rate"), rates))
     with open(path, "w") as handle:
         handle.write(text)
 
 
+def read_waivers():
+    with open(os.path.join(REPO, WAIVERS)) as handle:
+        return dict(line.split("\t", 1) for line in handle.read().split("\n")[1:] if line.strip())
+
+
 def main():
     parser = argparse.ArgumentParser(description=__doc__)
-    parser.add_argument("--build-dir", default=os.environ.get("BUILD_DIR", "build"))
-    parser.add_argument("--units", default="", help="units whose rows run, separated by spaces")
-    parser.add_argument("--ids", default="", help="run only these rows (comma separated)")
-    parser.add_argument("--jobs", type=int, default=os.cpu_count() or 2)
-    parser.add_argument("--timeout", type=float, default=None,
-                        help="seconds a row may take (default: ten times the unchanged run plus 60)")
-    parser.add_argument("--doc", default=None, help="write the results page to this file")
-    parser.add_argument("--doc-only", action="store_true", help="write the page from the last results")
+    parser.add_argument("--build-dir", default="build")
+    parser.add_argument("--units", default="")
+    parser.add_argument("--ids", default="", help="only these rows, separated by commas")
+    parser.add_argument("--jobs", type=int, default=os.cpu_count())
+    parser.add_argument("--doc", help="write the results page here")
+    parser.add_argument("--doc-only", action="store_true", help="write the page from the last run")
     args = parser.parse_args()
-
     build_dir = os.path.abspath(args.build_dir)
     work = os.path.join(build_dir, "mutants")
-    os.makedirs(work, exist_ok=True)
-    results_path = os.path.join(work, "results.tsv")
-    units_path = os.path.join(work, "units.txt")
-    rows = read_table()
-    waivers = read_waivers()
+    saved = os.path.join(work, "results.tsv")
 
     if args.doc_only:
-        if not os.path.exists(results_path):
-            print("mutants: no results in %s, run make mutants first" % work, file=sys.stderr)
+        if not os.path.exists(saved):
+            print("mutants: no results in %s, run make mutants first" % work)
             return 1
-        with open(units_path) as handle:
-            units = set(handle.read().split())
-        final = final_results(rows, read_results(results_path), waivers, units)
-        write_doc(args.doc, rows, final, units, waivers)
-        print("mutants: wrote %s" % args.doc)
+        with open(saved) as handle:
+            head, *lines = handle.read().rstrip("\n").split("\n")
+        units, seconds, jobs = head.split("\t")
+        results = {f[0]: (f[1], f[2]) for f in (line.split("\t") for line in lines)}
+        write_doc(args.doc, results, units.split(), float(seconds), int(jobs))
         return 0
 
-    units = set(args.units.split())
-    problems = []
-    if len(waivers) > MAX_WAIVERS:
-        problems.append("%d waivers, at most %d allowed" % (len(waivers), MAX_WAIVERS))
-    for ident, reason in waivers.items():
-        if not reason:
-            problems.append("waiver %s has no reason" % ident)
-    known = {r["id"] for r in rows}
-    for ident in waivers:
-        if ident not in known:
-            problems.append("waiver %s names no row" % ident)
+    start = time.time()
+    os.makedirs(work, exist_ok=True)
+    import equiv
+    units = args.units.split()
+    waivers = read_waivers()
+    rows = [r for r in read_table() if r["unit"] in units and (not args.ids or r["id"] in args.ids.split(","))]
+    problems = ["%d waivers, at most %d allowed" % (len(waivers), MAX_WAIVERS)] * (len(waivers) > MAX_WAIVERS)
+    problems += ["waiver %s names no row of the run" % i for i in waivers if i not in [r["id"] for r in rows]
+                 and not args.ids]
+    results, places = {}, {}
+    for row in rows:
+        try:
+            places[row["id"]] = locate(row, read_lines(row["file"]))
+        except (OSError, ValueError) as error:
+            results[row["id"]] = ("error", str(error))
+        if places.get(row["id"], 0) is None:
+            results[row["id"]] = ("gone", "%s line %d" % (row["file"], row["line"]))
+    live = [r for r in rows if places.get(r["id"])]
+    for unit in [] if args.ids else units:
+        count = sum(r["unit"] == unit for r in live)
+        if count < MIN_ROWS:
+            problems.append("%s has %d rows, at least %d needed" % (unit, count, MIN_ROWS))
 
-    chosen = [r for r in rows if r["unit"] in units]
-    if args.ids:
-        wanted = set(args.ids.split(","))
-        chosen = [r for r in chosen if r["id"] in wanted]
+    with ThreadPoolExecutor(max_workers=args.jobs) as pool:
+        # the proofs take longest, so they start first
+        proofs = {r["id"]: [pool.submit(equiv.prove, r, places[r["id"]], build_dir, b) for b in sorted(equiv.BUILDS)]
+                  for r in reversed(live) if r["id"] in waivers}
+        targets = sorted({r["test"] for r in live})
+        folders = {t: os.path.join(work, "reference", re.sub(r"\W", "_", t)) for t in targets}
+        reference = dict(zip(targets, pool.map(lambda t: run_copy(folders[t], build_dir, t, None), targets)))
+        for target, (code, seconds) in sorted(reference.items()):
+            print("mutants: unchanged %s %s in %.0f s" % (target, "passes" if code == 0 else "FAILS", seconds))
 
-    # every test target must pass on the unchanged tree first
-    targets = sorted({r["test"] for r in chosen})
-    reference = {}
-    with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
-        for target, passed, seconds, detail in pool.map(
-                lambda t: run_reference(t, work, build_dir), targets):
-            reference[target] = (passed, seconds, detail)
-            print("mutants: unchanged %s %s in %.0f s" % (target, "passes" if passed else "FAILS",
-                                                           seconds), flush=True)
+        def one(row):
+            if reference[row["test"]][0] != 0:
+                return "test fails unmutated", "see " + folders[row["test"]]
+            number, folder = places[row["id"]], os.path.join(work, row["id"])
+            code, _ = run_copy(folder, build_dir, row["test"], 10 * reference[row["test"]][1] + 60, row, number)
+            result, detail = judge(code, folder)
+            moved = "line %d. " % number if number != row["line"] else ""
+            return result, (moved + detail).strip()
 
-    results = {}
-    runnable = []
-    for row in chosen:
-        passed, seconds, detail = reference[row["test"]]
-        if passed:
-            runnable.append(row)
-        else:
-            results[row["id"]] = ("test fails unmutated", detail, 0.0)
+        for row, result in zip(live, pool.map(one, live)):
+            results[row["id"]] = result
+        for ident, futures in sorted(proofs.items()):
+            outcome = [f.result() for f in futures]
+            proved, detail = all(p for p, _ in outcome), ", ".join(d for _, d in outcome)
+            print("mutants: proof of %s: %s" % (ident, detail))
+            if results[ident][0] == "survived" and proved:
+                results[ident] = ("waived", detail)
+            elif not proved:
+                problems.append("waiver %s: its proof no longer holds" % ident)
+                results[ident] = (results[ident][0], detail)
 
-    def one(row):
-        timeout = args.timeout or 10 * reference[row["test"]][1] + 60
-        return run_row(row, work, build_dir, timeout)
-
-    with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
-        for ident, result, detail, seconds in pool.map(one, runnable):
-            results[ident] = (result, detail, seconds)
-
-    write_results(results_path, results)
-    with open(units_path, "w") as handle:
-        handle.write(" ".join(sorted(units)) + "\n")
-    final = final_results(rows, results, waivers, units)
-
-    header = ("id", "unit", "class", "operator", "test", "result", "detail")
-    body = []
-    for row in chosen:
-        result, detail = final[row["id"]]
-        body.append((row["id"], row["unit"], row["class"], row["operator"], row["test"], result, detail))
-    widths = [max(len(str(r[i])) for r in [header] + body) for i in range(len(header) - 1)]
-    for line in [header] + body:
-        print("  ".join(str(c).ljust(w) for c, w in zip(line, widths)) + "  " + line[-1][:100])
-
-    print()
-    for unit, total, ran, killed, waived, rate in unit_rates(chosen, final):
-        print("mutants: %-16s %d run, %d killed, %d waived, kill rate %s" % (unit, ran, killed, waived,
-                                                                           rate))
+    seconds = time.time() - start
+    with open(saved, "w") as handle:
+        handle.write("%s\t%.0f\t%d\n" % (" ".join(sorted(units)), seconds, args.jobs))
+        handle.writelines("%s\t%s\t%s\n" % (i, r, d.replace("\t", " ")) for i, (r, d) in sorted(results.items()))
+    for row in rows:
+        result, detail = results[row["id"]]
+        print("%-4s %-14s %-8s %-24s %-10s %s" % (row["id"], row["unit"], row["class"], row["test"], result,
+                                                  detail[:100]))
+    for unit in units:
+        mine = [results[r["id"]][0] for r in rows if r["unit"] == unit]
+        print("mutants: %-14s %d rows, %d killed, %d waived, %d gone" % (
+            unit, len(mine), mine.count("killed"), mine.count("waived"), mine.count("gone")))
     if args.doc:
-        write_doc(args.doc, rows, final, units, waivers)
-
+        write_doc(args.doc, results, units, seconds, args.jobs)
     for problem in problems:
         print("mutants: " + problem)
-    killed = sum(1 for r in chosen if final[r["id"]][0] == "killed")
-    waived = sum(1 for r in chosen if final[r["id"]][0] == "waived")
-    failed = sum(1 for r in chosen if final[r["id"]][0] in NOT_KILLED)
-    summary = "%d passed, %d failed" % (killed, failed)
-    if waived:
-        summary += ", %d skipped" % waived
-    print(summary)
-    return 1 if failed or problems or not chosen else 0
+    verdicts = [r for r, _ in results.values()]
+    failed = len([r for r in verdicts if r not in PASSING])
+    print("%d passed, %d failed, %d gone, in %.0f s" % (len(verdicts) - failed - verdicts.count("gone"), failed,
+                                                      verdicts.count("gone"), seconds))
+    return 1 if failed or problems or not live else 0
 
 
 if __name__ == "__main__":

@@ -13,6 +13,8 @@ SF_SETS
 N_REQ
 )+2+`GHA_ECC_W)+SF_WAYS-2:0] row,
     input wire [SF_WAYS*`GHA_ECC_W-1:0] syndrome,
+    input wire [SF_WAYS-1:0] way_fixed,
+    input wire [SF_WAYS-1:0] way_uncorr,
     input wire [`GHA_LINE_W-$clog2(SF_SETS)-1:0] tag,
     output wire [$clog2(SF_WAYS)-1:0] ecc_way,
     output wire [`GHA_ECC_W-1:0] ecc_syndrome
@@ -32,11 +34,11 @@ N_REQ
   ) u_lookup (
       .row            (row),
       .syndrome       (syndrome),
+      .way_fixed      (way_fixed),
+      .way_uncorr     (way_uncorr),
       .tag            (tag),
-      .fixed_row      (),
       .way_valid      (),
       .way_owner_valid(),
-      .way_uncorr     (),
       .any_fixed      (),
       .hit            (),
       .hit_way        (),
