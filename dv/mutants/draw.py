@@ -155,11 +155,13 @@ def live_lines(folder):
     for build in ("large", "small"):
         out = os.path.join(folder, build + ".json")
         models = sorted(glob.glob(os.path.join(run.REPO, "rtl/lib/models/*.v")))
-        subprocess.run(["slang", "-q", "--top", "gha_top", "-I", "rtl/include", "-f", "rtl/gha_%s_synth.f" % build,
-                        "--ast-json", out, "--ast-json-source-info"] + models, cwd=run.REPO, check=True)
+        command = ["slang", "-q", "--top", "gha_top", "-I", "rtl/include", "-f", "rtl/gha_%s_synth.f" % build]
+        command += models + ["--ast-json", out, "--ast-json-source-info"]
+        subprocess.run(command, cwd=run.REPO, check=True)
         with open(out) as handle:
-            live |= set(re.findall(r'"source_file(?:_start)?":\s*"([^"]+)",\s*(?:"source_file_end":\s*"[^"]+",\s*)?'
-                                   r'"source_line(?:_start)?":\s*(\d+)', handle.read()))
+            live |= set(re.findall(r'"source_file(?:_start)?":\s*"([^"]+)",\s*'
+                                   r'(?:"source_file_end":\s*"[^"]+",\s*)?"source_line(?:_start)?":\s*(\d+)',
+                                   handle.read()))
         os.remove(out)
     return {(path, int(line)) for path, line in live}
 
@@ -181,21 +183,17 @@ def unit_files():
 def main():
     parser = argparse.ArgumentParser(description=__doc__)
     parser.add_argument("--build-dir", default="build")
-    parser.add_argument("--units", default="", help="draw again in these units, already drawn")
-    parser.add_argument("--rows", type=int, default=2, help="rows for each unit of --units")
+    parser.add_argument("--units", default="", help="draw two more rows in each of these units")
     parser.add_argument("--seed", type=int, help="seed of this draw (default: the next unused one)")
     args = parser.parse_args()
-
-    with open(os.path.join(run.REPO, run.TABLE)) as handle:
-        text = handle.read()
-    draws = re.findall(r"^# draw (\d+) seed (\d+) (files|units): (.*)$", text, re.M)
+    table = "\n".join(run.read_lines(run.TABLE))
+    draws = re.findall(r"^# draw (\d+) seed (\d+) (files|units): (.*)$", table, re.M)
     files = unit_files()
     seen = {f for _, _, kind, names in draws if kind == "files" for f in names.split()}
-    if args.units:
-        wanted = args.units.split()
+    wanted = args.units.split()
+    if wanted:
         pool_files = [f for f in files if files[f] in wanted]
-        quota = {(u, c): n for u in wanted for c, n in (("control", args.rows // 2),
-                                                        ("data", args.rows - args.rows // 2))}
+        quota = {unit: {"control": 1, "data": 1} for unit in wanted}
     else:
         pool_files = [f for f in files if f not in seen]
         if not pool_files:
@@ -204,60 +202,52 @@ def main():
         # a later draw takes the new files' share of the first draw's 30 rows
         old = sum(len(candidates(f)) for f in seen if f in files)
         share = max(2, round(30 * sum(len(candidates(f)) for f in pool_files) / old)) if draws else 30
-        quota = {(None, "control"): (share + 1) // 2, (None, "data"): share // 2}
+        quota = {None: {"control": (share + 1) // 2, "data": share // 2}}
 
     number = len(draws) + 1
     seed = args.seed if args.seed is not None else 1 + max([int(s) for _, s, _, _ in draws] or [0])
     folder = os.path.join(os.path.abspath(args.build_dir), "mutants", "draw%d" % number)
     os.makedirs(folder, exist_ok=True)
     rows = run.read_table()
-    taken = {(r["file"], r["old"]) for r in rows}
     live = live_lines(folder)
     pool = {"%s:%d" % (f, c[0]): (f,) + c for f in pool_files for c in candidates(f)
-            if (f, c[1]) not in taken and (f, c[0]) in live}
+            if (f, c[1]) not in {(r["file"], r["old"]) for r in rows} and (f, c[0]) in live}
     with open(os.path.join(folder, "random_source"), "wb") as handle:
         for counter in range(1 << 15):
             handle.write(hashlib.sha256(("gha-mutants:%d:%d" % (seed, counter)).encode()).digest())
-    order = subprocess.run(["shuf", "--random-source=" + os.path.join(folder, "random_source")],
-                           input="\n".join(sorted(pool)) + "\n", text=True, capture_output=True,
-                           check=True).stdout.split()
+    order = subprocess.run(["shuf", "--random-source=" + os.path.join(folder, "random_source")], check=True,
+                           input="\n".join(sorted(pool)) + "\n", text=True,
+                           capture_output=True).stdout.split()
 
     used = {op: sum(r["operator"] == op for r in rows) for op in OPERATORS}
-    picked = []
-    # a unit short of lines of one class takes lines of the other in a second pass
+    picked = {}
+    # a unit without lines of one class left takes lines of the other in a second pass
     for spare in (False, True):
         for key in order:
             path, line, text, kind, head, expression, klass = pool[key]
-            unit = files[path] if args.units else None
-            mine = [p for p in picked if p["group"] == unit]
-            left = quota[(unit, klass)] - sum(p["class"] == klass for p in mine)
-            room = sum(quota[(unit, c)] for c in ("control", "data")) - len(mine)
-            if any(p["key"] == key for p in picked) or not (left > 0 or (spare and room > 0)):
+            left = quota[files[path] if wanted else None]
+            if key in picked or not (left[klass] > 0 or (spare and sum(left.values()) > 0)):
                 continue
-            for _, _, op in sorted((used[op], OPERATORS.index(op), op) for op in OPERATORS):
+            for op in sorted(OPERATORS, key=lambda op: (used[op], OPERATORS.index(op))):
                 new = mutate(kind, expression, op)
-                changed = new is not None and text[:len(head)] + new + text[len(head) + len(expression):]
-                if changed and builds(path, line, changed, folder):
-                    picked.append({"key": key, "group": unit, "class": klass, "id": "", "file": path,
-                                   "line": str(line), "old": text, "new": changed, "operator": op,
-                                   "unit": files[path], "test": FILE_TESTS.get(path, UNIT_TESTS.get(
-                                       files[path], "top:smoke"))})
+                new = new is not None and text[:len(head)] + new + text[len(head) + len(expression):]
+                if new and builds(path, line, new, folder):
+                    picked[key] = [path, str(line), text, new, op, klass, files[path],
+                                   FILE_TESTS.get(path, UNIT_TESTS.get(files[path], "top:smoke"))]
                     used[op] += 1
+                    left[klass if left[klass] > 0 else min(left, key=lambda c: -left[c])] -= 1
                     break
-    short = sum(quota.values()) - len(picked)
-    if short:
-        print("draw: %d lines short" % short, file=sys.stderr)
+    if any(sum(left.values()) for left in quota.values()):
+        print("draw: not enough lines for %s" % [u for u, left in quota.items() if sum(left.values())])
         return 1
 
     next_id = 1 + max(int(r["id"][1:]) for r in rows)
-    counts = [sum(p["class"] == c for p in picked) for c in ("control", "data")]
-    lines = ["# draw %d seed %d %s: %s" % (number, seed, "units" if args.units else "files",
-                                           " ".join(wanted if args.units else pool_files)),
-             "# draw %d: %d control and %d data lines from %d candidates" % ((number,) + tuple(counts) +
-                                                                             (len(pool),))]
-    for index, row in enumerate(picked):
-        row["id"] = "M%02d" % (next_id + index)
-        lines.append("\t".join(row[c] for c in run.COLUMNS))
+    classes = [row[5] for row in picked.values()]
+    lines = ["# draw %d seed %d %s: %s" % (number, seed, "units" if wanted else "files",
+                                           " ".join(wanted or pool_files)),
+             "# draw %d: %d control and %d data lines from %d candidates" % (
+                 number, classes.count("control"), classes.count("data"), len(pool))]
+    lines += ["\t".join(["M%02d" % (next_id + i)] + row) for i, row in enumerate(picked.values())]
     with open(os.path.join(run.REPO, run.TABLE), "a") as handle:
         handle.write("\n".join(lines) + "\n")
     print("draw %d: %d rows added" % (number, len(picked)))

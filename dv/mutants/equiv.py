@@ -11,7 +11,7 @@ import time
 import run
 
 BUILDS = {"large": "rtl/gha_large_params.f", "small": "rtl/gha_small_params.f"}
-TIMEOUT = 1800
+TIMEOUT = 3600
 
 # Each waived row is proved on a module that holds every reader of what it changes. Both copies share
 # every input, a clocked top is reset in its first cycle, and PDR proves the outputs equal in every
@@ -28,25 +28,6 @@ PROOFS = {
     "M42": {"top": "gha_dbg_trace", "files": "rtl/core/gha_dbg_trace.v", "rams": ["u_top.u_ram"]},
     "M43": {"top": "gha_dbg_core", "files": "rtl/core/gha_dbg_*.v", "rams": ["u_top.u_trace.u_ram"]},
 }
-RAM_STAND_IN = """module gha_ram_sp #(
-    parameter DEPTH = 1024,
-    parameter WIDTH = 959
-) (
-    input wire clk,
-    input wire ce,
-    input wire we,
-    input wire [$clog2(DEPTH)-1:0] addr,
-    input wire [WIDTH-1:0] wdata,
-    output wire [WIDTH-1:0] rdata
-);
-  wire [WIDTH-1:0] shared_rdata;
-  wire seen_ce = ce;
-  wire seen_we = ce && we;
-  wire [$clog2(DEPTH)-1:0] seen_addr = ce ? addr : {$clog2(DEPTH){1'b0}};
-  wire [WIDTH-1:0] seen_wdata = (ce && we) ? wdata : {WIDTH{1'b0}};
-  assign rdata = shared_rdata;
-endmodule
-"""
 PORT = r"\b(?:input|output)\s+wire\s+(?:\[[^\]]*\]\s*)?(\w+)"
 
 
@@ -73,7 +54,8 @@ def reset_wrapper(top_text, module):
     connections = ",\n".join("      .%s(%s)" % (n, "rst_n && started" if n == "rst_n" else n)
                              for n in re.findall(PORT, ports))
     return ("`include \"gha_defs.vh\"\n\nmodule equiv_top %s(%s);\n\n  reg started = 1'b0;\n\n"
-            "  always @(posedge clk) begin\n    started <= 1'b1;\n  end\n\n  %s %su_top (\n%s\n  );\n\nendmodule\n"
+            "  always @(posedge clk) begin\n    started <= 1'b1;\n  end\n\n"
+            "  %s %su_top (\n%s\n  );\n\nendmodule\n"
             % ("#(%s) " % params if params else "", ports, module, "#(%s) " % overrides if overrides else "",
                connections))
 
@@ -85,7 +67,7 @@ def miter(row, number, spec, params_file, work):
     clocked = re.search(r"\binput\s+wire\s+rst_n\b", top_text) and not spec.get("cut")
     top = [write(os.path.join(work, "equiv_top.v"), reset_wrapper(top_text, spec["top"]))] if clocked else \
         [os.path.join(run.REPO, spec["top_file"])] if "top_file" in spec else []
-    library = [write(os.path.join(work, "gha_ram_sp.v"), RAM_STAND_IN)] + sorted(
+    library = [os.path.join(run.REPO, "dv/mutants/equiv/gha_ram_sp.v")] + sorted(
         f for f in glob.glob(os.path.join(run.REPO, "rtl", "lib", "*.v")) if not f.endswith("/gha_ram_sp.v"))
     name = "equiv_top" if clocked else spec["top"]
     script = []
@@ -102,7 +84,8 @@ def miter(row, number, spec, params_file, work):
         script += ["opt_clean", "rename %s %s" % (name, side), "design -stash " + side]
     script += ["design -copy-from gold -as gold gold", "design -copy-from gate -as gate gate",
                "miter -equiv -flatten -make_assert gold gate miter", "hierarchy -top miter"]
-    script += ["chformal -assert -skip 1"] * bool(clocked) + ["memory_map", "opt", "opt_merge -share_all", "opt"]
+    script += ["chformal -assert -skip 1"] * bool(clocked)
+    script += ["memory_map", "opt", "opt_merge -share_all", "opt"]
     return write(os.path.join(work, "%s.sby" % row["id"]),
                  "[options]\nmode prove\n\n[engines]\nabc pdr\n\n[script]\n%s\n" % "\n".join(script))
 
