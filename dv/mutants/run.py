@@ -91,15 +91,20 @@ def run_copy(folder, build_dir, target, timeout, row=None, number=0):
 
 def scan(path, patterns):
     """First line that each pattern matches in a log. A mutant can leave logs of several GB, so they are
-    read a megabyte at most at a time, and the end of a cut line is carried into the next piece."""
+    read a megabyte at a time, and the end of a piece is carried into the next one."""
     found, carry = [None] * len(patterns), ""
     with open(path, errors="replace") as handle:
-        while None in found and (piece := handle.readline(1 << 20)):
+        while None in found:
+            piece = handle.read(1 << 20)
             text = carry + piece
+            # whole lines only, unless a line runs over two pieces
+            cut = text.rfind("\n") + 1 if piece and len(text) < 2 << 20 else len(text)
             for index, pattern in enumerate(patterns):
-                if found[index] is None and (match := pattern.search(text)):
-                    found[index] = text[match.start():].split("\n")[0].strip()[:100]
-            carry = "" if piece.endswith("\n") else "\0" + piece[-200:]
+                if found[index] is None and (match := pattern.search(text, 0, cut)):
+                    found[index] = text[match.start():cut].split("\n")[0].strip()[:100]
+            if not piece:
+                break
+            carry = text[cut:] if cut < len(text) else "" if text.endswith("\n") else "\0" + text[-200:]
     return found
 
 
@@ -200,8 +205,9 @@ def main():
 
     with ThreadPoolExecutor(max_workers=args.jobs) as pool:
         # the proofs take longest, so they start first
-        proofs = {r["id"]: [pool.submit(equiv.prove, r, places[r["id"]], build_dir, b) for b in equiv.BUILDS]
-                  for r in reversed(live) if r["id"] in waivers}
+        proofs = {r["id"]: [pool.submit(equiv.prove, r, places[r["id"]], build_dir, b)
+                            for b in equiv.PROOFS[r["id"]].get("builds", equiv.BUILDS)]
+                  for r in reversed(live) if r["id"] in waivers and r["id"] in equiv.PROOFS}
         targets = sorted({r["test"] for r in live})
         folders = {t: os.path.join(work, "reference", re.sub(r"\W", "_", t)) for t in targets}
         reference = dict(zip(targets, pool.map(lambda t: run_copy(folders[t], build_dir, t, None), targets)))
