@@ -12,16 +12,13 @@ import sys
 import run
 
 # test target of each unit, "top:NAME" naming a top-level test
-UNIT_TESTS = {
-    "gha_sf": "test-unit-sf", "gha_dbuf": "test-unit-dbuf", "gha_regs": "test-unit-regs",
-    "gha_evc": "test-unit-regs", "gha_snp": "test-unit-snp", "gha_trk": "test-unit-trk",
-    "gha_bie": "test-unit-bie", "gha_dec": "test-unit-dec", "gha_dbg": "test-unit-dbg",
-    "gha_ingress": "top:random_contention", "gha_egr": "top:random_traffic", "gha_axi": "top:axi_errors",
-    "gha_bie_walk": "top:dom_exit_idle", "gha_fifo": "test-unit-dbuf", "gha_ram_1r1w": "test-unit-dbuf",
-    "gha_ram_sp": "test-unit-sf", "gha_plru": "test-unit-sf", "gha_set_index": "test-unit-sf",
-    "gha_secded_enc": "test-unit-sf", "gha_secded_dec": "test-unit-sf",
-    "gha_rr_arbiter": "top:random_traffic", "gha_age_matrix": "top:random_contention",
-}
+UNIT_TESTS = dict(pair.split("=") for pair in """gha_sf=test-unit-sf gha_dbuf=test-unit-dbuf
+    gha_regs=test-unit-regs gha_evc=test-unit-regs gha_snp=test-unit-snp gha_trk=test-unit-trk
+    gha_bie=test-unit-bie gha_dec=test-unit-dec gha_dbg=test-unit-dbg gha_ingress=top:random_contention
+    gha_egr=top:random_traffic gha_axi=top:axi_errors gha_bie_walk=top:dom_exit_idle gha_fifo=test-unit-dbuf
+    gha_ram_1r1w=test-unit-dbuf gha_ram_sp=test-unit-sf gha_plru=test-unit-sf gha_set_index=test-unit-sf
+    gha_secded_enc=test-unit-sf gha_secded_dec=test-unit-sf gha_rr_arbiter=top:random_traffic
+    gha_age_matrix=top:random_contention""".split())
 # files whose logic only a top-level test reaches
 FILE_TESTS = {"rtl/core/gha_sf_walk.v": "top:dom_exit_idle"}
 
@@ -50,7 +47,7 @@ ASSIGNMENT = re.compile(r"^(\s*(?:[\w`']+\s*:\s*)?(?:assign\s+|wire\s+(?:\[[^\]]
 
 
 def top_level(tokens):
-    """Tokens of an expression outside brackets and braces, with their offsets."""
+    """Tokens of an expression outside brackets, braces and parentheses."""
     depth, result = 0, []
     for match in tokens:
         text = match.group(0)
@@ -59,10 +56,6 @@ def top_level(tokens):
             result.append(match)
         depth += text in "[{("
     return result
-
-
-def balanced(text):
-    return text.count("(") == text.count(")") and text.count("[") == text.count("]")
 
 
 def control(target):
@@ -75,14 +68,13 @@ def control(target):
 def candidates(path):
     """(line, text, kind, head, expression, class) of every one-line condition or assignment."""
     result, in_comment = [], False
-    with open(os.path.join(run.REPO, path)) as handle:
-        lines = handle.read().split("\n")
-    for number, text in enumerate(lines, 1):
+    for number, text in enumerate(run.read_lines(path), 1):
         opened = in_comment
         in_comment = text.rfind("/*") > text.rfind("*/") or (in_comment and "*/" not in text)
         code = text.split("//")[0].rstrip()
         words = re.findall(r"[A-Za-z_]\w*", code)
-        if opened or "/*" in code or not words or words[0] in DECLARATIONS or not balanced(code):
+        if opened or "/*" in code or not words or words[0] in DECLARATIONS or \
+                code.count("(") != code.count(")") or code.count("[") != code.count("]"):
             continue
         if match := CONDITION.match(code):
             result.append((number, text, "cond", match.group(1), match.group(2), "control"))
@@ -137,12 +129,10 @@ def mutate(kind, expression, operator):
 
 def builds(path, number, text, folder):
     """The file with one line replaced still elaborates on its own."""
-    with open(os.path.join(run.REPO, path)) as handle:
-        lines = handle.read().split("\n")
-    lines[number - 1] = text
+    lines = run.read_lines(path)
     copy = os.path.join(folder, os.path.basename(path))
     with open(copy, "w") as handle:
-        handle.write("\n".join(lines))
+        handle.write("\n".join(lines[:number - 1] + [text] + lines[number:]))
     command = ["slang", "-q", "-I", os.path.join(run.REPO, "rtl", "include"), "--ignore-unknown-modules",
                "--top", os.path.splitext(os.path.basename(path))[0], copy]
     return subprocess.run(command, stdout=subprocess.DEVNULL, stderr=subprocess.DEVNULL).returncode == 0

@@ -4,6 +4,7 @@
 import glob
 import os
 import re
+import signal
 import subprocess
 import sys
 import time
@@ -99,10 +100,13 @@ def prove(row, number, build_dir, build):
     config = miter(row, number, PROOFS[row["id"]], BUILDS[build], work)
     start = time.time()
     with open(os.path.join(work, "sby.log"), "w") as out:
+        process = subprocess.Popen(["sby", "-f", config], stdout=out, stderr=subprocess.STDOUT, cwd=work,
+                                   start_new_session=True)
         try:
-            code = subprocess.run(["sby", "-f", config], stdout=out, stderr=subprocess.STDOUT, cwd=work,
-                                  timeout=TIMEOUT).returncode
+            code = process.wait(timeout=TIMEOUT)
         except subprocess.TimeoutExpired:
+            os.killpg(process.pid, signal.SIGKILL)
+            process.wait()
             code = None
     verdict = {0: "proved", None: "undecided"}.get(code, "not proved (exit %s)" % code)
     return code == 0, "%s %s in %.0f s" % (build, verdict, time.time() - start)

@@ -21,7 +21,7 @@ mutants-draw:
 		$(if $(MUTANT_SEED),--seed $(MUTANT_SEED))
 
 mutants-doc:
-	$(MUTANT_PYTHON) $(MUTANT_DIR)/run.py --build-dir $(BUILD_DIR) --doc-only --doc doc/mutants.rst
+	$(MUTANT_PYTHON) $(MUTANT_DIR)/run.py --build-dir $(BUILD_DIR) --doc doc/mutants.rst
 
 # equivalence proof of one row in both builds, for example make mutants-equiv ID=M05
 mutants-equiv:

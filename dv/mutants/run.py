@@ -167,13 +167,12 @@ def main():
     parser.add_argument("--units", default="")
     parser.add_argument("--ids", default="", help="only these rows, separated by commas")
     parser.add_argument("--jobs", type=int, default=os.cpu_count())
-    parser.add_argument("--doc", help="write the results page here")
-    parser.add_argument("--doc-only", action="store_true", help="write the page from the last run")
+    parser.add_argument("--doc", help="write the results page of the last run here, and run nothing")
     args = parser.parse_args()
     build_dir = os.path.abspath(args.build_dir)
     work = os.path.join(build_dir, "mutants")
     saved = os.path.join(work, "results.tsv")
-    if args.doc_only:
+    if args.doc:
         with open(saved) as handle:
             units, seconds, jobs = handle.readline().rstrip("\n").split("\t")
         results = {i: (r, d) for i, r, d in read_tsv(saved, 3)}
@@ -212,7 +211,8 @@ def main():
         folders = {t: os.path.join(work, "reference", re.sub(r"\W", "_", t)) for t in targets}
         reference = dict(zip(targets, pool.map(lambda t: run_copy(folders[t], build_dir, t, None), targets)))
         for target, (code, seconds) in sorted(reference.items()):
-            print("mutants: unchanged %s %s in %.0f s" % (target, "FAILS" if code else "passes", seconds))
+            print("mutants: unchanged %s %s in %.0f s" % (target, "FAILS" if code else "passes", seconds),
+                  flush=True)
 
         def one(row):
             code, seconds = reference[row["test"]]
@@ -221,13 +221,16 @@ def main():
             number, folder = places[row["id"]], os.path.join(work, row["id"])
             code, _ = run_copy(folder, build_dir, row["test"], 10 * seconds + 60, row, number)
             result, detail = judge(code, folder)
-            return result, ("line %d. " % number if number != row["line"] else "") + detail
+            detail = ("line %d. " % number if number != row["line"] else "") + detail
+            print("%-4s %-14s %-8s %-24s %-10s %s" % (
+                row["id"], row["unit"], row["class"], row["test"], result, detail[:100]), flush=True)
+            return result, detail
 
         results.update(zip([r["id"] for r in live], pool.map(one, live)))
         for ident, futures in sorted(proofs.items()):
             outcome = [f.result() for f in futures]
             detail = ", ".join(d for _, d in outcome)
-            print("mutants: proof of %s: %s" % (ident, detail))
+            print("mutants: proof of %s: %s" % (ident, detail), flush=True)
             if not all(proved for proved, _ in outcome):
                 problems.append("the proof of waiver %s no longer holds" % ident)
             elif results[ident][0] == "survived":
@@ -238,17 +241,10 @@ def main():
         handle.write("%s\t%.0f\t%d\n" % (" ".join(sorted(units)), seconds, args.jobs))
         handle.writelines("%s\t%s\t%s\n" % (i, r, d.replace("\t", " "))
                           for i, (r, d) in sorted(results.items()))
-    for row in rows:
-        result, detail = results[row["id"]]
-        print("%-4s %-14s %-8s %-24s %-10s %s" % (row["id"], row["unit"], row["class"], row["test"], result,
-                                                  detail[:100]))
+    for ident, (result, detail) in sorted(results.items()):
+        if result not in ("killed", "waived"):
+            print("mutants: %s %s %s" % (ident, result, detail[:100]))
     verdicts = [results[r["id"]][0] for r in rows]
-    for unit in units:
-        mine = [results[r["id"]][0] for r in rows if r["unit"] == unit]
-        print("mutants: %-14s %d rows, %d killed, %d waived, %d gone" % (
-            unit, len(mine), mine.count("killed"), mine.count("waived"), mine.count("gone")))
-    if args.doc:
-        write_doc(args.doc, results, units, seconds, args.jobs)
     for problem in problems:
         print("mutants: " + problem)
     failed = len(verdicts) - sum(verdicts.count(r) for r in ("killed", "waived", "gone"))
