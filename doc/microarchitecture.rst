@@ -49,17 +49,21 @@ Tracker and chains
 
 A tracker entry holds one transaction: its line, set and way, opcode, requester, transaction id and QoS, whether it is a request or a recall, its chain link, and the flags of what it still waits for (snoop answers, CompAck, WrData, snoop data, memory read, memory write and its B, final write, fill, retry). It also keeps the gathered snoop results and the fields of any message it has yet to send.
 
-Entries 0 to N_REQ - 1 are the requesters' reserved entries, the next four belong to recalls, and the rest are shared. A request takes a shared entry when one is free and its requester's own entry otherwise, and ingress only offers a request when one of the two is free. A recall takes one of its four or a shared one.
+Entries 0 to N_REQ - 1 are the requesters' reserved entries, the next four belong to recalls, and the rest are shared. A request takes a shared entry when one is free and its requester's own entry otherwise, and ingress only offers a request when one of the two is free. A recall takes one of its four or a shared one. Both picks for the next cycle are made a cycle ahead and registered. The recall's shared pick is the highest free shared entry, and the request's is the lowest, so the two differ exactly when two or more shared entries are free. We read that from the count of free shared entries, less a shared recall pick, rather than by comparing the two 128-bit picks.
 
 Requests for one line form a chain through the tracker, in arrival order, and only the head works on the line. A tracker ends when every home-directed snoop answer, the CompAck where one is due, its data, its memory read or its memory write with B, and its final snoop filter write are in, and every message it owes has left on the port. Waiting for B keeps same-line memory accesses ordered at AXI, and waiting for the last message keeps an HTID from being reused while a message naming it is still queued.
 
 Ending takes two steps. The entry first closes, which takes it out of the address match, and it is freed in the next cycle, when it wakes any successor appended up to and including the closing cycle. A new request that arrives as the head closes is therefore either woken as a successor or misses the match and starts as head with a fresh read of its set. A head that hands off leaves the address match in the handoff cycle, because from then on its successor serves the line and may close first. Were the handed-off entry still matched, a request arriving after its successor closed would find a chain with no tail.
 
+The close pick takes the lowest ready entry above the one closed last and sets only that entry's closing flag. Its successor drops the link to it one cycle later, from the registered close, which is still a cycle before the free, so the index cannot have been reused. In that cycle the successor already counts as first live through the same compare. Everything the free will do is worked out in the close cycle from registers: whether it wakes a successor, which one, and the line and set of the wake. The only late change there is an S3 append to the closing tail in that cycle, which is taken in, and a closing entry never hands off, which the bound checker asserts.
+
 Each entry keeps the way it holds under the busy-way rule of the interface specification (section Victim recall). The decision at S5 writes the way, a recall gets its victim's way when it is allocated, and a successor woken by a free takes over its predecessor's way when it has none. At S3 the tracker ORs the ways of every busy entry of the op's set into a busy mask, except those of misses waiting for a fill, which go into the reserved mask, and S4 picks the victim from both. Between the masks and the decision a way can stop being busy but never become busy, because a new holder appears only at an S5 decision in the same set, which the set interlock keeps out, or takes over a way that was already held. A miss whose victim way is busy links its recall at S5 behind the first live member of the victim's chain. When the way is busy only because of an entry that has handed off, closed or written another line, the compare finds no live member and the recall is queued as a wake op at once.
+
+The wake queue takes one push a cycle. A free's wake goes first. A recall wake that meets one is held as a bit of its tracker and pushed, lowest tracker first, in a later cycle with no free wake. While a recall wake is held no entry closes, so the frees already on their way leave the push port to it within two cycles. The bound checker's close bound (a ready tracker closes within N_TRK cycles) still held with this pause in ``make test-unit-trk`` and in the top-level tests of both builds. The unit test counts the recall wakes held this way, one in its small-build run.
 
 The decision at S5 writes the final entry whenever the flow sends no snoop. Otherwise it only adds the requester's presence bit, and one later op writes the rest. When a head with a successor gets the last answer it waits for, the tracker raises a HANDOFF request in the same cycle, and the op can issue in that cycle. For a forwarded read that is the later of the CompAck and the owner's SnpResp, which can come in either order, and the protocol model showed that a handoff on CompAck alone loses the owner's answer. The op writes the head's final entry and decides for the successor, so the successor's snoop leaves at most 5 cycles after that answer was on the port. A hot line therefore costs one op a handoff. A head whose last answer finds no successor raises a FINAL op in the same way.
 
-The response port arrives late in the cycle, so we do not let it reach the issue pick through the tracker fields. Every cycle the tracker works out from its registers which entries an answer would start, and whether each one's set is clear of S2 to S5 and its bank is free. An entry is armed for CompAck when it waits for nothing else but its CompAck (or its CompAck and a snoop round that ends in this cycle) and has a successor or a final write to make. It is armed for SnpResp when it waits for its final write and no CompAck, and the snoop gather flags that its next SnpResp is its last one. The HTID of the answer then selects one precomputed bit, which is the only part of the port that reaches the pick. The set match is made once against the op at S2 and shifted along with it, which is exact because an armed entry has held its set since long before its decision. An answer whose op cannot issue at once goes into the handoff queue, and the queue head is checked by the issue stage like any other source. The snoop gather registers the SnpResp's results one cycle after the port, which is still two cycles before the op reads them at S5.
+The response port arrives late in the cycle, so we do not let it reach the issue pick through the tracker fields. Every cycle the tracker works out from its registers which entries an answer would start, and whether each one's set is clear of S2 to S5 and its bank is free. An entry is armed for CompAck when it waits for nothing else but its CompAck (or its CompAck and a snoop round that ends in this cycle) and has a successor or a final write to make. It is armed for SnpResp when it waits for its final write and no CompAck, and the snoop gather flags that its next SnpResp is its last one. The HTID of the answer then selects one precomputed bit, which is the only part of the port that reaches the pick. The set match is made once against the op at S2 and shifted along with it, which is exact because an armed entry has held its set since long before its decision. An answer whose op cannot issue at once goes into the handoff queue. The oldest queued op waits in a head register with its set, and the issue stage checks it like any other source, so no queue pointer reaches the issue pick. Both queues write their tail slot whenever they may push, and the grant only enables the pointer flops. The fill level is the difference of the pointers, which carry one bit more than the index to tell a full queue from an empty one. The snoop gather registers the SnpResp's results one cycle after the port, which is still two cycles before the op reads them at S5.
 
 A successor never starts while its head still waits for data or for memory. Only a read expects a CompAck, so only a read hands off. A read that wrote memory (dirty data from a wildcard broadcast) gets its retry, and with it its CompData and CompAck, only after the B of that write. Every other head ends with a FINAL op, and its successor is woken when the head is freed, which needs the B. The bound checker asserts this for every handoff.
 
@@ -153,6 +157,10 @@ Budgets
 -------
 
 Cycle time. The target is 480 MHz on ASAP7 at the slow corner (2,083 ps), which holds about 12 logic levels or two 32-bit adds. The widest jobs are split across stages: the address compare against every tracker at S2 with its reduction at S3, the syndromes and correction at S3 on the RAM outputs, and tag match with victim choice at S4. The 48-bit event counters are built as two 24-bit halves with a registered carry. Each counter registers the event it selects and shows its count plus that registered event, and each half keeps its successor in flops beside it, so the shown value is a choice between registers and a read sees every event up to the cycle before its access phase. The events that come from decision logic (RECALL, CHAIN_APPEND, HANDOFF and ERROR) get one flop in ``gha_top`` before the counters and are counted a cycle late.
+
+Snoop filter stages. Most of S3 goes into choosing the row and checking it. The S2 read leaves a one-hot flag for its bank, and each RAM wrapper keeps the tile row of its last read one-hot, so the row select at S3 starts from registers and has no decode in front of its wide fan-out. A way's corrected and uncorrectable flags are read from its 7-bit syndrome in a table of the syndromes that name a single bit (the data columns and the seven check bits), rather than ORed from every column compare. At S4 the victim choice makes one pseudo-LRU pick for each class of candidate (free, clean, idle and live ways) in parallel, and the class order then only chooses among finished picks. The victim's line, presence and owner are selected by the picks of the three held classes alone, so a free way or an empty pick gives zero fields without a gate behind the select. The issue stage builds the op's fields as an AND-OR of its grants, which exclude each other, and takes the bank of the promised write slot from each source's own set. The decision's write command is registered at S5 as it arrives, and the entry's valid bit clears its other fields at S6, just before the check bits are computed. That gate is the one piece of the write that sits at S6 rather than S5. ``make synth-unit UNIT=gha_sf`` meets the clock by both figures (+13 ps by the estimate, +9 ps by the ideal clock with no failing endpoint), and in ``make synth-large`` no path that fails the ideal-clock figure starts or ends in the filter.
+
+Unit boundaries. A unit run of synthesis (``make synth-unit``) leaves a path from an input port to a register 70% of the period and a path from port to port 40%, because the neighbours on both sides get their share. Where such a path starts at a neighbour's register in the whole design we still keep it short in the unit. The snoop fan-out decides its job table read from the job it already holds, since a new job can only bypass an empty queue. The back-invalidation engine holds a retry report for one cycle in a stage register before it enters the queue, and the staged report already counts as the tail, so the order and the cycle of every retry are unchanged. The data buffer looks up the poison of both write sources before it knows which one completes the message. The decision table knows from the entry alone whether a ReadUnique from memory or an Upgrade snoops, so the row write does not wait for the snoop mask. The request pick of ingress is the exception. An op at S2 can come from any source, so the set interlock against it can only be checked when the set arrives, and the check, the QoS and age pick over the 16 heads and the output multiplexer of about 70 bits share the cycle.
 
 Ops. A read miss needs one op from a cold snoop filter. In steady state every miss brings one line into the caches, so one line must leave, either by an Evict op (which frees its way) or by a victim recall (whose fill op writes the new entry). A miss therefore costs two ops on average, never three, and at 0.5 misses a cycle the single pipeline carries one op a cycle. The full-filter test throughput_full_sf, run by make figures, measures the R channel 99.6% busy in the large build.
 
