@@ -67,8 +67,9 @@ def mutated(row, lines, number):
 
 def run_copy(folder, build_dir, target, timeout, row=None, number=0):
     """Exit code of a test target in a copy of the tree with one row applied, None after a time-out."""
+    # logs of an earlier run must not judge this one
+    shutil.rmtree(folder, ignore_errors=True)
     tree = os.path.join(folder, "tree")
-    shutil.rmtree(tree, ignore_errors=True)
     skip = {build_dir, os.path.join(REPO, ".git")}
     shutil.copytree(REPO, tree, symlinks=True, ignore=lambda parent, names: [
         n for n in names if os.path.realpath(os.path.join(parent, n)) in skip])
