@@ -39,6 +39,12 @@ module gha_ingress_formal #(
 
   localparam CNT_W = 4;
 
+  // Each group of checks is a task of its own, which keeps every proof small.
+  localparam ORDER = 0;
+  localparam CREDIT = 1;
+  localparam OFFER = 2;
+  localparam THROTTLE = 3;
+
   wire [N_REQ-1:0] s_req_crd_rtn;
   wire new_valid;
   wire [`GHA_REQ_OP_W-1:0] new_opcode;
@@ -125,6 +131,7 @@ module gha_ingress_formal #(
   reg [CNT_W-1:0] model_held[0:N_REQ-1];
   reg model_accept_last;
   reg [N_REQ-1:0] model_left;
+  reg [N_REQ-1:0] model_member;
 
   wire src_in_range = (s_req_src < N_REQ);
   wire [REQ_W-1:0] src = s_req_src[REQ_W-1:0];
@@ -147,6 +154,7 @@ module gha_ingress_formal #(
       model_before <= 0;
       model_accept_last <= 1'b0;
       model_left <= 0;
+      model_member <= 0;
       for (req = 0; req < N_REQ; req = req + 1) begin
         model_head[req] <= 0;
         model_tail[req] <= 0;
@@ -162,8 +170,10 @@ module gha_ingress_formal #(
       for (req = 0; req < N_REQ; req = req + 1) begin
         if (credit_grant[req]) begin
           model_left[req] <= 1'b0;
+          model_member[req] <= 1'b1;
         end else if (accept && src == req && s_req_opcode == `GHA_REQ_DOMAIN_EXIT) begin
           model_left[req] <= 1'b1;
+          model_member[req] <= 1'b0;
         end
       end
 
@@ -263,6 +273,29 @@ module gha_ingress_formal #(
     end
   end
 
+  // Credit limit of each requester: LIMIT under the throttle, four otherwise. A requester below
+  // its limit is owed a credit while it is in the domain and online after the sweep, except in
+  // the cycle of its domain entry or of its accepted DomainExit.
+  reg [CNT_W-1:0] limit;
+  reg [N_REQ-1:0] over_limit;
+  reg [N_REQ-1:0] owed;
+  reg [N_REQ-1:0] owed_last;
+  always @(*) begin
+    for (req = 0; req < N_REQ; req = req + 1) begin
+      limit = DEPTH;
+      if (throttle_en && throttle_req == req && throttle_limit < DEPTH) limit = throttle_limit;
+      over_limit[req] = s_req_crd_rtn[req] && (model_held[req] + model_buffered[req] + 1'b1 > limit);
+      owed[req] = sweep_done && model_member[req] && online[req] && !credit_grant[req] &&
+          !(accept && src == req && s_req_opcode == `GHA_REQ_DOMAIN_EXIT) &&
+          (model_held[req] + model_buffered[req] < limit) && !s_req_crd_rtn[req];
+    end
+  end
+
+  always @(posedge clk) begin
+    if (!rst_n) owed_last <= 0;
+    else owed_last <= owed;
+  end
+
   // Link between the model and the buffer state. These checks run in every task. They hold the
   // P0 register, the buffers and the dependency matrix to the model, which makes each property
   // inductive, and without them the proofs ran into their time limits.
@@ -294,6 +327,7 @@ module gha_ingress_formal #(
       if (model_left[req] && dut.member_reg[req]) link_fail[6] = 1'b1;
       if (!model_left[req] && !dut.member_reg[req] && dut.credit_out_reg[req*COUNT_W+:COUNT_W] != 0)
         link_fail[7] = 1'b1;
+      if (GROUP == THROTTLE && model_member[req] != dut.member_reg[req]) link_fail[26] = 1'b1;
     end
 
     // an issued request has left the model, and so has its dependency bit a cycle later
@@ -353,11 +387,6 @@ module gha_ingress_formal #(
   a_link :
   assert property (@(posedge clk) !rst_n || !started || link_ok);
 
-  // Each group of checks is a task of its own, which keeps every proof small.
-  localparam ORDER = 0;
-  localparam CREDIT = 1;
-  localparam OFFER = 2;
-
   // same-line order and issue of a buffered request
   a_issue_known :
   assert property (@(posedge clk) !rst_n || GROUP != ORDER || !issue || issue_known);
@@ -377,5 +406,13 @@ module gha_ingress_formal #(
   // progress
   a_offer :
   assert property (@(posedge clk) !rst_n || GROUP != OFFER || !(|head_open) || new_valid);
+
+  // No credit takes a requester beyond its limit, and one below it is never passed over for two
+  // cycles running.
+  a_throttle_limit :
+  assert property (@(posedge clk) !rst_n || GROUP != THROTTLE || over_limit == 0);
+
+  a_throttle_return :
+  assert property (@(posedge clk) !rst_n || GROUP != THROTTLE || (owed & owed_last) == 0);
 
 endmodule

@@ -46,6 +46,7 @@ module gha_ingress_checker #(
   integer held[0:N_REQ-1];
   integer buffered[0:N_REQ-1];
   reg [N_REQ-1:0] exited;
+  reg [N_REQ-1:0] joined;
 
   wire [REQ_W-1:0] src = s_req_src[REQ_W-1:0];
   wire [31:0] src_wide = {{(32 - `GHA_NODE_W) {1'b0}}, s_req_src};
@@ -59,6 +60,7 @@ module gha_ingress_checker #(
       arrival_count <= 32'd0;
       sweep_seen <= 1'b0;
       exited <= {N_REQ{1'b0}};
+      joined <= {N_REQ{1'b0}};
       for (req = 0; req < N_REQ; req = req + 1) begin
         held[req] <= 0;
         buffered[req] <= 0;
@@ -78,6 +80,7 @@ module gha_ingress_checker #(
         if (credit_grant[req]) begin
           held[req]   <= 0;
           exited[req] <= 1'b0;
+          joined[req] <= 1'b1;
         end else begin
           held[req] <= held[req] + (s_req_crd_rtn[req] ? 1 : 0) - ((accept && src == req[REQ_W-1:0]) ? 1 : 0);
           if (accept && src == req[REQ_W-1:0] && s_req_opcode == `GHA_REQ_DOMAIN_EXIT) begin
@@ -123,6 +126,22 @@ module gha_ingress_checker #(
   assert property (@(posedge clk) disable iff (!rst_n)
       s_req_valid && !(src_in_range && online[src]) |=> err_valid && (err_class == `GHA_ERRC_REQ_OFFLINE));
 
+  // Credit limit of each requester, and whether it is owed a credit: in the domain and online
+  // after the sweep, below its limit and given no credit in this cycle.
+  reg [N_REQ-1:0] owed;
+  integer limit;
+  always @(*) begin
+    for (req = 0; req < N_REQ; req = req + 1) begin
+      limit = DEPTH;
+      if (throttle_en && (throttle_req == req[REQ_W-1:0]) && (int'(throttle_limit) < DEPTH)) begin
+        limit = int'(throttle_limit);
+      end
+      owed[req] = sweep_done && joined[req] && !exited[req] && online[req] && !credit_grant[req] &&
+          !(accept && (src == req[REQ_W-1:0]) && (s_req_opcode == `GHA_REQ_DOMAIN_EXIT)) &&
+          (held[req] + buffered[req] < limit) && !s_req_crd_rtn[req];
+    end
+  end
+
   genvar r;
   generate
     for (r = 0; r < N_REQ; r = r + 1) begin : g_req
@@ -144,6 +163,11 @@ module gha_ingress_checker #(
       assert property (@(posedge clk) disable iff (!rst_n)
           s_req_crd_rtn[r] && throttle_en && (throttle_req == r) |->
           held[r] + buffered[r] + 1 <= int'(throttle_limit));
+
+      // A requester below its limit gets a credit in this cycle or the next, also once the limit
+      // rises or the throttle is turned off.
+      throttle_release :
+      assert property (@(posedge clk) disable iff (!rst_n) owed[r] |=> !owed[r]);
     end
   endgenerate
 
