@@ -20,6 +20,7 @@ module gha_trk_chain_checker #(
     input wire rc_alloc,
     input wire rc_chain,
     input wire [$clog2(N_TRK)-1:0] rc_trk,
+    input wire [`GHA_LINE_W-1:0] rc_line,
     input wire [N_TRK-1:0] rc_sel,
     input wire link_valid_reg,
     input wire [N_TRK-1:0] link_sel_reg,
@@ -143,26 +144,36 @@ module gha_trk_chain_checker #(
   assert property (!two_heads);
 
   // Arrival order of the members of each line, taken at S3. A member starts as a new head, by
-  // the free of its predecessor or by a handoff, and recalls, which are linked behind the first
-  // live member rather than at the tail, are left out of the order.
+  // the free of its predecessor or by a handoff. A recall linked behind the first live member of
+  // its line takes the place right after it, ahead of the members that wait, and one that finds
+  // no live member starts at once.
   reg [N_TRK-1:0] member_reg;
-  reg [N_TRK-1:0] recall_reg;
   reg [N_TRK-1:0] began_reg;
   reg [N_TRK-1:0] handed_reg;
   reg [N_TRK-1:0] before_reg[N_TRK];
   wire start_new = s3_new && !append;
+  reg [TRK_W-1:0] rc_link_member;
+  wire [N_TRK-1:0] rc_onehot = rc_alloc ? ({{(N_TRK - 1) {1'b0}}, 1'b1} << rc_trk) : {N_TRK{1'b0}};
+  wire [N_TRK-1:0] new_onehot = s3_new ? ({{(N_TRK - 1) {1'b0}}, 1'b1} << s3_trk) : {N_TRK{1'b0}};
+  always @(*) begin
+    rc_link_member = '0;
+    for (int trk = 0; trk < N_TRK; trk++) begin
+      if (rc_sel[trk]) rc_link_member = rc_link_member | trk[TRK_W-1:0];
+    end
+  end
   always @(posedge clk) begin
     if (!rst_n) begin
       member_reg <= '0;
-      recall_reg <= '0;
       began_reg <= '0;
       handed_reg <= '0;
     end else begin
-      // A reused index is younger than every member, so its old column goes.
+      // A reused index is younger than every member, so its old column goes. A request appended
+      // in the cycle of a recall link to the same member ends up behind the recall, and it is
+      // younger than the recall in any case.
       if (s3_new) begin
         member_reg[s3_trk] <= 1'b1;
         for (int trk = 0; trk < N_TRK; trk++) before_reg[trk][s3_trk] <= 1'b0;
-        before_reg[s3_trk] <= member_reg;
+        before_reg[s3_trk] <= member_reg | rc_onehot;
       end
       if (start_new) began_reg[s3_trk] <= 1'b1;
       if (free_wake) began_reg[free_next] <= 1'b1;
@@ -171,12 +182,22 @@ module gha_trk_chain_checker #(
         handed_reg[hf_sel] <= 1'b1;
       end
       if (rc_alloc) begin
-        member_reg[rc_trk] <= 1'b0;
-        recall_reg[rc_trk] <= 1'b1;
+        member_reg[rc_trk] <= 1'b1;
+        if (|rc_sel) begin
+          before_reg[rc_trk] <= (before_reg[rc_link_member] | rc_sel) & ~new_onehot;
+          for (int trk = 0; trk < N_TRK; trk++) begin
+            if (trk != rc_trk && !(s3_new && trk == s3_trk)) before_reg[trk][rc_trk] <= before_reg[trk][rc_link_member];
+          end
+        end else begin
+          before_reg[rc_trk] <= member_reg & ~new_onehot;
+          for (int trk = 0; trk < N_TRK; trk++) begin
+            if (!(s3_new && trk == s3_trk)) before_reg[trk][rc_trk] <= 1'b0;
+          end
+          began_reg[rc_trk] <= 1'b1;
+        end
       end
       if (free_valid) begin
         member_reg[free_trk] <= 1'b0;
-        recall_reg[free_trk] <= 1'b0;
         began_reg[free_trk] <= 1'b0;
         handed_reg[free_trk] <= 1'b0;
       end
@@ -203,15 +224,23 @@ module gha_trk_chain_checker #(
     return 1'b0;
   endfunction
 
+  function automatic logic line_waiting(input logic [LINE_W-1:0] line);
+    for (int other = 0; other < N_TRK; other++) begin
+      if (member_reg[other] && !began_reg[other] && line_flat[other*LINE_W+:LINE_W] == line) return 1'b1;
+    end
+    return 1'b0;
+  endfunction
+
   a_start_order_new :
   assert property (start_new |-> !any_waiting(s3_trk));
+  a_start_order_recall :
+  assert property (rc_alloc && !(|rc_sel) |-> !line_waiting(rc_line));
   a_start_order_wake :
   assert property (free_wake && member_reg[free_next] |-> !older_waiting(free_next) && same_line(free_next, free_trk));
   a_start_order_handoff :
   assert property (handoff_go && member_reg[hf_trk2] |-> !older_waiting(hf_trk2) && same_line(hf_trk2, hf_sel));
 
-  // Every member that has not started has an older member of its line, or a recall of its line,
-  // that has not handed off. The scan is kept to the small build, as for the head check above.
+  // Every member that has not started has an older member of its line that has not handed off. The scan is kept to the small build, as for the head check above.
   reg lost;
   always @(*) begin
     lost = 1'b0;
@@ -220,8 +249,7 @@ module gha_trk_chain_checker #(
         if (member_reg[trk] && !began_reg[trk]) begin
           lost = 1'b1;
           for (int other = 0; other < N_TRK; other++) begin
-            if ((recall_reg[other] || (member_reg[other] && before_reg[trk][other])) && !handed_reg[other] &&
-                same_line(other, trk))
+            if (member_reg[other] && before_reg[trk][other] && !handed_reg[other] && same_line(other, trk))
               lost = 1'b0;
           end
         end
@@ -261,6 +289,7 @@ bind gha_trk_chain gha_trk_chain_checker #(
     .rc_alloc(rc_alloc),
     .rc_chain(rc_chain),
     .rc_trk(rc_trk),
+    .rc_line(rc_line),
     .rc_sel(rc_sel),
     .link_valid_reg(link_valid_reg),
     .link_sel_reg(link_sel_reg),
