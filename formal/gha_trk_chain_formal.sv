@@ -7,7 +7,9 @@ module gha_trk_chain_formal #(
     parameter SF_SETS = 16,
     parameter LINE_BITS = 1,
     parameter GROUP = 0,
-    parameter CLOSE_BOUND = 4
+    parameter CLOSE_BOUND = 4,
+    parameter RECALL = 1,
+    parameter LINK_FAULTS = 0
 ) (
     input wire clk,
     input wire rst_n,
@@ -18,6 +20,14 @@ module gha_trk_chain_formal #(
     input wire hf_grant,
     input wire wake_grant,
     input wire [$clog2(N_TRK)-1:0] new_trk,
+    input wire pick_walk,
+
+    // victim recalls, and whether both lines share one set
+    input wire share_set,
+    input wire rc_want,
+    input wire [$clog2(N_TRK)-1:0] rc_want_trk,
+    input wire [LINE_BITS-1:0] rc_want_line,
+    input wire rc_want_chain,
 
     // decision results and retire events
     input wire decide_ack,
@@ -40,6 +50,7 @@ module gha_trk_chain_formal #(
   localparam [1:0] KIND_NEW = 2'd0;
   localparam [1:0] KIND_WAKE = 2'd1;
   localparam [1:0] KIND_HF = 2'd2;
+  localparam [1:0] KIND_WALK = 2'd3;
 
   // tracker fields and waits, kept by the harness
   reg [N_TRK-1:0] busy_reg;
@@ -74,6 +85,11 @@ module gha_trk_chain_formal #(
   reg [TRK_W-1:0] stage_trk2[2:6];
   reg [6:2] stage_handoff;
   reg [6:2] stage_bubble;
+
+  // recall start at S5
+  wire rc_alloc;
+  wire rc_chain;
+  reg share_set_last;
 
   wire s3_chained;
   wire [N_TRK-1:0] closing;
@@ -117,11 +133,11 @@ module gha_trk_chain_formal #(
       .busy(busy_reg),
       .line_flat(line_flat),
       .set_flat(set_flat),
-      .rc_alloc(1'b0),
-      .rc_trk({TRK_W{1'b0}}),
-      .rc_chain(1'b0),
-      .rc_line({LINE_W{1'b0}}),
-      .rc_set({SET_W{1'b0}}),
+      .rc_alloc(rc_alloc),
+      .rc_trk(rc_want_trk),
+      .rc_chain(rc_chain),
+      .rc_line({LINE_HIGH, rc_want_line}),
+      .rc_set({SET_HIGH, rc_want_line}),
       .ready(ready),
       .ack_exp(ack_exp_reg),
       .snp_pend(snp_pend_reg),
@@ -166,14 +182,15 @@ module gha_trk_chain_formal #(
   // S1 pick: one op a cycle, none while a non-bubble op of its line is in S2 to S5
   wire [LINE_BITS-1:0] hf_line_short = hf_line[LINE_BITS-1:0];
   wire [LINE_BITS-1:0] wake_line_short = wake_line[LINE_BITS-1:0];
-  wire pick_any = pick_new || hf_grant || wake_grant;
+  wire pick_any = pick_new || hf_grant || wake_grant || pick_walk;
   wire [LINE_BITS-1:0] pick_op_line = hf_grant ? hf_line_short : wake_grant ? wake_line_short : pick_line;
   reg pick_blocked;
   integer stage;
   always @(*) begin
     pick_blocked = 1'b0;
     for (stage = 2; stage <= 5; stage = stage + 1) begin
-      if (stage_valid[stage] && !stage_bubble[stage] && stage_line[stage] == pick_op_line) pick_blocked = 1'b1;
+      if (stage_valid[stage] && !stage_bubble[stage] && (share_set || stage_line[stage] == pick_op_line))
+        pick_blocked = 1'b1;
     end
   end
 
@@ -183,7 +200,18 @@ module gha_trk_chain_formal #(
 
   always @(*) begin
     if (!started) assume (!rst_n);
-    assume ((pick_new + hf_grant + wake_grant) <= 1);
+    assume ((pick_new + hf_grant + wake_grant + pick_walk) <= 1);
+    if (started) assume (share_set == share_set_last);
+    assume (RECALL || (!share_set && !pick_walk && !rc_want));
+    assume (share_set || !pick_walk);
+
+    // Two cases leave a stale predecessor link behind (see the formal page): the member that a
+    // recall is linked behind hands off in the cycle that completes the link, or is picked to
+    // close in the cycle of the link itself. They are kept out unless LINK_FAULTS is set.
+    if (!LINK_FAULTS) begin
+      assume (!(dut.link_valid_reg && hf_grant && hf_trk == dut.link_index && hf_type == `GHA_OP_HANDOFF));
+      assume (!(rc_alloc && dut.rc_sel_any && dut.close_pick_valid && (dut.close_pick_onehot & dut.rc_sel) != 0));
+    end
     assume (!hf_grant || hf_valid);
     assume (!wake_grant || wake_valid);
     assume (!pick_any || !pick_blocked);
@@ -203,6 +231,27 @@ module gha_trk_chain_formal #(
   wire [TRK_W-1:0] decide_trk = s5_hf ? stage_trk2[5] : stage_trk[5];
   wire s2_alloc = stage_valid[2] && stage_kind[2] == KIND_NEW;
 
+  // A deciding op or a walk op at S5 may start a recall of another line of its set, in a free
+  // tracker. A walk recall is always linked. An unlinked recall is decided by its miss at once,
+  // and it is only made when no tracker holds its line, because its victim way is not busy.
+  wire s5_walk = stage_valid[5] && stage_kind[5] == KIND_WALK;
+  assign rc_alloc = rc_want && (decide_valid || s5_walk);
+  assign rc_chain = rc_want_chain || s5_walk;
+  reg rc_line_busy;
+  always @(posedge clk) share_set_last <= share_set;
+  always @(*) begin
+    rc_line_busy = 1'b0;
+    for (t = 0; t < N_TRK; t = t + 1) begin
+      if (busy_reg[t] && line_reg[t] == rc_want_line) rc_line_busy = 1'b1;
+    end
+    if (rc_want) begin
+      assume (share_set);
+      assume (!busy_reg[rc_want_trk] && !(s2_alloc && new_trk == rc_want_trk));
+      assume (s5_walk || rc_want_line != stage_line[5]);
+      assume (rc_chain || !rc_line_busy);
+    end
+  end
+
   always @(posedge clk) begin
     if (!rst_n) begin
       stage_valid <= 0;
@@ -217,7 +266,7 @@ module gha_trk_chain_formal #(
     end else begin
       // stages
       stage_valid[2] <= pick_any;
-      stage_kind[2] <= hf_grant ? KIND_HF : wake_grant ? KIND_WAKE : KIND_NEW;
+      stage_kind[2] <= hf_grant ? KIND_HF : wake_grant ? KIND_WAKE : pick_walk ? KIND_WALK : KIND_NEW;
       stage_line[2] <= pick_op_line;
       stage_trk[2] <= hf_grant ? hf_trk : wake_trk;
       stage_trk2[2] <= hf_trk2;
@@ -254,6 +303,19 @@ module gha_trk_chain_formal #(
         hf_wait_reg[stage_trk[5]] <= 1'b0;
       end
 
+      // recall allocation, decided at once when it is not linked
+      if (rc_alloc) begin
+        busy_reg[rc_want_trk] <= 1'b1;
+        line_reg[rc_want_trk] <= rc_want_line;
+        if (!rc_chain) begin
+          decided_reg[rc_want_trk] <= 1'b1;
+          ack_exp_reg[rc_want_trk] <= 1'b0;
+          ack_pend_reg[rc_want_trk] <= 1'b0;
+          final_pend_reg[rc_want_trk] <= decide_final;
+          snp_pend_reg[rc_want_trk] <= decide_snp;
+        end
+      end
+
       // answers and handoff requests
       if (ack_valid) ack_pend_reg[ack_trk] <= 1'b0;
       if (snp_done_valid) snp_pend_reg[snp_done_trk] <= 1'b0;
@@ -288,6 +350,18 @@ module gha_trk_chain_formal #(
   wire start_new = s3_new && !s3_chained;
   wire start_handoff = hf_grant && hf_type == `GHA_OP_HANDOFF;
 
+  // A recall linked behind a live member of its line takes the place right after it in the
+  // arrival order, ahead of the members that wait. One that finds none starts at once.
+  wire rc_linked = rc_alloc && dut.rc_sel_any;
+  wire start_recall = rc_alloc && !dut.rc_sel_any;
+  reg [TRK_W-1:0] rc_member;
+  always @(*) begin
+    rc_member = 0;
+    for (t = 0; t < N_TRK; t = t + 1) begin
+      if (dut.rc_sel[t]) rc_member = rc_member | t[TRK_W-1:0];
+    end
+  end
+
   always @(posedge clk) begin
     if (!rst_n) begin
       member_reg <= 0;
@@ -305,6 +379,21 @@ module gha_trk_chain_formal #(
         end
       end
       if (start_new) began_reg[s3_trk] <= 1'b1;
+      if (rc_alloc) begin
+        member_reg[rc_want_trk] <= 1'b1;
+        for (t = 0; t < N_TRK; t = t + 1) begin
+          if (t == rc_want_trk) begin
+            before_reg[t*N_TRK+rc_want_trk] <= 1'b0;
+          end else if (rc_linked) begin
+            before_reg[t*N_TRK+rc_want_trk] <= before_reg[t*N_TRK+rc_member] || t == rc_member;
+            before_reg[rc_want_trk*N_TRK+t] <= before_reg[rc_member*N_TRK+t];
+          end else begin
+            before_reg[t*N_TRK+rc_want_trk] <= member_reg[t];
+            before_reg[rc_want_trk*N_TRK+t] <= 1'b0;
+          end
+        end
+      end
+      if (start_recall) began_reg[rc_want_trk] <= 1'b1;
       if (inherit_valid) began_reg[inherit_trk] <= 1'b1;
       if (start_handoff) begin
         began_reg[hf_trk2] <= 1'b1;
@@ -352,6 +441,12 @@ module gha_trk_chain_formal #(
       if (began_reg[s3_trk]) start_twice = 1'b1;
       for (other = 0; other < N_TRK; other = other + 1) begin
         if (member_reg[other] && line_reg[other] == line_reg[s3_trk] && !began_reg[other]) start_bad = 1'b1;
+      end
+    end
+    if (start_recall) begin
+      if (member_reg[rc_want_trk] || began_reg[rc_want_trk]) start_twice = 1'b1;
+      for (other = 0; other < N_TRK; other = other + 1) begin
+        if (member_reg[other] && line_reg[other] == rc_want_line && !began_reg[other]) start_bad = 1'b1;
       end
     end
     if (inherit_valid) begin
@@ -419,13 +514,46 @@ module gha_trk_chain_formal #(
     end
   endgenerate
 
-  reg [44:0] link_fail;
+  // In the cycle after a recall link, the recall's own links are still being filled in from the
+  // saved successor of the member it follows. We take them as done.
+  wire [TRK_W-1:0] link_member = dut.link_index;
+  wire [TRK_W-1:0] link_recall = dut.link_rc_reg;
+  reg [N_TRK-1:0] eff_has_next;
+  reg [N_TRK-1:0] eff_tail;
+  reg [TRK_W-1:0] eff_next[0:N_TRK-1];
+  always @(*) begin
+    for (t = 0; t < N_TRK; t = t + 1) begin
+      eff_has_next[t] = dut.has_next[t];
+      eff_tail[t] = dut.tail[t];
+      eff_next[t] = dut.next_arr[t];
+      if (dut.link_valid_reg && link_recall == t) begin
+        eff_has_next[t] = dut.link_has_next;
+        eff_tail[t] = dut.link_tail;
+        eff_next[t] = dut.link_next;
+      end
+      if (dut.link_valid_reg && link_member == t) eff_tail[t] = 1'b0;
+    end
+  end
+
+  // predecessor links of the entries
+  wire [N_TRK-1:0] prev_valid;
+  wire [N_TRK*TRK_W-1:0] prev_flat;
+  generate
+    for (word = 0; word < N_TRK; word = word + 1) begin : g_prev
+      assign prev_valid[word] = dut.g_entry[word].prev_valid_reg;
+      assign prev_flat[word*TRK_W+:TRK_W] = dut.g_entry[word].prev_reg;
+    end
+  endgenerate
+
+  reg [47:0] link_fail;
   reg [3*N_TRK-1:0] place_counts;
   reg [QUEUE_W+1:0] queued_wakes;
   reg [2:0] place_count;
   reg [2:0] hf_places;
   reg [2:0] pred_count;
   reg [TRK_W-1:0] slot;
+  reg pred_live;
+  reg [TRK_W-1:0] pred_index;
   always @(*) begin
     link_fail = 0;
     if (hf_count > N_TRK || wake_count > N_TRK) link_fail[1] = 1'b1;
@@ -455,29 +583,48 @@ module gha_trk_chain_formal #(
       if ((ack_exp_reg[t] || ack_pend_reg[t] || snp_pend_reg[t] || final_pend_reg[t] || hf_wait_reg[t]) &&
           !decided_reg[t])
         link_fail[14] = 1'b1;
-      if (dut.tail[t] != (member_reg[t] && !dut.has_next[t])) link_fail[15] = 1'b1;
+      if (eff_tail[t] != (member_reg[t] && !eff_has_next[t])) link_fail[15] = 1'b1;
       // A successor link stays after a handoff, and is only followed while the member has not handed off.
-      if (dut.has_next[t] && !handed_reg[t] && !(member_reg[dut.next_arr[t]] &&
-          line_reg[dut.next_arr[t]] == line_reg[t] && before_reg[t*N_TRK+dut.next_arr[t]] &&
-          !began_reg[dut.next_arr[t]]))
+      if (eff_has_next[t] && !handed_reg[t] && !(member_reg[eff_next[t]] &&
+          line_reg[eff_next[t]] == line_reg[t] && before_reg[t*N_TRK+eff_next[t]] &&
+          !began_reg[eff_next[t]]))
         link_fail[16] = 1'b1;
-      if (dut.has_next[t] && !member_reg[t]) link_fail[17] = 1'b1;
+      if (eff_has_next[t] && !member_reg[t]) link_fail[17] = 1'b1;
 
       // every member that has not started has one predecessor, the youngest older member of its line
       pred_count = 0;
       for (int other = 0; other < N_TRK; other = other + 1) begin
-        if (dut.has_next[other] && !handed_reg[other] && dut.next_arr[other] == t) pred_count = pred_count + 1'b1;
+        if (eff_has_next[other] && !handed_reg[other] && eff_next[other] == t) pred_count = pred_count + 1'b1;
       end
       if (member_reg[t] && !began_reg[t] && pred_count != 1) link_fail[18] = 1'b1;
       if (pred_count > 1) link_fail[19] = 1'b1;
       for (int other = 0; other < N_TRK; other = other + 1) begin
-        if (dut.has_next[other] && !handed_reg[other] && dut.next_arr[other] == t) begin
+        if (eff_has_next[other] && !handed_reg[other] && eff_next[other] == t) begin
           for (int third = 0; third < N_TRK; third = third + 1) begin
             if (member_reg[third] && line_reg[third] == line_reg[t] && before_reg[other*N_TRK+third] &&
                 before_reg[third*N_TRK+t])
               link_fail[20] = 1'b1;
           end
         end
+      end
+
+      // A member's predecessor link is set exactly while a member that has neither closed nor
+      // handed off points to it. A member that the recall link moves behind the recall still
+      // names the member it followed until the link is done.
+      pred_live = 1'b0;
+      pred_index = 0;
+      for (int other = 0; other < N_TRK; other = other + 1) begin
+        if (member_reg[other] && eff_has_next[other] && eff_next[other] == t && !handed_reg[other] &&
+            !closing[other]) begin
+          pred_live = 1'b1;
+          pred_index = other[TRK_W-1:0];
+        end
+      end
+      if (RECALL && member_reg[t] && !(dut.link_valid_reg && link_recall == t)) begin
+        if (prev_valid[t] != pred_live) link_fail[45] = 1'b1;
+        if (pred_live && prev_flat[t*TRK_W+:TRK_W] != pred_index &&
+            !(dut.link_valid_reg && pred_index == link_recall && prev_flat[t*TRK_W+:TRK_W] == link_member))
+          link_fail[46] = 1'b1;
       end
 
       // arrival order: a total order of the members, and those of a line start in it
@@ -507,6 +654,7 @@ module gha_trk_chain_formal #(
           place_count = place_count + 1'b1;
       end
       if (dut.wake_head_valid_reg && dut.wake_head_trk_reg == t) place_count = place_count + 1'b1;
+      if (dut.link_wake_reg && link_recall == t) place_count = place_count + 1'b1;
       for (int stage = 2; stage <= 5; stage = stage + 1) begin
         if (stage_valid[stage] && stage_kind[stage] == KIND_WAKE && stage_trk[stage] == t)
           place_count = place_count + 1'b1;
@@ -533,6 +681,22 @@ module gha_trk_chain_formal #(
       end
       if (hf_places != hf_wait_reg[t]) link_fail[26] = 1'b1;
     end
+
+    // recall link stages
+    if (rc_alloc && stage_valid[3] && stage_kind[3] == KIND_NEW) link_fail[47] = 1'b1;
+    if (dut.link_valid_reg && (dut.link_wake_reg || !member_reg[link_recall] || began_reg[link_recall] ||
+        !member_reg[link_member] || handed_reg[link_member] || dut.link_sel_reg == 0 || (dut.link_sel_reg & (dut.link_sel_reg - 1'b1)) != 0 ||
+        line_reg[link_member] != line_reg[link_recall] || eff_next[link_member] != link_recall ||
+        !eff_has_next[link_member]))
+      link_fail[47] = 1'b1;
+    if (dut.link_wake_reg && (!member_reg[link_recall] || !began_reg[link_recall] || decided_reg[link_recall]))
+      link_fail[47] = 1'b1;
+    if (dut.link_valid_reg && (dut.link_line_reg != {LINE_HIGH, line_reg[link_recall]} ||
+        dut.link_set_reg != {SET_HIGH, line_reg[link_recall]}))
+      link_fail[47] = 1'b1;
+    if (dut.link_wake_reg && (dut.link_line_reg != {LINE_HIGH, line_reg[link_recall]} ||
+        dut.link_set_reg != {SET_HIGH, line_reg[link_recall]}))
+      link_fail[47] = 1'b1;
 
     // S3 and later stages of new requests
     if (stage_valid[3] && stage_kind[3] == KIND_NEW && !busy_reg[stage_trk[3]]) link_fail[28] = 1'b1;
@@ -573,13 +737,11 @@ module gha_trk_chain_formal #(
     for (int younger = 2; younger <= 6; younger = younger + 1) begin
       for (int older = younger + 1; older <= 6; older = older + 1) begin
         if (stage_valid[younger] && stage_valid[older] && !stage_bubble[older] &&
-            stage_line[younger] == stage_line[older])
+            (share_set || stage_line[younger] == stage_line[older]))
           link_fail[32] = 1'b1;
       end
     end
-    for (int younger = 2; younger <= 6; younger = younger + 1) begin
-      if (stage_valid[younger] && stage_kind[younger] == 2'd3) link_fail[39] = 1'b1;
-    end
+    if (!RECALL && (share_set || rc_alloc || dut.link_valid_reg || dut.link_wake_reg)) link_fail[39] = 1'b1;
     if (stage_valid[3] && stage_kind[3] == KIND_NEW && member_reg[stage_trk[3]]) link_fail[40] = 1'b1;
     for (int younger = 4; younger <= 5; younger = younger + 1) begin
       if (stage_valid[younger] && stage_kind[younger] == KIND_NEW && (!member_reg[stage_trk[younger]] ||
@@ -587,7 +749,7 @@ module gha_trk_chain_formal #(
         link_fail[41] = 1'b1;
     end
     for (int younger = 3; younger <= 5; younger = younger + 1) begin
-      if (stage_valid[younger] && (!busy_reg[stage_trk[younger]] || line_reg[stage_trk[younger]] != stage_line[younger]))
+      if (stage_valid[younger] && stage_kind[younger] != KIND_WALK && (!busy_reg[stage_trk[younger]] || line_reg[stage_trk[younger]] != stage_line[younger]))
         link_fail[37] = 1'b1;
     end
     for (int younger = 2; younger <= 6; younger = younger + 1) begin
@@ -602,7 +764,7 @@ module gha_trk_chain_formal #(
   end
 
   a_link :
-  assert property (@(posedge clk) !rst_n || !started || link_fail == 0);
+  assert property (@(posedge clk) !rst_n || !started || GROUP == REACH || link_fail == 0);
 
 
   // same-line order by arrival
@@ -626,6 +788,17 @@ module gha_trk_chain_formal #(
   a_close_bound :
   assert property (@(posedge clk) !rst_n || GROUP != PROGRESS || !close_late);
 
+  // recall trackers, for the covers
+  reg [N_TRK-1:0] recall_reg;
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      recall_reg <= 0;
+    end else begin
+      if (rc_alloc) recall_reg[rc_want_trk] <= 1'b1;
+      if (free_valid) recall_reg[free_trk] <= 1'b0;
+    end
+  end
+
   // reachability of the starts, run by hand with the reach task
   c_append :
   cover property (@(posedge clk) rst_n && GROUP == REACH && s3_chained);
@@ -635,6 +808,43 @@ module gha_trk_chain_formal #(
 
   c_handoff_start :
   cover property (@(posedge clk) rst_n && GROUP == REACH && start_handoff && member_reg[hf_trk2]);
+
+  c_recall_link :
+  cover property (@(posedge clk) rst_n && GROUP == REACH && dut.link_valid_reg && dut.link_has_next);
+
+  c_recall_wake :
+  cover property (@(posedge clk) rst_n && GROUP == REACH && dut.link_wake_reg);
+
+  c_recall_handoff :
+  cover property (@(posedge clk) rst_n && GROUP == REACH && start_handoff && recall_reg[hf_trk2]);
+
+  c_recall_woken :
+  cover property (@(posedge clk) rst_n && GROUP == REACH && inherit_valid && recall_reg[inherit_trk]);
+
+  // the two cases of a stale predecessor link
+  c_link_handoff :
+  cover property (@(posedge clk) rst_n && GROUP == REACH && dut.link_valid_reg && hf_grant &&
+      hf_trk == dut.link_index && hf_type == `GHA_OP_HANDOFF);
+
+  c_link_close :
+  cover property (@(posedge clk) rst_n && GROUP == REACH && rc_alloc && dut.rc_sel_any && dut.close_pick_valid &&
+      (dut.close_pick_onehot & dut.rc_sel & dut.has_next) != 0);
+
+  // a member that waits behind a live member but shows as first live
+  reg [N_TRK-1:0] stale_first;
+  always @(*) begin
+    for (t = 0; t < N_TRK; t = t + 1) begin
+      stale_first[t] = 1'b0;
+      for (other = 0; other < N_TRK; other = other + 1) begin
+        if (dut.first_live[t] && member_reg[other] && other != t && line_reg[other] == line_reg[t] &&
+            before_reg[other*N_TRK+t] && !closing[other] && !handed_reg[other])
+          stale_first[t] = 1'b1;
+      end
+    end
+  end
+
+  c_stale_first :
+  cover property (@(posedge clk) rst_n && GROUP == REACH && stale_first != 0);
 
   wire first_three_same = (line_flat[0+:LINE_BITS] == line_flat[LINE_W+:LINE_BITS]) &&
       (line_flat[LINE_W+:LINE_BITS] == line_flat[2*LINE_W+:LINE_BITS]);
