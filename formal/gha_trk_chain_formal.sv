@@ -340,7 +340,8 @@ module gha_trk_chain_formal #(
   reg [N_TRK-1:0] began_reg;
   reg [N_TRK-1:0] handed_reg;
   reg [N_TRK*N_TRK-1:0] before_reg;
-  localparam WAIT_W = 4;
+  // wide enough to count past the bound before it saturates
+  localparam WAIT_W = $clog2(CLOSE_BOUND + 2);
   reg [WAIT_W-1:0] wait_count[0:N_TRK-1];
   reg [N_TRK-1:0] pick_seen;
   reg [N_TRK*TRK_W-1:0] pick_trk;

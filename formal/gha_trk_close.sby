@@ -1,0 +1,21 @@
+[tasks]
+n32
+
+[options]
+mode prove
+timeout 600
+
+[engines]
+abc pdr
+
+[script]
+n32: read_slang -I . --top gha_trk_close_formal -G N_TRK=32 gha_trk_close_formal.sv gha_trk_chain.v gha_trk_match.v gha_trk_pick.v gha_trk_queue.v
+prep -top gha_trk_close_formal
+
+[files]
+formal/gha_trk_close_formal.sv
+rtl/core/gha_trk_chain.v
+rtl/core/gha_trk_match.v
+rtl/core/gha_trk_pick.v
+rtl/core/gha_trk_queue.v
+rtl/include/gha_defs.vh
