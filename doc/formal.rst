@@ -1,11 +1,11 @@
 Formal proofs
 =============
 
-We prove with SymbiYosys the properties that random simulation reaches least easily: same-line order, that nothing is lost or duplicated, that credits and stages are never shared, that a chain has one head, and that a ready request or tracker moves on within a bound. Each proof wraps one unit at a small size in a harness under ``formal/``, with its own model of what the unit should do, written from the interface specification. The unit's inputs are free apart from the assumptions listed below. Every proof in ``make formal`` is unbounded. The FIFO and filter proofs use PDR on the bit-level model. The ingress and tracker chain proofs use k-induction (``smtbmc yices``), and the depth in the table is the induction depth, not a bound on the traces covered.
+We prove with SymbiYosys the properties that random simulation reaches least easily: same-line order, that nothing is lost or duplicated, that credits and stages are never shared, that a chain has one head, that the merge of a partial write keeps the right bytes, and that a ready request or tracker moves on within a bound. Each proof wraps one unit at a small size in a harness under ``formal/``, with its own model of what the unit should do, written from the interface specification. The unit's inputs are free apart from the assumptions listed below. Every proof in ``make formal`` is unbounded. The FIFO and filter proofs use PDR on the bit-level model. The ingress, data buffer and tracker chain proofs use k-induction (``smtbmc yices``), and the depth in the table is the induction depth, not a bound on the traces covered.
 
 ``make formal`` runs every proof as a make job of its own, ``FORMAL_JOBS`` at a time, prints one line a proof and closes with the count of passed and failed proofs. It fails on any failed, undecided or timed-out proof. Every proof has a limit of 600 s.
 
-The same properties run in simulation as concurrent assertions in bound checkers (``gha_fifo_checker``, ``gha_ingress_offer_checker``, ``gha_sf_stage_checker``, ``gha_dbuf_merge_checker`` and ``gha_trk_chain_checker``), next to the units' own checkers, which already hold same-line order and the credit bound of ingress. The link invariants of the k-induction proofs (see below) are proof aids and have no simulation twin.
+The same properties run in simulation as concurrent assertions in bound checkers (``gha_fifo_checker``, ``gha_ingress_checker``, ``gha_ingress_offer_checker``, ``gha_sf_stage_checker``, ``gha_dbuf_merge_checker`` and ``gha_trk_chain_checker``), next to the units' own checkers. The link invariants of the k-induction proofs (see below) are proof aids and have no simulation twin.
 
 Proofs
 ------
@@ -13,38 +13,51 @@ Proofs
 ====================  ========================================  =================  ============  ==========
 Proof                 Property                                  Sizes              Engine        Time
 ====================  ========================================  =================  ============  ==========
-gha_fifo              every entry leaves exactly once, in       DEPTH 3 and 4,     abc pdr       5 s, 15 s
+gha_fifo              every entry leaves exactly once, in       DEPTH 3 and 4,     abc pdr       12 s, 39 s
                       order, with its data, and the level is    WIDTH 4
                       right
-gha_ingress (order)   an issued request is the oldest of its    N_REQ 2,           k-induction,  62 s
+gha_ingress (order)   an issued request is the oldest of its    N_REQ 2,           k-induction,  268 s
                       requester and no older request of its     SF_SETS 16,        depth 2
                       line is still buffered                    4 lines
-gha_ingress (credit)  credits held plus requests buffered       as above           k-induction,  37 s
+gha_ingress (credit)  credits held plus requests buffered       as above           k-induction,  116 s
                       never exceed 4 a requester, and exactly                      depth 2
                       the requests sent with a credit are
                       accepted
-gha_ingress (offer)   a head whose older same-line requests     N_REQ 2,           k-induction,  39 s
+gha_ingress (offer)   a head whose older same-line requests     N_REQ 2,           k-induction,  121 s
                       have issued is offered in the same cycle  SF_SETS 16,        depth 2
                       once its bank, set and tracker checks     2 lines
                       pass
-gha_sf                no two ops of one set between S2 and S6,  N_REQ 2, N_TRK 8,  abc pdr       7 s 
+gha_ingress           no credit takes a requester above its     as for order       k-induction,  106 s
+(throttle)            limit, and a requester below its limit                       depth 2
+                      gets a credit in the same cycle or the
+                      next
+gha_sf                no two ops of one set between S2 and S6,  N_REQ 2, N_TRK 8,  abc pdr       17 s
                       no bank read and written in one cycle,    SF_WAYS 2,
                       no issue before the reset sweep, one      SF_SETS 16
                       grant a cycle
-gha_trk_chain         members of a line start in S3 arrival     N_TRK 4,           k-induction,  81 s 
-(order)               order, and a line has at most one live    2 lines            depth 3
-                      head
-gha_trk_chain (once)  every member starts exactly once, is      as above           k-induction,  68 s
+gha_dbuf (beat0,      a read of a merged beat gives the         N_TRK 2,           k-induction,  8 s, 8 s
+beat1)                requester's bytes under its strobe and    2 byte lanes       depth 2
+                      the owner's elsewhere, with the full
+                      strobe, and a beat with WrData alone
+                      gives the requester's strobe and bytes
+gha_trk_chain         members of a line, recalls included,      N_TRK 4,           k-induction,  245 s
+(order)               start in arrival order, and a line has    2 lines            depth 3
+                      at most one live head
+gha_trk_chain (once)  every member starts exactly once, is      as above           k-induction,  374 s
                       freed only after it started, and while                       depth 3
                       it waits has an older member of its line
                       that has not handed off
-gha_trk_chain         a ready tracker is picked to close        as above           k-induction,  135 s
-(progress)            within 4 cycles                                              depth 5
+gha_trk_chain         a ready tracker is picked to close        N_TRK 4, 2 lines,  k-induction,  277 s
+(progress)            within 4 cycles                           no recalls         depth 5
+gha_trk_close (n32)   a ready tracker is picked to close        N_TRK 32           abc pdr       578 s
+                      within N_TRK cycles
 ====================  ========================================  =================  ============  ==========
 
-The times are those of one ``make formal`` run with ``FORMAL_JOBS=2`` on 8 shared cores, at a one-minute load average of 8 at the start and 5 at the end. The whole run took 4 min 52 s (450 s of CPU time). An earlier run, before a small clean-up of the chain harness, took 6 min 16 s at a load average of about 17. With ``FORMAL_JOBS=4`` the target should stay well within ten minutes, although that was not measured. The depth of a k-induction proof is the number of cycles over which the induction step assumes the properties, and the base case checks every trace of that length from reset.
+The times are those of one ``make formal`` run with ``FORMAL_JOBS=2`` on 8 cores shared with other work, at a one-minute load average between 41 and 46 throughout. The whole run took 13 min 55 s (740 s of CPU time by the proof tool's count). At that load the slowest proof, the chain once proof, used 374 s of its 600 s limit. The depth of a k-induction proof is the number of cycles over which the induction step assumes the properties, and the base case checks every trace of that length from reset.
 
-The cover task ``make formal-gha_trk_chain.reach`` shows that the chain harness is not vacuous. From reset it reaches an S3 append in 9 cycles, a start by handoff and a start by the free of a predecessor in 10, and three members of one line with the third still waiting in 13 (78 s). It is not part of ``make formal``.
+The close pick proof was timed on its own (``make formal-gha_trk_close.n32``) after that run, at a load average between 65 and 74, and took 578 s of its 600 s limit (321 s of CPU time). At a normal load it should take well under half of that, but on a machine as loaded as this one it can run out of time.
+
+The cover tasks show that the harnesses are not vacuous. ``make formal-gha_dbuf.reach`` reaches a read of a beat with WrData alone in 10 cycles and a read of a merged beat in 12 (owner's byte) and 13 (requester's byte). ``make formal-gha_trk_chain.reach`` reaches a recall woken at once in 7 cycles, an S3 append in 9, and a start by handoff and a start by the free of a predecessor in 10. Its covers of a recall linked ahead of a waiting member, a recall started by handoff or by a free, three members of one line and the stale predecessor cases lie at 11 cycles or more, and they were not reached in 20 minutes at a load average above 40. Neither task is part of ``make formal``.
 
 How the models work
 -------------------
@@ -55,7 +68,21 @@ The ingress model keeps one queue a requester, an arrival-order bit for every pa
 
 Since the request port got its P0 register, PDR no longer closes the ingress proofs within their limit, so they are proved by k-induction with a set of link invariants (``a_link``) that hold the unit's state to the model in every task. A request in the model sits in exactly one of P0 and its buffer, and P0 holds the newest request of its requester. The read and write pointers, the counts and the credits out match the model's queues and credits. Every buffered request and the P0 request carry the model's fields. A buffered request depends exactly on the older buffered requests of its line, and for one cycle more on one that has just issued. The model's arrival order is a strict total order of the requests it holds. With these the induction closes at depth 2. The link invariants are checked like any other assertion, so a wrong one fails the proof rather than weakening it.
 
-The tracker chain harness drives ``gha_trk_chain`` through its own model of the rest of the tracker and of the pipeline. Ops go from an S1 pick (a new request, a granted wake or a granted handoff or finalize op) through S2 to S6, one op a cycle, and the pick keeps to the set interlock, so no op is picked while a non-bubble op of its line is in S2 to S5. A request that S3 appends is a bubble from S4. A new request allocates a free tracker at S2. A new head, a woken member and the successor of a handoff are decided at S5 of their op, and the decision sets any mix of the CompAck, snoop and finalize waits. CompAck and the last snoop answer arrive at any time, and the handoff or finalize op clears its waits at S5. A tracker may be ready only when it is decided and waits for nothing, and a ready tracker stays ready until it closes. Beside this the harness keeps the chains as the specification describes them. It records the members of each line in the order in which they passed S3, which of them have started (as a new head at S3, by the free of their predecessor or by a handoff grant) and which have handed off. The chain proofs use the same approach as ingress, with link invariants on the unit's successor links, tail flags, close and free registers and both index queues, and close at depth 3. The progress proof also keeps the last four close picks and holds them to the waiting trackers, because a tracker picked to close cannot be ready again within four cycles. The close pick is round robin, so the proof also holds the pick's mask to a pointer and bounds the wait of every ready tracker by its distance from that pointer, which falls by at least one in every cycle that it waits. It closes at depth 5.
+The throttle proof uses the same model. A requester's limit is LIMIT while WI_THROTTLE names it with EN set and LIMIT below 4, and 4 otherwise. It counts the credits the requester holds plus its buffered requests, P0 included, as the interface specification does. A credit pulse must leave that count at or below the limit of its own cycle. A requester is owed a credit in a cycle when it is in the domain (granted and without an accepted DomainExit), online, the reset sweep is done, it gets no grant and sends no accepted DomainExit in that cycle, its count is below its limit and it gets no pulse. It must never be owed a credit in two cycles running. Withheld credits therefore start to return in the cycle after LIMIT rises or the throttle ends, and k of them are back within 2k cycles. A lowered limit takes effect as the requester spends its credits, because a credit already returned is never taken back. The only extra link invariant is that the model's domain membership matches the unit's.
+
+The data buffer proof watches one byte lane of one beat of one slot, which serves a single WriteUniquePtl for the whole run. The harness copies the first WrData and the first SnpRespData of that beat at the port. A read on client B once both done reports have come must give the requester's byte where its strobe is set and the owner's byte elsewhere, with the strobe bit set. A read after the WrData alone, with no owner beat sent, must give the requester's strobe bit and, where it is set, its byte. The beat0 task watches lane 0 of beat 0 and the beat1 task lane 1 of beat 1. The other slot, the read clients, the AXI R beats of the other slot and every other byte are free.
+
+The proof reads the unit with two byte lanes (``formal/gha_dbuf_lanes.sv`` redefines the data and strobe widths for the harness alone), and this covers the full 32 lanes. In ``gha_dbuf`` the data and strobes of one lane only meet those of the same lane: in the registers and the banks, in the byte overlay of the merge, in the stored mask and in the strobe returned to client B. The one place where lanes meet is the test of whether a stored WrData mask has any bit set, which decides whether a SnpRespData beat is merged or written directly. Any run of the full-width unit therefore maps onto a run of the two-lane unit with the same control, with the watched lane kept and the other lane's strobe set whenever any other lane's strobe is. Every lane is built by the same loop, so one lane stands for each of them. The merge queue keeps its full depth of 8 and the data credits their number.
+
+Earlier this proof ran PDR at the full width and was still undecided at 600 s. It now closes by k-induction at depth 2 in a few seconds with link invariants (``a_link``). The data credits the sender holds, the returns owed, the decode register and the merge queue add up to 8 once the sweep has granted them. The queue's pointers match its count, and a merge in progress holds the head's fields. Each message of the watched beat is, from the cycle after the port, in exactly one of the decode register, the direct write stage, the merge queue and the bank, and each copy carries the model's byte and strobe. The bank holds the requester's byte once its WrData is written (where the strobe is set), the owner's byte once the SnpRespData is written, and the merged byte once both are. A merge of the watched beat finds the other message already written, reads the stored row and holds the merged byte until its write, and a done report of the watched slot comes only after its message is written.
+
+The tracker chain harness drives ``gha_trk_chain`` through its own model of the rest of the tracker and of the pipeline. Ops go from an S1 pick (a new request, a granted wake, a granted handoff or finalize op, or a walk op) through S2 to S6, one op a cycle, and the pick keeps to the set interlock, so no op is picked while a non-bubble op of its set is in S2 to S5. A request that S3 appends is a bubble from S4. A new request allocates a free tracker at S2. A new head, a woken member and the successor of a handoff are decided at S5 of their op, and the decision sets any mix of the CompAck, snoop and finalize waits. CompAck and the last snoop answer arrive at any time, and the handoff or finalize op clears its waits at S5. A tracker may be ready only when it is decided and waits for nothing, and a ready tracker stays ready until it closes. Beside this the harness keeps the chains as the specification describes them. It records the members of each line in the order in which they passed S3, which of them have started (as a new head at S3, by the free of their predecessor or by a handoff grant) and which have handed off.
+
+Recalls are allocated at S5 of a deciding op or a walk op, in a free tracker, for the other line of the set. A recall from a miss is linked or not at will, while a walk recall is always linked. An unlinked recall is decided at once and is only made when no tracker holds its line, because its victim way is then not busy. The model places a recall that is linked behind a live member right after that member in the arrival order, so it is younger than the member and older than every request that waits behind it. A recall that finds no live member starts at once, as the youngest member of its line. From then on a recall is a member like any other, and the order, once and lost checks apply to it. For a recall the set matters, so the harness has a free input, held from reset, that puts both lines in one set. With it, ops of both lines keep to one interlock, and recalls and walk ops are allowed. Without it, each line is its own set and no recall is made.
+
+The chain proofs use the same approach as ingress, with link invariants on the unit's successor and predecessor links, tail flags, close and free registers, the recall link registers and both index queues, and close at depth 3. A member's predecessor link is set exactly while a member of its line that has neither closed nor handed off points to it. In the cycle after a recall link, the recall's own links are still being copied from the saved successor of the member it follows, and the invariants take them as already done. The progress proof runs without recalls. It also keeps the last four close picks and holds them to the waiting trackers, because a tracker picked to close cannot be ready again within four cycles. The close pick is round robin, so the proof also holds the pick's mask to a pointer and bounds the wait of every ready tracker by its distance from that pointer, which falls by at least one in every cycle that it waits. It closes at depth 5.
+
+The close pick harness proves the same bound at the small build's 32 trackers. The close pick and the closing flags of ``gha_trk_chain`` depend on ``ready`` and reset alone, so the harness ties every other input of the unit off and leaves ``ready`` free, with two assumptions: a closing tracker is not ready, and a ready tracker stays ready until it closes. It does not need the chain model, because the round robin pick bounds the wait whatever the trackers do between their closes. Its property also holds as an invariant: the pick's mask holds the entries from a pointer up, a tracker is closing for exactly the two cycles from its pick to its free, and the wait of every ready tracker plus its distance from the pointer is at most N_TRK - 1. With that invariant, k-induction closed at depth 2 in 5 s for 8 trackers but had not finished after 300 s for 16, so the 32-tracker task runs PDR.
 
 The snoop filter proof reads the stage occupancy from the ports. S3 is S2 a cycle later and S6 is S5 a cycle later, and every op at S5 is taken to write its row at S6, which is stricter than the design needs.
 
@@ -64,21 +91,30 @@ Assumptions
 
 * Reset is asserted in the first cycle.
 * FIFO: no push while full. A pop of an empty FIFO is allowed and ignored.
-* Ingress: line addresses stay below 4 (below 2 for the offer proof), so a line's set is the line itself. Transaction ids use one bit, opcodes are limited to ReadShared, ReadUnique, CleanInvalid and DomainExit, and QOS_AGE stays below 8. ``new_grant`` comes only with ``new_valid``.
+* Ingress: line addresses stay below 4 (below 2 for the offer proof), so a line's set is the line itself. Transaction ids use one bit, opcodes are limited to ReadShared, ReadUnique, CleanInvalid and DomainExit, and QOS_AGE stays below 8. ``new_grant`` comes only with ``new_valid``. The throttle inputs are free in every cycle.
 * Snoop filter: none beyond reset. The op sources (the exit walk included), the tracker's chain flag and the decision's write command are free.
-* Tracker chains: the pipeline and tracker model above. Lines take one bit. Recalls are never allocated (``rc_alloc`` is held low), DomainExit requests are not modelled, and ``hf_grant`` and ``wake_grant`` come only with their valid.
-* Data buffer merge: senders use only the data credits that the buffer returned, and ``sweep_done`` stays set once set. One watched slot serves a single WriteUniquePtl for the whole run, so it expects both WrData and SnpRespData, is never cleared and receives no AXI R beat. The other slot, the read clients and every data field are free.
+* Tracker chains: the pipeline and tracker model above. Lines take one bit. DomainExit requests are not modelled, and ``hf_grant`` and ``wake_grant`` come only with their valid. The two cases of the findings below that leave a stale predecessor link are kept out of the order and once proofs (``LINK_FAULTS`` is 0): the member that a recall follows does not hand off in the cycle that completes the link, and is not picked to close in the cycle of the link.
+* Data buffer merge: senders use only the data credits that the buffer returned, and ``sweep_done`` stays set once set. The watched slot is allocated once as a WriteUniquePtl, takes no data before that, expects both WrData and SnpRespData, is never cleared and receives no AXI R beat.
 
 Findings
 --------
 
 The S5 entry of the set interlock is redundant. The bank slot already keeps any op of the S5 op's bank, and so of its set, from issuing, and the set proof still passes with S5 taken out of the interlock. The bank rule lets two ops of one bank issue in consecutive cycles, because each uses the port once for its read and once for its write. "At most one op every two cycles" in the microarchitecture note therefore holds as an average, and the proof checks the port itself.
 
-The chain proofs found no fault in the unit. Two planted faults were run against copies of the unit. With the wake on free changed to ignore the handoff flag, so that a member that has handed off wakes its successor a second time when it is freed, the once proof no longer passes, because its induction step fails on ``a_start_once``. A bounded check of the same copy reached 13 cycles without a trace before it was stopped, so no concrete trace was produced. In simulation (the tracker unit test, small build), the wake on free taken out fires ``a_nothing_lost``, and appends taken out fire the existing ``a_one_head`` and ``a_one_tail``.
+The recall link leaves a stale predecessor link in two cases, both found by the induction step of the order proof with recalls. They are faults of ``gha_trk_chain`` and are not fixed here.
+
+* The member M that recall R is linked behind hands off in the cycle that completes the link. The handoff goes to R, because M already points to it, and the handoff clears R's predecessor flag. In the same cycle the link completion sets the flag again (``prev_valid_reg <= !link_pred_closing``), and the later assignment wins. R then runs as the head of its line but does not show as first live until M closes. The handoff can issue in that cycle because the miss that made the recall has just left S5, so the set interlock no longer holds it back.
+* M is picked to close in the cycle of the link. The close pick clears the predecessor flag of M's old successor W, and in the next cycle the relink to R only moves a flag that is still set, so W keeps no predecessor. W then shows as first live while it waits behind R.
+
+In both cases the first-live flags of the line are wrong until M closes or is freed. A second recall of the same line in that window (a walk recall for a DomainExit, which is linked through the same logic) finds no live member and starts at once beside R, or finds two first-live members and links behind both. A directed run of ``gha_trk_chain`` alone with 4 trackers (written for this check and not kept) showed both. In the first case R was linked behind M in cycle 5, M handed off to R in cycle 6, and from cycle 7 R kept its predecessor flag and no tracker of the line showed as first live. A second recall in cycle 8 was woken at once (``link_wake_reg`` in cycle 9) while R was the head. In the second case M, with W behind it, was picked to close in cycle 7 as R was linked, and from cycle 9 both R and W showed as first live. A second recall in cycle 10 was linked behind both, so in cycle 11 R and W both pointed to it. The covers ``c_link_handoff``, ``c_link_close`` and ``c_stale_first`` of the reach task describe the same cases from reset, but at 11 cycles and more the bounded search did not reach them within 20 minutes. The fix we propose is to clear the flag on a handoff in the link cycle (``!link_pred_closing && !prev_handoff``), and to keep a successor's link when the relink and the close pick of its predecessor meet (test ``prev_relink`` on the pointer whether or not the flag is still set). With the fix, ``LINK_FAULTS`` should be set to 1 in the order and once tasks.
+
+The chain proofs found no other fault in the unit. Two planted faults were run against copies of the unit. With the wake on free changed to ignore the handoff flag, so that a member that has handed off wakes its successor a second time when it is freed, the once proof no longer passes, because its induction step fails on ``a_start_once``. In simulation (the tracker unit test, small build), the wake on free taken out fires ``a_nothing_lost``, and appends taken out fire the existing ``a_one_head`` and ``a_one_tail``.
+
+The throttle proof failed on two planted faults in copies of ``gha_ingress``: with the withdrawal of a pulse that a lowered limit no longer allows taken out (``a_throttle_limit``), and with returns held back one credit below the limit (``a_throttle_return``). The data buffer proof failed with the byte overlay inverted, and a bounded check of the same copy gave a trace from reset that fails in cycle 9.
 
 Not proved yet
 --------------
 
-The data buffer merge has a harness (``formal/gha_dbuf_formal.sv``, N_TRK 2) but no result yet, so it is not part of ``make formal``. It follows one byte of one beat of the watched slot (byte 0 of beat 0, and byte 31 of beat 1) and checks that a read on client B after both done reports gives the requester's byte where its strobe is set and the owner's byte elsewhere, with the full strobe, and that a read after the WrData alone gives the requester's strobe and byte. The proofs can be run by hand with ``make formal-gha_dbuf.beat0`` and ``make formal-gha_dbuf.beat1``. On a heavily shared machine the beat 0 proof was undecided at its 600 s limit (PDR at frame 14), and a bounded check with the same harness found no counterexample up to 15 cycles before the same limit. Its simulation twin, ``gha_dbuf_merge_checker``, holds the same two rules over every slot, beat and byte, and runs in the unit and top-level tests. It fired on two planted faults in a copy of the unit (the overlay inverted, and one strobe bit forced). The beat 0 proof was run once more at a load average of about 17 and again timed out at 600 s, with PDR at frame 40, and the beat 1 proof was not run again. Both stay out of ``make formal`` because an undecided proof fails the target. An induction-based proof like those of ingress would need link invariants between the watched slot's model and the buffer's RAM and strobe state, which have not been written.
+The close bound is proved at the small build's 32 trackers by the close pick harness, and at four trackers inside the full chain model. The large build's 128 trackers were not tried, because PDR already took 321 s of CPU time at 32 and k-induction with the same invariant had not finished after 300 s at 16. The simulation checker asserts a bound of N_TRK cycles on both builds.
 
-The tracker chain proofs leave out recalls. A recall is linked behind the first live member of the victim's chain, not at its tail, and its link takes a second cycle, so it needs its own order model. Recall links, the recall's wake at once and the saved successor are covered only by the simulation checker (``gha_trk_chain_checker``), whose arrival order counts recalls as live members of their line but not as members that must start in order. The chain proofs also run at four trackers only, because the index queues need a power of two of at least four. The close bound is proved for four trackers, and the simulation checker asserts N_TRK cycles for any size, which is not proved. The handoff budget of five cycles and the time from a wake to its wake op are not bounded, because they depend on the issue pick.
+The chain harness keeps the set interlock, so it never appends a request and links a recall behind the same member in one cycle. The unit handles that case (the request is saved as the recall's successor), and the tracker unit test reaches it, where ``gha_trk_chain_checker`` holds arrival order and exactly-once start through it. DomainExit requests and walk recalls of a requester's lines in the real exit walk are not modelled beyond a free walk op. The handoff budget of five cycles and the time from a wake to its wake op are not bounded, because they depend on the issue pick.
