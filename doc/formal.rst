@@ -55,7 +55,7 @@ gha_trk_close (n32)   a ready tracker is picked to close        N_TRK 32        
 
 The times are those of one ``make formal`` run with ``FORMAL_JOBS=2`` on 8 cores shared with other work, at a one-minute load average between 41 and 46 throughout. The whole run took 13 min 55 s (740 s of CPU time by the proof tool's count). At that load the slowest proof, the chain once proof, used 374 s of its 600 s limit. The depth of a k-induction proof is the number of cycles over which the induction step assumes the properties, and the base case checks every trace of that length from reset.
 
-The close pick proof was timed on its own (``make formal-gha_trk_close.n32``) after that run, at a load average between 65 and 74, and took 578 s of its 600 s limit (321 s of CPU time). At a normal load it should take well under half of that, but on a machine as loaded as this one it can run out of time.
+The close pick proof was timed on its own (``make formal-gha_trk_close.n32``) after that run, at a load average between 65 and 74, and took 578 s of its 600 s limit (321 s of CPU time). On a machine loaded as heavily as this one it can therefore run out of time.
 
 The cover tasks show that the harnesses are not vacuous. ``make formal-gha_dbuf.reach`` reaches a read of a beat with WrData alone in 10 cycles and a read of a merged beat in 12 (owner's byte) and 13 (requester's byte). ``make formal-gha_trk_chain.reach`` reaches a recall woken at once in 7 cycles, an S3 append in 9, and a start by handoff and a start by the free of a predecessor in 10. Its covers of a recall linked ahead of a waiting member, a recall started by handoff or by a free, three members of one line and the stale predecessor cases lie at 11 cycles or more, and they were not reached in 20 minutes at a load average above 40. Neither task is part of ``make formal``.
 
