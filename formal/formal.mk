@@ -10,7 +10,8 @@ FORMAL_JOBS ?= $(shell nproc)
 # unit.task, or the unit alone for a file without tasks
 FORMAL_PROOFS = gha_fifo.depth3 gha_fifo.depth4 gha_ingress.order gha_ingress.credit \
 	gha_ingress.offer gha_ingress.throttle gha_sf gha_dbuf.beat0 gha_dbuf.beat1 gha_trk_chain.order \
-	gha_trk_chain.once gha_trk_chain.progress gha_trk_close.n32
+	gha_trk_chain.once gha_trk_chain.progress gha_trk_close.n32 \
+	gha_trk_close.n128
 
 # written but undecided within their limit so far, so left out of the formal target
 FORMAL_UNDECIDED =

@@ -3,7 +3,7 @@
 `include "gha_defs.vh"
 
 module gha_trk_close_formal #(
-    parameter N_TRK = 32,
+    parameter N_TRK   = 32,
     parameter SF_SETS = 16
 ) (
     input wire clk,
@@ -102,11 +102,12 @@ module gha_trk_close_formal #(
   end
 
   // cycles a tracker has been ready without closing
-  reg [WAIT_W-1:0] wait_count[0:N_TRK-1];
+  reg [N_TRK*WAIT_W-1:0] wait_count;
   always @(posedge clk) begin
     for (t = 0; t < N_TRK; t = t + 1) begin
-      if (!rst_n || !ready[t] || closing[t]) wait_count[t] <= 0;
-      else if (wait_count[t] != {WAIT_W{1'b1}}) wait_count[t] <= wait_count[t] + 1'b1;
+      if (!rst_n || !ready[t] || closing[t]) wait_count[t*WAIT_W+:WAIT_W] <= 0;
+      else if (wait_count[t*WAIT_W+:WAIT_W] != {WAIT_W{1'b1}})
+        wait_count[t*WAIT_W+:WAIT_W] <= wait_count[t*WAIT_W+:WAIT_W] + 1'b1;
     end
   end
 
@@ -119,9 +120,9 @@ module gha_trk_close_formal #(
   reg [TRK_W-1:0] distance;
   integer entry;
   always @(*) begin
-    link_fail = 1'b0;
+    link_fail  = 1'b0;
     close_late = 1'b0;
-    close_ptr = 0;
+    close_ptr  = 0;
     for (entry = 0; entry < N_TRK; entry = entry + 1) begin
       if (entry < N_TRK - 1 && dut.close_above_reg[entry] && !dut.close_above_reg[entry+1]) link_fail = 1'b1;
       if (!dut.close_above_reg[entry]) close_ptr = entry[TRK_W-1:0] + 1'b1;
@@ -137,8 +138,8 @@ module gha_trk_close_formal #(
     // N_TRK is a power of two, so the distance wraps by itself.
     for (t = 0; t < N_TRK; t = t + 1) begin
       distance = t[TRK_W-1:0] - close_ptr;
-      if (!closing[t] && {1'b0, wait_count[t]} + distance > N_TRK - 1) link_fail = 1'b1;
-      if (wait_count[t] > N_TRK) close_late = 1'b1;
+      if (!closing[t] && {1'b0, wait_count[t*WAIT_W+:WAIT_W]} + distance > N_TRK - 1) link_fail = 1'b1;
+      if (wait_count[t*WAIT_W+:WAIT_W] > N_TRK) close_late = 1'b1;
     end
   end
 
