@@ -49,13 +49,11 @@ gha_trk_chain (once)  every member starts exactly once, is      as above        
                       that has not handed off
 gha_trk_chain         a ready tracker is picked to close        N_TRK 4, 2 lines,  k-induction,  277 s
 (progress)            within 4 cycles                           no recalls         depth 5
-gha_trk_close (n32)   a ready tracker is picked to close        N_TRK 32           abc pdr       578 s
-                      within N_TRK cycles
+gha_trk_close (n32,   a ready tracker is picked to close        N_TRK 32 and 128   k-induction,  TIME_CLOSE
+n128)                 within N_TRK cycles                                          depth 2
 ====================  ========================================  =================  ============  ==========
 
 The times are those of one ``make formal`` run with ``FORMAL_JOBS=2`` on 8 cores shared with other work, at a one-minute load average between 41 and 46 throughout. The whole run took 13 min 55 s (740 s of CPU time by the proof tool's count). At that load the slowest proof, the chain once proof, used 374 s of its 600 s limit. The depth of a k-induction proof is the number of cycles over which the induction step assumes the properties, and the base case checks every trace of that length from reset.
-
-The close pick proof was timed on its own (``make formal-gha_trk_close.n32``) after that run, at a load average between 65 and 74, and took 578 s of its 600 s limit (321 s of CPU time). On a machine loaded as heavily as this one it can therefore run out of time.
 
 The cover tasks show that the harnesses are not vacuous. ``make formal-gha_dbuf.reach`` reaches a read of a beat with WrData alone in 10 cycles and a read of a merged beat in 12 (owner's byte) and 13 (requester's byte). ``make formal-gha_trk_chain.reach`` reaches a recall woken at once in 7 cycles, an S3 append in 9, and a start by handoff and a start by the free of a predecessor in 10. Its covers of a recall linked ahead of a waiting member, a recall started by handoff or by a free, three members of one line and the stale predecessor cases lie at 11 cycles or more, and they were not reached in 20 minutes at a load average above 40. Neither task is part of ``make formal``.
 
@@ -82,7 +80,7 @@ Recalls are allocated at S5 of a deciding op or a walk op, in a free tracker, fo
 
 The chain proofs use the same approach as ingress, with link invariants on the unit's successor and predecessor links, tail flags, close and free registers, the recall link registers and both index queues, and close at depth 3. A member's predecessor link is set exactly while a member of its line that has neither closed nor handed off points to it. In the cycle after a recall link, the recall's own links are still being copied from the saved successor of the member it follows, and the invariants take them as already done. The progress proof runs without recalls. It also keeps the last four close picks and holds them to the waiting trackers, because a tracker picked to close cannot be ready again within four cycles. The close pick is round robin, so the proof also holds the pick's mask to a pointer and bounds the wait of every ready tracker by its distance from that pointer, which falls by at least one in every cycle that it waits. It closes at depth 5.
 
-The close pick harness proves the same bound at the small build's 32 trackers. The close pick and the closing flags of ``gha_trk_chain`` depend on ``ready`` and reset alone, so the harness ties every other input of the unit off and leaves ``ready`` free, with two assumptions: a closing tracker is not ready, and a ready tracker stays ready until it closes. It does not need the chain model, because the round robin pick bounds the wait whatever the trackers do between their closes. Its property also holds as an invariant: the pick's mask holds the entries from a pointer up, a tracker is closing for exactly the two cycles from its pick to its free, and the wait of every ready tracker plus its distance from the pointer is at most N_TRK - 1. With that invariant, k-induction closed at depth 2 in 5 s for 8 trackers but had not finished after 300 s for 16, so the 32-tracker task runs PDR.
+The close pick harness proves the same bound at the small build's 32 trackers. The close pick and the closing flags of ``gha_trk_chain`` depend on ``ready`` and reset alone, so the harness ties every other input of the unit off and leaves ``ready`` free, with two assumptions: a closing tracker is not ready, and a ready tracker stays ready until it closes. It does not need the chain model, because the round robin pick bounds the wait whatever the trackers do between their closes. The induction closes at depth 2 with three link invariants: the pick's mask holds the entries from a pointer up, a tracker is closing for exactly the two cycles from its pick to its free, and the wait of every ready tracker plus its distance from the pointer is at most N_TRK - 1. The harness keeps the wait counts in one flat vector rather than an array, because with an array the solver had not finished after 300 s at 16 trackers, where the flat vector takes seconds. The n32 task proves the bound for the small build's 32 trackers and n128 for the large build's 128.
 
 The snoop filter proof reads the stage occupancy from the ports. S3 is S2 a cycle later and S6 is S5 a cycle later, and every op at S5 is taken to write its row at S6, which is stricter than the design needs.
 
@@ -110,11 +108,11 @@ In both cases the first-live flags of the line are wrong until M closes or is fr
 
 The chain proofs found no other fault in the unit. Two planted faults were run against copies of the unit. With the wake on free changed to ignore the handoff flag, so that a member that has handed off wakes its successor a second time when it is freed, the once proof no longer passes, because its induction step fails on ``a_start_once``. In simulation (the tracker unit test, small build), the wake on free taken out fires ``a_nothing_lost``, and appends taken out fire the existing ``a_one_head`` and ``a_one_tail``.
 
-The throttle proof failed on two planted faults in copies of ``gha_ingress``: with the withdrawal of a pulse that a lowered limit no longer allows taken out (``a_throttle_limit``), and with returns held back one credit below the limit (``a_throttle_return``). The data buffer proof failed with the byte overlay inverted, and a bounded check of the same copy gave a trace from reset that fails in cycle 9.
+The throttle proof failed on two planted faults in copies of ``gha_ingress``: with the withdrawal of a pulse that a lowered limit no longer allows taken out (``a_throttle_limit``), and with returns held back one credit below the limit (``a_throttle_return``). The data buffer proof failed with the byte overlay inverted, and a bounded check of the same copy gave a trace from reset that fails in cycle 9. With the close pick changed back to lowest first, a bounded check of the close pick harness at 32 trackers failed from reset in cycle 4.
 
 Not proved yet
 --------------
 
-The close bound is proved at the small build's 32 trackers by the close pick harness, and at four trackers inside the full chain model. The large build's 128 trackers were not tried, because PDR already took 321 s of CPU time at 32 and k-induction with the same invariant had not finished after 300 s at 16. The simulation checker asserts a bound of N_TRK cycles on both builds.
+The close bound is proved on the close pick alone at 32 and 128 trackers, and inside the full chain model at four trackers only. The simulation checker asserts the same bound of N_TRK cycles on both builds.
 
 The chain harness keeps the set interlock, so it never appends a request and links a recall behind the same member in one cycle. The unit handles that case (the request is saved as the recall's successor), and the tracker unit test reaches it, where ``gha_trk_chain_checker`` holds arrival order and exactly-once start through it. DomainExit requests and walk recalls of a requester's lines in the real exit walk are not modelled beyond a free walk op. The handoff budget of five cycles and the time from a wake to its wake op are not bounded, because they depend on the issue pick.
