@@ -13,47 +13,47 @@ Proofs
 ====================  ========================================  =================  ============  ==========
 Proof                 Property                                  Sizes              Engine        Time
 ====================  ========================================  =================  ============  ==========
-gha_fifo              every entry leaves exactly once, in       DEPTH 3 and 4,     abc pdr       12 s, 39 s
+gha_fifo              every entry leaves exactly once, in       DEPTH 3 and 4,     abc pdr       7 s, 28 s
                       order, with its data, and the level is    WIDTH 4
                       right
-gha_ingress (order)   an issued request is the oldest of its    N_REQ 2,           k-induction,  268 s
+gha_ingress (order)   an issued request is the oldest of its    N_REQ 2,           k-induction,  153 s
                       requester and no older request of its     SF_SETS 16,        depth 2
                       line is still buffered                    4 lines
-gha_ingress (credit)  credits held plus requests buffered       as above           k-induction,  116 s
+gha_ingress (credit)  credits held plus requests buffered       as above           k-induction,  74 s
                       never exceed 4 a requester, and exactly                      depth 2
                       the requests sent with a credit are
                       accepted
-gha_ingress (offer)   a head whose older same-line requests     N_REQ 2,           k-induction,  121 s
+gha_ingress (offer)   a head whose older same-line requests     N_REQ 2,           k-induction,  65 s
                       have issued is offered in the same cycle  SF_SETS 16,        depth 2
                       once its bank, set and tracker checks     2 lines
                       pass
-gha_ingress           no credit takes a requester above its     as for order       k-induction,  106 s
+gha_ingress           no credit takes a requester above its     as for order       k-induction,  68 s
 (throttle)            limit, and a requester below its limit                       depth 2
                       gets a credit in the same cycle or the
                       next
-gha_sf                no two ops of one set between S2 and S6,  N_REQ 2, N_TRK 8,  abc pdr       17 s
+gha_sf                no two ops of one set between S2 and S6,  N_REQ 2, N_TRK 8,  abc pdr       11 s
                       no bank read and written in one cycle,    SF_WAYS 2,
                       no issue before the reset sweep, one      SF_SETS 16
                       grant a cycle
-gha_dbuf (beat0,      a read of a merged beat gives the         N_TRK 2,           k-induction,  8 s, 8 s
+gha_dbuf (beat0,      a read of a merged beat gives the         N_TRK 2,           k-induction,  6 s, 4 s
 beat1)                requester's bytes under its strobe and    2 byte lanes       depth 2
                       the owner's elsewhere, with the full
                       strobe, and a beat with WrData alone
                       gives the requester's strobe and bytes
-gha_trk_chain         members of a line, recalls included,      N_TRK 4,           k-induction,  245 s
+gha_trk_chain         members of a line, recalls included,      N_TRK 4,           k-induction,  163 s
 (order)               start in arrival order, and a line has    2 lines            depth 3
                       at most one live head
-gha_trk_chain (once)  every member starts exactly once, is      as above           k-induction,  374 s
+gha_trk_chain (once)  every member starts exactly once, is      as above           k-induction,  203 s
                       freed only after it started, and while                       depth 3
                       it waits has an older member of its line
                       that has not handed off
-gha_trk_chain         a ready tracker is picked to close        N_TRK 4, 2 lines,  k-induction,  277 s
+gha_trk_chain         a ready tracker is picked to close        N_TRK 4, 2 lines,  k-induction,  181 s
 (progress)            within 4 cycles                           no recalls         depth 5
-gha_trk_close (n32,   a ready tracker is picked to close        N_TRK 32 and 128   k-induction,  TIME_CLOSE
+gha_trk_close (n32,   a ready tracker is picked to close        N_TRK 32 and 128   k-induction,  7 s, 269 s
 n128)                 within N_TRK cycles                                          depth 2
 ====================  ========================================  =================  ============  ==========
 
-The times are those of one ``make formal`` run with ``FORMAL_JOBS=2`` on 8 cores shared with other work, at a one-minute load average between 41 and 46 throughout. The whole run took 13 min 55 s (740 s of CPU time by the proof tool's count). At that load the slowest proof, the chain once proof, used 374 s of its 600 s limit. The depth of a k-induction proof is the number of cycles over which the induction step assumes the properties, and the base case checks every trace of that length from reset.
+The times are those of one ``make formal`` run with ``FORMAL_JOBS=2`` on 8 cores shared with other work, at a one-minute load average between 30 and 47. The whole run took 11 min 47 s (985 s of CPU time by the proof tool's count). The slowest proof, the close bound at 128 trackers, used 269 s of its 600 s limit, and an earlier run of the chain once proof at a load average of 46 used 374 s. The depth of a k-induction proof is the number of cycles over which the induction step assumes the properties, and the base case checks every trace of that length from reset.
 
 The cover tasks show that the harnesses are not vacuous. ``make formal-gha_dbuf.reach`` reaches a read of a beat with WrData alone in 10 cycles and a read of a merged beat in 12 (owner's byte) and 13 (requester's byte). ``make formal-gha_trk_chain.reach`` reaches a recall woken at once in 7 cycles, an S3 append in 9, and a start by handoff and a start by the free of a predecessor in 10. Its covers of a recall linked ahead of a waiting member, a recall started by handoff or by a free, three members of one line and the stale predecessor cases lie at 11 cycles or more, and they were not reached in 20 minutes at a load average above 40. Neither task is part of ``make formal``.
 
