@@ -476,8 +476,13 @@ module gha_dbuf #(
   wire done_from_merge = merge_wr_fire && m_done;
   wire done_kind = done_from_c ? c_kind_reg : m_kind;
   wire [TRK_W-1:0] done_slot = done_from_c ? c_slot_reg : m_slot;
-  wire done_poison = (done_kind == KIND_SNP) ?
-      msg_poison_snp_reg[done_slot] : msg_poison_wr_reg[done_slot];
+
+  // Poison of both candidates is looked up in parallel, so the written flags
+  // only pick between them at the end.
+  wire c_msg_poison = (c_kind_reg == KIND_SNP) ?
+      msg_poison_snp_reg[c_slot_reg] : msg_poison_wr_reg[c_slot_reg];
+  wire m_msg_poison = (m_kind == KIND_SNP) ? msg_poison_snp_reg[m_slot] : msg_poison_wr_reg[m_slot];
+  wire done_poison = done_from_c ? c_msg_poison : m_msg_poison;
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -568,24 +573,6 @@ module gha_dbuf #(
 
   assign s_dat_crd_rtn = crd_rtn_reg;
 
-  // unexpected data
-  reg err_valid_reg;
-  reg [REQ_W-1:0] err_src_reg;
-
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      err_valid_reg <= 1'b0;
-    end else begin
-      err_valid_reg <= dec_drop;
-    end
-  end
-
-  always @(posedge clk) begin
-    if (dec_drop) begin
-      err_src_reg <= in_src_reg[REQ_W-1:0];
-    end
-  end
-
   // verilator lint_off UNUSEDSIGNAL
   // The merge queue cannot fill while credits are kept, and only the bound
   // checker reads its flags. Node ids above REQ_W bits are zero in the small
@@ -593,9 +580,11 @@ module gha_dbuf #(
   wire unused_ok = &{1'b0, merge_full, merge_count, in_src_reg};
   // verilator lint_on UNUSEDSIGNAL
 
-  assign err_valid = err_valid_reg;
+  // Unexpected data. The drop is known at the decode, one cycle after the port, and that cycle
+  // is its error event, as for the other ports.
+  assign err_valid = dec_drop;
   assign err_class = `GHA_ERRC_UNEXPECTED_DAT;
-  assign err_src   = err_src_reg;
+  assign err_src   = in_src_reg[REQ_W-1:0];
   assign err_line  = {`GHA_LINE_W{1'b0}};
 
 endmodule
