@@ -205,12 +205,11 @@ module gha_trk_chain_formal #(
     assume (RECALL || (!share_set && !pick_walk && !rc_want));
     assume (share_set || !pick_walk);
 
-    // Two cases leave a stale predecessor link behind (see the formal page): the member that a
-    // recall is linked behind hands off in the cycle that completes the link, or is picked to
-    // close in the cycle of the link itself. They are kept out unless LINK_FAULTS is set.
+    // A handoff of the member that a recall is linked behind, in the cycle that completes the
+    // link, leaves the recall with a stale predecessor link (see the formal page). It is kept out
+    // unless LINK_FAULTS is set.
     if (!LINK_FAULTS) begin
       assume (!(dut.link_valid_reg && hf_grant && hf_trk == dut.link_index && hf_type == `GHA_OP_HANDOFF));
-      assume (!(rc_alloc && dut.rc_sel_any && dut.close_pick_valid && (dut.close_pick_onehot & dut.rc_sel) != 0));
     end
     assume (!hf_grant || hf_valid);
     assume (!wake_grant || wake_valid);
@@ -500,9 +499,9 @@ module gha_trk_chain_formal #(
   // properties inductive.
   localparam QUEUE_W = $clog2(N_TRK + 1);
   wire [TRK_W-1:0] hf_rd_ptr = dut.u_hf_queue.rd_ptr_reg;
-  wire [QUEUE_W-1:0] hf_count = dut.u_hf_queue.count_reg;
+  wire [QUEUE_W-1:0] hf_count = dut.u_hf_queue.count;
   wire [TRK_W-1:0] wake_rd_ptr = dut.u_wake_queue.rd_ptr_reg;
-  wire [QUEUE_W-1:0] wake_count = dut.u_wake_queue.count_reg;
+  wire [QUEUE_W-1:0] wake_count = dut.u_wake_queue.count;
 
   // queue storage, read at constant indices
   wire [N_TRK*TRK_W-1:0] hf_store;
@@ -558,8 +557,8 @@ module gha_trk_chain_formal #(
   always @(*) begin
     link_fail = 0;
     if (hf_count > N_TRK || wake_count > N_TRK) link_fail[1] = 1'b1;
-    if (dut.u_hf_queue.wr_ptr_reg != hf_rd_ptr + hf_count[TRK_W-1:0]) link_fail[1] = 1'b1;
-    if (dut.u_wake_queue.wr_ptr_reg != wake_rd_ptr + wake_count[TRK_W-1:0]) link_fail[1] = 1'b1;
+    if (dut.u_hf_queue.wr_ptr_reg[TRK_W-1:0] != hf_rd_ptr + hf_count[TRK_W-1:0]) link_fail[1] = 1'b1;
+    if (dut.u_wake_queue.wr_ptr_reg[TRK_W-1:0] != wake_rd_ptr + wake_count[TRK_W-1:0]) link_fail[1] = 1'b1;
     if (dut.close_valid_reg && !closing[dut.close_trk_reg]) link_fail[2] = 1'b1;
     if (free_valid && !closing[free_trk]) link_fail[3] = 1'b1;
     if (dut.close_valid_reg && free_valid && dut.close_trk_reg == free_trk) link_fail[4] = 1'b1;
@@ -609,14 +608,14 @@ module gha_trk_chain_formal #(
         end
       end
 
-      // A member's predecessor link is set exactly while a member that has neither closed nor
-      // handed off points to it. A member that the recall link moves behind the recall still
+      // A member's predecessor link is set exactly while a member that has not handed off points
+      // to it, and was not picked to close before the last cycle. A member that the recall link moves behind the recall still
       // names the member it followed until the link is done.
       pred_live = 1'b0;
       pred_index = 0;
       for (int other = 0; other < N_TRK; other = other + 1) begin
         if (member_reg[other] && eff_has_next[other] && eff_next[other] == t && !handed_reg[other] &&
-            !closing[other]) begin
+            (!closing[other] || (dut.close_valid_reg && dut.close_trk_reg == other))) begin
           pred_live = 1'b1;
           pred_index = other[TRK_W-1:0];
         end
@@ -656,6 +655,7 @@ module gha_trk_chain_formal #(
       end
       if (dut.wake_head_valid_reg && dut.wake_head_trk_reg == t) place_count = place_count + 1'b1;
       if (dut.link_wake_reg && link_recall == t) place_count = place_count + 1'b1;
+      if (dut.link_held_reg[t]) place_count = place_count + 1'b1;
       for (int stage = 2; stage <= 5; stage = stage + 1) begin
         if (stage_valid[stage] && stage_kind[stage] == KIND_WAKE && stage_trk[stage] == t)
           place_count = place_count + 1'b1;
@@ -676,6 +676,7 @@ module gha_trk_chain_formal #(
         slot = word[TRK_W-1:0] - hf_rd_ptr;
         if ({1'b0, slot} < hf_count && hf_store[word*TRK_W+:TRK_W] == t[TRK_W-1:0]) hf_places = hf_places + 1'b1;
       end
+      if (dut.hf_head_valid_reg && dut.hf_head_trk_reg == t) hf_places = hf_places + 1'b1;
       if (handed_reg[t] && hf_places != 0) link_fail[38] = 1'b1;
       for (int stage = 2; stage <= 5; stage = stage + 1) begin
         if (stage_valid[stage] && stage_kind[stage] == KIND_HF && stage_trk[stage] == t) hf_places = hf_places + 1'b1;

@@ -20,8 +20,9 @@ module gha_trk_close_formal #(
   wire free_valid;
   wire [TRK_W-1:0] free_trk;
 
-  // The close pick and the closing flags see only ready and reset, so the other inputs are tied
-  // off.
+  // Besides ready and reset, the close pick sees only the recall wakes held back from the wake
+  // queue, which stop the closes. No recall is made here, so none is held, and the other inputs
+  // are tied off.
   gha_trk_chain #(
       .N_TRK  (N_TRK),
       .SF_SETS(SF_SETS)
@@ -127,6 +128,8 @@ module gha_trk_close_formal #(
       if (entry < N_TRK - 1 && dut.close_above_reg[entry] && !dut.close_above_reg[entry+1]) link_fail = 1'b1;
       if (!dut.close_above_reg[entry]) close_ptr = entry[TRK_W-1:0] + 1'b1;
     end
+
+    if (dut.link_held_reg != 0 || dut.link_wake_reg) link_fail = 1'b1;
 
     // A tracker closes for exactly the two cycles from its pick to its free.
     if (dut.close_valid_reg && free_valid && dut.close_trk_reg == free_trk) link_fail = 1'b1;
