@@ -266,7 +266,8 @@ module gha_trk_chain_checker #(
   a_nothing_lost :
   assert property (!lost);
 
-  // A ready tracker is closing within N_TRK cycles, proved at 32 and 128 trackers.
+  // A ready tracker is closing within N_TRK cycles, proved at 32 and 128 trackers for runs
+  // without held recall wakes.
   genvar trk_index;
   generate
     for (trk_index = 0; trk_index < N_TRK; trk_index++) begin : g_close_bound
