@@ -53,7 +53,7 @@ gha_trk_close (n32,   a ready tracker is picked to close        N_TRK 32 and 128
 n128)                 within N_TRK cycles                                          depth 2
 ====================  ========================================  =================  ============  ==========
 
-The times are those of one ``make formal`` run with ``FORMAL_JOBS=2`` on 8 cores shared with other work, at a one-minute load average between 30 and 47. The whole run took 11 min 47 s (985 s of CPU time by the proof tool's count). The slowest proof, the close bound at 128 trackers, used 269 s of its 600 s limit, and an earlier run of the chain once proof at a load average of 46 used 374 s. The depth of a k-induction proof is the number of cycles over which the induction step assumes the properties, and the base case checks every trace of that length from reset.
+The times are those of one ``make formal`` run with ``FORMAL_JOBS=2`` on 8 cores shared with other work, at a one-minute load average between 30 and 47. The whole run took 11 min 47 s (985 s of CPU time by the proof tool's count). The slowest proof, the close bound at 128 trackers, used 269 s of its 600 s limit, and an earlier run of the chain once proof at a load average of 46 used 374 s. After the tracker's timing restructure was merged, ``make formal`` ran again with ``FORMAL_JOBS=2``, at a load average between 23 and 49, and all 14 proofs passed in 23 min 35 s. The slowest were the chain once proof (452 s), the chain order proof (422 s), the ingress order proof (401 s) and the close bound at 128 trackers (333 s), so on a machine this heavily loaded the chain proofs come within 150 s of their limit. The depth of a k-induction proof is the number of cycles over which the induction step assumes the properties, and the base case checks every trace of that length from reset.
 
 The cover tasks show that the harnesses are not vacuous. ``make formal-gha_dbuf.reach`` reaches a read of a beat with WrData alone in 10 cycles and a read of a merged beat in 12 (owner's byte) and 13 (requester's byte). ``make formal-gha_trk_chain.reach`` reaches a recall woken at once in 7 cycles, an S3 append in 9, and a start by handoff and a start by the free of a predecessor in 10. Its covers of a recall linked ahead of a waiting member, a recall started by handoff or by a free, three members of one line and the stale predecessor cases lie at 11 cycles or more, and they were not reached in 20 minutes at a load average above 40. Neither task is part of ``make formal``.
 
