@@ -63,7 +63,8 @@ module gha_sf_checker #(
     input wire evt_hit,
     input wire evt_miss,
     input wire evt_victim,
-    input wire evt_bank_block
+    input wire evt_bank_block,
+    input wire victim_taken
 );
 
   localparam SET_W = $clog2(SF_SETS);
@@ -248,6 +249,10 @@ module gha_sf_checker #(
   assert property (@(posedge clk) disable iff (!rst_n)
       (evt_hit || evt_miss || evt_victim) |-> s5_valid && !(evt_hit && evt_miss));
 
+  a_evt_victim :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      evt_victim |-> victim_taken && !s5_hit && s5_way_valid && !s5_way_free);
+
   // known control outputs
   a_known :
   assert property (@(posedge clk) disable iff (!rst_n) !$isunknown(
@@ -328,5 +333,6 @@ bind gha_sf gha_sf_checker #(
     .evt_hit              (evt_hit),
     .evt_miss             (evt_miss),
     .evt_victim           (evt_victim),
-    .evt_bank_block       (evt_bank_block)
+    .evt_bank_block       (evt_bank_block),
+    .victim_taken         (victim_taken)
 );

@@ -152,7 +152,10 @@ module gha_sf #(
     output wire evt_hit,
     output wire evt_miss,
     output wire evt_victim,
-    output wire evt_bank_block
+    output wire evt_bank_block,
+
+    // victim way reserved by the decision at S5
+    input wire victim_taken
 );
 
   localparam REQ_W = $clog2(N_REQ);
@@ -692,7 +695,9 @@ module gha_sf #(
   assign evt_op_issue = evt_op_issue_reg;
   assign evt_hit = evt_hit_reg;
   assign evt_miss = evt_miss_reg;
-  assign evt_victim = evt_victim_reg;
+  // A miss counts only when the decision reserves its victim. A fill op, a miss that yields to an
+  // older waiting miss and one with no recall tracker free all look at a victim without taking it.
+  assign evt_victim = evt_victim_reg && victim_taken;
   assign evt_bank_block = evt_bank_block_reg;
 
   // S6 write

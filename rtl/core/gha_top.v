@@ -509,6 +509,9 @@ module gha_top #(
   wire evt_dat_sent;
   wire evt_comp_stale;
 
+  // a miss that reserves its victim's way
+  wire victim_taken = upd_valid && upd_fill_pend;
+
   // event vector
   assign events[`GHA_EVT_CYCLE] = 1'b1;
   assign events[`GHA_EVT_REQ_ACCEPT] = evt_req_accept;
@@ -730,7 +733,8 @@ module gha_top #(
       .evt_hit(evt_hit),
       .evt_miss(evt_miss),
       .evt_victim(evt_victim),
-      .evt_bank_block(evt_bank_block)
+      .evt_bank_block(evt_bank_block),
+      .victim_taken(victim_taken)
   );
 
   // trackers and same-line chains

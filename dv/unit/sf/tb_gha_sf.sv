@@ -127,6 +127,7 @@ module tb_gha_sf;
   logic             s5_victim_owner_valid;
   logic [REQ_W-1:0] s5_victim_owner;
   logic wr_en = 0, wr_valid = 0, wr_owner_valid = 0;
+  logic victim_taken = 0;
   logic [WAY_W-1:0] wr_way = 0;
   logic [N_REQ-1:0] wr_presence = 0;
   logic [REQ_W-1:0] wr_owner = 0;
@@ -253,7 +254,8 @@ module tb_gha_sf;
       .evt_hit              (evt_hit),
       .evt_miss             (evt_miss),
       .evt_victim           (evt_victim),
-      .evt_bank_block       (evt_bank_block)
+      .evt_bank_block       (evt_bank_block),
+      .victim_taken         (victim_taken)
   );
 
   // error count
@@ -689,6 +691,8 @@ module tb_gha_sf;
     wr_presence = 0;
     wr_owner_valid = 0;
     wr_owner = 0;
+    // the decision reserves some of the victims it is offered
+    victim_taken = st5.valid && !st5.hit && st5.way_valid && !st5.way_free && $urandom_range(1);
     if (st5.valid) begin
       automatic int r = $urandom_range(99);
       if (st5.hit && r < 60) begin
@@ -909,7 +913,8 @@ module tb_gha_sf;
       expect_eq("ecc_uncorr_valid", ecc_uncorr_valid, st5.valid && st5.ecc_uncorr);
       expect_eq("evt_hit", evt_hit, st5.valid && st5.hit);
       expect_eq("evt_miss", evt_miss, st5.valid && !st5.hit);
-      expect_eq("evt_victim", evt_victim, st5.valid && !st5.hit && st5.way_valid && !st5.way_free);
+      expect_eq("evt_victim", evt_victim,
+                st5.valid && !st5.hit && st5.way_valid && !st5.way_free && victim_taken);
       if (st5.valid) begin
         expect_eq("s5_type", s5_type, st5.op_type);
         expect_eq("s5_trk", s5_trk, st5.trk);
