@@ -7,6 +7,10 @@ SYNTH_THREADS ?= 4
 SYNTH_EFFORT ?= medium
 SYNTH_PATHS ?= 50
 SYNTH_MEMORY_MAX_BITS ?= 4096
+# set to write the inner stages for the equivalence checker into the report folder
+SYNTH_STAGES ?=
+# modules read as black boxes
+SYNTH_BLACKBOXES ?=
 BUILD_DIR ?= build
 
 ASAP7_DIR ?= $(FLOW_HOME)/platforms/asap7
@@ -43,7 +47,8 @@ define synth_run
 	$(SYNTH) $(SYNTH_SCRIPT) top=$(1) files=$(2) sdc=$(SYNTH_SDC) out=$(3) \
 		libs="$(SYNTH_LIBS)" lefs="$(SYNTH_LEFS)" dont_use="$(SYNTH_DONT_USE)" \
 		threads=$(SYNTH_THREADS) effort=$(SYNTH_EFFORT) paths=$(SYNTH_PATHS) \
-		memory_limit=$(SYNTH_MEMORY_MAX_BITS) \
+		memory_limit=$(SYNTH_MEMORY_MAX_BITS) $(if $(SYNTH_STAGES),stages=$(3)/stages) \
+		$(if $(SYNTH_BLACKBOXES),blackboxes="$(SYNTH_BLACKBOXES)") \
 		> $(3)/synth.log 2>&1 || { tail -n 40 $(3)/synth.log >&2; exit 1; }
 	@grep -h 'FLOW-04[0-2]' $(3)/synth.log >> $(3)/summary.txt || true
 	@cat $(3)/summary.txt

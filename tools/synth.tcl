@@ -3,6 +3,7 @@
 # options, given as name=value words
 array set opt {
   threads 1 effort medium paths 50 lefs {} dont_use {} files {} memory_limit 4096
+  stages {} blackboxes {}
 }
 foreach word $argv {
   if {![regexp {^([a-z_]+)=(.*)$} $word -> name value]} {
@@ -94,6 +95,10 @@ set read_options [list -top $opt(top)]
 foreach dir $include_dirs {lappend read_options -include $dir}
 foreach define $defines {lappend read_options -define $define}
 foreach parameter $parameters {lappend read_options -parameter $parameter}
+# Boxes are named by their parameters, because eqcheck takes no parameters on
+# an instance.
+foreach module $opt(blackboxes) {lappend read_options -blackbox $module}
+if {[llength $opt(blackboxes)] > 0} {lappend read_options -boxes_by_parameters}
 read_rtl {*}$read_options {*}$sources
 set_reset_inputs rst_n
 
@@ -102,7 +107,13 @@ set_reset_inputs rst_n
 set_design_rules -same_polarity
 
 read_sdc $opt(sdc)
-synthesize -effort $opt(effort)
+
+# inner stages, which guide the equivalence checker
+set synth_options [list -effort $opt(effort)]
+if {$opt(stages) ne ""} {
+  lappend synth_options -stages $opt(stages)
+}
+synthesize {*}$synth_options
 
 # netlist and reports
 file mkdir $opt(out)
