@@ -160,6 +160,11 @@ module gha_tb #(
   assign dom_ack_pins = MAX_REQ'(dom_ack);
   assign dom_req_pins = MAX_REQ'(dom_req);
 
+  // A netlist has its build's parameters built in, and its ports are named
+  // as the signals here.
+`ifdef GHA_TB_GLS
+  gha_top u_dut (.*);
+`else
   gha_top #(
       .N_REQ(N_REQ),
       .SF_WAYS(SF_WAYS),
@@ -276,6 +281,7 @@ module gha_tb #(
       .dom_ack(dom_ack),
       .irq(irq)
   );
+`endif
 
   gha_tb_mesh_port #(
       .N_REQ(N_REQ)
@@ -418,9 +424,70 @@ module gha_tb #(
 
   gha_tb_test u_test ();
 
+`ifdef GHA_TB_GLS
+  // Reset is held for two rising edges, the shortest the specification
+  // allows, so that a register that needs a longer reset shows up as x.
+  initial reset_hold = 1;
+
+  // control outputs known in every cycle after reset
+  localparam CONTROL_W = 2 * N_REQ + 12;
+  wire [CONTROL_W-1:0] control_outputs = {
+    s_req_crd_rtn,
+    m_snp_valid,
+    s_rsp_crd_rtn,
+    m_rsp_valid,
+    s_dat_crd_rtn,
+    m_dat_valid,
+    m_axi_awvalid,
+    m_axi_wvalid,
+    m_axi_bready,
+    m_axi_arvalid,
+    m_axi_rready,
+    s_apb_pready,
+    irq,
+    dom_ack
+  };
+  longint known_cycles = 0;
+
+  function automatic string control_text(logic [CONTROL_W-1:0] value);
+    return $sformatf(
+        {
+          "s_req_crd_rtn %b m_snp_valid %b s_rsp_crd_rtn %b m_rsp_valid %b s_dat_crd_rtn %b ",
+          "m_dat_valid %b awvalid %b wvalid %b bready %b arvalid %b rready %b pready %b irq %b ",
+          "dom_ack %b"
+        },
+        value[CONTROL_W-1-:N_REQ],
+        value[N_REQ+11],
+        value[N_REQ+10],
+        value[N_REQ+9],
+        value[N_REQ+8],
+        value[N_REQ+7],
+        value[N_REQ+6],
+        value[N_REQ+5],
+        value[N_REQ+4],
+        value[N_REQ+3],
+        value[N_REQ+2],
+        value[N_REQ+1],
+        value[N_REQ],
+        value[N_REQ-1:0]
+    );
+  endfunction
+
+  always @(posedge clk) begin
+    if (rst_n === 1'b1) known_cycles++;
+  end
+
+  known_outputs :
+  assert property (@(posedge clk) rst_n |-> !$isunknown(control_outputs))
+  else tb_error($sformatf("control outputs unknown: %s", control_text($sampled(control_outputs))));
+`endif
+
   function automatic void report();
     $display("requests %0d completions %0d loads checked %0d stores %0d port requests %0d",
              stat_requests, stat_completions, stat_loads_checked, stat_stores, port_check.request_count);
+`ifdef GHA_TB_GLS
+    $display("control outputs known in %0d cycles after reset", known_cycles);
+`endif
     if (error_count == 0) $display("TEST PASSED %s build", BUILD);
     else $display("TEST FAILED %s build: %0d errors", BUILD, error_count);
     $finish;
