@@ -16,6 +16,7 @@ export BUILD_DIR
 all: ci
 
 include tools/synth.mk
+include tools/eq.mk
 
 ci:
 	$(MAKE) -j4 lint elab test
@@ -52,6 +53,7 @@ test: test-unit test-top
 
 include dv/unit/units.mk
 include dv/dv.mk
+include tools/gls.mk
 include model/model.mk
 include dv/mutants/mutants.mk
 include formal/formal.mk
