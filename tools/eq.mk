@@ -18,6 +18,8 @@ EQ_UNITS = gha_ingress gha_sf gha_trk gha_dec gha_snp gha_bie gha_bie_walk gha_d
 # The stages of the synthesis run that made it guide the proof.
 EQ_SMALL_NETLIST ?= $(BUILD_DIR)/synth-small/gha_top.v
 EQ_SMALL_STAGES ?= $(BUILD_DIR)/synth-small/stages
+# job folder, so that the synthesized and the routed netlist keep their results apart
+EQ_SMALL_JOB ?= small
 
 .PHONY: equiv equiv-large equiv-top equiv-small $(addprefix equiv-unit-,$(EQ_UNITS))
 
@@ -46,9 +48,9 @@ equiv-large:
 	@$(call eq_summary,$(EQ_UNITS) top)
 
 equiv-small:
-	$(EQ_RUN) $(EQ_OUT)/small gha_top $(EQ_SMALL_NETLIST) $(EQ_SMALL_STAGES) \
+	$(EQ_RUN) $(EQ_OUT)/$(EQ_SMALL_JOB) gha_top $(EQ_SMALL_NETLIST) $(EQ_SMALL_STAGES) \
 		"$(EQ_CELL_LIBS)" "$(EQ_BOX_LIBS)" "" -f $(SYNTH_FILES_small) || true
-	@$(call eq_summary,small)
+	@$(call eq_summary,$(EQ_SMALL_JOB))
 
 # result lines of the named jobs; fails unless every one was proved
 define eq_summary

@@ -2,7 +2,7 @@
 
 # Point GLS_NETLIST at the routed netlist of the layout flow.
 GLS_NETLIST ?= $(BUILD_DIR)/synth-small/gha_top.v
-GLS_OUT = $(BUILD_DIR)/gls
+GLS_OUT ?= $(BUILD_DIR)/gls
 GLS_BUILD = small
 
 # RVT cell models with their timing off; tap, fill and decap cells are empty
