@@ -94,3 +94,56 @@ unit runs                           36 s of CPU time in all
 ==================================  ==========================================================
 
 The longest runs are ``throughput_full_sf`` (209 s of CPU time) and ``dbg_trace`` (193 s) in the large build. The C++ is compiled at ``-O0``, so these runs are slower than they would be at ``-Os``. In exchange a sample file of the small testbench compiled in 8.5 s of CPU time instead of 16.1 s. The tracker unit testbench also gives one C++ function of 284,000 lines, because its cycle task is inlined at every call.
+
+Equivalence and gate-level simulation
+-------------------------------------
+
+Two checks tie the netlists to the RTL that the tests run on. The equivalence checker proves that a netlist computes what its RTL computes, and the gate-level run puts the small build's routed netlist under the top-level testbench. The tools that run each step are listed in ``tools/README.rst``.
+
+Equivalence
+~~~~~~~~~~~
+
+The large build is too big for one job (372,436 cells), so ``make equiv-large`` proves it in pieces. Each of the thirteen units that ``gha_top`` instantiates is synthesized alone with the large build's parameters, as ``make synth-unit`` does, and its netlist is proved against its RTL. A last job synthesizes ``gha_top`` with every unit as a black box and proves the wiring and glue between them (event bits, the queue depth of the snoop fan-out) with the units compared at their pins. ``make equiv-small`` proves the small build's netlist against the small build's RTL. It takes the netlist from ``EQ_SMALL_NETLIST``, which points to the routed netlist of the layout flow, and uses the inner stages of the synthesis run that made it as hints. The RAM macros are black boxes in every job, compared at their pins.
+
+A job proves that every power-up state of the netlist behaves as some power-up state of the RTL, cycle by cycle at the ports, with ``clk`` as the only clock. Registers need not pair one to one, so synthesis may merge or drop them. An x in the RTL must be matched whatever value it takes (``golden_x: free``). Some units read a FIFO entry past the last one in states that are never reached, or hold a constant x, and for those the tool's rule would let the x take any value. Every job below passed without that allowance. A job passes only when the checker ends with exit code 0. A difference, a run that stays undecided within its budget of 1,200 s, or a refused input fails the target, and the summary lists every job with its result.
+
+The figures below come from ``make equiv-large`` and ``make equiv-small`` with two threads a job. The routed netlist is that of the layout flow run on the same RTL, whose synthesis netlist is identical to that of ``make synth-small``.
+
+=====================  ========  ========  ==========
+Netlist                Cells     Result    Time
+=====================  ========  ========  ==========
+``gha_ingress``        48,684    proved    57 s
+``gha_sf``             22,795    proved    55 s
+``gha_trk``            160,990   proved    252 s
+``gha_dec``            1,489     proved    9 s
+``gha_snp``            10,679    proved    21 s
+``gha_bie``            11,140    proved    14 s
+``gha_bie_walk``       1,875     proved    6 s
+``gha_dbuf``           59,718    proved    81 s
+``gha_axi``            15,117    proved    15 s
+``gha_egr``            16,012    proved    16 s
+``gha_evc``            7,234     proved    7 s
+``gha_regs``           2,112     proved    6 s
+``gha_dbg``            18,501    proved    28 s
+``gha_top``, glue      99        proved    4 s
+small, synthesized     137,272   proved    217 s
+small, routed          158,813   proved    212 s
+=====================  ========  ========  ==========
+
+Gate-level simulation
+~~~~~~~~~~~~~~~~~~~~~
+
+``make gls`` runs ``smoke`` and ``random_traffic`` (seed 11, its full 20,000 cycles of traffic) on the small build's netlist in ``GLS_NETLIST``. The netlist is simulated with the ASAP7 RVT cell models of the PDK, with their timing blocks off, and with the project's own models of the RAM macros in ``rtl/lib/models``. Nothing has a start value, so every register and RAM row starts at x in four states. The testbench is compiled with ``GHA_TB_GLS``, which connects the netlist by its port names, holds reset for two rising edges (the shortest the specification allows), and asserts that every control output is known (0 or 1) in every cycle after reset. These outputs are the credit returns of every class, the valid of every outbound class, the AXI valids, ``m_axi_bready`` and ``m_axi_rready``, ``s_apb_pready``, ``irq`` and ``dom_ack``. A register that the design reads before it is reset or loaded turns one of them x and fails the run with the signal and the cycle.
+
+The mesh, cache and memory models, the port checks and the final memory compare run as on the RTL. What reaches into RTL hierarchy is left out, because a flat netlist has none of it. These are the checkers of ``rtl/checkers``, which are bound into RTL modules, the debug unit's checker and the RAM shadow copies of the bind file, and the inclusion check, which reads the shadows (``GHA_TB_NO_SF_SHADOW``). Timing is not simulated.
+
+=====================  ==================  ===============  ======  ============================
+Netlist                Test                Cycles           Result  Known control outputs
+=====================  ==================  ===============  ======  ============================
+small, synthesized     ``smoke``           638              pass    every cycle
+small, synthesized     ``random_traffic``  20,774           pass    every cycle
+small, routed          ``smoke``           638              pass    every cycle
+small, routed          ``random_traffic``  20,774           pass    every cycle
+=====================  ==================  ===============  ======  ============================
+
+The cycles are those after reset. ``random_traffic`` sends the same 5,934 requests on the netlist as on the RTL, and each run takes under half a minute.
