@@ -25,8 +25,10 @@ EQ_SMALL_JOB ?= small
 
 equiv: equiv-large equiv-small
 
-# one unit: synthesis with stages, then the proof
+# One unit: synthesis with stages, then the proof. The old result goes first,
+# so that a failed synthesis leaves none.
 $(addprefix equiv-unit-,$(EQ_UNITS)): equiv-unit-%:
+	rm -rf $(EQ_OUT)/$*
 	$(MAKE) --no-print-directory synth-unit UNIT=$* SYNTH_STAGES=1 SYNTH_THREADS=$(EQ_THREADS)
 	$(EQ_RUN) $(EQ_OUT)/$* $* $(BUILD_DIR)/synth-$*/$*.v $(BUILD_DIR)/synth-$*/stages \
 		"$(EQ_CELL_LIBS)" "$(EQ_BOX_LIBS)" "" -f $(BUILD_DIR)/synth-$*/sources.f
@@ -36,6 +38,7 @@ equiv-top: SYNTH_STAGES = 1
 equiv-top: SYNTH_BLACKBOXES = $(EQ_UNITS)
 equiv-top: SYNTH_THREADS = $(EQ_THREADS)
 equiv-top:
+	rm -rf $(EQ_OUT)/top
 	$(call synth_run,gha_top,$(SYNTH_FILES_large),$(BUILD_DIR)/synth-top)
 	$(EQ_RUN) $(EQ_OUT)/top gha_top $(BUILD_DIR)/synth-top/gha_top.v $(BUILD_DIR)/synth-top/stages \
 		"$(EQ_CELL_LIBS)" "$(EQ_BOX_LIBS)" "--boxes-by-parameters $(addprefix --blackbox ,$(EQ_UNITS))" -f $(SYNTH_FILES_large)

@@ -1,23 +1,17 @@
 #!/bin/sh
 # One eqcheck job: a netlist against the reference written from its RTL
-#
-# usage: eq_run.sh DIR TOP NETLIST STAGES LIBS BOX_LIBS REF_OPTIONS SOURCES...
-#   DIR          work folder; inputs are copied into DIR/in
-#   STAGES       folder of synthesize -stages, or "none"
-#   LIBS         cell libraries the netlist uses (quoted list)
-#   BOX_LIBS     libraries of the macros, compared at their pins (quoted list)
-#   REF_OPTIONS  further options of gatesyn ref (quoted list, may be empty)
-# Writes DIR/result as one line: PROVED, FAILED, UNDECIDED or ERROR, the exit
-# code, the wall time in seconds and the golden_x rule. Exits 0 only on PROVED.
 
 set -u
 dir=$1
 top=$2
 netlist=$3
+# folder of synthesize -stages, or none
 stages=$4
 libs=$5
+# macros, compared at their pins
 box_libs=$6
 ref_options=$7
+# the rest are the RTL sources of gatesyn ref
 shift 7
 
 EQ_BUDGET_S=${EQ_BUDGET_S:-1200}
@@ -114,6 +108,7 @@ if [ $code -eq 1 ] && [ $x_findings = yes ]; then
 fi
 seconds=$(($(date +%s) - start))
 
+# result line: verdict, exit code, wall time in seconds, golden_x rule
 case $code in
   0) verdict=PROVED ;;
   1) verdict=FAILED ;;
