@@ -107,25 +107,25 @@ The large build is too big for one job (372,436 cells), so ``make equiv-large`` 
 
 A job proves that every power-up state of the netlist behaves as some power-up state of the RTL, cycle by cycle at the ports, with ``clk`` as the only clock. Registers need not pair one to one, so synthesis may merge or drop them. An x in the RTL must be matched whatever value it takes (``golden_x: free``). Some units read a FIFO entry past the last one in states that are never reached, or hold a constant x, and for those the tool's rule would let the x take any value. Every job below passed without that allowance. A job passes only when the checker ends with exit code 0. A difference, a run that stays undecided within its budget of 1,200 s, or a refused input fails the target, and the summary lists every job with its result.
 
-The figures below come from ``make equiv-large`` and ``make equiv-small`` with two threads a job. The routed netlist is that of the layout flow run on the same RTL, whose synthesis netlist is identical to that of ``make synth-small``.
+The figures below come from ``make equiv-large`` and ``make equiv-small`` with two threads a job, on a machine whose load average stood between 35 and 47 during the large build's run. That run took 17 minutes with synthesis, so the equivalence targets stay outside CI. The routed netlist is that of the layout flow run on the same RTL, whose synthesis netlist is identical to that of ``make synth-small``.
 
 =====================  ========  ========  ==========
 Netlist                Cells     Result    Time
 =====================  ========  ========  ==========
-``gha_ingress``        48,684    proved    57 s
-``gha_sf``             22,795    proved    55 s
-``gha_trk``            160,990   proved    252 s
-``gha_dec``            1,489     proved    9 s
-``gha_snp``            10,679    proved    21 s
-``gha_bie``            11,140    proved    14 s
-``gha_bie_walk``       1,875     proved    6 s
-``gha_dbuf``           59,718    proved    81 s
-``gha_axi``            15,117    proved    15 s
-``gha_egr``            16,012    proved    16 s
-``gha_evc``            7,234     proved    7 s
-``gha_regs``           2,112     proved    6 s
-``gha_dbg``            18,501    proved    28 s
-``gha_top``, glue      99        proved    4 s
+``gha_ingress``        48,684    proved    58 s
+``gha_sf``             22,795    proved    89 s
+``gha_trk``            160,990   proved    369 s
+``gha_dec``            1,489     proved    8 s
+``gha_snp``            10,679    proved    15 s
+``gha_bie``            11,140    proved    12 s
+``gha_bie_walk``       1,875     proved    4 s
+``gha_dbuf``           59,718    proved    85 s
+``gha_axi``            15,117    proved    13 s
+``gha_egr``            16,012    proved    17 s
+``gha_evc``            7,234     proved    11 s
+``gha_regs``           2,112     proved    9 s
+``gha_dbg``            18,501    proved    26 s
+``gha_top``, glue      99        proved    5 s
 small, synthesized     137,272   proved    217 s
 small, routed          158,813   proved    212 s
 =====================  ========  ========  ==========
