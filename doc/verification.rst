@@ -147,3 +147,5 @@ small, routed          ``random_traffic``  20,774           pass    every cycle
 =====================  ==================  ===============  ======  ============================
 
 The cycles are those after reset. ``random_traffic`` sends the same 5,934 requests on the netlist as on the RTL, and each run takes under half a minute.
+
+Other cases run on a netlist when they are named in ``GLS_TESTS``. We ran twelve more once on the routed netlist in this way, and all of them passed with every control output known: ``reset_first_cycle``, ``reset_alone``, ``reset_mid_traffic``, ``random_contention``, ``random_recall``, ``dom_exit_traffic``, ``regs_map``, ``err_log_irq``, ``axi_errors``, ``dbg_trace`` (155,430 cycles), ``hot_line`` and ``write_unique_outcomes``. The cases ``ecc_inject_modes`` and ``wi_overrides`` read the inclusion check, so they do not compile against a netlist.
