@@ -98,12 +98,12 @@ The longest runs are ``throughput_full_sf`` (209 s of CPU time) and ``dbg_trace`
 Equivalence and gate-level simulation
 -------------------------------------
 
-Two checks tie the netlists to the RTL that the tests run on. The equivalence checker proves that a netlist computes what its RTL computes, and the gate-level run puts the small build's routed netlist under the top-level testbench. The tools that run each step are listed in ``tools/README.rst``.
+Two checks tie the netlists to the RTL that the tests run on. The equivalence checker proves that a netlist computes what its RTL computes, and the gate-level run puts the small build's routed netlist under the top-level testbench. The tools that run each step are listed on the Tools page.
 
 Equivalence
 ~~~~~~~~~~~
 
-The large build is too big for one job (372,436 cells), so ``make equiv-large`` proves it in pieces. Each of the thirteen units that ``gha_top`` instantiates is synthesized alone with the large build's parameters, as ``make synth-unit`` does, and its netlist is proved against its RTL. A last job synthesizes ``gha_top`` with every unit as a black box and proves the wiring and glue between them (event bits, the queue depth of the snoop fan-out) with the units compared at their pins. ``make equiv-small`` proves the small build's netlist against the small build's RTL. It takes the netlist from ``EQ_SMALL_NETLIST``, which points to the routed netlist of the layout flow, and uses the inner stages of the synthesis run that made it as hints. The RAM macros are black boxes in every job, compared at their pins.
+``make equiv-large`` proves the large build (372,436 cells) in pieces. Each of the thirteen units that ``gha_top`` instantiates is synthesized alone with the large build's parameters, as ``make synth-unit`` does, and its netlist is proved against its RTL. A last job synthesizes ``gha_top`` with every unit as a black box and proves the wiring and glue between them (event bits, the queue depth of the snoop fan-out) with the units compared at their pins. ``make equiv-small`` proves the small build's netlist against the small build's RTL. It takes the netlist from ``EQ_SMALL_NETLIST``, which points to the routed netlist of the layout flow, and uses the inner stages of the synthesis run that made it as hints. The RAM macros are black boxes in every job, compared at their pins.
 
 A job proves that every power-up state of the netlist behaves as some power-up state of the RTL, cycle by cycle at the ports, with ``clk`` as the only clock. Registers need not pair one to one, so synthesis may merge or drop them. An x in the RTL must be matched whatever value it takes (``golden_x: free``). Some units read a FIFO entry past the last one in states that are never reached, or hold a constant x, and for those the tool's rule would let the x take any value. Every job below passed without that allowance. A job passes only when the checker ends with exit code 0. A difference, a run that stays undecided within its budget of 1,200 s, or a refused input fails the target, and the summary lists every job with its result.
 
