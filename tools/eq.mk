@@ -21,7 +21,7 @@ EQ_SMALL_STAGES ?= $(BUILD_DIR)/synth-small/stages
 # job folder, so that the synthesized and the routed netlist keep their results apart
 EQ_SMALL_JOB ?= small
 
-.PHONY: equiv equiv-large equiv-top equiv-small $(addprefix equiv-unit-,$(EQ_UNITS))
+.PHONY: equiv equiv-large equiv-top equiv-small equiv-large-flat $(addprefix equiv-unit-,$(EQ_UNITS))
 
 equiv: equiv-large equiv-small
 
@@ -49,6 +49,18 @@ equiv-large:
 		$(MAKE) --no-print-directory equiv-$$job || true; \
 	done
 	@$(call eq_summary,$(EQ_UNITS) top)
+
+# the whole large build in one job, which takes some 40 minutes and 6 GB
+EQ_FLAT_BUDGET_S ?= 3600
+
+equiv-large-flat: SYNTH_STAGES = 1
+equiv-large-flat: SYNTH_THREADS = $(EQ_THREADS)
+equiv-large-flat:
+	rm -rf $(EQ_OUT)/large-flat
+	$(call synth_run,gha_top,$(SYNTH_FILES_large),$(BUILD_DIR)/synth-large)
+	EQ_BUDGET_S=$(EQ_FLAT_BUDGET_S) $(EQ_RUN) $(EQ_OUT)/large-flat gha_top $(BUILD_DIR)/synth-large/gha_top.v \
+		$(BUILD_DIR)/synth-large/stages "$(EQ_CELL_LIBS)" "$(EQ_BOX_LIBS)" "" -f $(SYNTH_FILES_large) || true
+	@$(call eq_summary,large-flat)
 
 equiv-small:
 	$(EQ_RUN) $(EQ_OUT)/$(EQ_SMALL_JOB) gha_top $(EQ_SMALL_NETLIST) $(EQ_SMALL_STAGES) \
