@@ -103,11 +103,11 @@ Two checks tie the netlists to the RTL that the tests run on. The equivalence ch
 Equivalence
 ~~~~~~~~~~~
 
-``make equiv-large`` proves the large build (372,436 cells) in pieces. Each of the thirteen units that ``gha_top`` instantiates is synthesized alone with the large build's parameters, as ``make synth-unit`` does, and its netlist is proved against its RTL. A last job synthesizes ``gha_top`` with every unit as a black box and proves the wiring and glue between them (event bits, the queue depth of the snoop fan-out) with the units compared at their pins. ``make equiv-small`` proves the small build's netlist against the small build's RTL. It takes the netlist from ``EQ_SMALL_NETLIST``, which points to the routed netlist of the layout flow, and uses the inner stages of the synthesis run that made it as hints. The RAM macros are black boxes in every job, compared at their pins.
+``make equiv-large`` proves the large build (372,436 cells) in pieces. Each of the thirteen units that ``gha_top`` instantiates is synthesized alone with the large build's parameters, as ``make synth-unit`` does, and its netlist is proved against its RTL. A last job synthesizes ``gha_top`` with every unit as a black box and proves the wiring and glue between them (event bits, the queue depth of the snoop fan-out) with the units compared at their pins. ``make equiv-small`` proves the small build's netlist against the small build's RTL. It takes the netlist from ``EQ_SMALL_NETLIST``, which points to the routed netlist of the layout flow, and uses the inner stages of the synthesis run that made it as hints. ``make equiv-large-flat`` proves the whole netlist of ``make synth-large`` in one job, which takes about 40 minutes and 6 GB. The RAM macros are black boxes in every job, compared at their pins.
 
 A job proves that every power-up state of the netlist behaves as some power-up state of the RTL, cycle by cycle at the ports, with ``clk`` as the only clock. Registers need not pair one to one, so synthesis may merge or drop them. An x in the RTL must be matched whatever value it takes (``golden_x: free``). Some units read a FIFO entry past the last one in states that are never reached, or hold a constant x, and for those the tool's rule would let the x take any value. Every job below passed without that allowance. A job passes only when the checker ends with exit code 0. A difference, a run that stays undecided within its budget of 1,200 s, or a refused input fails the target, and the summary lists every job with its result.
 
-The figures below come from ``make equiv-large`` and ``make equiv-small`` with two threads a job, on a machine whose load average stood between 35 and 47 during the large build's run. That run took 17 minutes with synthesis, so the equivalence targets stay outside CI. The routed netlist is that of the layout flow run on the same RTL, whose synthesis netlist is identical to that of ``make synth-small``.
+The figures below come from ``make equiv-large`` and ``make equiv-small`` with two threads a job, on a machine whose load average stood between 35 and 47 during the large build's run. That run took 17 minutes with synthesis, so the equivalence targets stay outside CI. The whole large netlist was proved by hand with the commands of ``make equiv-large-flat`` and a budget of 3,000 s, before the target was written. The routed netlist is that of the layout flow run on the same RTL, whose synthesis netlist is identical to that of ``make synth-small``.
 
 =====================  ========  ========  ==========
 Netlist                Cells     Result    Time
@@ -126,6 +126,7 @@ Netlist                Cells     Result    Time
 ``gha_regs``           2,112     proved    9 s
 ``gha_dbg``            18,501    proved    26 s
 ``gha_top``, glue      99        proved    5 s
+large, whole           372,436   proved    2,432 s
 small, synthesized     137,272   proved    217 s
 small, routed          158,813   proved    212 s
 =====================  ========  ========  ==========
