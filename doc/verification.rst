@@ -107,29 +107,29 @@ Equivalence
 
 A job proves that every power-up state of the netlist behaves as some power-up state of the RTL, cycle by cycle at the ports, with ``clk`` as the only clock. Registers need not pair one to one, so synthesis may merge or drop them. An x in the RTL must be matched whatever value it takes (``golden_x: free``). Some units read a FIFO entry past the last one in states that are never reached, or hold a constant x, and for those the tool's rule would let the x take any value. Every job below passed without that allowance. A job passes only when the checker ends with exit code 0. A difference, a run that stays undecided within its budget of 1,200 s, or a refused input fails the target, and the summary lists every job with its result.
 
-The figures below come from ``make equiv-large`` and ``make equiv-small`` with two threads a job, on a machine whose load average stood between 35 and 47 during the large build's run. That run took 17 minutes with synthesis, so the equivalence targets stay outside CI. The whole large netlist was proved by hand with the commands of ``make equiv-large-flat`` and a budget of 3,000 s, before the target was written. The routed netlist is that of the layout flow run on the same RTL, whose synthesis netlist is identical to that of ``make synth-small``.
+The figures below come from ``make equiv-large`` and ``make equiv-small`` with two threads a job, on the RTL of commit 6f5242c, which holds the timing changes of the tracker, the filter and the smaller units. The machine's load average stood between 27 and 35, and the large build's run took 25 minutes with synthesis, so the equivalence targets stay outside CI. The routed netlist comes from the layout flow on the earlier RTL of commit 98aed92, and its synthesis netlist is identical to that of ``make synth-small`` on that commit. The whole large netlist was proved on the earlier RTL of commit 98aed92, by hand with the commands of ``make equiv-large-flat`` and a budget of 3,000 s, before the target was written, and has not been run again since.
 
-=====================  ========  ========  ==========
-Netlist                Cells     Result    Time
-=====================  ========  ========  ==========
-``gha_ingress``        48,684    proved    58 s
-``gha_sf``             22,795    proved    89 s
-``gha_trk``            160,990   proved    369 s
-``gha_dec``            1,489     proved    8 s
-``gha_snp``            10,679    proved    15 s
-``gha_bie``            11,140    proved    12 s
-``gha_bie_walk``       1,875     proved    4 s
-``gha_dbuf``           59,718    proved    85 s
-``gha_axi``            15,117    proved    13 s
-``gha_egr``            16,012    proved    17 s
-``gha_evc``            7,234     proved    11 s
-``gha_regs``           2,112     proved    9 s
-``gha_dbg``            18,501    proved    26 s
-``gha_top``, glue      99        proved    5 s
-large, whole           372,436   proved    2,432 s
-small, synthesized     137,272   proved    217 s
-small, routed          158,813   proved    212 s
-=====================  ========  ========  ==========
+==========================  ========  ========  ==========
+Netlist                     Cells     Result    Time
+==========================  ========  ========  ==========
+``gha_ingress``             48,684    proved    88 s
+``gha_sf``                  24,810    proved    71 s
+``gha_trk``                 164,094   proved    753 s
+``gha_dec``                 1,442     proved    5 s
+``gha_snp``                 10,661    proved    15 s
+``gha_bie``                 11,052    proved    10 s
+``gha_bie_walk``            1,875     proved    4 s
+``gha_dbuf``                59,944    proved    88 s
+``gha_axi``                 15,109    proved    15 s
+``gha_egr``                 16,012    proved    17 s
+``gha_evc``                 7,234     proved    8 s
+``gha_regs``                2,112     proved    6 s
+``gha_dbg``                 18,568    proved    22 s
+``gha_top``, glue           99        proved    4 s
+small, synthesized          137,977   proved    182 s
+small, routed (98aed92)     158,813   proved    212 s
+large, whole (98aed92)      372,436   proved    2,432 s
+==========================  ========  ========  ==========
 
 Gate-level simulation
 ~~~~~~~~~~~~~~~~~~~~~
@@ -138,15 +138,15 @@ Gate-level simulation
 
 The mesh, cache and memory models, the port checks and the final memory compare run as on the RTL. What reaches into RTL hierarchy is left out, because a flat netlist has none of it. These are the checkers of ``rtl/checkers``, which are bound into RTL modules, the debug unit's checker and the RAM shadow copies of the bind file, and the inclusion check, which reads the shadows (``GHA_TB_NO_SF_SHADOW``). Timing is not simulated.
 
-=====================  ==================  ===============  ======  ============================
-Netlist                Test                Cycles           Result  Known control outputs
-=====================  ==================  ===============  ======  ============================
-small, synthesized     ``smoke``           638              pass    every cycle
-small, synthesized     ``random_traffic``  20,774           pass    every cycle
-small, routed          ``smoke``           638              pass    every cycle
-small, routed          ``random_traffic``  20,774           pass    every cycle
-=====================  ==================  ===============  ======  ============================
+==========================  ==================  ========  ======  =====================
+Netlist                     Test                Cycles    Result  Known control outputs
+==========================  ==================  ========  ======  =====================
+small, synthesized          ``smoke``           638       pass    every cycle
+small, synthesized          ``random_traffic``  20,774    pass    every cycle
+small, routed (98aed92)     ``smoke``           638       pass    every cycle
+small, routed (98aed92)     ``random_traffic``  20,774    pass    every cycle
+==========================  ==================  ========  ======  =====================
 
-The cycles are those after reset. ``random_traffic`` sends the same 5,934 requests on the netlist as on the RTL, and each run takes under half a minute.
+The synthesized netlist is that of commit 6f5242c. The cycles are those after reset. ``random_traffic`` sends the same 5,934 requests on the netlist as on the RTL, and each run takes under half a minute.
 
-Other cases run on a netlist when they are named in ``GLS_TESTS``. We ran twelve more once on the routed netlist in this way, and all of them passed with every control output known: ``reset_first_cycle``, ``reset_alone``, ``reset_mid_traffic``, ``random_contention``, ``random_recall``, ``dom_exit_traffic``, ``regs_map``, ``err_log_irq``, ``axi_errors``, ``dbg_trace`` (155,430 cycles), ``hot_line`` and ``write_unique_outcomes``. The cases ``ecc_inject_modes`` and ``wi_overrides`` read the inclusion check, so they do not compile against a netlist.
+Other cases run on a netlist when they are named in ``GLS_TESTS``. We ran twelve more once on the routed netlist of commit 98aed92 in this way, and all of them passed with every control output known: ``reset_first_cycle``, ``reset_alone``, ``reset_mid_traffic``, ``random_contention``, ``random_recall``, ``dom_exit_traffic``, ``regs_map``, ``err_log_irq``, ``axi_errors``, ``dbg_trace`` (155,430 cycles), ``hot_line`` and ``write_unique_outcomes``. The cases ``ecc_inject_modes`` and ``wi_overrides`` read the inclusion check, so they do not compile against a netlist.
