@@ -107,7 +107,7 @@ Equivalence
 
 A job proves that every power-up state of the netlist behaves as some power-up state of the RTL, cycle by cycle at the ports, with ``clk`` as the only clock. Registers need not pair one to one, so synthesis may merge or drop them. An x in the RTL must be matched whatever value it takes (``golden_x: free``). Some units read a FIFO entry past the last one in states that are never reached, or hold a constant x, and for those the tool's rule would let the x take any value. Every job below passed without that allowance. A job passes only when the checker ends with exit code 0. A difference, a run that stays undecided within its budget of 1,200 s, or a refused input fails the target, and the summary lists every job with its result.
 
-The figures below come from ``make equiv-large`` and ``make equiv-small`` with two threads a job, on the RTL of commit 6f5242c, which holds the timing changes of the tracker, the filter and the smaller units. The machine's load average stood between 27 and 35, and the large build's run took 25 minutes with synthesis, so the equivalence targets stay outside CI. The routed netlist comes from the layout flow on the earlier RTL of commit 98aed92, and its synthesis netlist is identical to that of ``make synth-small`` on that commit. The whole large netlist was proved on the earlier RTL of commit 98aed92, by hand with the commands of ``make equiv-large-flat`` and a budget of 3,000 s, before the target was written, and has not been run again since.
+The figures below come from ``make equiv-large`` and ``make equiv-small`` with two threads a job, on the RTL of commit 6f5242c, which holds the timing changes of the tracker, the filter and the smaller units. The machine's load average stood between 27 and 35, and the large build's run took 25 minutes with synthesis, so the equivalence targets stay outside CI. The routed netlist comes from the layout flow on the same RTL, and the synthesis netlist it started from is identical to that of ``make synth-small``. The whole large netlist was proved on the earlier RTL of commit 98aed92, by hand with the commands of ``make equiv-large-flat`` and a budget of 3,000 s, before the target was written, and has not been run again since.
 
 ==========================  ========  ========  ==========
 Netlist                     Cells     Result    Time
@@ -127,7 +127,7 @@ Netlist                     Cells     Result    Time
 ``gha_dbg``                 18,568    proved    22 s
 ``gha_top``, glue           99        proved    4 s
 small, synthesized          137,977   proved    182 s
-small, routed (98aed92)     158,813   proved    212 s
+small, routed               158,299   proved    176 s
 large, whole (98aed92)      372,436   proved    2,432 s
 ==========================  ========  ========  ==========
 
@@ -143,10 +143,10 @@ Netlist                     Test                Cycles    Result  Known control 
 ==========================  ==================  ========  ======  =====================
 small, synthesized          ``smoke``           638       pass    every cycle
 small, synthesized          ``random_traffic``  20,774    pass    every cycle
-small, routed (98aed92)     ``smoke``           638       pass    every cycle
-small, routed (98aed92)     ``random_traffic``  20,774    pass    every cycle
+small, routed               ``smoke``           638       pass    every cycle
+small, routed               ``random_traffic``  20,774    pass    every cycle
 ==========================  ==================  ========  ======  =====================
 
-The synthesized netlist is that of commit 6f5242c. The cycles are those after reset. ``random_traffic`` sends the same 5,934 requests on the netlist as on the RTL, and each run takes under half a minute.
+Both netlists are those of commit 6f5242c, the routed one from the layout flow. The cycles are those after reset. ``random_traffic`` sends the same 5,934 requests on the netlist as on the RTL, and each run takes under half a minute.
 
 Other cases run on a netlist when they are named in ``GLS_TESTS``. We ran twelve more once on the routed netlist of commit 98aed92 in this way, and all of them passed with every control output known: ``reset_first_cycle``, ``reset_alone``, ``reset_mid_traffic``, ``random_contention``, ``random_recall``, ``dom_exit_traffic``, ``regs_map``, ``err_log_irq``, ``axi_errors``, ``dbg_trace`` (155,430 cycles), ``hot_line`` and ``write_unique_outcomes``. The cases ``ecc_inject_modes`` and ``wi_overrides`` read the inclusion check, so they do not compile against a netlist.
