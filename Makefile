@@ -16,6 +16,7 @@ export BUILD_DIR
 all: ci
 
 include tools/synth.mk
+include tools/pnr.mk
 
 ci:
 	$(MAKE) -j4 lint elab test
