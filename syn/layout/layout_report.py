@@ -26,9 +26,12 @@ CORNER_FIGURES = [
 NUMBER = r"-?[0-9]+(?:\.[0-9]+)?"
 
 
+class ReportError(Exception):
+    pass
+
+
 def fail(message):
-    print(f"layout report: {message}", file=sys.stderr)
-    sys.exit(2)
+    raise ReportError(message)
 
 
 def read(path):
@@ -86,46 +89,65 @@ def run_time_and_memory(folder):
     return seconds, peak_kb, [log.stem for log in steps]
 
 
+def attempt(errors, read_step):
+    try:
+        return read_step()
+    except ReportError as error:
+        errors.append(str(error))
+        return None
+
+
 def main():
     if len(sys.argv) != 3:
-        fail("usage: layout_report.py WORK_FOLDER NAME")
+        print("usage: layout_report.py WORK_FOLDER NAME", file=sys.stderr)
+        return 2
     work = Path(sys.argv[1])
     name = sys.argv[2]
     reports = work / "reports" / PLATFORM / name / VARIANT
     logs = work / "logs" / PLATFORM / name / VARIANT
     results = work / "results" / PLATFORM / name / VARIANT
 
-    figures = read_figures(reports / "6_layout_figures.rpt", CORNER_FIGURES)
-    checks = read_figures(reports / "5_route_checks.rpt", ["unrouted nets", "antenna violations"])
-    unrouted = checks["unrouted nets"]
-    antenna = checks["antenna violations"]
-    drc = drc_count(reports / "5_route_drc.rpt")
-    seconds, peak_kb, steps = run_time_and_memory(logs)
-    for step in ("5_2_route", "6_report"):
-        if step not in steps:
-            fail(f"no log of step {step}")
+    # Every figure that can be read is printed, and anything that cannot be
+    # read fails the report after the table.
+    errors = []
+    figures = attempt(errors, lambda: read_figures(reports / "6_layout_figures.rpt", CORNER_FIGURES))
+    checks = attempt(
+        errors,
+        lambda: read_figures(reports / "5_route_checks.rpt", ["unrouted nets", "antenna violations"]),
+    )
+    drc = attempt(errors, lambda: drc_count(reports / "5_route_drc.rpt"))
+    run = attempt(errors, lambda: run_time_and_memory(logs))
+    if run:
+        for step in ("5_2_route", "6_report"):
+            if step not in run[2]:
+                errors.append(f"no log of step {step}")
     gds = results / "6_final.gds"
     if not gds.is_file():
-        fail(f"missing {gds}")
+        errors.append(f"missing {gds}")
+
+    def figure(key, unit="", digits=1):
+        if figures is None:
+            return "missing"
+        return f"{figures[key]:.{digits}f}{unit}"
 
     rows = [
-        ("setup worst slack, WC", f"{figures['setup worst slack WC']:.1f} ps"),
-        ("setup total negative slack, WC", f"{figures['setup total negative slack WC']:.1f} ps"),
-        ("hold worst slack, BC", f"{figures['hold worst slack BC']:.1f} ps"),
-        ("setup worst slack, BC", f"{figures['setup worst slack BC']:.1f} ps"),
-        ("hold worst slack, WC", f"{figures['hold worst slack WC']:.1f} ps"),
-        ("core area", f"{figures['core area']:.0f} um2"),
-        ("die area", f"{figures['die area']:.0f} um2"),
-        ("cell area", f"{figures['cell area']:.0f} um2"),
-        ("macro area", f"{figures['macro area']:.0f} um2"),
-        ("utilization", f"{figures['utilization']:.1f} %"),
-        ("cells", f"{figures['cells']:.0f}"),
-        ("macros", f"{figures['macros']:.0f}"),
-        ("DRC violations after detailed route", f"{drc}"),
-        ("antenna violations", f"{antenna:.0f}"),
-        ("unrouted nets", f"{unrouted:.0f}"),
-        ("run time, all steps", f"{seconds / 60:.1f} min"),
-        ("peak memory of a step", f"{peak_kb / 1048576:.1f} GB"),
+        ("setup worst slack, WC", figure("setup worst slack WC", " ps")),
+        ("setup total negative slack, WC", figure("setup total negative slack WC", " ps")),
+        ("hold worst slack, BC", figure("hold worst slack BC", " ps")),
+        ("setup worst slack, BC", figure("setup worst slack BC", " ps")),
+        ("hold worst slack, WC", figure("hold worst slack WC", " ps")),
+        ("core area", figure("core area", " um2", 0)),
+        ("die area", figure("die area", " um2", 0)),
+        ("cell area", figure("cell area", " um2", 0)),
+        ("macro area", figure("macro area", " um2", 0)),
+        ("utilization", figure("utilization", " %")),
+        ("cells", figure("cells", "", 0)),
+        ("macros", figure("macros", "", 0)),
+        ("DRC violations after detailed route", "missing" if drc is None else f"{drc}"),
+        ("antenna violations", "missing" if checks is None else f"{checks['antenna violations']:.0f}"),
+        ("unrouted nets", "missing" if checks is None else f"{checks['unrouted nets']:.0f}"),
+        ("run time, all steps", "missing" if run is None else f"{run[0] / 60:.1f} min"),
+        ("peak memory of a step", "missing" if run is None else f"{run[1] / 1048576:.1f} GB"),
         ("routed netlist", f"{results / '6_final.v'}"),
     ]
     print(f"layout of {name}")
@@ -133,16 +155,20 @@ def main():
         print(f"  {label:<38} {value}")
 
     faults = []
-    if unrouted > 0:
-        faults.append(f"{unrouted:.0f} unrouted nets")
-    if drc > 0:
+    if checks is not None and checks["unrouted nets"] > 0:
+        faults.append(f"{checks['unrouted nets']:.0f} unrouted nets")
+    if drc:
         faults.append(f"{drc} DRC violations")
-    if figures["setup worst slack WC"] < 0:
+    if figures is not None and figures["setup worst slack WC"] < 0:
         faults.append("setup fails at WC")
-    if figures["hold worst slack BC"] < 0:
+    if figures is not None and figures["hold worst slack BC"] < 0:
         faults.append("hold fails at BC")
     for fault in faults:
         print(f"  FAIL: {fault}")
+    for error in errors:
+        print(f"  FAIL: {error}")
+    if errors:
+        return 2
     return 1 if faults else 0
 
 
