@@ -33,7 +33,12 @@ export CORE_UTILIZATION ?= $(or $(LAYOUT_UTILIZATION_$(LAYOUT_NAME)),50)
 export CORE_ASPECT_RATIO = 1
 export CORE_MARGIN = 2
 export PLACE_DENSITY ?= 0.60
-export MACRO_PLACE_HALO = 2 2
+
+# With 2 um around its RAMs the large build kept about 1,100 spacing and short
+# violations at the pin edges of the register files after detailed route, so
+# it gets 5 um.
+LAYOUT_HALO_large = 5 5
+export MACRO_PLACE_HALO = $(or $(LAYOUT_HALO_$(LAYOUT_NAME)),2 2)
 
 # The reset is left untimed until placement has buffered it, and gets its
 # budget at the start of clock tree synthesis.
