@@ -161,3 +161,46 @@ Trackers and reads. A tracker lives from allocation to CompAck, some 180 cycles 
 Hot line. A single handoff (a lone ReadUnique served by a forward) costs the request's trip, 6 cycles in the home, the snoop's trip, the owner's delay and the data's trip. A handoff inside a chain costs the CompAck's trip, at most 5 cycles in the home, and the same snoop, owner and data terms. Sixteen requesters waiting on one line are therefore all served within 16 single-handoff latencies, with about one cycle of margin a handoff.
 
 Data path. The data buffer takes one R beat and sends one mesh beat every cycle through its two 1R1W banks.
+
+Layout
+------
+
+``make pnr`` takes each build from its synthesis netlist to GDS with the OpenROAD flow scripts on their ASAP7 platform. It first runs the synthesis target of the build at 2,083 ps, then floorplan, macro placement, placement, clock tree, global and detailed route, fill and the final report, with four threads, in ``$(BUILD_DIR)/pnr-small`` and then ``$(BUILD_DIR)/pnr-large`` (``make pnr-small`` and ``make pnr-large`` run one build, ``make pnr-unit UNIT=gha_sf`` one unit). The settings are in ``syn/layout/config.mk``. The constraints in ``syn/layout/gha_layout.sdc`` read the synthesis constraints, so layout times every port with the same minimum and maximum delays as synthesis.
+
+==========================  ====================================  ======================================================================================
+Setting                     Value                                 Why
+==========================  ====================================  ======================================================================================
+corners                     WC (SS, 0.63 V) and BC (FF, 0.77 V)   setup is closed at WC and hold at BC, the RAM macros have one timing view for both
+core utilization            50% small, 60% large                  the large build is mostly RAM, and both leave rows about three times the cell area
+placement density           0.60                                  the platform's value
+macro halo                  2 um                                  keeps the rows off the macro edges without wide channels
+RAM macros                  the masters found in the netlist      the PDK has no GDS of them, so the merge keeps them as empty cells
+reset                       untimed until clock tree synthesis    see below
+==========================  ====================================  ======================================================================================
+
+The reset reaches every register from one port, and until placement buffers it, it is a single net with some 30,000 loads in the small build. Timed at that point, it would steer the floorplan's and placement's repair toward a net that they are not meant to build yet. The layout constraints therefore leave its input delay out, and a hook (``syn/layout/reset_budget.tcl``) reads the synthesis constraints again at the start of clock tree synthesis. From there on the reset has its synthesis budget, and the clock tree step's repair, global route and the final report time it like any other input.
+
+Two more hooks write the figures that the flow does not report by corner. After detailed route, ``syn/layout/route_check.tcl`` counts the unrouted signal nets and the antenna violations, and after the final report ``syn/layout/corner_report.tcl`` writes setup and hold slack for each corner, cell and macro counts and areas. ``syn/layout/layout_report.py`` reads these and the router's DRC report, adds the run time and the peak memory from the step logs, and prints the summary into ``summary.txt`` of the build's folder. The target fails when the flow fails, when a report or one of its lines is missing or cannot be read, when a net is unrouted or a DRC violation remains, or when setup at WC or hold at BC is negative.
+
+The routed netlist of the small build, which the equivalence and gate-level checks read, is written to ``$(BUILD_DIR)/pnr-small/results/asap7/small/base/6_final.v``. The same folder holds the GDS (``6_final.gds``), the DEF, the SDC and the extracted parasitics (``6_final.spef``).
+
+The figures below were measured by ``make pnr-small`` and ``make pnr-large`` on the 8-core machine shared with other jobs (load average around 40), so the run times are long for the size. Timing is read after extraction of the routed wires, setup at WC and hold at BC. Cells are the logic, buffers and clock tree, without fillers, decaps and taps.
+
+=============================  ==================  ============================================
+Figure                         Small build         Large build, 2 um halo
+=============================  ==================  ============================================
+setup worst slack, WC          +379.1 ps           not extracted, +42.2 ps after global route
+setup total negative slack     0                   not extracted, 0 after global route
+hold worst slack, BC           +11.2 ps            not extracted, no violation after global route
+core area                      97,689 um2          408,919 um2
+utilization                    52.2%               63% (flow's design area)
+cells                          158,813             475,660
+macros                         32                  85
+DRC violations                 0                   1,116
+antenna violations             0                   0
+unrouted nets                  0                   0
+run time                       15.6 min            90.8 min, up to the failed final report
+peak memory of a step          2.7 GB              7.1 GB
+=============================  ==================  ============================================
+
+The large build with a 2 um halo did not close. Detailed route stopped with 1,116 violations (613 metal spacing, 181 end-of-line spacing, 154 end-of-line keep-out, 86 corner spacing, 76 shorts and 6 cut spacing), almost all on M4 at the pin edges of two groups of 128 x 64 register files, the data buffer's beside the right edge of the die and the AXI line stores in the middle. The shorts stop extraction, so the final timing report was not written. Its run with a 5 um halo is recorded in the next table.
