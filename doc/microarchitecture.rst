@@ -192,23 +192,25 @@ Two more hooks write the figures that the flow does not report by corner. After 
 
 The routed netlist of the small build, which the equivalence and gate-level checks read, is written to ``$(BUILD_DIR)/pnr-small/results/asap7/small/base/6_final.v``. The same folder holds the GDS (``6_final.gds``), the DEF, the SDC and the extracted parasitics (``6_final.spef``).
 
-The figures below were measured by ``make pnr-small`` and ``make pnr-large`` on the 8-core machine shared with other jobs (load average around 40), so the run times are long for the size. Timing is read after extraction of the routed wires, setup at WC and hold at BC. Cells are the logic, buffers and clock tree, without fillers, decaps and taps.
+The figures below were measured by ``make pnr-small`` and ``make pnr-large`` on the 8-core machine shared with other jobs (load average between 20 and 60), so the run times are long for the size. The small build was laid out on the RTL before and after the timing changes of the tracker and the snoop filter, the first time with four threads and the second with two. The large build was laid out before them. Timing is read after extraction of the routed wires, setup at WC and hold at BC. Cells are the logic, buffers and clock tree, without fillers, decaps and taps.
 
-=============================  ==================  ============================================
-Figure                         Small build         Large build, 2 um halo
-=============================  ==================  ============================================
-setup worst slack, WC          +379.1 ps           not extracted, +42.2 ps after global route
-setup total negative slack     0                   not extracted, 0 after global route
-hold worst slack, BC           +11.2 ps            not extracted, no violation after global route
-core area                      97,689 um2          408,919 um2
-utilization                    52.2%               63% (flow's design area)
-cells                          158,813             475,660
-macros                         32                  85
-DRC violations                 0                   1,116
-antenna violations             0                   0
-unrouted nets                  0                   0
-run time                       15.6 min            90.8 min, up to the failed final report
-peak memory of a step          2.7 GB              7.1 GB
-=============================  ==================  ============================================
+=============================  ====================  ====================  ==============================================
+Figure                         Small build, before   Small build, after    Large build, before, 2 um halo
+=============================  ====================  ====================  ==============================================
+setup worst slack, WC          +379.1 ps             +370.9 ps             not extracted, +42.2 ps after global route
+setup total negative slack     0                     0                     not extracted, 0 after global route
+hold worst slack, BC           +11.2 ps              +13.6 ps              not extracted, no violation after global route
+core area                      97,689 um2            97,976 um2            408,919 um2
+utilization                    52.2%                 52.0%                 63% (the flow's design area)
+cells                          158,813               158,299               475,660
+macros                         32                    32                    85
+DRC violations                 0                     0                     1,116
+antenna violations             0                     0                     0
+unrouted nets                  0                     0                     0
+run time                       15.6 min              31.8 min              90.8 min, up to the failed final report
+peak memory of a step          2.7 GB                2.7 GB                7.1 GB
+=============================  ====================  ====================  ==============================================
 
-The large build with a 2 um halo did not close. Detailed route stopped with 1,116 violations (613 metal spacing, 181 end-of-line spacing, 154 end-of-line keep-out, 86 corner spacing, 76 shorts and 6 cut spacing), almost all on M4 at the pin edges of two groups of 128 x 64 register files, the data buffer's beside the right edge of the die and the AXI line stores in the middle. The shorts stop extraction, so the final timing report was not written. Its run with a 5 um halo is recorded in the next table.
+The large build with a 2 um halo did not close. Detailed route stopped with 1,116 violations (613 metal spacing, 181 end-of-line spacing, 154 end-of-line keep-out, 86 corner spacing, 76 shorts and 6 cut spacing), almost all on M4 at the pin edges of two groups of 128 x 64 register files, the data buffer's beside the right edge of the die and the AXI line stores in the middle. The shorts stop extraction, so the final timing report was not written. The config now gives the large build a 5 um halo. A run with it reached global route but was stopped before detailed route, so it has no figures yet, and the large build has not been laid out on the RTL after the timing changes.
+
+The hold repair of the clock tree step inserts many buffers (6,377 and 5,589 in the small build before and after the changes, 35,245 in the large one), mostly on paths from input ports. Their minimum delay of 5% of the period is measured from the ideal clock at the port, while the capturing registers see the full insertion delay of the tree.
