@@ -211,6 +211,6 @@ run time                       15.6 min              31.8 min              90.8 
 peak memory of a step          2.7 GB                2.7 GB                7.1 GB
 =============================  ====================  ====================  ==============================================
 
-The large build with a 2 um halo did not close. Detailed route stopped with 1,116 violations (613 metal spacing, 181 end-of-line spacing, 154 end-of-line keep-out, 86 corner spacing, 76 shorts and 6 cut spacing), almost all on M4 at the pin edges of two groups of 128 x 64 register files, the data buffer's beside the right edge of the die and the AXI line stores in the middle. The shorts stop extraction, so the final timing report was not written. The config now gives the large build a 5 um halo. A run with it reached global route but was stopped before detailed route, so it has no figures yet, and the large build has not been laid out on the RTL after the timing changes.
+The large build with a 2 um halo did not close. Detailed route stopped with 1,116 violations (613 metal spacing, 181 end-of-line spacing, 154 end-of-line keep-out, 86 corner spacing, 76 shorts and 6 cut spacing), almost all on M4 at the pin edges of two groups of 128 x 64 register files, the data buffer's beside the right edge of the die and the AXI line stores in the middle. The shorts stop extraction, so the final timing report was not written. The config now gives the large build a 5 um halo. A run with it reached global route, where the repair ended at +74.3 ps of setup slack and +0.2 ps of hold slack by the global-route estimate, but it was stopped before detailed route, so it has no routed figures, and the large build has not been laid out on the RTL after the timing changes.
 
 The hold repair of the clock tree step inserts many buffers (6,377 and 5,589 in the small build before and after the changes, 35,245 in the large one), mostly on paths from input ports. Their minimum delay of 5% of the period is measured from the ideal clock at the port, while the capturing registers see the full insertion delay of the tree.
