@@ -16,6 +16,7 @@ export BUILD_DIR
 all: ci
 
 include tools/synth.mk
+include tools/pnr.mk
 include tools/eq.mk
 
 ci:

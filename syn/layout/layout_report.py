@@ -1,0 +1,176 @@
+#!/usr/bin/env python3
+"""Figures of one layout run, read from the flow's reports and logs."""
+
+import re
+import sys
+from pathlib import Path
+
+PLATFORM = "asap7"
+VARIANT = "base"
+
+CORNER_FIGURES = [
+    "setup worst slack WC",
+    "setup total negative slack WC",
+    "hold worst slack BC",
+    "setup worst slack BC",
+    "hold worst slack WC",
+    "cells",
+    "macros",
+    "cell area",
+    "macro area",
+    "core area",
+    "die area",
+    "utilization",
+]
+
+NUMBER = r"-?[0-9]+(?:\.[0-9]+)?"
+
+
+class ReportError(Exception):
+    pass
+
+
+def fail(message):
+    raise ReportError(message)
+
+
+def read(path):
+    if not path.is_file():
+        fail(f"missing {path}")
+    return path.read_text()
+
+
+def read_figures(path, names):
+    figures = {}
+    for line in read(path).splitlines():
+        if not line.strip():
+            continue
+        match = re.fullmatch(rf"(\D+?) ({NUMBER})", line.strip())
+        if not match or match.group(1) not in names:
+            fail(f"{path.name}: cannot read '{line}'")
+        figures[match.group(1)] = float(match.group(2))
+    for name in names:
+        if name not in figures:
+            fail(f"{path.name}: no line for {name}")
+    return figures
+
+
+def drc_count(path):
+    # every violation opens with its type line, and an empty file is a clean route
+    text = read(path)
+    count = 0
+    for line in text.splitlines():
+        if line.startswith("violation type:"):
+            count += 1
+        elif line and not line[0].isspace():
+            fail(f"{path.name}: cannot read '{line}'")
+    return count
+
+
+def run_time_and_memory(folder):
+    # one line of the time command at the end of each step's log
+    seconds = 0.0
+    peak_kb = 0
+    steps = sorted(p for p in folder.glob("[1-6]_*.log") if not p.name.endswith(".tmp.log"))
+    if not steps:
+        fail(f"no step logs in {folder}")
+    for log in steps:
+        match = re.search(
+            r"^Elapsed time: (?:([0-9]+):)?([0-9]+):([0-9.]+)\[h:\]min:sec\..*"
+            r"Peak memory: ([0-9]+)KB\.",
+            read(log),
+            re.M,
+        )
+        if not match:
+            fail(f"{log.name}: no elapsed time line")
+        hours, minutes, secs, memory = match.groups()
+        seconds += int(hours or 0) * 3600 + int(minutes) * 60 + float(secs)
+        peak_kb = max(peak_kb, int(memory))
+    return seconds, peak_kb, [log.stem for log in steps]
+
+
+def attempt(errors, read_step):
+    try:
+        return read_step()
+    except ReportError as error:
+        errors.append(str(error))
+        return None
+
+
+def main():
+    if len(sys.argv) != 3:
+        print("usage: layout_report.py WORK_FOLDER NAME", file=sys.stderr)
+        return 2
+    work = Path(sys.argv[1])
+    name = sys.argv[2]
+    reports = work / "reports" / PLATFORM / name / VARIANT
+    logs = work / "logs" / PLATFORM / name / VARIANT
+    results = work / "results" / PLATFORM / name / VARIANT
+
+    # Every figure that can be read is printed, and anything that cannot be
+    # read fails the report after the table.
+    errors = []
+    figures = attempt(errors, lambda: read_figures(reports / "6_layout_figures.rpt", CORNER_FIGURES))
+    checks = attempt(
+        errors,
+        lambda: read_figures(reports / "5_route_checks.rpt", ["unrouted nets", "antenna violations"]),
+    )
+    drc = attempt(errors, lambda: drc_count(reports / "5_route_drc.rpt"))
+    run = attempt(errors, lambda: run_time_and_memory(logs))
+    if run:
+        for step in ("5_2_route", "6_report"):
+            if step not in run[2]:
+                errors.append(f"no log of step {step}")
+    gds = results / "6_final.gds"
+    if not gds.is_file():
+        errors.append(f"missing {gds}")
+
+    def figure(key, unit="", digits=1):
+        if figures is None:
+            return "missing"
+        return f"{figures[key]:.{digits}f}{unit}"
+
+    rows = [
+        ("setup worst slack, WC", figure("setup worst slack WC", " ps")),
+        ("setup total negative slack, WC", figure("setup total negative slack WC", " ps")),
+        ("hold worst slack, BC", figure("hold worst slack BC", " ps")),
+        ("setup worst slack, BC", figure("setup worst slack BC", " ps")),
+        ("hold worst slack, WC", figure("hold worst slack WC", " ps")),
+        ("core area", figure("core area", " um2", 0)),
+        ("die area", figure("die area", " um2", 0)),
+        ("cell area", figure("cell area", " um2", 0)),
+        ("macro area", figure("macro area", " um2", 0)),
+        ("utilization", figure("utilization", " %")),
+        ("cells", figure("cells", "", 0)),
+        ("macros", figure("macros", "", 0)),
+        ("DRC violations after detailed route", "missing" if drc is None else f"{drc}"),
+        ("antenna violations", "missing" if checks is None else f"{checks['antenna violations']:.0f}"),
+        ("unrouted nets", "missing" if checks is None else f"{checks['unrouted nets']:.0f}"),
+        ("run time, all steps", "missing" if run is None else f"{run[0] / 60:.1f} min"),
+        ("peak memory of a step", "missing" if run is None else f"{run[1] / 1048576:.1f} GB"),
+        ("routed netlist", f"{results / '6_final.v'}"),
+    ]
+    print(f"layout of {name}")
+    for label, value in rows:
+        print(f"  {label:<38} {value}")
+
+    faults = []
+    if checks is not None and checks["unrouted nets"] > 0:
+        faults.append(f"{checks['unrouted nets']:.0f} unrouted nets")
+    if drc:
+        faults.append(f"{drc} DRC violations")
+    if figures is not None and figures["setup worst slack WC"] < 0:
+        faults.append("setup fails at WC")
+    if figures is not None and figures["hold worst slack BC"] < 0:
+        faults.append("hold fails at BC")
+    for fault in faults:
+        print(f"  FAIL: {fault}")
+    for error in errors:
+        print(f"  FAIL: {error}")
+    if errors:
+        return 2
+    return 1 if faults else 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())
