@@ -597,8 +597,9 @@ module gha_trk_chain #(
             tail_reg <= 1'b0;
           end
 
+          // A handoff to this recall in the link cycle drops the link it completes.
           if (link_rc_hit) begin
-            prev_valid_reg <= !link_pred_closing;
+            prev_valid_reg <= !link_pred_closing && !prev_handoff;
           end
           if (prev_valid_reg && prev_relink) begin
             prev_valid_reg <= 1'b1;
