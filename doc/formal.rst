@@ -91,7 +91,7 @@ Assumptions
 * FIFO: no push while full. A pop of an empty FIFO is allowed and ignored.
 * Ingress: line addresses stay below 4 (below 2 for the offer proof), so a line's set is the line itself. Transaction ids use one bit, opcodes are limited to ReadShared, ReadUnique, CleanInvalid and DomainExit, and QOS_AGE stays below 8. ``new_grant`` comes only with ``new_valid``. The throttle inputs are free in every cycle.
 * Snoop filter: none beyond reset. The op sources (the exit walk included), the tracker's chain flag and the decision's write command are free.
-* Tracker chains: the pipeline and tracker model above. Lines take one bit. DomainExit requests are not modelled, and ``hf_grant`` and ``wake_grant`` come only with their valid. The first case of the findings below, which leaves a stale predecessor link, is kept out of the order and once proofs (``LINK_FAULTS`` is 0): the member that a recall follows does not hand off in the cycle that completes the link.
+* Tracker chains: the pipeline and tracker model above. Lines take one bit. DomainExit requests are not modelled, and ``hf_grant`` and ``wake_grant`` come only with their valid.
 * Data buffer merge: senders use only the data credits that the buffer returned, and ``sweep_done`` stays set once set. The watched slot is allocated once as a WriteUniquePtl, takes no data before that, expects both WrData and SnpRespData, is never cleared and receives no AXI R beat.
 
 Findings
@@ -99,12 +99,12 @@ Findings
 
 The S5 entry of the set interlock is redundant. The bank slot already keeps any op of the S5 op's bank, and so of its set, from issuing, and the set proof still passes with S5 taken out of the interlock. The bank rule lets two ops of one bank issue in consecutive cycles, because each uses the port once for its read and once for its write. "At most one op every two cycles" in the microarchitecture note therefore holds as an average, and the proof checks the port itself.
 
-The recall link left a stale predecessor link in two cases, both found by the induction step of the order proof with recalls. The restructure of ``gha_trk_chain`` for timing, which drops a predecessor link in the cycle after its close pick, removed the second case, and the order and once proofs now pass with it allowed. The first case is a fault of the unit and is not fixed here.
+The recall link left a stale predecessor link in two cases, both found by the induction step of the order proof with recalls. The restructure of ``gha_trk_chain`` for timing, which drops a predecessor link in the cycle after its close pick, removed the second case, and the order and once proofs now pass with it allowed. The first case was a fault of the unit and is fixed: a handoff to the recall in the link cycle now clears the flag that the link completion sets (``!link_pred_closing && !prev_handoff``), and the order and once proofs pass with the case allowed.
 
 * The member M that recall R is linked behind hands off in the cycle that completes the link. The handoff goes to R, because M already points to it, and the handoff clears R's predecessor flag. In the same cycle the link completion sets the flag again (``prev_valid_reg <= !link_pred_closing``), and the later assignment wins. R then runs as the head of its line but does not show as first live until M closes. The handoff can issue in that cycle because the miss that made the recall has just left S5, so the set interlock no longer holds it back.
 * M is picked to close in the cycle of the link. The close pick clears the predecessor flag of M's old successor W, and in the next cycle the relink to R only moves a flag that is still set, so W keeps no predecessor. W then shows as first live while it waits behind R.
 
-In both cases the first-live flags of the line are wrong until M closes or is freed. A second recall of the same line in that window (a walk recall for a DomainExit, which is linked through the same logic) finds no live member and starts at once beside R, or finds two first-live members and links behind both. A directed run of ``gha_trk_chain`` alone with 4 trackers (written for this check and not kept) showed both. In the first case R was linked behind M in cycle 5, M handed off to R in cycle 6, and from cycle 7 R kept its predecessor flag and no tracker of the line showed as first live. A second recall in cycle 8 was woken at once (``link_wake_reg`` in cycle 9) while R was the head. In the second case M, with W behind it, was picked to close in cycle 7 as R was linked, and from cycle 9 both R and W showed as first live. A second recall in cycle 10 was linked behind both, so in cycle 11 R and W both pointed to it. The covers ``c_link_handoff``, ``c_link_close`` and ``c_stale_first`` of the reach task describe the same cases from reset, but at 11 cycles and more the bounded search did not reach them within 20 minutes. The directed run was repeated on the restructured unit. The first case is unchanged, and in the second W now keeps R as its predecessor, so only R shows as first live and the second recall links behind R alone. The fix we propose for the first case is to clear the flag on a handoff in the link cycle (``!link_pred_closing && !prev_handoff``). With the fix, ``LINK_FAULTS`` should be set to 1 in the order and once tasks.
+In both cases the first-live flags of the line are wrong until M closes or is freed. A second recall of the same line in that window (a walk recall for a DomainExit, which is linked through the same logic) finds no live member and starts at once beside R, or finds two first-live members and links behind both. A directed run of ``gha_trk_chain`` alone with 4 trackers (written for this check and not kept) showed both. In the first case R was linked behind M in cycle 5, M handed off to R in cycle 6, and from cycle 7 R kept its predecessor flag and no tracker of the line showed as first live. A second recall in cycle 8 was woken at once (``link_wake_reg`` in cycle 9) while R was the head. In the second case M, with W behind it, was picked to close in cycle 7 as R was linked, and from cycle 9 both R and W showed as first live. A second recall in cycle 10 was linked behind both, so in cycle 11 R and W both pointed to it. The covers ``c_link_handoff``, ``c_link_close`` and ``c_stale_first`` of the reach task describe the same cases from reset, but at 11 cycles and more the bounded search did not reach them within 20 minutes. The directed run was repeated on the restructured unit, before the fix. The first case was unchanged, and in the second W now keeps R as its predecessor, so only R shows as first live and the second recall links behind R alone.
 
 The chain proofs found no other fault in the unit. Two planted faults were run against copies of the unit. With the wake on free changed to ignore the handoff flag, so that a member that has handed off wakes its successor a second time when it is freed, the once proof no longer passes, because its induction step fails on ``a_start_once``. In simulation (the tracker unit test, small build), the wake on free taken out fires ``a_nothing_lost``, and appends taken out fire the existing ``a_one_head`` and ``a_one_tail``.
 

@@ -22,7 +22,7 @@ reach: smtbmc yices
 order: read_slang -I . --top gha_trk_chain_formal -G N_TRK=4 -G SF_SETS=16 -G GROUP=0 gha_trk_chain_formal.sv gha_trk_chain.v gha_trk_match.v gha_trk_pick.v gha_trk_queue.v
 once: read_slang -I . --top gha_trk_chain_formal -G N_TRK=4 -G SF_SETS=16 -G GROUP=1 gha_trk_chain_formal.sv gha_trk_chain.v gha_trk_match.v gha_trk_pick.v gha_trk_queue.v
 progress: read_slang -I . --top gha_trk_chain_formal -G N_TRK=4 -G SF_SETS=16 -G GROUP=2 -G RECALL=0 gha_trk_chain_formal.sv gha_trk_chain.v gha_trk_match.v gha_trk_pick.v gha_trk_queue.v
-reach: read_slang -I . --top gha_trk_chain_formal -G N_TRK=4 -G SF_SETS=16 -G GROUP=3 -G LINK_FAULTS=1 gha_trk_chain_formal.sv gha_trk_chain.v gha_trk_match.v gha_trk_pick.v gha_trk_queue.v
+reach: read_slang -I . --top gha_trk_chain_formal -G N_TRK=4 -G SF_SETS=16 -G GROUP=3 gha_trk_chain_formal.sv gha_trk_chain.v gha_trk_match.v gha_trk_pick.v gha_trk_queue.v
 prep -top gha_trk_chain_formal
 
 [files]

@@ -8,8 +8,7 @@ module gha_trk_chain_formal #(
     parameter LINE_BITS = 1,
     parameter GROUP = 0,
     parameter CLOSE_BOUND = 4,
-    parameter RECALL = 1,
-    parameter LINK_FAULTS = 0
+    parameter RECALL = 1
 ) (
     input wire clk,
     input wire rst_n,
@@ -205,12 +204,6 @@ module gha_trk_chain_formal #(
     assume (RECALL || (!share_set && !pick_walk && !rc_want));
     assume (share_set || !pick_walk);
 
-    // A handoff of the member that a recall is linked behind, in the cycle that completes the
-    // link, leaves the recall with a stale predecessor link (see the formal page). It is kept out
-    // unless LINK_FAULTS is set.
-    if (!LINK_FAULTS) begin
-      assume (!(dut.link_valid_reg && hf_grant && hf_trk == dut.link_index && hf_type == `GHA_OP_HANDOFF));
-    end
     assume (!hf_grant || hf_valid);
     assume (!wake_grant || wake_valid);
     assume (!pick_any || !pick_blocked);
