@@ -1,4 +1,4 @@
-# Galago-HA
+# Galago-HA 1.0
 
 Galago-HA is the directory home agent of one address slice of a 16-requester coherent mesh. It keeps an
 inclusive snoop filter with SECDED, orders same-line requests in chains linked through its trackers, runs
@@ -28,17 +28,21 @@ make -j4 lint elab test && make mutants && make formal && make coverage
                               # the CI command: lint, design read-in check, unit and top-level
                               # tests, one-line RTL faults against their tests, the proofs, and
                               # line and branch coverage with every case run again under Verilator
+make figures                  # the performance figures
 make model                    # the Murphi protocol models (rumur), outside CI
 make model-full               # the pipeline model on both sets, outside CI
-make figures                  # the performance figures
 make synth                    # synthesis and timing of the large build (make synth-large)
 make synth-unit UNIT=gha_sf   # synthesis and timing of one unit
+make pnr                      # layout of the small and then the large build (pnr-small, pnr-large)
+make equiv                    # netlists against the RTL: large build unit by unit, small build whole
+make gls                      # gate-level runs of the small build's netlist from an all-X start
 ```
 
-`.ci/run` installs what it needs and runs the CI command. The tools that run each step and their
+`.ci/run` installs what it needs and runs the CI command. The layout, equivalence and gate-level
+targets take longer than CI allows and run outside it. The tools that run each step and their
 versions are listed in `tools/README.rst`.
 
-## Features in this release
+## Features of release 1.0
 
 - Request ingress with a buffer and 4 credits a requester, same-line arrival order, QoS with age promotion.
 - Snoop filter of four single-port banks with bank slots, set interlock, reset sweep, SECDED (single
@@ -68,88 +72,128 @@ from their logs in the last CI run, which runs them within `make test`.
 |---|---|---|---|
 | request port to snoop, no contention | at most 6 cycles | 6 cycles | 6 cycles |
 | request port to AR, no contention | at most 6 cycles | 6 cycles | 6 cycles |
-| R channel busy, read misses every 2 cycles, 150-cycle memory, cold filter | at least 90% | 100% | 31% (24 reads in flight) |
+| R channel busy, read misses every 2 cycles, 150-cycle memory, cold filter | at least 90% | 100% | 31.0% (24 reads in flight) |
 | the same with full caches (32 lines a cache, filter not full) | reported | 99.98% | 30.0% |
 | the same with full caches and a full snoop filter (every miss recalls a victim) | reported | 99.58% | 26.6% |
-| 16 ReadUnique to one line, worst latency in single handoffs | at most 16 | 15.24 (single handoff 21 cycles) | 4.24 |
+| 16 ReadUnique to one line (4 in the small build), 4-cycle memory, worst latency in single handoffs | at most 16 | 15.24 (single handoff 21 cycles) | 4.24 |
+| the same with the line Modified in one cache, the others asking at once, default memory | at most 16 | 13.76 (single handoff 21 cycles) | 2.81 |
 | trace trigger-to-stop latency, measured from the trigger sample's cycle | fixed and documented (6 cycles) | 6 cycles | 6 cycles |
 | DomainExit to the fall of dom_ack, no traffic, no line held | reported | 5,133 cycles | 1,293 cycles |
-| the same with 16 lines to recall | reported | 10,279 cycles | 2,603 cycles |
 
 The test `dbg_non_intrusion` runs random traffic into two homes, one with the trigger engine armed and
 a capture running and one whose debug unit is never accessed, and finds every functional port
-identical in every cycle (21,942 cycles in the large build, 20,946 in the small one).
-The small build's R-channel figures are bounded by its 24 reads in flight against a 150-cycle memory.
-The hot-line figure uses a 4-cycle memory in its test, so that the first miss costs about one handoff.
+identical in every cycle (21,942 cycles in the large build, 20,946 in the small one). The small build's R-channel figures are bounded by its 24 reads in flight
+against a 150-cycle memory. The hot-line test with a 4-cycle memory makes the first miss cost about
+one handoff, and the Modified case measures the same chain behind a forward at the default memory
+latency.
 
-`make coverage` runs every case of both builds and every unit testbench again under Verilator, and
-all of them pass. Over all runs it counts 99.3% of the RTL's lines and 99.7% of its branches (99.1%
-and 99.0% for the large build's cases, 99.3% and 99.2% for the small build's), against a target of
-90%, and hits all 48 cover points of the test plan. `make formal` proves its nine properties
-(ingress order, credits and offers, the FIFO at two depths, the filter's issue rules, and the tracker
-chains' arrival order, exactly-once start and close bound), all unbounded, in 266 s with three jobs.
+## Verification
 
-## Timing
+| Check | Make target | Result |
+|---|---|---|
+| unit and top-level tests, both builds, with assertions on | `make test` | every unit testbench and 214 top-level results (96 cases on both builds, some on several seeds) passed, 0 failed, 0 known issues |
+| line and branch coverage, every case of both builds and every unit testbench under Verilator | `make coverage` | at least 90% of lines and branches and every cover point of the test plan, or the target fails; the last measured figures are on the verification page |
+| proofs, all unbounded (k-induction or PDR) | `make formal` | 14 of 14 proved: FIFO at two depths, ingress order, credits, offers and throttle, the filter's issue rules, the data buffer merge (two byte lanes, see the formal page), the tracker chains' arrival order and exactly-once start with recall links, the close bound at 4, 32 and 128 trackers |
+| one-line RTL faults | `make mutants` | 59 rows in every unit, 55 killed, 4 waived, each waiver proved equivalent from reset on every run |
+
+The proofs, the mutants and the coverage figures are described in the formal, mutation and
+verification pages of `doc/`.
+
+## Timing and layout
 
 Synthesis maps the RTL to ASAP7 RVT cells and the PDK's RAM macros at the slow corner, against one
-clock of 2,083 ps (480 MHz) and the port budgets of `syn/gha.sdc`. It gives two figures for each
-run. The estimate adds placed wires, the clock tree and the buffers that layout will build, so it is
-the one to compare with layout, and the tables give it as the worst setup slack. The ideal-clock
-figure leaves wide nets unbuffered, which makes it pessimistic on high fan-out nets, and it is given
-beside the estimate with the number of endpoints that fail by it. Layout has not been run.
+clock of 2,083 ps (480 MHz) and the port budgets of `syn/gha.sdc`. It gives two figures. The estimate
+adds placed wires, the clock tree and the buffers that layout will build, so it is the one to compare
+with layout. The ideal-clock figure leaves wide nets unbuffered, which makes it pessimistic on high
+fan-out nets, and it moves by a hundred picoseconds or more between runs of nearly the same RTL.
 
-### make synth-large
+| Run | Worst setup slack, estimate | Ideal clock: worst, failing endpoints | Cells | Registers | Macros |
+|---|---|---|---|---|---|
+| `make synth-large`, whole large build | +7.5 ps | -230.8 ps, 933 | 375,363 | 71,636 | 64 SRAM 256 x 256, 8 SRAM 256 x 128, 13 register files 128 x 64 |
 
-| Design | Worst setup slack, estimate | Worst path | Ideal clock: worst, failing endpoints | Cells | Registers | Macros |
-|---|---|---|---|---|---|---|
-| gha_top, large build | +51 ps | filter S3 set register to the S4 uncorrectable-way flags | -186 ps, 2,813 | 372,436 | 71,454 | 64 SRAM 256 x 256, 8 SRAM 256 x 128, 13 register files 128 x 64 |
+`make synth-unit UNIT=gha_<unit>` synthesizes one unit with the large build's parameters and the mesh
+budget on every port (30% of the period outside the unit on each side), so a path from an input port
+straight to an output port has only 40% of the period. The figures below come from the unit runs of
+`make equiv-large` on the final RTL, which is the same synthesis with the stage record that the
+equivalence checker reads.
 
-The run uses the default memory limit of 4,096 bits, so every array above it is a PDK macro.
+| Unit | Estimate | Ideal clock: worst, failing endpoints |
+|---|---|---|
+| gha_ingress | +11.5 ps | -38 ps, 40 |
+| gha_sf | +65 ps | -142 ps, 35 |
+| gha_trk | +17.5 ps | -52 ps, 13 |
+| gha_dec | +11.1 ps | +8.3 ps, 0 |
+| gha_snp | +207 ps | +175 ps, 0 |
+| gha_bie | +85 ps | +224 ps, 0 |
+| gha_bie_walk | +725 ps | +652 ps, 0 |
+| gha_dbuf | +4.2 ps | +38 ps, 0 |
+| gha_axi | +48 ps | +53 ps, 0 |
+| gha_egr | +627 ps | +665 ps, 0 |
+| gha_evc | +226 ps | +258 ps, 0 |
+| gha_regs | +11.7 ps | +67 ps, 0 |
+| gha_dbg | +13.5 ps | -26 ps, 2 |
 
-### make synth-unit UNIT=gha_&lt;unit&gt;
+`make pnr` lays each build out whole with the OpenROAD flow scripts on ASAP7, from the synthesis
+netlist, at 2,083 ps with WC (slow) and BC (fast) corners; the microarchitecture page gives the
+settings. Timing is read after extraction of the routed wires.
 
-A unit alone keeps the large build's parameters and gets the mesh budget on every port (30% of the
-period outside the unit on each side). A path from an input port straight to an output port therefore
-has 40% of the period, and a path from an input port to a register 70%, which is less than most such
-paths get inside the whole design. Every unit runs with the default memory limit.
+| Figure | Small build (`make pnr-small`) | Large build (`make pnr-large`) |
+|---|---|---|
+| setup worst slack, WC | +370.9 ps | not closed (see known issues) |
+| setup total negative slack, WC | 0 | |
+| hold worst slack, BC | +13.6 ps | |
+| core area, utilization | 97,976 um2, 52.0% | 408,919 um2, 63% |
+| cells, macros | 158,299, 32 | 475,660, 85 |
+| DRC violations after detailed route | 0 | 1,116 (2 um macro halo) |
+| antenna violations, unrouted nets | 0, 0 | 0, 0 |
+| run time, peak memory of a step | 31.8 min (two threads), 2.7 GB | 90.8 min, 7.1 GB |
 
-| Unit | Worst setup slack, estimate | Worst path | Ideal clock: worst, failing endpoints | Cells | Registers | Macros |
-|---|---|---|---|---|---|---|
-| gha_ingress | +12 ps | pipe_set port to the new_line port | -38 ps, 40 (39 port to port) | 48,684 | 11,396 | none |
-| gha_sf | +7 ps | s3_set_reg to s4_way_uncorr_reg (S3 bank select, correction) | -193 ps, 67 | 22,795 | 3,644 | 64 SRAM 256 x 256 |
-| gha_trk | -18 ps | s2_set port to the hf_now port (set match of an op raised by an answer) | -117 ps, 108 | 160,990 | 23,627 | none |
-| gha_dec | +1 ps | s5_type port to the wr_presence port | -49 ps, 25 | 1,489 | 48 | none |
-| gha_snp | +10 ps | sj_inv_mask port to the job queue count | -179 ps, 4 | 10,679 | 2,167 | 2 register files 128 x 64 |
-| gha_bie | +5 ps | retry_trk port to the retry queue count | -137 ps, 3 | 11,140 | 2,916 | none |
-| gha_dbuf | +6 ps | m_beat_reg to the r_wr_ready port | -50 ps, 1 | 59,718 | 13,405 | 8 register files 128 x 64 |
-| gha_axi | +19 ps | u_r_skid read pointer to the r_wr_beat port | +23 ps, 0 | 15,117 | 3,783 | 3 register files 128 x 64 |
-| gha_egr | +627 ps | egr2_kind port to the egr2_ready port | +665 ps, 0 | 16,012 | 4,596 | none |
-| gha_regs | +12 ps | s_apb_psel port to the evc_clear port | +67 ps, 0 | 2,112 | 380 | none |
-| gha_evc | +226 ps | evc_clear port to a counter's high half | +259 ps, 0 | 7,234 | 1,600 | none |
-| gha_dbg | +6 ps | dbg_reg_addr port to the dbg_reg_rdata port (register read) | +84 ps, 0 | 18,501 | 5,013 | 8 SRAM 256 x 128 |
-| gha_bie_walk | +725 ps | exit queue read pointer to the drained flag | +652 ps, 0 | 1,875 | 420 | none |
+The small build's figures are from its layout on the RTL before the last two RTL changes (the
+SF_VICTIM event gate and the recall link fix in the tracker chain), which were not laid out again.
+
+`make equiv` proves the synthesized large build unit by unit and the glue of its top with the units
+as black boxes, and the small build's netlist whole, each against its RTL with the RAM macros
+compared at their pins. `make gls` runs `smoke` and `random_traffic` on the small build's netlist
+with the kit's cell models from an all-X start and checks that every control output is known in every
+cycle after reset.
+
+| Check | Netlist | Result |
+|---|---|---|
+| each of the 13 units of the large build, and the top's glue | synthesized, final RTL | all 14 proved (`make equiv-large`), gha_trk in 804 s and the others in 1 to 107 s |
+| the small build whole | synthesized, final RTL | proved in 121 s (`make equiv-small`) |
+| the small build whole | routed by `make pnr-small`, RTL before the last two changes | proved in 176 s |
+| the large build whole, in one job | synthesized, RTL before this release's timing changes | proved in 2,432 s (`make equiv-large-flat`), not rerun since |
+| `smoke` and `random_traffic` (seed 11, 20,774 cycles) from all X | synthesized, final RTL | both pass, every control output known after reset (`make gls`) |
+| the same | routed, RTL before the last two changes | both pass |
 
 ## Known issues
 
-- The debug unit's mutant rows (M37 to M44) run against `test-unit-dbg`, the debug tests on the small
-  build, and are not in CI. M42 and M43 survive because they only change the reset value of the trace
-  buffer's lane valid bits and of a lane select stage, and both are reloaded in the first cycle after
-  reset. `dv/mutants/equiv.py` proves both equivalent from reset in both builds (unbounded proofs, see
-  the mutation page). Both allowed waivers are taken, so we propose raising the limit to four for rows
-  proved equivalent from reset. Until then gha_dbg stays out of `MUTANT_UNITS`.
-- `make formal` proves nine properties, all unbounded (see the formal page). The data buffer merge
-  proof is written but undecided within its limit (600 s), so it is left out and only its simulation
-  checker runs. The tracker chain proofs leave out recall links, and the close bound of N_TRK cycles is
-  proved for four trackers only, while the checker asserts it in simulation on both builds. No proof
-  covers the credit throttle.
-- Timing (see Timing above) is met by the estimate in the whole design, but not by the tracker alone
-  (-18 ps from the s2_set port to the hf_now port, a path that has only 40% of the period in a unit
-  run and starts at the filter's S2 register inside the design). The ideal-clock figure fails
-  (make synth-large: -186 ps, 2,813 endpoints). The worst paths run from a tracker's recall flag
-  into the chain entries' predecessor links (-186 ps), from the allocator's busy flags to its recall
-  pick (-150 ps), from the read pointer of the tracker's handoff queue through the issue pick to the
-  wake and handoff queues (-137 ps), and from the free tracker index to the wake queue head (-108 ps).
-  None starts at the response port. Layout (make pnr) has not been run.
-- CI takes about 38 minutes on this 8-core machine, above the half hour it aims at. Lint, the
-  read-in check, the tests, the mutants and the proofs took 922 s in one run, and `make coverage`
-  took 1,348 s in another, most of it in building the Verilator testbenches.
+- Timing by the ideal-clock figure is not met. `make synth-large` meets 2,083 ps by the estimate
+  (+7.5 ps) but fails by the ideal-clock figure (-230.8 ps, 933 endpoints), and `make synth-unit`
+  fails it in gha_ingress, gha_sf, gha_trk and gha_dbg (table above). Two rounds of RTL changes went into the
+  tracker, and one each into the filter, the smaller units and the ingress-to-issue path. They
+  removed every path named before them (recall flag to the predecessor links, allocator busy flags
+  to the recall pick, handoff queue through the issue pick, free index to the wake queue head,
+  S3 set register to the S4 uncorrectable-way flags), but new ones fail in their place, mostly from
+  the response port's HTID and from the filter's S5 op type into tracker fields. A second tracker
+  round and an ingress offer rework were measured and not taken, because each raised the failing
+  endpoint count of the whole build (to 2,463 and 3,739). The figure also moves by a hundred
+  picoseconds or more between runs of nearly the same RTL.
+- The large build's layout is not closed. Laid out whole with a 2 um macro halo, detailed route
+  left 1,116 DRC violations (mostly M4 spacing at the pin edges of the 128 x 64 register files), so
+  no post-route timing or GDS came of it (setup +42.2 ps after global route). A second run with a
+  5 um halo reached global route with setup +74.3 ps and hold +0.2 ps and was stopped before
+  detailed route for lack of time. The config now holds the 5 um halo. The unit-by-unit layout has
+  not been run.
+- The small build was laid out and its routed netlist proved equivalent on the RTL before its last
+  two changes (the SF_VICTIM gate and the recall link fix); `make equiv` and `make gls` on the final
+  RTL ran on its synthesized netlist (see above).
+- The waiver of mutant M43 is proved in the small build only, the build its debug test runs. Its
+  large-build proof was undecided after 30 minutes. The proof takes about 20 minutes of each
+  `make mutants` run.
+- The close bound proof at 32 and 128 trackers makes no recalls, so it does not cover the cycles in
+  which the close pick waits for a held recall wake. The chain harness never appends a request and
+  links a recall behind the same member in one cycle (the tracker unit test does). The five-cycle
+  handoff budget is not proved.
+- CI takes longer than the half hour it aims at on this 8-core machine. The mutant run alone takes
+  about 21 minutes, most of it in the M43 proof.
