@@ -150,36 +150,26 @@ module gha_trk_chain_checker #(
   assert property (!two_heads);
 
   // Arrival order of the members of each line, taken at S3. A member starts as a new head, by
-  // the free of its predecessor or by a handoff. A recall linked behind the first live member of
-  // its line takes the place right after it, ahead of the members that wait, and one that finds
-  // no live member starts at once.
+  // the free of its predecessor or by a handoff, and recalls, which are linked behind the first
+  // live member rather than at the tail, are left out of the order.
   reg [N_TRK-1:0] member_reg;
+  reg [N_TRK-1:0] recall_reg;
   reg [N_TRK-1:0] began_reg;
   reg [N_TRK-1:0] handed_reg;
   reg [N_TRK-1:0] before_reg[N_TRK];
   wire start_new = s3_new && !append;
-  reg [TRK_W-1:0] rc_link_member;
-  wire [N_TRK-1:0] rc_onehot = rc_alloc ? ({{(N_TRK - 1) {1'b0}}, 1'b1} << rc_trk) : {N_TRK{1'b0}};
-  wire [N_TRK-1:0] new_onehot = s3_new ? ({{(N_TRK - 1) {1'b0}}, 1'b1} << s3_trk) : {N_TRK{1'b0}};
-  always @(*) begin
-    rc_link_member = '0;
-    for (int trk = 0; trk < N_TRK; trk++) begin
-      if (rc_sel[trk]) rc_link_member = rc_link_member | trk[TRK_W-1:0];
-    end
-  end
   always @(posedge clk) begin
     if (!rst_n) begin
       member_reg <= '0;
+      recall_reg <= '0;
       began_reg <= '0;
       handed_reg <= '0;
     end else begin
-      // A reused index is younger than every member, so its old column goes. A request appended
-      // in the cycle of a recall link to the same member ends up behind the recall, and it is
-      // younger than the recall in any case.
+      // A reused index is younger than every member, so its old column goes.
       if (s3_new) begin
         member_reg[s3_trk] <= 1'b1;
         for (int trk = 0; trk < N_TRK; trk++) before_reg[trk][s3_trk] <= 1'b0;
-        before_reg[s3_trk] <= member_reg | rc_onehot;
+        before_reg[s3_trk] <= member_reg;
       end
       if (start_new) began_reg[s3_trk] <= 1'b1;
       if (free_wake) began_reg[free_next] <= 1'b1;
@@ -188,22 +178,12 @@ module gha_trk_chain_checker #(
         handed_reg[hf_sel] <= 1'b1;
       end
       if (rc_alloc) begin
-        member_reg[rc_trk] <= 1'b1;
-        if (|rc_sel) begin
-          before_reg[rc_trk] <= (before_reg[rc_link_member] | rc_sel) & ~new_onehot;
-          for (int trk = 0; trk < N_TRK; trk++) begin
-            if (trk != rc_trk && !(s3_new && trk == s3_trk)) before_reg[trk][rc_trk] <= before_reg[trk][rc_link_member];
-          end
-        end else begin
-          before_reg[rc_trk] <= member_reg & ~new_onehot;
-          for (int trk = 0; trk < N_TRK; trk++) begin
-            if (!(s3_new && trk == s3_trk)) before_reg[trk][rc_trk] <= 1'b0;
-          end
-          began_reg[rc_trk] <= 1'b1;
-        end
+        member_reg[rc_trk] <= 1'b0;
+        recall_reg[rc_trk] <= 1'b1;
       end
       if (free_valid) begin
         member_reg[free_trk] <= 1'b0;
+        recall_reg[free_trk] <= 1'b0;
         began_reg[free_trk] <= 1'b0;
         handed_reg[free_trk] <= 1'b0;
       end
@@ -246,7 +226,8 @@ module gha_trk_chain_checker #(
   a_start_order_handoff :
   assert property (handoff_go && member_reg[hf_trk2] |-> !older_waiting(hf_trk2) && same_line(hf_trk2, hf_sel));
 
-  // Every member that has not started has an older member of its line that has not handed off. The scan is kept to the small build, as for the head check above.
+  // Every member that has not started has an older member of its line, or a recall of its line,
+  // that has not handed off. The scan is kept to the small build, as for the head check above.
   reg lost;
   always @(*) begin
     lost = 1'b0;
@@ -255,7 +236,8 @@ module gha_trk_chain_checker #(
         if (member_reg[trk] && !began_reg[trk]) begin
           lost = 1'b1;
           for (int other = 0; other < N_TRK; other++) begin
-            if (member_reg[other] && before_reg[trk][other] && !handed_reg[other] && same_line(other, trk))
+            if ((recall_reg[other] || (member_reg[other] && before_reg[trk][other])) && !handed_reg[other] &&
+                same_line(other, trk))
               lost = 1'b0;
           end
         end

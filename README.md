@@ -191,6 +191,11 @@ cycle after reset.
 - The waiver of mutant M43 is proved in the small build only, the build its debug test runs. Its
   large-build proof was undecided after 30 minutes. The proof takes about 20 minutes of each
   `make mutants` run.
+- The chain order proof covers recall links, but its simulation twin with recall links fired under
+  Verilator (in busy_victim_chains, random_recall, recall_behind_head, dom_exit_late_activity and the
+  tracker unit runs) and never in the simulator, with or without the recall link fix. The cause, the
+  checker's model or the tracker, is not found, so a recall order fault in the RTL is not ruled out.
+  The chain checker keeps its earlier model, which leaves recalls out of the arrival order.
 - The close bound proof at 32 and 128 trackers makes no recalls, so it does not cover the cycles in
   which the close pick waits for a held recall wake. The chain harness never appends a request and
   links a recall behind the same member in one cycle (the tracker unit test does). The five-cycle
