@@ -64,7 +64,7 @@ events             filter hit, miss and victim, recall, chain append, handoff, f
 Results
 ~~~~~~~
 
-The figures below are from one full run of ``make coverage`` (eight jobs) on a fresh build folder. Every case of both builds and every unit run passed, and the report passed with all 48 cover points hit. The cover points of the second home in the ``dbg_non_intrusion`` binary count together with those of the first, as for any module with several instances.
+The figures below are from one full run of ``make coverage`` (eight jobs) on a fresh build folder, before the timing changes of the tracker and the snoop filter, the new specification tests and the gate-level testbench mode, and they were not measured again since. Every case of both builds and every unit run passed, and the report passed with all 48 cover points hit. The cover points of the second home in the ``dbg_non_intrusion`` binary count together with those of the first, as for any module with several instances.
 
 ======================  ====================  ====================
 Runs                    Lines                 Branches
@@ -75,7 +75,7 @@ unit testbenches        265 of 269 (98.5%)    649 of 656 (98.9%)
 all runs                427 of 430 (99.3%)    939 of 942 (99.7%)
 ======================  ====================  ====================
 
-Over all runs, every module but one is at 90% or more of lines and of branches. ``gha_trk_queue`` has 9 of 11 lines, because no instance pushes on both of its ports in one cycle (the handoff queue ties its second push to 0). The other points that no run reaches are the recovery arm of the data buffer's merge state machine (encoding 3 is never entered), a trigger branch that clears a counter while it saturates, and one branch each in ``gha_bie_walk`` and ``gha_trk_retire``.
+Over all runs, every module but one is at 90% or more of lines and of branches. ``gha_trk_queue`` had 9 of 11 lines, because no instance pushed on both of its ports in one cycle. The queue now has one push port. The other points that no run reaches are the recovery arm of the data buffer's merge state machine (encoding 3 is never entered), a trigger branch that clears a counter while it saturates, and one branch each in ``gha_bie_walk`` and ``gha_trk_retire``.
 
 Run time
 --------
