@@ -117,4 +117,4 @@ The close bound is proved on the close pick alone at 32 and 128 trackers, and in
 
 The chain harness keeps the set interlock, so it never appends a request and links a recall behind the same member in one cycle. The unit handles that case (the request is saved as the recall's successor), and the tracker unit test reaches it.
 
-The simulation twin of the order proof with recall links places a linked recall right after the member it follows. Under Verilator, whose random streams differ from the simulator's, that model fired ``a_start_order_handoff`` and ``a_start_order_wake`` in ``busy_victim_chains``, ``random_recall``, ``recall_behind_head``, ``dom_exit_late_activity`` and the tracker unit runs, and it fired with the recall link fix taken out as well, while every run in the simulator passed. Whether the checker's model or the unit is wrong is not known yet. Until it is, ``gha_trk_chain_checker`` keeps the earlier model, which leaves recalls out of the arrival order and counts a waiting recall of the line as an older member, and it checks that an unlinked recall starts only when no member of its line waits. DomainExit requests and walk recalls of a requester's lines in the real exit walk are not modelled beyond a free walk op. The handoff budget of five cycles and the time from a wake to its wake op are not bounded, because they depend on the issue pick.
+The simulation twin of the order proof with recall links places a linked recall right after the member it follows. Under Verilator, whose random streams differ from the simulator's, that model fired ``a_start_order_handoff`` and ``a_start_order_wake`` in ``busy_victim_chains``, ``random_recall``, ``recall_behind_head``, ``dom_exit_late_activity``, ``mem_order_random`` and the tracker unit runs, and in ``busy_victim_chains`` it fired with the recall link fix taken out as well, while every run in the simulator passed. Whether the checker's model or the unit is wrong is not known yet. Until it is, ``gha_trk_chain_checker`` keeps the earlier model, which leaves recalls out of the arrival order and counts a waiting recall of the line as an older member, and it checks that an unlinked recall starts only when no member of its line waits. DomainExit requests and walk recalls of a requester's lines in the real exit walk are not modelled beyond a free walk op. The handoff budget of five cycles and the time from a wake to its wake op are not bounded, because they depend on the issue pick.

@@ -92,7 +92,7 @@ latency.
 | Check | Make target | Result |
 |---|---|---|
 | unit and top-level tests, both builds, with assertions on | `make test` | every unit testbench and 214 top-level results (96 cases on both builds, some on several seeds) passed, 0 failed, 0 known issues |
-| line and branch coverage, every case of both builds and every unit testbench under Verilator | `make coverage` | at least 90% of lines and branches and every cover point of the test plan, or the target fails; the last measured figures are on the verification page |
+| line and branch coverage, every case of both builds and every unit testbench under Verilator | `make coverage` | at least 90% of lines and branches and every cover point of the test plan, or the target fails; the last measured figures, from before this release's changes, are on the verification page |
 | proofs, all unbounded (k-induction or PDR) | `make formal` | 14 of 14 proved: FIFO at two depths, ingress order, credits, offers and throttle, the filter's issue rules, the data buffer merge (two byte lanes, see the formal page), the tracker chains' arrival order and exactly-once start with recall links, the close bound at 4, 32 and 128 trackers |
 | one-line RTL faults | `make mutants` | 59 rows in every unit, 55 killed, 4 waived, each waiver proved equivalent from reset on every run |
 
@@ -192,8 +192,8 @@ cycle after reset.
   large-build proof was undecided after 30 minutes. The proof takes about 20 minutes of each
   `make mutants` run.
 - The chain order proof covers recall links, but its simulation twin with recall links fired under
-  Verilator (in busy_victim_chains, random_recall, recall_behind_head, dom_exit_late_activity and the
-  tracker unit runs) and never in the simulator, with or without the recall link fix. The cause, the
+  Verilator (in busy_victim_chains, random_recall, recall_behind_head, dom_exit_late_activity, mem_order_random and the
+  tracker unit runs) and never in the simulator. busy_victim_chains fired with the recall link fix taken out as well. The cause, the
   checker's model or the tracker, is not found, so a recall order fault in the RTL is not ruled out.
   The chain checker keeps its earlier model, which leaves recalls out of the arrival order.
 - The close bound proof at 32 and 128 trackers makes no recalls, so it does not cover the cycles in
