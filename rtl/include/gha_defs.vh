@@ -40,6 +40,27 @@
 `define GHA_REQ_CLEAN_SHARED 4'h7
 `define GHA_REQ_CLEAN_INVALID 4'h8
 `define GHA_REQ_DOMAIN_EXIT 4'h9
+`define GHA_REQ_ATOMIC_STORE 4'hA
+`define GHA_REQ_ATOMIC_LOAD 4'hB
+`define GHA_REQ_ATOMIC_SWAP 4'hC
+`define GHA_REQ_ATOMIC_COMPARE 4'hD
+
+// atomic operation and operand size of the request flit
+`define GHA_ATOP_W 3
+`define GHA_ATOP_ADD 3'h0
+`define GHA_ATOP_CLR 3'h1
+`define GHA_ATOP_EOR 3'h2
+`define GHA_ATOP_SET 3'h3
+`define GHA_ATOP_SMAX 3'h4
+`define GHA_ATOP_SMIN 3'h5
+`define GHA_ATOP_UMAX 3'h6
+`define GHA_ATOP_UMIN 3'h7
+`define GHA_ATSIZE_W 3
+`define GHA_ATSIZE_1 3'h0
+`define GHA_ATSIZE_2 3'h1
+`define GHA_ATSIZE_4 3'h2
+`define GHA_ATSIZE_8 3'h3
+`define GHA_ATSIZE_16 3'h4
 
 // snoop opcodes
 `define GHA_SNP_FWD_SHARED 3'h0
@@ -119,6 +140,7 @@
 `define GHA_ERRC_READ_FROM_OWNER 4'h8
 `define GHA_ERRC_UNEXPECTED_RSP 4'h9
 `define GHA_ERRC_UNEXPECTED_DAT 4'hA
+`define GHA_ERRC_ATOMIC_MALFORMED 4'hB
 
 // event numbers for the event counters
 `define GHA_EVT_W 5
@@ -147,6 +169,8 @@
 `define GHA_EVT_ERROR 5'd21
 `define GHA_EVT_BANK_BLOCK 5'd22
 `define GHA_EVT_TRK_FULL 5'd23
+`define GHA_EVT_ATOMIC_EXEC 5'd24
+`define GHA_EVT_LINE_PASS 5'd25
 
 // debug unit sizes
 `define GHA_DBG_LANES 4
