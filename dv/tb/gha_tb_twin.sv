@@ -97,6 +97,8 @@ module gha_tb_twin #(
       .s_req_txn_id(gha_tb.s_req_txn_id),
       .s_req_qos(gha_tb.s_req_qos),
       .s_req_addr(gha_tb.s_req_addr),
+      .s_req_atomic_op(gha_tb.s_req_atomic_op),
+      .s_req_size(gha_tb.s_req_size),
       .s_req_crd_rtn(s_req_crd_rtn),
       .m_snp_valid(m_snp_valid),
       .m_snp_opcode(m_snp_opcode),

@@ -18,6 +18,11 @@ module gha_top #(
     input wire [`GHA_TXN_W-1:0] s_req_txn_id,
     input wire [`GHA_QOS_W-1:0] s_req_qos,
     input wire [`GHA_ADDR_W-1:0] s_req_addr,
+    // verilator lint_off UNUSEDSIGNAL
+    // atomic fields, read by no unit until atomics are served
+    input wire [`GHA_ATOP_W-1:0] s_req_atomic_op,
+    input wire [`GHA_ATSIZE_W-1:0] s_req_size,
+    // verilator lint_on UNUSEDSIGNAL
     output wire [N_REQ-1:0] s_req_crd_rtn,
 
     // snoop class
