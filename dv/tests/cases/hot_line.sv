@@ -1,9 +1,11 @@
-// Every requester asks ReadUnique of one line at once: nobody is
+// Every requester asks ReadUnique of one line at once
 `include "gha_defs.vh"
 
-// overtaken, and the worst latency stays within N_REQ single handoffs
+// Nobody is overtaken, and the worst latency stays within N_REQ single handoffs.
 module gha_tb_test;
   import gha_tb_pkg::*;
+
+  `include "gha_tb_handoff.svh"
 
   task automatic run();
     line_t line;
@@ -14,15 +16,8 @@ module gha_tb_test;
     quiet_mesh(4);
     wait_ready();
 
-    // single handoff: a lone ReadUnique served by a forward
-    single = 0;
-    for (int i = 0; i < 4; i++) begin
-      write_line(0, line + i);
-      write_line(1, line + i);
-      done = last_done(1, line + i);
-      if (!done.fwd) tb_error("the single handoff was not a forward");
-      if (done.done - done.issued > single) single = done.done - done.issued;
-    end
+    // single handoff
+    single_handoff_latency(line, single);
 
     // The hot line starts in no cache. Memory answers as fast as a
     // handoff here, so the first request, a miss, counts like the others.

@@ -2,10 +2,11 @@
 `include "gha_defs.vh"
 
 // Every request is served by a forward from the last owner, at the default
-// memory latency. The worst latency is given in single handoffs, measured
-// here as in hot_line.
+// memory latency. The worst latency is given in single handoffs.
 module gha_tb_test;
   import gha_tb_pkg::*;
+
+  `include "gha_tb_handoff.svh"
 
   localparam int OWNER = 0;
 
@@ -18,15 +19,8 @@ module gha_tb_test;
     quiet_mesh(4);
     wait_ready();
 
-    // single handoff: a lone ReadUnique served by a forward
-    single = 0;
-    for (int i = 0; i < 4; i++) begin
-      write_line(0, line + i);
-      write_line(1, line + i);
-      done = last_done(1, line + i);
-      if (!done.fwd) tb_error("the single handoff was not a forward");
-      if (done.done - done.issued > single) single = done.done - done.issued;
-    end
+    // single handoff
+    single_handoff_latency(line, single);
 
     line = 42'h71_1000;
     write_line(OWNER, line);
