@@ -9,23 +9,20 @@ module gha_tb_test;
 
   localparam int B_LATENCY = 600;
 
-  line_t aw_line[int];
-  longint b_cycle[line_t];
-  longint first_ar[line_t];
+  // whether the first AR of a line came in a later cycle than a B of that line
+  bit first_ar_after_b[line_t];
+  int b_settled[line_t];
+
+  // The memory model counts the B of each line at the rising edge, so we
+  // copy its count at the falling edge. The AR monitor then sees only the B
+  // of earlier cycles, whatever order the two blocks run in.
+  always @(negedge gha_tb.clk) b_settled = gha_tb.u_axi.b_seen;
 
   always @(posedge gha_tb.clk) begin
-    if (gha_tb.rst_n) begin
-      if (gha_tb.m_axi_awvalid && gha_tb.m_axi_awready) begin
-        aw_line[int'(gha_tb.m_axi_awid)] = gha_tb.m_axi_awaddr[`GHA_ADDR_W-1:`GHA_OFFSET_W];
-      end
-      if (gha_tb.m_axi_bvalid && gha_tb.m_axi_bready && aw_line.exists(int'(gha_tb.m_axi_bid))) begin
-        if (!b_cycle.exists(aw_line[int'(gha_tb.m_axi_bid)])) b_cycle[aw_line[int'(gha_tb.m_axi_bid)]] = cycle;
-      end
-      if (gha_tb.m_axi_arvalid && gha_tb.m_axi_arready) begin
-        if (!first_ar.exists(gha_tb.m_axi_araddr[`GHA_ADDR_W-1:`GHA_OFFSET_W])) begin
-          first_ar[gha_tb.m_axi_araddr[`GHA_ADDR_W-1:`GHA_OFFSET_W]] = cycle;
-        end
-      end
+    if (gha_tb.rst_n && gha_tb.m_axi_arvalid && gha_tb.m_axi_arready) begin
+      line_t line;
+      line = gha_tb.m_axi_araddr[`GHA_ADDR_W-1:`GHA_OFFSET_W];
+      if (!first_ar_after_b.exists(line)) first_ar_after_b[line] = b_settled.exists(line);
     end
   end
 
@@ -47,8 +44,8 @@ module gha_tb_test;
 
     gha_tb.u_axi.write_latency = B_LATENCY;
     clear_logs();
-    b_cycle.delete();
-    first_ar.delete();
+    gha_tb.u_axi.b_seen.delete();
+    first_ar_after_b.delete();
 
     // cache 3 reads: broadcast SnpCleanInv, cache 1 sends its dirty line,
     // memory write, then the miss read
@@ -71,7 +68,7 @@ module gha_tb_test;
     end
     do_load(0, line);
     wait_cycles(40);
-    expect_equal({what, ": queued requests at the home before the first B"}, !b_cycle.exists(line)
+    expect_equal({what, ": queued requests at the home before the first B"}, !gha_tb.u_axi.b_seen.exists(line)
                  && arrival_of(2, line) >= 0 && arrival_of(0, line) >= 0, 1);
 
     wait_line(3, line, 5 * B_LATENCY);
@@ -79,8 +76,8 @@ module gha_tb_test;
     wait_line(0, line, 5 * B_LATENCY);
     expect_equal({what, ": memory writes"}, writes_of(line), 2);
     expect_equal({what, ": memory reads"}, reads_of(line), 2);
-    expect_equal({what, ": miss read after the B of the dirty line"}, first_ar.exists(line) && b_cycle.exists(line)
-                 && first_ar[line] > b_cycle[line], 1);
+    expect_equal({what, ": miss read after the B of the dirty line"}, first_ar_after_b.exists(line)
+                 && first_ar_after_b[line] && gha_tb.u_axi.b_seen.exists(line), 1);
     expect_state(0, line, `GHA_ST_E);
   endtask
 
