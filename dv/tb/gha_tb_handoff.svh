@@ -1,7 +1,7 @@
 // Single handoff latency, shared by the hot line tests
 
 // Worst latency of a lone ReadUnique served by a forward, over four lines
-// from `base`: cache 0 takes each line Modified, then cache 1 asks for it.
+// from `base`. Cache 0 takes each line Modified, then cache 1 asks for it.
 task automatic single_handoff_latency(line_t base, output longint latency);
   done_record_t done;
   latency = 0;
