@@ -1,0 +1,251 @@
+// Atomic ALU of the data buffer
+`include "gha_defs.vh"
+
+// Three stages run one atomic on one beat. Align pulls the old field, the
+// operand and, for a compare, the swap value down to bit 0 and extends them to
+// the operation's width, operate does the add, compare or logic op and picks the
+// result, and insert shifts the result back to its lanes and merges it into the
+// old beat. The old beat can be taken from our own insert register, so atomics
+// to one line follow each other every third cycle.
+module gha_dbuf_alu #(
+    parameter TAG_W = 7
+) (
+    input wire clk,
+    input wire rst_n,
+
+    input wire s_valid,
+    input wire [`GHA_REQ_OP_W-1:0] s_opcode,
+    input wire [`GHA_ATOP_W-1:0] s_atomic_op,
+    input wire [`GHA_ATSIZE_W-1:0] s_size,
+    input wire [4:0] s_offset,
+    input wire [`GHA_DATA_W-1:0] s_old_beat,
+    input wire s_old_forward,
+    input wire [`GHA_DATA_W-1:0] s_operand,
+    input wire s_keep,
+    input wire [TAG_W-1:0] s_tag,
+
+    output wire m_valid,
+    output wire [TAG_W-1:0] m_tag,
+    output wire [`GHA_DATA_W-1:0] m_new_beat,
+    output wire [`GHA_DATA_W-1:0] m_old_value
+);
+
+  localparam DATA_W = `GHA_DATA_W;
+  localparam BE_W = `GHA_BE_W;
+  localparam FIELD_W = 128;
+  localparam WORD_W = 64;
+  localparam FN_W = 3;
+
+  // operations after decode
+  localparam [FN_W-1:0] FN_ADD = 3'd0;
+  localparam [FN_W-1:0] FN_CLR = 3'd1;
+  localparam [FN_W-1:0] FN_EOR = 3'd2;
+  localparam [FN_W-1:0] FN_SET = 3'd3;
+  localparam [FN_W-1:0] FN_MAX = 3'd4;
+  localparam [FN_W-1:0] FN_MIN = 3'd5;
+  localparam [FN_W-1:0] FN_SWAP = 3'd6;
+  localparam [FN_W-1:0] FN_COMPARE = 3'd7;
+
+  // decode
+  reg [FN_W-1:0] fn;
+  wire arith_op = (s_opcode == `GHA_REQ_ATOMIC_STORE) || (s_opcode == `GHA_REQ_ATOMIC_LOAD);
+  wire signed_op = arith_op && ((s_atomic_op == `GHA_ATOP_SMAX) || (s_atomic_op == `GHA_ATOP_SMIN));
+
+  always @(*) begin
+    case (s_opcode)
+      `GHA_REQ_ATOMIC_SWAP: fn = FN_SWAP;
+      `GHA_REQ_ATOMIC_COMPARE: fn = FN_COMPARE;
+      default: begin
+        case (s_atomic_op)
+          `GHA_ATOP_ADD: fn = FN_ADD;
+          `GHA_ATOP_CLR: fn = FN_CLR;
+          `GHA_ATOP_EOR: fn = FN_EOR;
+          `GHA_ATOP_SET: fn = FN_SET;
+          `GHA_ATOP_SMAX, `GHA_ATOP_UMAX: fn = FN_MAX;
+          default: fn = FN_MIN;
+        endcase
+      end
+    endcase
+  end
+
+  // field masks by size
+  reg [FIELD_W-1:0] field_mask;
+  reg [BE_W-1:0] size_lanes;
+  reg [4:0] half_offset;
+
+  always @(*) begin
+    case (s_size)
+      `GHA_ATSIZE_1: begin
+        field_mask  = {{(FIELD_W - 8) {1'b0}}, {8{1'b1}}};
+        size_lanes  = {{(BE_W - 1) {1'b0}}, 1'b1};
+        half_offset = 5'd1;
+      end
+      `GHA_ATSIZE_2: begin
+        field_mask  = {{(FIELD_W - 16) {1'b0}}, {16{1'b1}}};
+        size_lanes  = {{(BE_W - 2) {1'b0}}, 2'b11};
+        half_offset = 5'd2;
+      end
+      `GHA_ATSIZE_4: begin
+        field_mask  = {{(FIELD_W - 32) {1'b0}}, {32{1'b1}}};
+        size_lanes  = {{(BE_W - 4) {1'b0}}, 4'hf};
+        half_offset = 5'd4;
+      end
+      `GHA_ATSIZE_8: begin
+        field_mask  = {{(FIELD_W - 64) {1'b0}}, {64{1'b1}}};
+        size_lanes  = {{(BE_W - 8) {1'b0}}, 8'hff};
+        half_offset = 5'd8;
+      end
+      default: begin
+        field_mask  = {FIELD_W{1'b1}};
+        size_lanes  = {{(BE_W - 16) {1'b0}}, 16'hffff};
+        half_offset = 5'd16;
+      end
+    endcase
+  end
+
+  // align
+  wire [DATA_W-1:0] old_beat = s_old_forward ? m_new_beat : s_old_beat;
+  wire [DATA_W-1:0] old_down = old_beat >> {s_offset, 3'b000};
+  wire [DATA_W-1:0] operand_down = s_operand >> {s_offset, 3'b000};
+  wire [DATA_W-1:0] swap_down = s_operand >> {s_offset ^ half_offset, 3'b000};
+  wire [FIELD_W-1:0] old_field = old_down[FIELD_W-1:0] & field_mask;
+  wire [FIELD_W-1:0] operand_field = operand_down[FIELD_W-1:0] & field_mask;
+
+  // Only SMAX and SMIN extend the sign, so one 65-bit signed compare serves
+  // both the signed and the unsigned min and max.
+  wire [FIELD_W-1:0] sign_bits = ~field_mask & {FIELD_W{signed_op}};
+  wire old_sign = |(old_field & ~(field_mask >> 1));
+  wire operand_sign = |(operand_field & ~(field_mask >> 1));
+
+  reg align_valid_reg;
+  reg [TAG_W-1:0] align_tag_reg;
+  reg [FN_W-1:0] align_fn_reg;
+  reg align_keep_reg;
+  reg [4:0] align_offset_reg;
+  reg [BE_W-1:0] align_lanes_reg;
+  reg [DATA_W-1:0] align_old_reg;
+  reg [FIELD_W-1:0] align_old_field_reg;
+  reg [FIELD_W-1:0] align_operand_field_reg;
+  reg [FIELD_W-1:0] align_swap_field_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      align_valid_reg <= 1'b0;
+    end else begin
+      align_valid_reg <= s_valid;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (s_valid) begin
+      align_tag_reg <= s_tag;
+      align_fn_reg <= fn;
+      align_keep_reg <= s_keep;
+      align_offset_reg <= s_offset;
+      align_lanes_reg <= size_lanes << s_offset;
+      align_old_reg <= old_beat;
+      align_old_field_reg <= old_field | (sign_bits & {FIELD_W{old_sign}});
+      align_operand_field_reg <= operand_field | (sign_bits & {FIELD_W{operand_sign}});
+      align_swap_field_reg <= swap_down[FIELD_W-1:0];
+    end
+  end
+
+  // operate
+  wire [WORD_W-1:0] value = align_old_field_reg[WORD_W-1:0];
+  wire [WORD_W-1:0] operand = align_operand_field_reg[WORD_W-1:0];
+  wire [WORD_W-1:0] sum = value + operand;
+  wire less = $signed(align_old_field_reg[WORD_W:0]) < $signed(align_operand_field_reg[WORD_W:0]);
+  wire equal = (align_old_field_reg == align_operand_field_reg);
+  reg [FIELD_W-1:0] result;
+
+  always @(*) begin
+    result = {FIELD_W{1'b0}};
+    case (align_fn_reg)
+      FN_ADD:  result[WORD_W-1:0] = sum;
+      FN_CLR:  result[WORD_W-1:0] = value & ~operand;
+      FN_EOR:  result[WORD_W-1:0] = value ^ operand;
+      FN_SET:  result[WORD_W-1:0] = value | operand;
+      FN_MAX:  result[WORD_W-1:0] = less ? operand : value;
+      FN_MIN:  result[WORD_W-1:0] = less ? value : operand;
+      FN_SWAP: result[WORD_W-1:0] = operand;
+      default: result = equal ? align_swap_field_reg : align_old_field_reg;
+    endcase
+  end
+
+  reg operate_valid_reg;
+  reg [TAG_W-1:0] operate_tag_reg;
+  reg operate_keep_reg;
+  reg [4:0] operate_offset_reg;
+  reg [BE_W-1:0] operate_lanes_reg;
+  reg [DATA_W-1:0] operate_old_reg;
+  reg [FIELD_W-1:0] operate_result_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      operate_valid_reg <= 1'b0;
+    end else begin
+      operate_valid_reg <= align_valid_reg;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (align_valid_reg) begin
+      operate_tag_reg <= align_tag_reg;
+      operate_keep_reg <= align_keep_reg;
+      operate_offset_reg <= align_offset_reg;
+      operate_lanes_reg <= align_lanes_reg;
+      operate_old_reg <= align_old_reg;
+      operate_result_reg <= result;
+    end
+  end
+
+  // insert
+  wire [DATA_W-1:0] placed = {{(DATA_W - FIELD_W) {1'b0}}, operate_result_reg} <<
+      {operate_offset_reg, 3'b000};
+  reg [DATA_W-1:0] new_beat;
+  reg [DATA_W-1:0] old_value;
+  integer lane;
+
+  always @(*) begin
+    for (lane = 0; lane < BE_W; lane = lane + 1) begin
+      new_beat[lane*8+:8] = (operate_lanes_reg[lane] && !operate_keep_reg) ?
+          placed[lane*8+:8] : operate_old_reg[lane*8+:8];
+      old_value[lane*8+:8] = operate_lanes_reg[lane] ? operate_old_reg[lane*8+:8] : 8'h00;
+    end
+  end
+
+  // The new beat is held until the next result, since a forward may come any
+  // time after it.
+  reg insert_valid_reg;
+  reg [TAG_W-1:0] insert_tag_reg;
+  reg [DATA_W-1:0] insert_new_beat_reg;
+  reg [DATA_W-1:0] insert_old_value_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      insert_valid_reg <= 1'b0;
+    end else begin
+      insert_valid_reg <= operate_valid_reg;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (operate_valid_reg) begin
+      insert_tag_reg <= operate_tag_reg;
+      insert_new_beat_reg <= new_beat;
+      insert_old_value_reg <= old_value;
+    end
+  end
+
+  // verilator lint_off UNUSEDSIGNAL
+  // A field never reaches past 16 bytes, so the top of each shifted beat goes unread.
+  wire unused_ok = &{1'b0, old_down[DATA_W-1:FIELD_W], operand_down[DATA_W-1:FIELD_W],
+      swap_down[DATA_W-1:FIELD_W]};
+  // verilator lint_on UNUSEDSIGNAL
+
+  assign m_valid = insert_valid_reg;
+  assign m_tag = insert_tag_reg;
+  assign m_new_beat = insert_new_beat_reg;
+  assign m_old_value = insert_old_value_reg;
+
+endmodule
