@@ -11,13 +11,14 @@ FORMAL_JOBS ?= $(shell nproc)
 FORMAL_PROOFS = gha_fifo.depth3 gha_fifo.depth4 gha_ingress.order gha_ingress.credit \
 	gha_ingress.offer gha_ingress.throttle gha_sf gha_dbuf.beat0 gha_dbuf.beat1 gha_trk_chain.order \
 	gha_trk_chain.once gha_trk_chain.progress gha_trk_close.n32 \
-	gha_trk_close.n128
+	gha_trk_close.n128 gha_dbuf_alu.add gha_dbuf_alu.logic gha_dbuf_alu.minmax gha_dbuf_alu.swap \
+	gha_dbuf_alu.compare
 
 # written but undecided within their limit so far, so left out of the formal target
 FORMAL_UNDECIDED =
 
 # cover traces of the harnesses, run by hand
-FORMAL_REACH = gha_trk_chain.reach gha_dbuf.reach
+FORMAL_REACH = gha_trk_chain.reach gha_dbuf.reach gha_dbuf_alu.reach
 
 formal_unit = $(word 1,$(subst ., ,$(1)))
 formal_task = $(word 2,$(subst ., ,$(1)))

@@ -13,6 +13,7 @@ rtl/checkers/gha_bie_checker.sv
 rtl/checkers/gha_bie_walk_checker.sv
 rtl/checkers/gha_dbuf_checker.sv
 rtl/checkers/gha_dbuf_merge_checker.sv
+rtl/checkers/gha_dbuf_alu_checker.sv
 rtl/checkers/gha_axi_checker.sv
 rtl/checkers/gha_egr_checker.sv
 rtl/checkers/gha_evc_checker.sv

@@ -7,4 +7,5 @@ rtl/core/gha_dbuf_alu.v
 rtl/core/gha_dbuf.v
 rtl/checkers/gha_dbuf_checker.sv
 rtl/checkers/gha_dbuf_merge_checker.sv
+rtl/checkers/gha_dbuf_alu_checker.sv
 dv/unit/dbuf/tb_dbuf.sv

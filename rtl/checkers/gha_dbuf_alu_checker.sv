@@ -1,0 +1,115 @@
+// Bound assertions for the atomic ALU
+`include "gha_defs.vh"
+
+module gha_dbuf_alu_checker #(
+    parameter TAG_W = 7
+) (
+    input logic clk,
+    input logic rst_n,
+    input logic s_valid,
+    input logic [`GHA_REQ_OP_W-1:0] s_opcode,
+    input logic [`GHA_ATOP_W-1:0] s_atomic_op,
+    input logic [`GHA_ATSIZE_W-1:0] s_size,
+    input logic [4:0] s_offset,
+    input logic [255:0] s_old_beat,
+    input logic s_old_forward,
+    input logic [255:0] s_operand,
+    input logic s_keep,
+    input logic [TAG_W-1:0] s_tag,
+    input logic m_valid,
+    input logic [TAG_W-1:0] m_tag,
+    input logic [255:0] m_new_beat,
+    input logic [255:0] m_old_value
+);
+
+  // Same reference as the proof: whole-beat shifts and masks, the sign by flipping the top bit.
+  wire [255:0] old_beat = s_old_forward ? m_new_beat : s_old_beat;
+  wire [5:0] bytes = 6'd1 << s_size;
+  wire [8:0] field_bits = {bytes, 3'b000};
+  wire [255:0] field_ones = (256'd1 << field_bits) - 256'd1;
+  wire [255:0] lanes = field_ones << {s_offset, 3'b000};
+  wire [255:0] v = (old_beat >> {s_offset, 3'b000}) & field_ones;
+  wire [255:0] d = (s_operand >> {s_offset, 3'b000}) & field_ones;
+  wire [255:0] w = (s_operand >> {s_offset ^ bytes[4:0], 3'b000}) & field_ones;
+  wire [255:0] top_bit = 256'd1 << (field_bits - 9'd1);
+  wire v_above_d = v > d;
+  wire v_above_d_signed = (v ^ top_bit) > (d ^ top_bit);
+  logic [255:0] r;
+
+  always_comb begin
+    if (s_opcode == `GHA_REQ_ATOMIC_SWAP) r = d;
+    else if (s_opcode == `GHA_REQ_ATOMIC_COMPARE) r = (v == d) ? w : v;
+    else begin
+      case (s_atomic_op)
+        `GHA_ATOP_ADD: r = (v + d) & field_ones;
+        `GHA_ATOP_CLR: r = v & ~d;
+        `GHA_ATOP_EOR: r = v ^ d;
+        `GHA_ATOP_SET: r = v | d;
+        `GHA_ATOP_SMAX: r = v_above_d_signed ? v : d;
+        `GHA_ATOP_SMIN: r = v_above_d_signed ? d : v;
+        `GHA_ATOP_UMAX: r = v_above_d ? v : d;
+        default: r = v_above_d ? d : v;
+      endcase
+    end
+  end
+
+  wire [255:0] expect_new = s_keep ? old_beat : ((old_beat & ~lanes) | (r << {s_offset, 3'b000}));
+  wire [255:0] expect_old = old_beat & lanes;
+
+  // well-formed input, as the tracker checks it at ingress
+  wire arith = (s_opcode == `GHA_REQ_ATOMIC_STORE) || (s_opcode == `GHA_REQ_ATOMIC_LOAD);
+  wire aligned = (({1'b0, s_offset} & (bytes - 6'd1)) == 6'd0);
+  wire size_ok = (s_opcode == `GHA_REQ_ATOMIC_COMPARE) ? (s_size <= `GHA_ATSIZE_16) :
+      (s_size <= `GHA_ATSIZE_8);
+  wire op_ok = arith || ((s_opcode == `GHA_REQ_ATOMIC_SWAP ||
+      s_opcode == `GHA_REQ_ATOMIC_COMPARE) && s_atomic_op == 3'd0);
+
+  logic have_result;
+  always_ff @(posedge clk) begin
+    if (!rst_n) have_result <= 1'b0;
+    else if (m_valid) have_result <= 1'b1;
+  end
+
+  a_well_formed :
+  assert property (@(posedge clk) disable iff (!rst_n) s_valid |-> op_ok && size_ok && aligned);
+
+  a_result :
+  assert property (@(posedge clk) disable iff (!rst_n) s_valid |-> ##3 m_valid && m_tag == $past(
+      s_tag, 3
+  ) && m_new_beat == $past(
+      expect_new, 3
+  ) && m_old_value == $past(
+      expect_old, 3
+  ));
+
+  a_no_stray_result :
+  assert property (@(posedge clk) disable iff (!rst_n) m_valid |-> $past(s_valid, 3));
+
+  // a forward may come any time after the result
+  a_result_held :
+  assert property (@(posedge clk) disable iff (!rst_n) have_result && !m_valid |-> $stable(
+      m_new_beat
+  ));
+
+endmodule
+
+bind gha_dbuf_alu gha_dbuf_alu_checker #(
+    .TAG_W(TAG_W)
+) u_checker (
+    .clk(clk),
+    .rst_n(rst_n),
+    .s_valid(s_valid),
+    .s_opcode(s_opcode),
+    .s_atomic_op(s_atomic_op),
+    .s_size(s_size),
+    .s_offset(s_offset),
+    .s_old_beat(s_old_beat),
+    .s_old_forward(s_old_forward),
+    .s_operand(s_operand),
+    .s_keep(s_keep),
+    .s_tag(s_tag),
+    .m_valid(m_valid),
+    .m_tag(m_tag),
+    .m_new_beat(m_new_beat),
+    .m_old_value(m_old_value)
+);
