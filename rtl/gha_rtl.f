@@ -27,6 +27,7 @@ rtl/core/gha_snp.v
 rtl/core/gha_bie.v
 rtl/core/gha_bie_walk.v
 rtl/core/gha_dbuf_alu.v
+rtl/core/gha_dbuf_exec.v
 rtl/core/gha_dbuf.v
 rtl/core/gha_axi.v
 rtl/core/gha_egr.v

@@ -8,7 +8,9 @@
 // goes to a small merge queue instead, which reads the stored beat, overlays it
 // byte by byte and writes it back, and holds that beat's credit until then. Only
 // the WrData of a WriteUniquePtl brings byte enables. We note at allocation which
-// trackers serve one and take every other WrData as a full line.
+// trackers serve one and take every other WrData as a full line. An atomic's WrData
+// is its operand, which goes through the merge queue into an operand RAM, and the
+// atomic itself runs in gha_dbuf_exec on the slot's beat and that operand.
 module gha_dbuf #(
     parameter N_REQ = 16,
     parameter N_TRK = 128
@@ -40,6 +42,7 @@ module gha_dbuf #(
     input wire alloc_valid,
     input wire [$clog2(N_TRK)-1:0] alloc_trk,
     input wire alloc_partial,
+    input wire alloc_atomic,
     input wire slot_clear_valid,
     input wire [$clog2(N_TRK)-1:0] slot_clear_trk,
     input wire [N_TRK-1:0] expect_wrdata,
@@ -70,6 +73,23 @@ module gha_dbuf #(
     output wire [`GHA_BE_W-1:0] rdb_strb,
     output wire rdb_data_valid,
 
+    // atomic execute
+    input wire ex_valid,
+    output wire ex_ready,
+    input wire [$clog2(N_TRK)-1:0] ex_trk,
+    input wire [`GHA_REQ_OP_W-1:0] ex_opcode,
+    input wire [`GHA_ATOP_W-1:0] ex_atomic_op,
+    input wire [`GHA_ATSIZE_W-1:0] ex_size,
+    input wire [5:0] ex_offset,
+    input wire ex_keep,
+    input wire ex_pass,
+    input wire [$clog2(N_TRK)-1:0] ex_pass_trk,
+    output wire ex_done_valid,
+    output wire [$clog2(N_TRK)-1:0] ex_done_trk,
+    output wire ex_done_err,
+    output wire ex_done_dirty,
+    output wire ex_done_failed,
+
     // error log
     output wire err_valid,
     output wire [`GHA_ERRC_W-1:0] err_class,
@@ -99,7 +119,8 @@ module gha_dbuf #(
   localparam M_POISON_BIT = M_KEEP_LSB + BE_W;
   localparam M_KIND_BIT = M_POISON_BIT + 1;
   localparam M_BEAT_BIT = M_KIND_BIT + 1;
-  localparam M_SLOT_LSB = M_BEAT_BIT + 1;
+  localparam M_OPERAND_BIT = M_BEAT_BIT + 1;
+  localparam M_SLOT_LSB = M_OPERAND_BIT + 1;
   localparam M_ENTRY_W = M_SLOT_LSB + TRK_W;
 
   // merge states
@@ -148,6 +169,25 @@ module gha_dbuf #(
   reg [N_TRK-1:0] msg_poison_snp_reg;
   reg [N_TRK*BEATS*BE_W-1:0] mask_reg;
   reg [N_TRK-1:0] partial_reg;
+  reg [N_TRK-1:0] atomic_reg;
+  reg [N_TRK-1:0] operand_beat_reg;
+  reg [N_TRK-1:0] dirty_reg;
+  reg [N_TRK-1:0] failed_reg;
+
+  // execute unit outputs used ahead of its instance
+  wire [1:0] ex_rd_bank;
+  wire ex_rd_operand;
+  wire [1:0] ex_wr_bank;
+  wire [TRK_W-1:0] ex_wr_trk;
+  wire [DATA_W-1:0] ex_wr_data[0:BEATS-1];
+  wire [1:0] ex_wr_bank_next;
+  wire ex_pass_valid;
+  wire [1:0] ex_pass_poison;
+  wire ex_pass_dirty;
+  wire ex_pass_failed;
+  wire ex_old_wr_valid;
+  wire [TRK_W-1:0] ex_old_wr_trk;
+  wire [DATA_W-1:0] ex_old_wr_data;
 
   // decode
   wire [TRK_W-1:0] dec_slot = in_htid_reg[TRK_W-1:0];
@@ -160,11 +200,16 @@ module gha_dbuf #(
   wire dec_seen = dec_is_wr ? seen_wr_reg[dec_idx] : seen_snp_reg[dec_idx];
   wire dec_take = in_valid_reg && dec_in_range && (dec_is_wr || dec_is_snp) && dec_expect && !dec_seen;
   wire dec_drop = in_valid_reg && !dec_take;
-  wire dec_merge = dec_take && (dec_is_wr ? full_reg[dec_idx] : (dec_mask != {BE_W{1'b0}}));
+  wire dec_operand = dec_take && dec_is_wr && atomic_reg[dec_slot];
+
+  // A beat that would meet an atomic's write in its bank goes round through the merge queue,
+  // since the direct stage cannot wait.
+  wire dec_merge = dec_take && ((dec_is_wr ? full_reg[dec_idx] : (dec_mask != {BE_W{1'b0}})) ||
+      dec_operand || ex_wr_bank_next[in_beat_reg]);
   wire dec_direct = dec_take && !dec_merge;
   wire dec_kind = dec_is_snp ? KIND_SNP : KIND_WR;
   wire [BE_W-1:0] dec_be = partial_reg[dec_slot] ? in_be_reg : {BE_W{1'b1}};
-  wire [BE_W-1:0] dec_keep = dec_is_wr ? dec_be : ~dec_mask;
+  wire [BE_W-1:0] dec_keep = dec_operand ? {BE_W{1'b1}} : dec_is_wr ? dec_be : ~dec_mask;
 
   // direct write stage
   reg c_valid_reg;
@@ -198,7 +243,7 @@ module gha_dbuf #(
 
   // merge queue
   wire [M_ENTRY_W-1:0] merge_push_data = {
-    dec_slot, in_beat_reg, dec_kind, in_poison_reg, dec_keep, in_data_reg
+    dec_slot, dec_operand, in_beat_reg, dec_kind, in_poison_reg, dec_keep, in_data_reg
   };
   wire [M_ENTRY_W-1:0] merge_head;
   wire merge_empty;
@@ -223,6 +268,7 @@ module gha_dbuf #(
 
   wire [TRK_W-1:0] head_slot = merge_head[M_SLOT_LSB+:TRK_W];
   wire head_beat = merge_head[M_BEAT_BIT];
+  wire head_operand = merge_head[M_OPERAND_BIT];
   wire [BE_W-1:0] m_keep = merge_head[M_KEEP_LSB+:BE_W];
 
   // The head stays put until its write, so we hold its control fields from the read on. That
@@ -231,6 +277,7 @@ module gha_dbuf #(
   reg m_beat_reg;
   reg m_kind_reg;
   reg m_poison_reg;
+  reg m_operand_reg;
   wire [TRK_W-1:0] m_slot = m_slot_reg;
   wire m_beat = m_beat_reg;
   wire m_kind = m_kind_reg;
@@ -238,19 +285,24 @@ module gha_dbuf #(
   wire [DATA_W-1:0] m_data = merge_head[M_DATA_LSB+:DATA_W];
   wire [IDX_W-1:0] m_idx = {m_slot, m_beat};
   wire [IDX_W-1:0] m_other_idx = {m_slot, ~m_beat};
-  wire m_done = m_kind ? written_snp_reg[m_other_idx] : written_wr_reg[m_other_idx];
+  wire m_done = m_operand_reg || (m_kind ? written_snp_reg[m_other_idx] : written_wr_reg[m_other_idx]);
 
   reg [1:0] merge_state_reg;
   reg [DATA_W-1:0] merged_reg;
   wire [DATA_W-1:0] bank_rd_data[0:BEATS-1];
   wire [DATA_W-1:0] merge_stored = bank_rd_data[m_beat];
-  wire merge_rd = (merge_state_reg == MERGE_IDLE) && !merge_empty;
+  wire merge_rd = (merge_state_reg == MERGE_IDLE) && !merge_empty &&
+      (head_operand || !ex_rd_bank[head_beat]);
 
   // The merge write gives way to a direct write of the same bank or slot, and
   // to one that completes a message when the merge would too, so that at most
   // one done report leaves a cycle and the written flags see one update a slot.
+  // An operand waits for the old-value write of an atomic, and a slot beat for an atomic's
+  // write to its bank.
+  wire merge_ex_busy = m_operand_reg ? ex_old_wr_valid : ex_wr_bank[m_beat];
   assign merge_wr_fire = (merge_state_reg == MERGE_WRITE) &&
-      !(c_valid_reg && ((c_beat_reg == m_beat) || (c_slot_reg == m_slot) || (c_done && m_done)));
+      !(c_valid_reg && ((c_beat_reg == m_beat) || (c_slot_reg == m_slot) || (c_done && m_done))) &&
+      !merge_ex_busy;
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -293,6 +345,7 @@ module gha_dbuf #(
       m_beat_reg <= head_beat;
       m_kind_reg <= merge_head[M_KIND_BIT];
       m_poison_reg <= merge_head[M_POISON_BIT];
+      m_operand_reg <= head_operand;
     end
     if (merge_state_reg == MERGE_READ) begin
       merged_reg <= merged_next;
@@ -301,13 +354,17 @@ module gha_dbuf #(
 
   // R beats wait for a mesh or merge write to their bank
   wire r_blocked = (c_valid_reg && (c_beat_reg == r_wr_beat)) ||
-      (merge_wr_fire && (m_beat == r_wr_beat));
+      (merge_wr_fire && !m_operand_reg && (m_beat == r_wr_beat)) || ex_wr_bank[r_wr_beat];
   wire r_fire = r_wr_valid && !r_blocked;
   wire [IDX_W-1:0] r_idx = {r_wr_trk, r_wr_beat};
+
+  // Owner data of an atomic's line stays over the memory beat, whichever came first.
+  wire r_under_snp = atomic_reg[r_wr_trk] && seen_snp_reg[r_idx];
   assign r_wr_ready = !r_blocked;
 
   // banks and read arbitration
-  reg  [BEATS-1:0] prio_b_reg;
+  wire rda_atomic = atomic_reg[rda_trk];
+  reg [BEATS-1:0] prio_b_reg;
   wire [BEATS-1:0] a_grant;
   wire [BEATS-1:0] b_grant;
 
@@ -316,20 +373,24 @@ module gha_dbuf #(
     for (bank = 0; bank < BEATS; bank = bank + 1) begin : g_bank
       localparam [0:0] BANK_ID = bank;
 
+      wire e_hit = ex_wr_bank[bank];
       wire c_hit = c_valid_reg && (c_beat_reg == BANK_ID);
-      wire m_hit = merge_wr_fire && (m_beat == BANK_ID);
-      wire r_hit = r_fire && (r_wr_beat == BANK_ID);
-      wire wr_en = c_hit || m_hit || r_hit;
-      wire [TRK_W-1:0] wr_addr = c_hit ? c_slot_reg : m_hit ? m_slot : r_wr_trk;
-      wire [DATA_W-1:0] wr_data = c_hit ? c_data_reg : m_hit ? merged_reg : r_wr_data;
+      wire m_hit = merge_wr_fire && !m_operand_reg && (m_beat == BANK_ID);
+      wire r_hit = r_fire && !r_under_snp && (r_wr_beat == BANK_ID);
+      wire wr_en = e_hit || c_hit || m_hit || r_hit;
+      wire [TRK_W-1:0] wr_addr = e_hit ? ex_wr_trk : c_hit ? c_slot_reg : m_hit ? m_slot : r_wr_trk;
+      wire [DATA_W-1:0] wr_data = e_hit ? ex_wr_data[bank] : c_hit ? c_data_reg :
+          m_hit ? merged_reg : r_wr_data;
 
-      wire m_rd = merge_rd && (head_beat == BANK_ID);
-      wire a_req = rda_valid && (rda_beat == BANK_ID);
+      // an execute reads ahead of every other client
+      wire e_rd = ex_rd_bank[bank];
+      wire m_rd = merge_rd && !head_operand && (head_beat == BANK_ID);
+      wire a_req = rda_valid && !rda_atomic && (rda_beat == BANK_ID);
       wire b_req = rdb_valid && (rdb_beat == BANK_ID);
-      assign a_grant[bank] = a_req && !m_rd && (!b_req || !prio_b_reg[bank]);
-      assign b_grant[bank] = b_req && !m_rd && (!a_req || prio_b_reg[bank]);
-      wire rd_en = m_rd || a_grant[bank] || b_grant[bank];
-      wire [TRK_W-1:0] rd_addr = m_rd ? head_slot : a_grant[bank] ? rda_trk : rdb_trk;
+      assign a_grant[bank] = a_req && !e_rd && !m_rd && (!b_req || !prio_b_reg[bank]);
+      assign b_grant[bank] = b_req && !e_rd && !m_rd && (!a_req || prio_b_reg[bank]);
+      wire rd_en = e_rd || m_rd || a_grant[bank] || b_grant[bank];
+      wire [TRK_W-1:0] rd_addr = e_rd ? ex_trk : m_rd ? head_slot : a_grant[bank] ? rda_trk : rdb_trk;
 
       // client A and B take turns on a conflict
       always @(posedge clk) begin
@@ -357,7 +418,29 @@ module gha_dbuf #(
     end
   endgenerate
 
-  assign rda_ready = |a_grant;
+  // operand RAM: operands in through the merge queue, old values from the execute unit
+  wire operand_wr_en = ex_old_wr_valid || (merge_wr_fire && m_operand_reg);
+  wire [TRK_W-1:0] operand_wr_addr = ex_old_wr_valid ? ex_old_wr_trk : m_slot;
+  wire [DATA_W-1:0] operand_wr_data = ex_old_wr_valid ? ex_old_wr_data : merged_reg;
+  wire operand_rd_a = rda_valid && rda_atomic && !ex_rd_operand;
+  wire operand_rd_en = ex_rd_operand || operand_rd_a;
+  wire [TRK_W-1:0] operand_rd_addr = ex_rd_operand ? ex_trk : rda_trk;
+  wire [DATA_W-1:0] operand_rd_data;
+
+  gha_ram_1r1w #(
+      .DEPTH(N_TRK),
+      .WIDTH(DATA_W)
+  ) u_operand_ram (
+      .clk    (clk),
+      .wr_en  (operand_wr_en),
+      .wr_addr(operand_wr_addr),
+      .wr_data(operand_wr_data),
+      .rd_en  (operand_rd_en),
+      .rd_addr(operand_rd_addr),
+      .rd_data(operand_rd_data)
+  );
+
+  assign rda_ready = |a_grant || operand_rd_a;
   assign rdb_ready = |b_grant;
 
   // slot state update
@@ -370,6 +453,9 @@ module gha_dbuf #(
   reg [N_TRK-1:0] msg_poison_wr_next;
   reg [N_TRK-1:0] msg_poison_snp_next;
   reg [N_TRK*BEATS*BE_W-1:0] mask_next;
+  reg [N_TRK-1:0] operand_beat_next;
+  reg [N_TRK-1:0] dirty_next;
+  reg [N_TRK-1:0] failed_next;
   integer slot;
 
   always @(*) begin
@@ -382,12 +468,20 @@ module gha_dbuf #(
     msg_poison_wr_next = msg_poison_wr_reg;
     msg_poison_snp_next = msg_poison_snp_reg;
     mask_next = mask_reg;
+    operand_beat_next = operand_beat_reg;
+    dirty_next = dirty_reg;
+    failed_next = failed_reg;
 
-    // beat accepted
+    // beat accepted, an operand closing both beats of its slot to WrData
     if (dec_take && dec_is_wr) begin
       seen_wr_next[dec_idx] = 1'b1;
-      mask_next[{dec_idx, {$clog2(BE_W) {1'b0}}}+:BE_W] = dec_be;
       msg_poison_wr_next[dec_slot] = msg_poison_wr_reg[dec_slot] | in_poison_reg;
+      if (dec_operand) begin
+        seen_wr_next[{dec_slot, ~in_beat_reg}] = 1'b1;
+        operand_beat_next[dec_slot] = in_beat_reg;
+      end else begin
+        mask_next[{dec_idx, {$clog2(BE_W) {1'b0}}}+:BE_W] = dec_be;
+      end
     end
     if (dec_take && dec_is_snp) begin
       seen_snp_next[dec_idx] = 1'b1;
@@ -404,7 +498,7 @@ module gha_dbuf #(
         written_wr_next[c_idx] = 1'b1;
       end
     end
-    if (merge_wr_fire) begin
+    if (merge_wr_fire && !m_operand_reg) begin
       beat_poison_next[m_idx] = beat_poison_reg[m_idx] | m_poison;
       if (m_kind == KIND_SNP) begin
         written_snp_next[m_idx] = 1'b1;
@@ -414,7 +508,18 @@ module gha_dbuf #(
     end
     if (r_fire) begin
       full_next[r_idx] = 1'b1;
-      beat_poison_next[r_idx] = r_wr_poison;
+      failed_next[r_wr_trk] = failed_reg[r_wr_trk] | r_wr_poison;
+      if (!r_under_snp) begin
+        beat_poison_next[r_idx] = r_wr_poison;
+      end
+    end
+
+    // line passed to the successor's slot
+    if (ex_pass_valid) begin
+      full_next[ex_wr_trk*BEATS+:BEATS] = {BEATS{1'b1}};
+      beat_poison_next[ex_wr_trk*BEATS+:BEATS] = ex_pass_poison;
+      dirty_next[ex_wr_trk] = ex_pass_dirty;
+      failed_next[ex_wr_trk] = ex_pass_failed;
     end
 
     // slot cleared between trackers
@@ -429,6 +534,8 @@ module gha_dbuf #(
         msg_poison_wr_next[slot] = 1'b0;
         msg_poison_snp_next[slot] = 1'b0;
         mask_next[slot*BEATS*BE_W+:BEATS*BE_W] = {(BEATS * BE_W) {1'b0}};
+        dirty_next[slot] = 1'b0;
+        failed_next[slot] = 1'b0;
       end
     end
   end
@@ -444,6 +551,8 @@ module gha_dbuf #(
       msg_poison_wr_reg <= {N_TRK{1'b0}};
       msg_poison_snp_reg <= {N_TRK{1'b0}};
       mask_reg <= {(N_TRK * BEATS * BE_W) {1'b0}};
+      dirty_reg <= {N_TRK{1'b0}};
+      failed_reg <= {N_TRK{1'b0}};
     end else begin
       seen_wr_reg <= seen_wr_next;
       seen_snp_reg <= seen_snp_next;
@@ -454,7 +563,14 @@ module gha_dbuf #(
       msg_poison_wr_reg <= msg_poison_wr_next;
       msg_poison_snp_reg <= msg_poison_snp_next;
       mask_reg <= mask_next;
+      dirty_reg <= dirty_next;
+      failed_reg <= failed_next;
     end
+  end
+
+  // the operand's beat is only read once its done report has left
+  always @(posedge clk) begin
+    operand_beat_reg <= operand_beat_next;
   end
 
   // WriteUniquePtl trackers, set at allocation. Recalls never take WrData, so
@@ -462,8 +578,10 @@ module gha_dbuf #(
   always @(posedge clk) begin
     if (!rst_n) begin
       partial_reg <= {N_TRK{1'b0}};
+      atomic_reg  <= {N_TRK{1'b0}};
     end else if (alloc_valid) begin
       partial_reg[alloc_trk] <= alloc_partial;
+      atomic_reg[alloc_trk]  <= alloc_atomic;
     end
   end
 
@@ -511,6 +629,7 @@ module gha_dbuf #(
   reg rda_data_valid_reg;
   reg rda_bank_reg;
   reg rda_poison_reg;
+  reg rda_operand_reg;
   reg rdb_data_valid_reg;
   reg rdb_bank_reg;
   reg [BE_W-1:0] rdb_strb_reg;
@@ -530,8 +649,9 @@ module gha_dbuf #(
 
   always @(posedge clk) begin
     if (rda_valid && rda_ready) begin
-      rda_bank_reg   <= rda_beat;
+      rda_bank_reg <= rda_beat;
       rda_poison_reg <= beat_poison_reg[rda_idx];
+      rda_operand_reg <= rda_atomic;
     end
     if (rdb_valid && rdb_ready) begin
       rdb_bank_reg <= rdb_beat;
@@ -540,7 +660,7 @@ module gha_dbuf #(
   end
 
   assign rda_data_valid = rda_data_valid_reg;
-  assign rda_data = bank_rd_data[rda_bank_reg];
+  assign rda_data = rda_operand_reg ? operand_rd_data : bank_rd_data[rda_bank_reg];
   assign rda_poison = rda_poison_reg;
   assign rdb_data_valid = rdb_data_valid_reg;
   assign rdb_data = bank_rd_data[rdb_bank_reg];
@@ -579,6 +699,53 @@ module gha_dbuf #(
   // build.
   wire unused_ok = &{1'b0, merge_full, merge_count, in_src_reg};
   // verilator lint_on UNUSEDSIGNAL
+
+  // atomic execution
+  wire [BEATS-1:0] slot_written_snp = written_snp_reg[ex_trk*BEATS+:BEATS];
+
+  gha_dbuf_exec #(
+      .N_TRK(N_TRK)
+  ) u_exec (
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .ex_valid       (ex_valid),
+      .ex_ready       (ex_ready),
+      .ex_trk         (ex_trk),
+      .ex_opcode      (ex_opcode),
+      .ex_atomic_op   (ex_atomic_op),
+      .ex_size        (ex_size),
+      .ex_offset      (ex_offset),
+      .ex_keep        (ex_keep),
+      .ex_pass        (ex_pass),
+      .ex_pass_trk    (ex_pass_trk),
+      .slot_poison    (beat_poison_reg[ex_trk*BEATS+:BEATS]),
+      .slot_dirty     (dirty_reg[ex_trk] || (|slot_written_snp)),
+      .slot_failed    (failed_reg[ex_trk]),
+      .operand_poison (msg_poison_wr_reg[ex_trk]),
+      .operand_beat   (operand_beat_reg[ex_trk]),
+      .rd_bank        (ex_rd_bank),
+      .rd_operand     (ex_rd_operand),
+      .bank0_rd_data  (bank_rd_data[0]),
+      .bank1_rd_data  (bank_rd_data[1]),
+      .operand_rd_data(operand_rd_data),
+      .wr_bank        (ex_wr_bank),
+      .wr_trk         (ex_wr_trk),
+      .wr_data0       (ex_wr_data[0]),
+      .wr_data1       (ex_wr_data[1]),
+      .wr_bank_next   (ex_wr_bank_next),
+      .pass_valid     (ex_pass_valid),
+      .pass_poison    (ex_pass_poison),
+      .pass_dirty     (ex_pass_dirty),
+      .pass_failed    (ex_pass_failed),
+      .old_wr_valid   (ex_old_wr_valid),
+      .old_wr_trk     (ex_old_wr_trk),
+      .old_wr_data    (ex_old_wr_data),
+      .ex_done_valid  (ex_done_valid),
+      .ex_done_trk    (ex_done_trk),
+      .ex_done_err    (ex_done_err),
+      .ex_done_dirty  (ex_done_dirty),
+      .ex_done_failed (ex_done_failed)
+  );
 
   // Unexpected data. The drop is known at the decode, one cycle after the port, and that cycle
   // is its error event, as for the other ports.

@@ -18,20 +18,20 @@ module gha_dbuf_alu #(
     input wire [`GHA_ATOP_W-1:0] s_atomic_op,
     input wire [`GHA_ATSIZE_W-1:0] s_size,
     input wire [4:0] s_offset,
-    input wire [`GHA_DATA_W-1:0] s_old_beat,
+    input wire [255:0] s_old_beat,
     input wire s_old_forward,
-    input wire [`GHA_DATA_W-1:0] s_operand,
+    input wire [255:0] s_operand,
     input wire s_keep,
     input wire [TAG_W-1:0] s_tag,
 
     output wire m_valid,
     output wire [TAG_W-1:0] m_tag,
-    output wire [`GHA_DATA_W-1:0] m_new_beat,
-    output wire [`GHA_DATA_W-1:0] m_old_value
+    output wire [255:0] m_new_beat,
+    output wire [255:0] m_old_value
 );
 
-  localparam DATA_W = `GHA_DATA_W;
-  localparam BE_W = `GHA_BE_W;
+  localparam DATA_W = 256;
+  localparam BE_W = DATA_W / 8;
   localparam FIELD_W = 128;
   localparam WORD_W = 64;
   localparam FN_W = 3;

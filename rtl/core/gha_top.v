@@ -1166,6 +1166,16 @@ module gha_top #(
       .exit_done(exit_done)
   );
 
+  // verilator lint_off UNUSEDSIGNAL
+  // atomic execute results, read by no unit until atomics are served
+  wire dbuf_ex_ready;
+  wire dbuf_ex_done_valid;
+  wire [TRK_W-1:0] dbuf_ex_done_trk;
+  wire dbuf_ex_done_err;
+  wire dbuf_ex_done_dirty;
+  wire dbuf_ex_done_failed;
+  // verilator lint_on UNUSEDSIGNAL
+
   // data buffer and partial-write merge
   gha_dbuf #(
       .N_REQ(N_REQ),
@@ -1192,6 +1202,7 @@ module gha_top #(
       .alloc_valid(s2_valid && (s2_type == `GHA_OP_NEW)),
       .alloc_trk(s2_alloc_trk),
       .alloc_partial(s2_opcode == `GHA_REQ_WRITE_UNIQUE_PTL),
+      .alloc_atomic(1'b0),
       .slot_clear_valid(slot_clear_valid),
       .slot_clear_trk(slot_clear_trk),
       .expect_wrdata(expect_wrdata),
@@ -1215,6 +1226,21 @@ module gha_top #(
       .rdb_data(rdb_data),
       .rdb_strb(rdb_strb),
       .rdb_data_valid(rdb_data_valid),
+      .ex_valid(1'b0),
+      .ex_ready(dbuf_ex_ready),
+      .ex_trk({TRK_W{1'b0}}),
+      .ex_opcode({`GHA_REQ_OP_W{1'b0}}),
+      .ex_atomic_op({`GHA_ATOP_W{1'b0}}),
+      .ex_size({`GHA_ATSIZE_W{1'b0}}),
+      .ex_offset(6'd0),
+      .ex_keep(1'b0),
+      .ex_pass(1'b0),
+      .ex_pass_trk({TRK_W{1'b0}}),
+      .ex_done_valid(dbuf_ex_done_valid),
+      .ex_done_trk(dbuf_ex_done_trk),
+      .ex_done_err(dbuf_ex_done_err),
+      .ex_done_dirty(dbuf_ex_done_dirty),
+      .ex_done_failed(dbuf_ex_done_failed),
       .err_valid(dbuf_err_valid),
       .err_class(dbuf_err_class),
       .err_src(dbuf_err_src),
