@@ -88,6 +88,7 @@ module gha_dbuf_formal #(
       .alloc_valid(alloc_valid),
       .alloc_trk(alloc_trk),
       .alloc_partial(alloc_partial),
+      .alloc_atomic(1'b0),
       .slot_clear_valid(slot_clear_valid),
       .slot_clear_trk(slot_clear_trk),
       .expect_wrdata(expect_wrdata),
@@ -111,6 +112,21 @@ module gha_dbuf_formal #(
       .rdb_data(rdb_data),
       .rdb_strb(rdb_strb),
       .rdb_data_valid(rdb_data_valid),
+      .ex_valid(1'b0),
+      .ex_ready(),
+      .ex_trk({TRK_W{1'b0}}),
+      .ex_opcode({`GHA_REQ_OP_W{1'b0}}),
+      .ex_atomic_op({`GHA_ATOP_W{1'b0}}),
+      .ex_size({`GHA_ATSIZE_W{1'b0}}),
+      .ex_offset(6'd0),
+      .ex_keep(1'b0),
+      .ex_pass(1'b0),
+      .ex_pass_trk({TRK_W{1'b0}}),
+      .ex_done_valid(),
+      .ex_done_trk(),
+      .ex_done_err(),
+      .ex_done_dirty(),
+      .ex_done_failed(),
       .err_valid(err_valid),
       .err_class(err_class),
       .err_src(err_src),
@@ -226,7 +242,9 @@ module gha_dbuf_formal #(
   localparam M_KEEP_LSB = DATA_W;
   localparam M_KIND_BIT = DATA_W + BE_W + 1;
   localparam M_BEAT_BIT = M_KIND_BIT + 1;
-  localparam M_SLOT_LSB = M_BEAT_BIT + 1;
+  localparam M_OPERAND_BIT = M_BEAT_BIT + 1;
+  localparam ATOMIC_BIT = 31;
+  localparam M_SLOT_LSB = M_OPERAND_BIT + 1;
   localparam M_ENTRY_W = M_SLOT_LSB + TRK_W;
 
   wire [DATA_W-1:0] stored = dut.g_bank[BEAT].u_ram.g_flops.mem[SLOT];
@@ -273,6 +291,17 @@ module gha_dbuf_formal #(
     if (merge_busy && (dut.m_slot_reg != queue_head[M_SLOT_LSB+:TRK_W] || dut.m_beat_reg != queue_head[M_BEAT_BIT] ||
         dut.m_kind_reg != queue_head[M_KIND_BIT]))
       link_fail[2] = 1'b1;
+
+    // no atomics in these proofs
+    if (dut.atomic_reg != 0 || (merge_busy && dut.m_operand_reg)) link_fail[ATOMIC_BIT] = 1'b1;
+    for (word = 0; word < DEPTH; word = word + 1) begin
+      queue_offset = word[PTR_W-1:0] - queue_rd_ptr;
+      queue_entry = dut.u_merge_queue.store_reg[word];
+      if ({1'b0, queue_offset} < queue_count && queue_entry[M_OPERAND_BIT]) link_fail[ATOMIC_BIT] = 1'b1;
+    end
+    if (dut.u_exec.read_valid_reg || dut.u_exec.align_valid_reg || dut.u_exec.operate_valid_reg ||
+        dut.u_exec.insert_valid_reg)
+      link_fail[ATOMIC_BIT] = 1'b1;
 
     // the watched slot
     if (dut.partial_reg[SLOT] != watched_open) link_fail[3] = 1'b1;

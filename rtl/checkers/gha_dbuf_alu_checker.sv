@@ -64,32 +64,42 @@ module gha_dbuf_alu_checker #(
   wire op_ok = arith || ((s_opcode == `GHA_REQ_ATOMIC_SWAP ||
       s_opcode == `GHA_REQ_ATOMIC_COMPARE) && s_atomic_op == 3'd0);
 
+  // expectations three cycles on, and the last result for the hold check
+  logic [2:0] pipe_valid;
+  logic [TAG_W-1:0] pipe_tag[3];
+  logic [255:0] pipe_new[3];
+  logic [255:0] pipe_old[3];
+  logic [255:0] last_new;
   logic have_result;
+
   always_ff @(posedge clk) begin
-    if (!rst_n) have_result <= 1'b0;
-    else if (m_valid) have_result <= 1'b1;
+    if (!rst_n) begin
+      pipe_valid  <= '0;
+      have_result <= 1'b0;
+    end else begin
+      pipe_valid <= {pipe_valid[1:0], s_valid};
+      if (m_valid) have_result <= 1'b1;
+    end
+    pipe_tag <= '{s_tag, pipe_tag[0], pipe_tag[1]};
+    pipe_new <= '{expect_new, pipe_new[0], pipe_new[1]};
+    pipe_old <= '{expect_old, pipe_old[0], pipe_old[1]};
+    last_new <= m_new_beat;
   end
 
   a_well_formed :
   assert property (@(posedge clk) disable iff (!rst_n) s_valid |-> op_ok && size_ok && aligned);
 
-  a_result :
-  assert property (@(posedge clk) disable iff (!rst_n) s_valid |-> ##3 m_valid && m_tag == $past(
-      s_tag, 3
-  ) && m_new_beat == $past(
-      expect_new, 3
-  ) && m_old_value == $past(
-      expect_old, 3
-  ));
+  a_result_timing :
+  assert property (@(posedge clk) disable iff (!rst_n) m_valid == pipe_valid[2]);
 
-  a_no_stray_result :
-  assert property (@(posedge clk) disable iff (!rst_n) m_valid |-> $past(s_valid, 3));
+  a_result :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      m_valid |-> m_tag == pipe_tag[2] && m_new_beat == pipe_new[2] && m_old_value == pipe_old[2]);
 
   // a forward may come any time after the result
   a_result_held :
-  assert property (@(posedge clk) disable iff (!rst_n) have_result && !m_valid |-> $stable(
-      m_new_beat
-  ));
+  assert property (@(posedge clk) disable iff (!rst_n)
+      have_result && !m_valid |-> m_new_beat == last_new);
 
 endmodule
 

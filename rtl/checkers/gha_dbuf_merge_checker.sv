@@ -19,6 +19,7 @@ module gha_dbuf_merge_checker #(
     input logic alloc_valid,
     input logic [$clog2(N_TRK)-1:0] alloc_trk,
     input logic alloc_partial,
+    input logic alloc_atomic,
     input logic slot_clear_valid,
     input logic [$clog2(N_TRK)-1:0] slot_clear_trk,
     input logic [N_TRK-1:0] expect_wrdata,
@@ -59,6 +60,7 @@ module gha_dbuf_merge_checker #(
   logic [N_TRK-1:0] wr_done;
   logic [N_TRK-1:0] snp_done;
   logic [N_TRK-1:0] partial;
+  logic [N_TRK-1:0] atomic;
 
   wire port_in_range = port_htid < N_TRK;
   wire [TRK_W-1:0] port_slot = port_htid[TRK_W-1:0];
@@ -71,6 +73,7 @@ module gha_dbuf_merge_checker #(
     if (!rst_n) begin
       port_valid <= 1'b0;
       partial <= '0;
+      atomic <= '0;
       wr_done <= '0;
       snp_done <= '0;
       for (int slot = 0; slot < N_TRK; slot++) begin
@@ -96,6 +99,7 @@ module gha_dbuf_merge_checker #(
         snp_data[port_slot][port_beat] <= port_data;
       end
       if (alloc_valid) partial[alloc_trk] <= alloc_partial;
+      if (alloc_valid) atomic[alloc_trk] <= alloc_atomic;
       if (r_wr_valid && r_wr_ready) memory_written[r_wr_trk][r_wr_beat] <= 1'b1;
       if (wrdata_done_valid) wr_done[wrdata_done_trk] <= 1'b1;
       if (snpdata_done_valid) snp_done[snpdata_done_trk] <= 1'b1;
@@ -119,7 +123,8 @@ module gha_dbuf_merge_checker #(
     end
   end
 
-  wire read = rdb_valid && rdb_ready && !memory_written[rdb_trk][rdb_beat];
+  // An atomic's WrData is its operand and never reaches the line.
+  wire read = rdb_valid && rdb_ready && !memory_written[rdb_trk][rdb_beat] && !atomic[rdb_trk];
   wire read_merged = read && wr_done[rdb_trk] && snp_done[rdb_trk];
   wire read_alone = read && wr_done[rdb_trk] && !snp_got[rdb_trk][rdb_beat] &&
       !(port_snp && port_slot == rdb_trk && port_beat == rdb_beat);
@@ -162,6 +167,7 @@ bind gha_dbuf gha_dbuf_merge_checker #(
     .alloc_valid(alloc_valid),
     .alloc_trk(alloc_trk),
     .alloc_partial(alloc_partial),
+    .alloc_atomic(alloc_atomic),
     .slot_clear_valid(slot_clear_valid),
     .slot_clear_trk(slot_clear_trk),
     .expect_wrdata(expect_wrdata),

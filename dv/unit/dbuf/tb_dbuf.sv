@@ -49,13 +49,39 @@ module tb_dbuf;
   typedef struct {
     int slot;
     bit partial;
+    bit atomic;
   } alloc_t;
 
   typedef enum int {
     SLOT_IDLE,
     SLOT_MESH,
-    SLOT_R
+    SLOT_R,
+    SLOT_ATOMIC
   } slot_kind_e;
+
+  // one atomic, with the line it works on and the cycles to wait before it is offered
+  typedef struct {
+    int slot;
+    int line;
+    bit pass;
+    int pass_slot;
+    logic [`GHA_REQ_OP_W-1:0] opcode;
+    logic [`GHA_ATOP_W-1:0] atomic_op;
+    logic [`GHA_ATSIZE_W-1:0] size;
+    logic [5:0] addr;
+    beat_data_t operand;
+    bit operand_poison;
+    bit keep;
+    int gap;
+  } atomic_t;
+
+  typedef struct {
+    int slot;
+    bit err;
+    bit dirty;
+    bit failed;
+    int accepted;
+  } done_t;
 
   logic clk = 1'b0;
   logic rst_n = 1'b0;
@@ -81,6 +107,7 @@ module tb_dbuf;
   logic alloc_valid;
   logic [TRK_W-1:0] alloc_trk;
   logic alloc_partial;
+  logic alloc_atomic;
   logic slot_clear_valid;
   logic [TRK_W-1:0] slot_clear_trk;
   logic [N_TRK-1:0] expect_wrdata;
@@ -104,6 +131,21 @@ module tb_dbuf;
   beat_data_t rdb_data;
   beat_be_t rdb_strb;
   logic rdb_data_valid;
+  logic ex_valid;
+  logic ex_ready;
+  logic [TRK_W-1:0] ex_trk;
+  logic [`GHA_REQ_OP_W-1:0] ex_opcode;
+  logic [`GHA_ATOP_W-1:0] ex_atomic_op;
+  logic [`GHA_ATSIZE_W-1:0] ex_size;
+  logic [5:0] ex_offset;
+  logic ex_keep;
+  logic ex_pass;
+  logic [TRK_W-1:0] ex_pass_trk;
+  logic ex_done_valid;
+  logic [TRK_W-1:0] ex_done_trk;
+  logic ex_done_err;
+  logic ex_done_dirty;
+  logic ex_done_failed;
   logic err_valid;
   logic [`GHA_ERRC_W-1:0] err_class;
   logic [REQ_W-1:0] err_src;
@@ -134,6 +176,7 @@ module tb_dbuf;
       .alloc_valid       (alloc_valid),
       .alloc_trk         (alloc_trk),
       .alloc_partial     (alloc_partial),
+      .alloc_atomic      (alloc_atomic),
       .slot_clear_valid  (slot_clear_valid),
       .slot_clear_trk    (slot_clear_trk),
       .expect_wrdata     (expect_wrdata),
@@ -157,6 +200,21 @@ module tb_dbuf;
       .rdb_data          (rdb_data),
       .rdb_strb          (rdb_strb),
       .rdb_data_valid    (rdb_data_valid),
+      .ex_valid          (ex_valid),
+      .ex_ready          (ex_ready),
+      .ex_trk            (ex_trk),
+      .ex_opcode         (ex_opcode),
+      .ex_atomic_op      (ex_atomic_op),
+      .ex_size           (ex_size),
+      .ex_offset         (ex_offset),
+      .ex_keep           (ex_keep),
+      .ex_pass           (ex_pass),
+      .ex_pass_trk       (ex_pass_trk),
+      .ex_done_valid     (ex_done_valid),
+      .ex_done_trk       (ex_done_trk),
+      .ex_done_err       (ex_done_err),
+      .ex_done_dirty     (ex_done_dirty),
+      .ex_done_failed    (ex_done_failed),
       .err_valid         (err_valid),
       .err_class         (err_class),
       .err_src           (err_src),
@@ -185,6 +243,22 @@ module tb_dbuf;
   int reads_left[N_TRK];
   int slots_open;
 
+  // atomic slots: the line seen by each, operands and what the buffer reports
+  beat_data_t line_data[N_TRK][2];
+  bit line_dirty[N_TRK];
+  bit line_failed[N_TRK];
+  bit line_poison[N_TRK];
+  bit operand_reported[N_TRK];
+  bit operand_poison[N_TRK];
+  int atomic_done_count;
+  int old_reads_left;
+  int line_reads_left;
+  int forwards;
+  int stalls;
+  int atomics_executed;
+  done_t done_queue[$];
+  beat_data_t old_expected[$];
+
   // queues of the drivers
   flit_t mesh_queue[$];
   r_beat_t r_queue[$];
@@ -193,6 +267,7 @@ module tb_dbuf;
   int expected_src[$];
   int clear_queue[$];
   alloc_t alloc_queue[$];
+  read_t old_queue[$];
 
   int passed;
   int failed;
@@ -264,6 +339,15 @@ module tb_dbuf;
     expect_snpdata = '0;
     rda_valid = 1'b0;
     rdb_valid = 1'b0;
+    ex_valid = 1'b0;
+    ex_trk = '0;
+    ex_opcode = '0;
+    ex_atomic_op = '0;
+    ex_size = '0;
+    ex_offset = '0;
+    ex_keep = 1'b0;
+    ex_pass = 1'b0;
+    ex_pass_trk = '0;
   end
 
   always @(posedge clk) cycle <= cycle + 1;
@@ -316,7 +400,7 @@ module tb_dbuf;
         slot = r_wr_trk;
         if (mesh_history[1]) r_with_mesh++;
         r_written[slot]++;
-        if (r_written[slot] == 2) begin
+        if (r_written[slot] == 2 && kind[slot] == SLOT_R) begin
           for (int repeat_index = 0; repeat_index < A_REREADS; repeat_index++) begin
             a_queue.push_back('{slot: slot, beat: 1'b0});
             a_queue.push_back('{slot: slot, beat: 1'b1});
@@ -350,6 +434,7 @@ module tb_dbuf;
         alloc_valid <= 1'b1;
         alloc_trk <= TRK_W'(next.slot);
         alloc_partial <= next.partial;
+        alloc_atomic <= next.atomic;
       end
     end
   end
@@ -372,7 +457,14 @@ module tb_dbuf;
   always @(posedge clk) begin
     if (rst_n) begin
       check(!(wrdata_done_valid && snpdata_done_valid), "two done reports in one cycle");
-      if (wrdata_done_valid) begin
+      if (wrdata_done_valid && kind[wrdata_done_trk] == SLOT_ATOMIC) begin
+        int slot;
+        slot = wrdata_done_trk;
+        check(!operand_reported[slot], $sformatf("operand done twice for slot %0d", slot));
+        check(dat_poison == operand_poison[slot], $sformatf("operand poison of slot %0d", slot));
+        operand_reported[slot] = 1'b1;
+        expect_wrdata[slot] <= 1'b0;
+      end else if (wrdata_done_valid) begin
         int slot;
         slot = wrdata_done_trk;
         check(kind[slot] == SLOT_MESH && want_wr[slot], $sformatf("WrData done for slot %0d", slot
@@ -392,7 +484,7 @@ module tb_dbuf;
       if (snpdata_done_valid) begin
         int slot;
         slot = snpdata_done_trk;
-        check(kind[slot] == SLOT_MESH && want_snp[slot], $sformatf(
+        check((kind[slot] == SLOT_MESH || kind[slot] == SLOT_ATOMIC) && want_snp[slot], $sformatf(
               "SnpRespData done for slot %0d", slot));
         check(!snp_reported[slot], $sformatf("SnpRespData done twice for slot %0d", slot));
         check(snp_taken[slot][0] && snp_taken[slot][1], $sformatf(
@@ -401,7 +493,7 @@ module tb_dbuf;
               "SnpRespData poison of slot %0d", slot));
         snp_reported[slot] = 1'b1;
         expect_snpdata[slot] <= 1'b0;
-        if (slot_complete(slot)) begin
+        if (kind[slot] == SLOT_MESH && slot_complete(slot)) begin
           b_queue.push_back('{slot: slot, beat: 1'b0});
           b_queue.push_back('{slot: slot, beat: 1'b1});
         end
@@ -425,7 +517,19 @@ module tb_dbuf;
       rdb_valid <= 1'b0;
       b_pending = 1'b0;
     end else begin
-      if (rdb_data_valid) begin
+      if (rdb_data_valid && kind[b_granted.slot] == SLOT_ATOMIC) begin
+        check(b_pending, "client B data without a grant");
+        check(rdb_strb === '1, $sformatf(
+              "slot %0d strobes %h after an atomic", b_granted.slot, rdb_strb));
+        check(rdb_data === line_data[b_granted.slot][b_granted.beat], $sformatf(
+              "slot %0d beat %0d line after atomics: %h, expected %h",
+              b_granted.slot,
+              b_granted.beat,
+              rdb_data,
+              line_data[b_granted.slot][b_granted.beat]
+              ));
+        line_reads_left--;
+      end else if (rdb_data_valid) begin
         int slot;
         int beat;
         beat_be_t strb;
@@ -469,14 +573,25 @@ module tb_dbuf;
 
   // read client A, R data read back several times while the mesh runs
   read_t a_current;
+  bit a_current_old;
   bit a_pending;
+  bit a_old;
   read_t a_granted;
   always @(posedge clk) begin
     if (!rst_n) begin
       rda_valid <= 1'b0;
       a_pending = 1'b0;
     end else begin
-      if (rda_data_valid) begin
+      if (rda_data_valid && a_old) begin
+        beat_data_t expected;
+        expected = old_expected.pop_front();
+        check(a_pending, "client A data without a grant");
+        check(rda_data === expected, $sformatf(
+              "slot %0d old value %h, expected %h", a_granted.slot, rda_data, expected));
+        check(rda_poison === line_poison[a_granted.slot], $sformatf(
+              "slot %0d old value poison", a_granted.slot));
+        old_reads_left--;
+      end else if (rda_data_valid) begin
         int slot;
         int beat;
         slot = a_granted.slot;
@@ -496,11 +611,20 @@ module tb_dbuf;
       if (rda_valid && rda_ready) begin
         a_granted = a_current;
         a_pending = 1'b1;
-        void'(a_queue.pop_front());
+        a_old = a_current_old;
+        if (a_current_old) void'(old_queue.pop_front());
+        else void'(a_queue.pop_front());
       end
       rda_valid <= 1'b0;
       if (a_queue.size() > 0 && $urandom_range(3) != 0) begin
         a_current = a_queue[0];
+        a_current_old = 1'b0;
+        rda_valid <= 1'b1;
+        rda_trk   <= TRK_W'(a_current.slot);
+        rda_beat  <= a_current.beat;
+      end else if (a_queue.size() == 0 && old_queue.size() > 0 && $urandom_range(3) != 0) begin
+        a_current = old_queue[0];
+        a_current_old = 1'b1;
         rda_valid <= 1'b1;
         rda_trk   <= TRK_W'(a_current.slot);
         rda_beat  <= a_current.beat;
@@ -534,7 +658,7 @@ module tb_dbuf;
     end
     expect_wrdata[slot]  <= with_wr;
     expect_snpdata[slot] <= with_snp;
-    alloc_queue.push_back('{slot: slot, partial: is_partial});
+    alloc_queue.push_back('{slot: slot, partial: is_partial, atomic: 1'b0});
     @(posedge clk);
   endtask
 
@@ -604,7 +728,8 @@ module tb_dbuf;
     flit_t flits[$];
     open_slot(slot, SLOT_MESH, with_wr, with_snp, is_partial);
     for (int beat = 0; beat < 2; beat++) begin
-      if (!is_partial && wr_sent_be[slot][beat] == '1) wr_sent_be[slot][beat] = ~beat_be_t'(1 << beat);
+      if (!is_partial && wr_sent_be[slot][beat] == '1)
+        wr_sent_be[slot][beat] = ~beat_be_t'(1 << beat);
     end
     for (int index = 0; index + 1 < order.len(); index += 2) begin
       bit snoop = (order[index] == "S");
@@ -686,6 +811,484 @@ module tb_dbuf;
     wait_idle($sformatf("random round %0d", round));
   endtask
 
+  // Reference of one atomic on a two-beat line, written byte by byte. Signed values are taken
+  // to 64 bits by an arithmetic shift.
+  function automatic beat_data_t atomic_model(input atomic_t op, inout beat_data_t line[2],
+                                              input bit keep);
+    int bytes = 1 << op.size;
+    int offset = op.addr[4:0];
+    int beat = op.addr[5];
+    logic [127:0] value = '0;
+    logic [127:0] operand = '0;
+    logic [127:0] swap = '0;
+    logic [127:0] result;
+    longint signed_value;
+    longint signed_operand;
+    beat_data_t old_value = '0;
+    for (int index = 0; index < bytes; index++) begin
+      value[index*8+:8] = line[beat][(offset+index)*8+:8];
+      operand[index*8+:8] = op.operand[(offset+index)*8+:8];
+      old_value[(offset+index)*8+:8] = line[beat][(offset+index)*8+:8];
+      if (op.opcode == `GHA_REQ_ATOMIC_COMPARE) begin
+        swap[index*8+:8] = op.operand[((offset^bytes)+index)*8+:8];
+      end
+    end
+    signed_value   = longint'(value[63:0] << (64 - 8 * bytes)) >>> (64 - 8 * bytes);
+    signed_operand = longint'(operand[63:0] << (64 - 8 * bytes)) >>> (64 - 8 * bytes);
+    if (bytes == 16) begin
+      signed_value   = value[63:0];
+      signed_operand = operand[63:0];
+    end
+    case (op.opcode)
+      `GHA_REQ_ATOMIC_SWAP: result = operand;
+      `GHA_REQ_ATOMIC_COMPARE: result = (value == operand) ? swap : value;
+      default: begin
+        case (op.atomic_op)
+          `GHA_ATOP_ADD: result = value + operand;
+          `GHA_ATOP_CLR: result = value & ~operand;
+          `GHA_ATOP_EOR: result = value ^ operand;
+          `GHA_ATOP_SET: result = value | operand;
+          `GHA_ATOP_SMAX: result = (signed_value > signed_operand) ? value : operand;
+          `GHA_ATOP_SMIN: result = (signed_value < signed_operand) ? value : operand;
+          `GHA_ATOP_UMAX: result = (value > operand) ? value : operand;
+          default: result = (value < operand) ? value : operand;
+        endcase
+      end
+    endcase
+    if (!keep) begin
+      for (int index = 0; index < bytes; index++) begin
+        line[beat][(offset+index)*8+:8] = result[index*8+:8];
+      end
+    end
+    return old_value;
+  endfunction
+
+  // done reports of executes, in accept order five cycles on
+  always @(posedge clk) begin
+    if (rst_n && ex_done_valid) begin
+      done_t expected;
+      check(done_queue.size() > 0, "execute done without an execute");
+      if (done_queue.size() > 0) begin
+        expected = done_queue.pop_front();
+        check(int'(ex_done_trk) == expected.slot, $sformatf(
+              "execute done for slot %0d, expected %0d", ex_done_trk, expected.slot));
+        check(cycle - expected.accepted == 5, $sformatf(
+              "execute done %0d cycles after the accept", cycle - expected.accepted));
+        check(ex_done_err == expected.err, $sformatf("slot %0d err %0d", expected.slot, ex_done_err
+              ));
+        check(ex_done_dirty == expected.dirty, $sformatf(
+              "slot %0d dirty %0d", expected.slot, ex_done_dirty));
+        check(ex_done_failed == expected.failed, $sformatf(
+              "slot %0d failed %0d", expected.slot, ex_done_failed));
+      end
+      atomic_done_count++;
+    end
+  end
+
+  task automatic open_atomic(input int slot, input bit with_snp);
+    kind[slot] = SLOT_ATOMIC;
+    want_wr[slot] = 1'b1;
+    want_snp[slot] = with_snp;
+    snp_taken[slot] = '{0, 0};
+    snp_reported[slot] = 1'b0;
+    operand_reported[slot] = 1'b0;
+    r_written[slot] = 0;
+    expect_wrdata[slot]  <= 1'b1;
+    expect_snpdata[slot] <= with_snp;
+    alloc_queue.push_back('{slot: slot, partial: 1'b0, atomic: 1'b1});
+    @(posedge clk);
+  endtask
+
+  task automatic wait_for(input string what, input int limit, ref bit done);
+    int start = cycle;
+    while (!done) begin
+      @(posedge clk);
+      if (cycle - start > limit) begin
+        $error("%s: timeout", what);
+        failed++;
+        return;
+      end
+    end
+  endtask
+
+  // Offer one execute after its gap and hold it until taken. Returns the accept cycle.
+  task automatic execute(input atomic_t op, output int accepted);
+    repeat (op.gap) @(posedge clk);
+    ex_valid <= 1'b1;
+    ex_trk <= TRK_W'(op.slot);
+    ex_opcode <= op.opcode;
+    ex_atomic_op <= op.atomic_op;
+    ex_size <= op.size;
+    ex_offset <= op.addr;
+    ex_keep <= op.keep;
+    ex_pass <= op.pass;
+    ex_pass_trk <= TRK_W'(op.pass_slot);
+    @(posedge clk);
+    while (!ex_ready) begin
+      stalls++;
+      @(posedge clk);
+    end
+    accepted = cycle;
+    ex_valid <= 1'b0;
+  endtask
+
+  // A run of atomics on one line. The head's line comes from memory and, with an owner, from
+  // its SnpRespData, in the order asked for. Each member's operand is sent, then the members
+  // execute in order and each passes the line to the next.
+  task automatic atomic_run(input atomic_t ops[$], input bit with_owner, input bit owner_first,
+                            input bit r_poison_beat[2], input bit snp_poison_beat[2],
+                            input int expected_gaps[$]);
+    int head = ops[0].slot;
+    int last = ops[ops.size()-1].slot;
+    int accepted[$];
+    beat_data_t line[2];
+    beat_data_t memory_line[2];
+    bit dirty;
+    bit failed_read;
+    bit poisoned;
+    bit ready;
+
+    // open every member's slot and send the operands
+    foreach (ops[index]) begin
+      open_atomic(ops[index].slot, index == 0 && with_owner);
+      operand_poison[ops[index].slot] = ops[index].operand_poison;
+    end
+    foreach (ops[index]) begin
+      flit_t flit;
+      flit.opcode = `GHA_DAT_WR_DATA;
+      flit.src = `GHA_NODE_W'($urandom_range(N_REQ - 1));
+      flit.htid = `GHA_HTID_W'(ops[index].slot);
+      flit.beat = ops[index].addr[5];
+      flit.data = ops[index].operand;
+      flit.be = beat_be_t'($urandom);
+      flit.poison = ops[index].operand_poison;
+      flit.gap = $urandom_range(2);
+      mesh_queue.push_back(flit);
+    end
+
+    // the head's line, owner data over memory data in the order asked for
+    for (int beat = 0; beat < 2; beat++) begin
+      memory_line[beat] = line_data[head][beat];
+      snp_data[head][beat] = random_beat();
+      snp_poison[head][beat] = snp_poison_beat[beat];
+      snp_taken[head][beat] = with_owner;
+    end
+    if (with_owner && owner_first) begin
+      for (int beat = 1; beat >= 0; beat--) begin
+        mesh_queue.push_back(message_beat(head, 1'b1, beat, 0));
+      end
+      ready = 1'b0;
+      fork
+        begin
+          while (!snp_reported[head]) @(posedge clk);
+          ready = 1'b1;
+        end
+      join_none
+      wait_for("owner data ahead of memory", 2000, ready);
+    end
+    for (int beat = 0; beat < 2; beat++) begin
+      r_queue.push_back('{slot: head, beat: beat[0], data: memory_line[beat],
+                        poison: r_poison_beat[beat]});
+    end
+    if (with_owner && !owner_first) begin
+      while (r_written[head] < 2) @(posedge clk);
+      for (int beat = 0; beat < 2; beat++) begin
+        mesh_queue.push_back(message_beat(head, 1'b1, beat, 0));
+      end
+    end
+
+    // wait for every operand, both memory beats and the owner's answer
+    ready = 1'b0;
+    fork
+      begin
+        bit all_in;
+        do begin
+          @(posedge clk);
+          all_in = (r_written[head] == 2) && (!with_owner || snp_reported[head]);
+          foreach (ops[index]) all_in &= operand_reported[ops[index].slot];
+        end while (!all_in);
+        ready = 1'b1;
+      end
+    join_none
+    wait_for("atomic inputs", 4000, ready);
+
+    // expected line and flags
+    dirty = with_owner;
+    failed_read = r_poison_beat[0] || r_poison_beat[1];
+    poisoned = failed_read || (with_owner && (snp_poison_beat[0] || snp_poison_beat[1]));
+    for (int beat = 0; beat < 2; beat++) begin
+      line[beat] = with_owner ? snp_data[head][beat] : memory_line[beat];
+    end
+
+    // execute in order, each old value and the done report checked against the model
+    foreach (ops[index]) begin
+      int when;
+      bit keep;
+      beat_data_t old_value;
+      keep = ops[index].keep || ops[index].operand_poison || poisoned;
+      old_value = atomic_model(ops[index], line, keep);
+      execute(ops[index], when);
+      accepted.push_back(when);
+      done_queue.push_back('{slot: ops[index].slot, err: keep, dirty: dirty,
+                           failed: failed_read, accepted: when});
+      old_expected.push_back(old_value);
+      line_poison[ops[index].slot] = poisoned && (with_owner ? snp_poison_beat[ops[index].addr[5]] :
+          r_poison_beat[ops[index].addr[5]]);
+      atomics_executed++;
+    end
+    repeat (8) @(posedge clk);
+
+    // cycles between accepts, three for a forward
+    for (int index = 1; index < accepted.size(); index++) begin
+      int gap = accepted[index] - accepted[index-1];
+      if (gap == 3) forwards++;
+      if (index - 1 < expected_gaps.size()) begin
+        check(gap == expected_gaps[index-1], $sformatf(
+              "member %0d accepted %0d cycles after %0d", index, gap, expected_gaps[index-1]));
+      end
+    end
+
+    // old values on client A, the final line on client B from the last member's slot
+    foreach (ops[index]) begin
+      old_queue.push_back('{slot: ops[index].slot, beat: ops[index].addr[5]});
+      old_reads_left++;
+    end
+    line_data[last] = line;
+    b_queue.push_back('{slot: last, beat: 1'b0});
+    b_queue.push_back('{slot: last, beat: 1'b1});
+    line_reads_left += 2;
+    ready = 1'b0;
+    fork
+      begin
+        while (old_reads_left > 0 || line_reads_left > 0) @(posedge clk);
+        ready = 1'b1;
+      end
+    join_none
+    wait_for("atomic read back", 4000, ready);
+
+    foreach (ops[index]) begin
+      kind[ops[index].slot] = SLOT_IDLE;
+      clear_queue.push_back(ops[index].slot);
+    end
+    while (clear_queue.size() > 0) @(posedge clk);
+    repeat (2) @(posedge clk);
+  endtask
+
+  // An atomic with a given old field and operand at a random aligned place in the line.
+  function automatic atomic_t make_atomic(
+      input int slot, input logic [3:0] opcode, input logic [2:0] atomic_op, input int size,
+      input logic [127:0] value, input logic [127:0] operand, input logic [127:0] swap);
+    atomic_t op;
+    int bytes = 1 << size;
+    int offset = $urandom_range(31) & ~(bytes - 1);
+    op.slot = slot;
+    op.line = 0;
+    op.pass = 1'b0;
+    op.pass_slot = 0;
+    op.opcode = opcode;
+    op.atomic_op = atomic_op;
+    op.size = size;
+    op.addr = {$urandom_range(1) == 1, 5'(offset)};
+    op.operand = random_beat();
+    op.operand_poison = 1'b0;
+    op.keep = 1'b0;
+    op.gap = 0;
+    for (int beat = 0; beat < 2; beat++) line_data[slot][beat] = random_beat();
+    for (int index = 0; index < bytes; index++) begin
+      line_data[slot][op.addr[5]][(offset+index)*8+:8] = value[index*8+:8];
+      op.operand[(offset+index)*8+:8] = operand[index*8+:8];
+      if (opcode == `GHA_REQ_ATOMIC_COMPARE) begin
+        op.operand[((offset^bytes)+index)*8+:8] = swap[index*8+:8];
+      end
+    end
+    return op;
+  endfunction
+
+  function automatic logic [127:0] field_ones(input int size);
+    return (128'd1 << (8 << size)) - 1;
+  endfunction
+
+  // a single atomic, memory data only
+  task automatic single_atomic(input atomic_t op);
+    atomic_t ops[$];
+    int no_gaps[$];
+    ops.push_back(op);
+    atomic_run(ops, 1'b0, 1'b0, '{0, 0}, '{0, 0}, no_gaps);
+  endtask
+
+  // every operation and size at its edges
+  task automatic atomic_edges(input int slot);
+    logic [3:0] arith[2] = '{`GHA_REQ_ATOMIC_STORE, `GHA_REQ_ATOMIC_LOAD};
+    for (int size = 0; size < 4; size++) begin
+      logic [127:0] ones = field_ones(size);
+      logic [127:0] top = 128'd1 << ((8 << size) - 1);
+      for (int op_index = 0; op_index < 8; op_index++) begin
+        logic [2:0] atomic_op = 3'(op_index);
+        logic [3:0] opcode = arith[(size+op_index)%2];
+        // carry out of the field, then random values
+        if (atomic_op == `GHA_ATOP_ADD) begin
+          single_atomic(make_atomic(slot, opcode, atomic_op, size, ones, 128'd1, 0));
+          single_atomic(make_atomic(slot, opcode, atomic_op, size, ones, ones, 0));
+        end
+        // most negative against most positive, both ways round, and equal values
+        if (atomic_op >= `GHA_ATOP_SMAX) begin
+          single_atomic(make_atomic(slot, opcode, atomic_op, size, top, top - 1, 0));
+          single_atomic(make_atomic(slot, opcode, atomic_op, size, top - 1, top, 0));
+          single_atomic(make_atomic(slot, opcode, atomic_op, size, ones, 128'd0, 0));
+          single_atomic(make_atomic(slot, opcode, atomic_op, size, 128'd5, 128'd5, 0));
+        end
+        single_atomic(make_atomic(
+                      slot,
+                      opcode,
+                      atomic_op,
+                      size,
+                      {$urandom, $urandom, $urandom, $urandom} & ones,
+                      {$urandom, $urandom, $urandom, $urandom} & ones,
+                      0
+                      ));
+      end
+      single_atomic(make_atomic(
+                    slot,
+                    `GHA_REQ_ATOMIC_SWAP,
+                    3'd0,
+                    size,
+                    {$urandom, $urandom, $urandom, $urandom} & ones,
+                    {$urandom, $urandom, $urandom, $urandom} & ones,
+                    0
+                    ));
+    end
+
+    // compare hit and miss on every size, 16 bytes in both halves of the beat
+    for (int size = 0; size < 5; size++) begin
+      logic [127:0] ones = field_ones(size);
+      for (int attempt = 0; attempt < 2; attempt++) begin
+        logic [127:0] value = {$urandom, $urandom, $urandom, $urandom} & ones;
+        logic [127:0] swap = {$urandom, $urandom, $urandom, $urandom} & ones;
+        single_atomic(make_atomic(slot, `GHA_REQ_ATOMIC_COMPARE, 3'd0, size, value, value, swap));
+        single_atomic(make_atomic(
+                      slot,
+                      `GHA_REQ_ATOMIC_COMPARE,
+                      3'd0,
+                      size,
+                      value,
+                      value ^ (128'd1 << (8 << size) - 1),
+                      swap
+                      ));
+      end
+    end
+  endtask
+
+  // random operation, size and place on a line already set
+  function automatic atomic_t random_member(input int slot, input int gap, input int beat);
+    atomic_t op;
+    int kind_pick = $urandom_range(9);
+    op.slot = slot;
+    op.line = 0;
+    op.pass = 1'b0;
+    op.pass_slot = 0;
+    op.opcode = (kind_pick < 6) ? `GHA_REQ_ATOMIC_LOAD : (kind_pick < 7) ? `GHA_REQ_ATOMIC_STORE :
+        (kind_pick < 8) ? `GHA_REQ_ATOMIC_SWAP : `GHA_REQ_ATOMIC_COMPARE;
+    op.atomic_op = (op.opcode == `GHA_REQ_ATOMIC_LOAD || op.opcode == `GHA_REQ_ATOMIC_STORE) ?
+        3'($urandom_range(7)) : 3'd0;
+    op.size = (op.opcode == `GHA_REQ_ATOMIC_COMPARE) ? 3'($urandom_range(4)) :
+        3'($urandom_range(3));
+    op.addr = {beat[0], 5'($urandom_range(31) & ~((1 << op.size) - 1))};
+    op.operand = random_beat();
+    op.operand_poison = 1'b0;
+    op.keep = 1'b0;
+    op.gap = gap;
+    return op;
+  endfunction
+
+  // a run over the given slots, each member passing to the next
+  function automatic void chain(ref atomic_t ops[$]);
+    for (int index = 0; index + 1 < ops.size(); index++) begin
+      ops[index].pass = 1'b1;
+      ops[index].pass_slot = ops[index+1].slot;
+    end
+  endfunction
+
+  task automatic atomic_runs(input int first_slot);
+    atomic_t ops[$];
+    int gaps[$];
+    int slots[4];
+    for (int index = 0; index < 4; index++) slots[index] = (first_slot + 3 * index) % N_TRK;
+
+    // counter: four AtomicLoad ADD on one field, offered at once, one every three cycles
+    ops.delete();
+    for (int index = 0; index < 4; index++) begin
+      atomic_t op = random_member(slots[index], 0, 1);
+      op.opcode = `GHA_REQ_ATOMIC_LOAD;
+      op.atomic_op = `GHA_ATOP_ADD;
+      op.size = `GHA_ATSIZE_8;
+      op.addr = 6'h28;
+      ops.push_back(op);
+    end
+    chain(ops);
+    for (int beat = 0; beat < 2; beat++) line_data[slots[0]][beat] = random_beat();
+    atomic_run(ops, 1'b0, 1'b0, '{0, 0}, '{0, 0}, '{3, 3, 3});
+
+    // members on alternating beats, forwarded both ways
+    ops.delete();
+    for (int index = 0; index < 4; index++)
+      ops.push_back(random_member(slots[index], 0, index % 2));
+    chain(ops);
+    for (int beat = 0; beat < 2; beat++) line_data[slots[0]][beat] = random_beat();
+    atomic_run(ops, 1'b0, 1'b0, '{0, 0}, '{0, 0}, '{3, 3, 3});
+
+    // offered four and six cycles behind: the first waits a cycle, the second reads its slot
+    ops.delete();
+    for (int index = 0; index < 3; index++)
+      ops.push_back(random_member(slots[index], 0, index % 2));
+    ops[1].gap = 3;
+    ops[2].gap = 5;
+    chain(ops);
+    for (int beat = 0; beat < 2; beat++) line_data[slots[0]][beat] = random_beat();
+    atomic_run(ops, 1'b0, 1'b0, '{0, 0}, '{0, 0}, '{5, 6});
+
+    // poisoned operand in the middle of a run, and a keep from the tracker at its end
+    ops.delete();
+    for (int index = 0; index < 4; index++) ops.push_back(random_member(slots[index], 0, 0));
+    ops[1].operand_poison = 1'b1;
+    ops[3].keep = 1'b1;
+    chain(ops);
+    for (int beat = 0; beat < 2; beat++) line_data[slots[0]][beat] = random_beat();
+    atomic_run(ops, 1'b0, 1'b0, '{0, 0}, '{0, 0}, '{3, 3, 3});
+
+    // owner data over memory data, owner first and memory first, passed on
+    for (int order = 0; order < 2; order++) begin
+      ops.delete();
+      for (int index = 0; index < 2; index++) ops.push_back(random_member(slots[index], 0, index));
+      chain(ops);
+      for (int beat = 0; beat < 2; beat++) line_data[slots[0]][beat] = random_beat();
+      atomic_run(ops, 1'b1, order == 0, '{0, 0}, '{0, 0}, '{3});
+    end
+
+    // failed memory read and poisoned owner data: every member keeps the line
+    ops.delete();
+    for (int index = 0; index < 3; index++) ops.push_back(random_member(slots[index], 0, 1));
+    chain(ops);
+    for (int beat = 0; beat < 2; beat++) line_data[slots[0]][beat] = random_beat();
+    atomic_run(ops, 1'b0, 1'b0, '{0, 1}, '{0, 0}, '{3, 3});
+    ops.delete();
+    for (int index = 0; index < 3; index++) ops.push_back(random_member(slots[index], 0, 0));
+    chain(ops);
+    for (int beat = 0; beat < 2; beat++) line_data[slots[0]][beat] = random_beat();
+    atomic_run(ops, 1'b1, 1'b1, '{0, 0}, '{1, 0}, '{3, 3});
+
+    // random runs with random gaps
+    for (int run = 0; run < 8; run++) begin
+      int length = $urandom_range(4, 1);
+      ops.delete();
+      for (int index = 0; index < length; index++) begin
+        ops.push_back(random_member(slots[index], $urandom_range(6), $urandom_range(1)));
+      end
+      chain(ops);
+      for (int beat = 0; beat < 2; beat++) line_data[slots[0]][beat] = random_beat();
+      atomic_run(ops, $urandom_range(1), $urandom_range(1), '{0, 0}, '{0, 0}, gaps);
+    end
+  endtask
+
   initial begin
     int slot;
     string orders[$];
@@ -710,6 +1313,12 @@ module tb_dbuf;
     for (int index = 0; index < N_TRK; index++) kind[index] = SLOT_IDLE;
     slots_open = 0;
     passed = 0;
+    atomic_done_count = 0;
+    atomics_executed = 0;
+    forwards = 0;
+    stalls = 0;
+    old_reads_left = 0;
+    line_reads_left = 0;
     failed = 0;
     errors_expected = 0;
     cycle = 0;
@@ -768,6 +1377,15 @@ module tb_dbuf;
 
     for (int round = 0; round < RANDOM_ROUNDS; round++) random_round(round);
 
+    // atomics: every operation and size at its edges, then runs passing the line
+    atomic_edges(3);
+    atomic_runs(5);
+    check(done_queue.size() == 0, $sformatf("%0d executes without a done report", done_queue.size()
+          ));
+    check(atomic_done_count == atomics_executed, "execute done count");
+    check(forwards > 0, "no member took its line from the insert stage");
+    check(stalls > 0, "no execute was held off");
+
     repeat (20) @(posedge clk);
     check(expected_src.size() == 0, $sformatf("%0d dropped beats not logged", expected_src.size()));
     check(credits == CREDITS, $sformatf("mesh holds %0d credits at the end", credits));
@@ -776,7 +1394,10 @@ module tb_dbuf;
     check(full_line_reads > 0, "no full-line WrData with partial byte enables was read back");
     $display("dbuf: %0d merge orders, %0d dropped beats, %0d R beats refused", merged_orders,
              errors_expected, r_refused);
-    $display("dbuf: %0d full-line WrData beats with partial byte enables read back", full_line_reads);
+    $display("dbuf: %0d full-line WrData beats with partial byte enables read back",
+             full_line_reads);
+    $display("dbuf: %0d atomics executed, %0d forwarded, %0d cycles held off", atomics_executed,
+             forwards, stalls);
     $display("dbuf: %0d passed, %0d failed", passed, failed);
     $finish;
   end
