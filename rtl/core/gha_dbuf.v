@@ -202,13 +202,16 @@ module gha_dbuf #(
   wire dec_drop = in_valid_reg && !dec_take;
   wire dec_operand = dec_take && dec_is_wr && atomic_reg[dec_slot];
 
+  wire [BE_W-1:0] dec_be = partial_reg[dec_slot] ? in_be_reg : {BE_W{1'b1}};
+
   // A beat that would meet an atomic's write in its bank goes round through the merge queue,
-  // since the direct stage cannot wait.
+  // since the direct stage cannot wait. A WrData beat without byte enables stays direct and
+  // loses the bank instead, because its SnpRespData would go direct too and could overtake it.
+  wire dec_empty_wr = dec_is_wr && partial_reg[dec_slot] && (in_be_reg == {BE_W{1'b0}});
   wire dec_merge = dec_take && ((dec_is_wr ? full_reg[dec_idx] : (dec_mask != {BE_W{1'b0}})) ||
-      dec_operand || ex_wr_bank_next[in_beat_reg]);
+      dec_operand || (ex_wr_bank_next[in_beat_reg] && !dec_empty_wr));
   wire dec_direct = dec_take && !dec_merge;
   wire dec_kind = dec_is_snp ? KIND_SNP : KIND_WR;
-  wire [BE_W-1:0] dec_be = partial_reg[dec_slot] ? in_be_reg : {BE_W{1'b1}};
   wire [BE_W-1:0] dec_keep = dec_operand ? {BE_W{1'b1}} : dec_is_wr ? dec_be : ~dec_mask;
 
   // direct write stage

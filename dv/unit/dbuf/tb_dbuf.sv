@@ -278,6 +278,7 @@ module tb_dbuf;
   int r_with_mesh;
   int merged_orders;
   int full_line_reads;
+  int reserved_slots;
 
   function automatic void check(input bit ok, input string what);
     if (ok) begin
@@ -597,7 +598,9 @@ module tb_dbuf;
         slot = a_granted.slot;
         beat = a_granted.beat;
         check(a_pending, "client A data without a grant");
-        check(rda_data === r_data[slot][beat], $sformatf("slot %0d beat %0d R data", slot, beat));
+        check(rda_data === r_data[slot][beat], $sformatf(
+              "slot %0d beat %0d R data %h, expected %h", slot, beat, rda_data, r_data[slot][beat]
+              ));
         check(rda_poison === r_poison[slot][beat], $sformatf(
               "slot %0d beat %0d R poison", slot, beat));
         reads_left[slot]--;
@@ -616,21 +619,28 @@ module tb_dbuf;
         else void'(a_queue.pop_front());
       end
       rda_valid <= 1'b0;
-      if (a_queue.size() > 0 && $urandom_range(3) != 0) begin
-        a_current = a_queue[0];
-        a_current_old = 1'b0;
+      if (old_queue.size() > 0 && $urandom_range(3) != 0) begin
+        a_current = old_queue[0];
+        a_current_old = 1'b1;
         rda_valid <= 1'b1;
         rda_trk   <= TRK_W'(a_current.slot);
         rda_beat  <= a_current.beat;
-      end else if (a_queue.size() == 0 && old_queue.size() > 0 && $urandom_range(3) != 0) begin
-        a_current = old_queue[0];
-        a_current_old = 1'b1;
+      end else if (a_queue.size() > 0 && $urandom_range(3) != 0) begin
+        a_current = a_queue[0];
+        a_current_old = 1'b0;
         rda_valid <= 1'b1;
         rda_trk   <= TRK_W'(a_current.slot);
         rda_beat  <= a_current.beat;
       end
     end
   end
+
+  // Two threads may open slots at once, so we wait until our allocation has been applied.
+  task automatic wait_alloc();
+    @(posedge clk);
+    while (alloc_queue.size() > 0) @(posedge clk);
+    @(posedge clk);
+  endtask
 
   // open a slot as the trackers would at allocation
   task automatic open_slot(input int slot, input slot_kind_e slot_kind, input bit with_wr,
@@ -659,7 +669,7 @@ module tb_dbuf;
     expect_wrdata[slot]  <= with_wr;
     expect_snpdata[slot] <= with_snp;
     alloc_queue.push_back('{slot: slot, partial: is_partial, atomic: 1'b0});
-    @(posedge clk);
+    wait_alloc();
   endtask
 
   function automatic flit_t message_beat(input int slot, input bit snoop, input int beat,
@@ -758,11 +768,12 @@ module tb_dbuf;
     int r_slots[$];
     int pending_r[$];
     int next_beat[N_TRK];
-    for (int slot = 0; slot < N_TRK; slot++) slots.push_back(slot);
+    int usable = N_TRK - reserved_slots;
+    for (int slot = 0; slot < usable; slot++) slots.push_back(slot);
     slots.shuffle();
     foreach (slots[index]) begin
       int slot = slots[index];
-      if (index < N_TRK / 2) begin
+      if (index < usable / 2) begin
         int shape = $urandom_range(5);
         bit with_wr = (shape != 0);
         bit with_snp = (shape != 1);
@@ -772,7 +783,7 @@ module tb_dbuf;
           if (with_wr) flits.push_back(message_beat(slot, 1'b0, beat, 0));
           if (with_snp) flits.push_back(message_beat(slot, 1'b1, beat, 0));
         end
-      end else if (index < N_TRK / 2 + N_TRK / 4) begin
+      end else if (index < usable / 2 + usable / 4) begin
         open_slot(slot, SLOT_R, 1'b0, 1'b0, $urandom_range(1));
         r_slots.push_back(slot);
         pending_r.push_back(slot);
@@ -781,7 +792,7 @@ module tb_dbuf;
     end
 
     // junk beats, as repeats, beats for slots that expect nothing and wrong opcodes
-    for (int junk = 0; junk < N_TRK / 4; junk++) begin
+    for (int junk = 0; junk < usable / 4; junk++) begin
       int slot = mesh_slots[$urandom_range(mesh_slots.size()-1)];
       flit_t flit = message_beat(slot, $urandom_range(1), $urandom_range(1), 0);
       case ($urandom_range(
@@ -863,6 +874,19 @@ module tb_dbuf;
     return old_value;
   endfunction
 
+  event atomic_inputs_in;
+
+  // mesh and R beats that met an atomic's bank write
+  int   rerouted;
+  int   r_held;
+  always @(posedge clk) begin
+    if (rst_n) begin
+      if (u_dut.dec_take && u_dut.ex_wr_bank_next[u_dut.in_beat_reg] && !u_dut.dec_operand)
+        rerouted++;
+      if (r_wr_valid && u_dut.ex_wr_bank[r_wr_beat]) r_held++;
+    end
+  end
+
   // done reports of executes, in accept order five cycles on
   always @(posedge clk) begin
     if (rst_n && ex_done_valid) begin
@@ -896,7 +920,7 @@ module tb_dbuf;
     expect_wrdata[slot]  <= 1'b1;
     expect_snpdata[slot] <= with_snp;
     alloc_queue.push_back('{slot: slot, partial: 1'b0, atomic: 1'b1});
-    @(posedge clk);
+    wait_alloc();
   endtask
 
   task automatic wait_for(input string what, input int limit, ref bit done);
@@ -1011,6 +1035,7 @@ module tb_dbuf;
       end
     join_none
     wait_for("atomic inputs", 4000, ready);
+    ->atomic_inputs_in;
 
     // expected line and flags
     dirty = with_owner;
@@ -1208,6 +1233,26 @@ module tb_dbuf;
     end
   endfunction
 
+  // A long run on the reserved slots, spread out, while a random round starts on the others as
+  // soon as the run's inputs are in, so that the atomics' writes meet mesh, merge and R writes.
+  task automatic atomic_beside_round(input int round);
+    atomic_t ops[$];
+    int no_gaps[$];
+    for (int index = 0; index < reserved_slots; index++) begin
+      ops.push_back(random_member(
+                    N_TRK - reserved_slots + index, $urandom_range(30), $urandom_range(1)));
+    end
+    chain(ops);
+    for (int beat = 0; beat < 2; beat++) line_data[ops[0].slot][beat] = random_beat();
+    fork
+      begin
+        @(atomic_inputs_in);
+        random_round(round);
+      end
+      atomic_run(ops, $urandom_range(1), $urandom_range(1), '{0, 0}, '{0, 0}, no_gaps);
+    join
+  endtask
+
   task automatic atomic_runs(input int first_slot);
     atomic_t ops[$];
     int gaps[$];
@@ -1326,6 +1371,9 @@ module tb_dbuf;
     r_with_mesh = 0;
     merged_orders = 0;
     full_line_reads = 0;
+    reserved_slots = 0;
+    rerouted = 0;
+    r_held = 0;
 
     // no credit before the sweep ends
     repeat (5) @(posedge clk);
@@ -1380,11 +1428,18 @@ module tb_dbuf;
     // atomics: every operation and size at its edges, then runs passing the line
     atomic_edges(3);
     atomic_runs(5);
+
+    // atomic runs beside a random round on the other slots, so that their writes meet mesh, merge
+    // and R writes in the banks
+    reserved_slots = 12;
+    for (int round = 0; round < 4; round++) atomic_beside_round(RANDOM_ROUNDS + round);
     check(done_queue.size() == 0, $sformatf("%0d executes without a done report", done_queue.size()
           ));
     check(atomic_done_count == atomics_executed, "execute done count");
     check(forwards > 0, "no member took its line from the insert stage");
     check(stalls > 0, "no execute was held off");
+    check(rerouted > 0, "no mesh beat met an atomic's write");
+    check(r_held > 0, "no R beat met an atomic's write");
 
     repeat (20) @(posedge clk);
     check(expected_src.size() == 0, $sformatf("%0d dropped beats not logged", expected_src.size()));
@@ -1398,6 +1453,7 @@ module tb_dbuf;
              full_line_reads);
     $display("dbuf: %0d atomics executed, %0d forwarded, %0d cycles held off", atomics_executed,
              forwards, stalls);
+    $display("dbuf: %0d mesh beats and %0d R beats met an atomic's write", rerouted, r_held);
     $display("dbuf: %0d passed, %0d failed", passed, failed);
     $finish;
   end
