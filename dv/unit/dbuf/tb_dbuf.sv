@@ -819,6 +819,7 @@ module tb_dbuf;
     end
 
     send_flits(flits);
+    ->round_sent;
     wait_idle($sformatf("random round %0d", round));
   endtask
 
@@ -875,6 +876,8 @@ module tb_dbuf;
   endfunction
 
   event atomic_inputs_in;
+  event round_sent;
+  bit   hold_for_round;
 
   // mesh and R beats that met an atomic's bank write
   int   rerouted;
@@ -1036,6 +1039,7 @@ module tb_dbuf;
     join_none
     wait_for("atomic inputs", 4000, ready);
     ->atomic_inputs_in;
+    if (hold_for_round) @(round_sent);
 
     // expected line and flags
     dirty = with_owner;
@@ -1234,16 +1238,18 @@ module tb_dbuf;
   endfunction
 
   // A long run on the reserved slots, spread out, while a random round starts on the others as
-  // soon as the run's inputs are in, so that the atomics' writes meet mesh, merge and R writes.
+  // soon as the run's inputs are in. The run executes once the round's beats are queued, so that
+  // the atomics' writes meet mesh, merge and R writes.
   task automatic atomic_beside_round(input int round);
     atomic_t ops[$];
     int no_gaps[$];
     for (int index = 0; index < reserved_slots; index++) begin
-      ops.push_back(random_member(
-                    N_TRK - reserved_slots + index, $urandom_range(30), $urandom_range(1)));
+      int gap = (index == 0) ? 0 : $urandom_range(4);
+      ops.push_back(random_member(N_TRK - reserved_slots + index, gap, $urandom_range(1)));
     end
     chain(ops);
     for (int beat = 0; beat < 2; beat++) line_data[ops[0].slot][beat] = random_beat();
+    hold_for_round = 1'b1;
     fork
       begin
         @(atomic_inputs_in);
@@ -1251,6 +1257,7 @@ module tb_dbuf;
       end
       atomic_run(ops, $urandom_range(1), $urandom_range(1), '{0, 0}, '{0, 0}, no_gaps);
     join
+    hold_for_round = 1'b0;
   endtask
 
   task automatic atomic_runs(input int first_slot);
@@ -1432,7 +1439,7 @@ module tb_dbuf;
     // atomic runs beside a random round on the other slots, so that their writes meet mesh, merge
     // and R writes in the banks
     reserved_slots = 12;
-    for (int round = 0; round < 4; round++) atomic_beside_round(RANDOM_ROUNDS + round);
+    for (int round = 0; round < 8; round++) atomic_beside_round(RANDOM_ROUNDS + round);
     check(done_queue.size() == 0, $sformatf("%0d executes without a done report", done_queue.size()
           ));
     check(atomic_done_count == atomics_executed, "execute done count");
