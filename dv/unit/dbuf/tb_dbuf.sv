@@ -658,7 +658,7 @@ module tb_dbuf;
     slots_open++;
     for (int beat = 0; beat < 2; beat++) begin
       wr_data[slot][beat] = random_beat();
-      wr_sent_be[slot][beat] = random_be();
+      wr_sent_be[slot][beat] = empty_be ? '0 : random_be();
       wr_be[slot][beat] = is_partial ? wr_sent_be[slot][beat] : '1;
       wr_poison[slot][beat] = ($urandom_range(7) == 0);
       snp_data[slot][beat] = random_beat();
@@ -878,6 +878,7 @@ module tb_dbuf;
   event atomic_inputs_in;
   event round_sent;
   bit   hold_for_round;
+  bit   empty_be;
 
   // mesh and R beats that met an atomic's bank write
   int   rerouted;
@@ -1440,6 +1441,11 @@ module tb_dbuf;
     // and R writes in the banks
     reserved_slots = 12;
     for (int round = 0; round < 8; round++) atomic_beside_round(RANDOM_ROUNDS + round);
+
+    // WrData without byte enables beside atomics, which must not be overtaken by its SnpRespData
+    empty_be = 1'b1;
+    for (int round = 0; round < 8; round++) atomic_beside_round(RANDOM_ROUNDS + 8 + round);
+    empty_be = 1'b0;
     check(done_queue.size() == 0, $sformatf("%0d executes without a done report", done_queue.size()
           ));
     check(atomic_done_count == atomics_executed, "execute done count");
