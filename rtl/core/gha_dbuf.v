@@ -295,7 +295,7 @@ module gha_dbuf #(
   wire [DATA_W-1:0] bank_rd_data[0:BEATS-1];
   wire [DATA_W-1:0] merge_stored = bank_rd_data[m_beat];
   wire merge_rd = (merge_state_reg == MERGE_IDLE) && !merge_empty &&
-      (head_operand || !ex_rd_bank[head_beat]);
+      (head_operand || !ex_claim[head_beat]);
 
   // The merge write gives way to a direct write of the same bank or slot, and
   // to one that completes a message when the merge would too, so that at most
@@ -367,6 +367,10 @@ module gha_dbuf #(
 
   // banks and read arbitration
   wire rda_atomic = atomic_reg[rda_trk];
+
+  // An offered execute keeps the other clients off its banks and off the operand RAM whether or
+  // not it is taken, so that their ready signals never wait for the execute's own checks.
+  wire [1:0] ex_claim = {ex_offset[5] || ex_pass, !ex_offset[5] || ex_pass} & {2{ex_valid}};
   reg [BEATS-1:0] prio_b_reg;
   wire [BEATS-1:0] a_grant;
   wire [BEATS-1:0] b_grant;
@@ -385,13 +389,14 @@ module gha_dbuf #(
       wire [DATA_W-1:0] wr_data = e_hit ? ex_wr_data[bank] : c_hit ? c_data_reg :
           m_hit ? merged_reg : r_wr_data;
 
-      // an execute reads ahead of every other client
+      // An execute reads ahead of every other client. Client A reads the bank for an atomic
+      // tracker too, and takes the old value from the operand RAM read alongside.
       wire e_rd = ex_rd_bank[bank];
       wire m_rd = merge_rd && !head_operand && (head_beat == BANK_ID);
-      wire a_req = rda_valid && !rda_atomic && (rda_beat == BANK_ID);
+      wire a_req = rda_valid && !ex_valid && (rda_beat == BANK_ID);
       wire b_req = rdb_valid && (rdb_beat == BANK_ID);
-      assign a_grant[bank] = a_req && !e_rd && !m_rd && (!b_req || !prio_b_reg[bank]);
-      assign b_grant[bank] = b_req && !e_rd && !m_rd && (!a_req || prio_b_reg[bank]);
+      assign a_grant[bank] = a_req && !m_rd && (!b_req || !prio_b_reg[bank]);
+      assign b_grant[bank] = b_req && !ex_claim[bank] && !m_rd && (!a_req || prio_b_reg[bank]);
       wire rd_en = e_rd || m_rd || a_grant[bank] || b_grant[bank];
       wire [TRK_W-1:0] rd_addr = e_rd ? ex_trk : m_rd ? head_slot : a_grant[bank] ? rda_trk : rdb_trk;
 
@@ -425,7 +430,7 @@ module gha_dbuf #(
   wire operand_wr_en = ex_old_wr_valid || (merge_wr_fire && m_operand_reg);
   wire [TRK_W-1:0] operand_wr_addr = ex_old_wr_valid ? ex_old_wr_trk : m_slot;
   wire [DATA_W-1:0] operand_wr_data = ex_old_wr_valid ? ex_old_wr_data : merged_reg;
-  wire operand_rd_a = rda_valid && rda_atomic && !ex_rd_operand;
+  wire operand_rd_a = rda_valid && rda_ready && rda_atomic;
   wire operand_rd_en = ex_rd_operand || operand_rd_a;
   wire [TRK_W-1:0] operand_rd_addr = ex_rd_operand ? ex_trk : rda_trk;
   wire [DATA_W-1:0] operand_rd_data;
@@ -443,7 +448,7 @@ module gha_dbuf #(
       .rd_data(operand_rd_data)
   );
 
-  assign rda_ready = |a_grant || operand_rd_a;
+  assign rda_ready = |a_grant;
   assign rdb_ready = |b_grant;
 
   // slot state update

@@ -3,10 +3,10 @@
 
 // Three stages run one atomic on one beat. Align pulls the old field, the
 // operand and, for a compare, the swap value down to bit 0 and extends them to
-// the operation's width, operate does the add, compare or logic op and picks the
-// result, and insert shifts the result back to its lanes and merges it into the
-// old beat. The old beat can be taken from our own insert register, so atomics
-// to one line follow each other every third cycle.
+// the operation's width, operate does the add, compare or logic op, and insert
+// shifts the result back to its lanes and merges it into the old beat. The old
+// beat can be taken from our own insert register, so atomics to one line follow
+// each other every third cycle.
 module gha_dbuf_alu #(
     parameter TAG_W = 7
 ) (
@@ -156,21 +156,28 @@ module gha_dbuf_alu #(
   wire [WORD_W-1:0] sum = value + operand;
   wire less = $signed(align_old_field_reg[WORD_W:0]) < $signed(align_operand_field_reg[WORD_W:0]);
   wire equal = (align_old_field_reg == align_operand_field_reg);
+
+  // The 65-bit compare leaves no time for a 128-bit select behind it, so we
+  // register both candidates and make the choice at the start of insert.
   reg [FIELD_W-1:0] result;
+  reg [FIELD_W-1:0] other_result;
 
   always @(*) begin
-    result = {FIELD_W{1'b0}};
+    result = align_old_field_reg;
+    other_result = {{(FIELD_W - WORD_W) {1'b0}}, operand};
     case (align_fn_reg)
-      FN_ADD:  result[WORD_W-1:0] = sum;
-      FN_CLR:  result[WORD_W-1:0] = value & ~operand;
-      FN_EOR:  result[WORD_W-1:0] = value ^ operand;
-      FN_SET:  result[WORD_W-1:0] = value | operand;
-      FN_MAX:  result[WORD_W-1:0] = less ? operand : value;
-      FN_MIN:  result[WORD_W-1:0] = less ? value : operand;
+      FN_ADD: result[WORD_W-1:0] = sum;
+      FN_CLR: result[WORD_W-1:0] = value & ~operand;
+      FN_EOR: result[WORD_W-1:0] = value ^ operand;
+      FN_SET: result[WORD_W-1:0] = value | operand;
       FN_SWAP: result[WORD_W-1:0] = operand;
-      default: result = equal ? align_swap_field_reg : align_old_field_reg;
+      FN_COMPARE: other_result = align_swap_field_reg;
+      default: ;
     endcase
   end
+
+  wire take_other = (align_fn_reg == FN_MAX) ? less : (align_fn_reg == FN_MIN) ? !less :
+      (align_fn_reg == FN_COMPARE) && equal;
 
   reg operate_valid_reg;
   reg [TAG_W-1:0] operate_tag_reg;
@@ -179,6 +186,8 @@ module gha_dbuf_alu #(
   reg [BE_W-1:0] operate_lanes_reg;
   reg [DATA_W-1:0] operate_old_reg;
   reg [FIELD_W-1:0] operate_result_reg;
+  reg [FIELD_W-1:0] operate_other_reg;
+  reg operate_take_other_reg;
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -196,12 +205,14 @@ module gha_dbuf_alu #(
       operate_lanes_reg <= align_lanes_reg;
       operate_old_reg <= align_old_reg;
       operate_result_reg <= result;
+      operate_other_reg <= other_result;
+      operate_take_other_reg <= take_other;
     end
   end
 
   // insert
-  wire [DATA_W-1:0] placed = {{(DATA_W - FIELD_W) {1'b0}}, operate_result_reg} <<
-      {operate_offset_reg, 3'b000};
+  wire [FIELD_W-1:0] chosen = operate_take_other_reg ? operate_other_reg : operate_result_reg;
+  wire [DATA_W-1:0] placed = {{(DATA_W - FIELD_W) {1'b0}}, chosen} << {operate_offset_reg, 3'b000};
   reg [DATA_W-1:0] new_beat;
   reg [DATA_W-1:0] old_value;
   integer lane;
