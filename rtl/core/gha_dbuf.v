@@ -189,6 +189,10 @@ module gha_dbuf #(
   wire [TRK_W-1:0] ex_old_wr_trk;
   wire [DATA_W-1:0] ex_old_wr_data;
 
+  // An offered execute keeps the other clients off its banks and off the operand RAM whether or
+  // not it is taken, so that their ready signals never wait for the execute's own checks.
+  wire [1:0] ex_claim = {ex_offset[5] || ex_pass, !ex_offset[5] || ex_pass} & {2{ex_valid}};
+
   // decode
   wire [TRK_W-1:0] dec_slot = in_htid_reg[TRK_W-1:0];
   wire [IDX_W-1:0] dec_idx = {dec_slot, in_beat_reg};
@@ -367,10 +371,6 @@ module gha_dbuf #(
 
   // banks and read arbitration
   wire rda_atomic = atomic_reg[rda_trk];
-
-  // An offered execute keeps the other clients off its banks and off the operand RAM whether or
-  // not it is taken, so that their ready signals never wait for the execute's own checks.
-  wire [1:0] ex_claim = {ex_offset[5] || ex_pass, !ex_offset[5] || ex_pass} & {2{ex_valid}};
   reg [BEATS-1:0] prio_b_reg;
   wire [BEATS-1:0] a_grant;
   wire [BEATS-1:0] b_grant;
@@ -465,6 +465,7 @@ module gha_dbuf #(
   reg [N_TRK-1:0] dirty_next;
   reg [N_TRK-1:0] failed_next;
   integer slot;
+  integer entry;
 
   always @(*) begin
     seen_wr_next = seen_wr_reg;
@@ -516,10 +517,20 @@ module gha_dbuf #(
     end
     if (r_fire) begin
       full_next[r_idx] = 1'b1;
-      failed_next[r_wr_trk] = failed_reg[r_wr_trk] | r_wr_poison;
-      if (!r_under_snp) begin
-        beat_poison_next[r_idx] = r_wr_poison;
+    end
+
+    // Each entry checks its own owner data, which keeps the R index off the flag's select.
+    for (entry = 0; entry < N_TRK * BEATS; entry = entry + 1) begin
+      if (r_fire && (r_idx == entry[IDX_W-1:0]) &&
+          !(atomic_reg[entry/BEATS] && seen_snp_reg[entry])) begin
+        beat_poison_next[entry] = r_wr_poison;
       end
+    end
+
+    // A failed read is noted as soon as its beat is offered, which keeps it off the late R ready.
+    // Nothing reads the flag before both beats are in.
+    if (r_wr_valid && r_wr_poison) begin
+      failed_next[r_wr_trk] = 1'b1;
     end
 
     // line passed to the successor's slot
