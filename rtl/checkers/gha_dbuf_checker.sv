@@ -49,7 +49,13 @@ module gha_dbuf_checker #(
     input logic m_beat,
     input logic [$clog2(N_TRK)-1:0] m_slot,
     input logic [`GHA_CRD_CNT_W-1:0] crd_owed_reg,
-    input logic crd_granted_reg
+    input logic crd_granted_reg,
+
+    input logic ex_valid,
+    input logic ex_ready,
+    input logic ex_done_valid,
+    input logic [1:0] ex_wr_bank,
+    input logic m_operand_reg
 );
 
   localparam CREDITS = `GHA_DAT_IN_CREDITS;
@@ -132,6 +138,19 @@ module gha_dbuf_checker #(
   assert property (@(posedge clk) disable iff (!rst_n)
       snpdata_done_valid |-> !snp_reported[snpdata_done_trk]);
 
+  // atomic execute: done five cycles after the accept, and its bank writes never shared
+  a_execute_done :
+  assert property (@(posedge clk) disable iff (!rst_n) (ex_valid && ex_ready) |-> ##5 ex_done_valid);
+  a_execute_done_has_accept :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      ex_done_valid |-> $past(ex_valid && ex_ready, 5));
+  a_execute_merge_apart :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !(merge_wr_fire && !m_operand_reg && ex_wr_bank[m_beat]));
+  a_execute_r_apart :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !(r_wr_valid && r_wr_ready && ex_wr_bank[r_wr_beat]));
+
 endmodule
 
 bind gha_dbuf gha_dbuf_checker #(
@@ -176,5 +195,10 @@ bind gha_dbuf gha_dbuf_checker #(
     .m_beat            (m_beat),
     .m_slot            (m_slot),
     .crd_owed_reg      (crd_owed_reg),
-    .crd_granted_reg   (crd_granted_reg)
+    .crd_granted_reg   (crd_granted_reg),
+    .ex_valid          (ex_valid),
+    .ex_ready          (ex_ready),
+    .ex_done_valid     (ex_done_valid),
+    .ex_wr_bank        (ex_wr_bank),
+    .m_operand_reg     (m_operand_reg)
 );
