@@ -669,7 +669,8 @@ module gha_dbuf #(
   always @(posedge clk) begin
     if (rda_valid && rda_ready) begin
       rda_bank_reg <= rda_beat;
-      rda_poison_reg <= beat_poison_reg[rda_idx];
+      rda_poison_reg <= rda_atomic ? (|beat_poison_reg[rda_trk*BEATS+:BEATS]) :
+          beat_poison_reg[rda_idx];
       rda_operand_reg <= rda_atomic;
     end
     if (rdb_valid && rdb_ready) begin
@@ -720,7 +721,9 @@ module gha_dbuf #(
   // verilator lint_on UNUSEDSIGNAL
 
   // atomic execution
+  // Owner data makes the whole line, so a failed memory read under it does not count.
   wire [BEATS-1:0] slot_written_snp = written_snp_reg[ex_trk*BEATS+:BEATS];
+  wire slot_owner_data = |slot_written_snp;
 
   gha_dbuf_exec #(
       .N_TRK(N_TRK)
@@ -738,8 +741,8 @@ module gha_dbuf #(
       .ex_pass        (ex_pass),
       .ex_pass_trk    (ex_pass_trk),
       .slot_poison    (beat_poison_reg[ex_trk*BEATS+:BEATS]),
-      .slot_dirty     (dirty_reg[ex_trk] || (|slot_written_snp)),
-      .slot_failed    (failed_reg[ex_trk]),
+      .slot_dirty     (dirty_reg[ex_trk] || slot_owner_data),
+      .slot_failed    (failed_reg[ex_trk] && !slot_owner_data),
       .operand_poison (msg_poison_wr_reg[ex_trk]),
       .operand_beat   (operand_beat_reg[ex_trk]),
       .rd_bank        (ex_rd_bank),

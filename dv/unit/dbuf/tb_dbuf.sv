@@ -1042,10 +1042,11 @@ module tb_dbuf;
     ->atomic_inputs_in;
     if (hold_for_round) @(round_sent);
 
-    // expected line and flags
+    // Expected line and flags. Owner data makes the whole line, so a failed memory read under it
+    // counts for nothing, and the line is poisoned when either of its beats is.
     dirty = with_owner;
-    failed_read = r_poison_beat[0] || r_poison_beat[1];
-    poisoned = failed_read || (with_owner && (snp_poison_beat[0] || snp_poison_beat[1]));
+    failed_read = !with_owner && (r_poison_beat[0] || r_poison_beat[1]);
+    poisoned = with_owner ? (snp_poison_beat[0] || snp_poison_beat[1]) : failed_read;
     for (int beat = 0; beat < 2; beat++) begin
       line[beat] = with_owner ? snp_data[head][beat] : memory_line[beat];
     end
@@ -1062,8 +1063,7 @@ module tb_dbuf;
       done_queue.push_back('{slot: ops[index].slot, err: keep, dirty: dirty,
                            failed: failed_read, accepted: when});
       old_expected.push_back(old_value);
-      line_poison[ops[index].slot] = poisoned && (with_owner ? snp_poison_beat[ops[index].addr[5]] :
-          r_poison_beat[ops[index].addr[5]]);
+      line_poison[ops[index].slot] = poisoned;
       atomics_executed++;
     end
     repeat (8) @(posedge clk);
@@ -1316,6 +1316,13 @@ module tb_dbuf;
       for (int beat = 0; beat < 2; beat++) line_data[slots[0]][beat] = random_beat();
       atomic_run(ops, 1'b1, order == 0, '{0, 0}, '{0, 0}, '{3});
     end
+
+    // owner data over a failed memory read: the owner's line is used and passed on
+    ops.delete();
+    for (int index = 0; index < 2; index++) ops.push_back(random_member(slots[index], 0, index));
+    chain(ops);
+    for (int beat = 0; beat < 2; beat++) line_data[slots[0]][beat] = random_beat();
+    atomic_run(ops, 1'b1, 1'b0, '{1, 1}, '{0, 0}, '{3});
 
     // failed memory read and poisoned owner data: every member keeps the line
     ops.delete();
