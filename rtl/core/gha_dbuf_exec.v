@@ -106,8 +106,9 @@ module gha_dbuf_exec #(
   reg insert_failed_reg;
 
   // The successor's slot is written in its predecessor's insert cycle. Three cycles behind, we
-  // forward from the insert stage. One, two or four cycles behind, the slot read would miss the
-  // write and the insert stage would already hold another result, so the command waits a cycle.
+  // forward from the insert stage. One or two cycles behind, the result is not there yet, and
+  // four behind, the slot read would miss the write while the insert stage may already hold
+  // another result, so in those cases the command waits.
   wire read_hit = read_valid_reg && read_pass_reg && (read_dest_reg == ex_trk);
   wire align_hit = align_valid_reg && align_pass_reg && (align_dest_reg == ex_trk);
   wire operate_hit = operate_valid_reg && operate_pass_reg && (operate_dest_reg == ex_trk);
