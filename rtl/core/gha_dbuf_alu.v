@@ -157,8 +157,9 @@ module gha_dbuf_alu #(
   wire less = $signed(align_old_field_reg[WORD_W:0]) < $signed(align_operand_field_reg[WORD_W:0]);
   wire equal = (align_old_field_reg == align_operand_field_reg);
 
-  // The 65-bit compare leaves no time for a 128-bit select behind it, so we
-  // register both candidates and make the choice at the start of insert.
+  // The 64-bit add and the 65-bit compare leave no time for a select behind
+  // them, so we register the sum and both compare candidates apart and make the
+  // choice at the start of insert.
   reg [FIELD_W-1:0] result;
   reg [FIELD_W-1:0] other_result;
 
@@ -166,7 +167,6 @@ module gha_dbuf_alu #(
     result = align_old_field_reg;
     other_result = {{(FIELD_W - WORD_W) {1'b0}}, operand};
     case (align_fn_reg)
-      FN_ADD: result[WORD_W-1:0] = sum;
       FN_CLR: result[WORD_W-1:0] = value & ~operand;
       FN_EOR: result[WORD_W-1:0] = value ^ operand;
       FN_SET: result[WORD_W-1:0] = value | operand;
@@ -188,6 +188,8 @@ module gha_dbuf_alu #(
   reg [FIELD_W-1:0] operate_result_reg;
   reg [FIELD_W-1:0] operate_other_reg;
   reg operate_take_other_reg;
+  reg [WORD_W-1:0] operate_sum_reg;
+  reg operate_take_sum_reg;
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -207,11 +209,15 @@ module gha_dbuf_alu #(
       operate_result_reg <= result;
       operate_other_reg <= other_result;
       operate_take_other_reg <= take_other;
+      operate_sum_reg <= sum;
+      operate_take_sum_reg <= (align_fn_reg == FN_ADD);
     end
   end
 
   // insert
-  wire [FIELD_W-1:0] chosen = operate_take_other_reg ? operate_other_reg : operate_result_reg;
+  wire [FIELD_W-1:0] sum_field = {{(FIELD_W - WORD_W) {1'b0}}, operate_sum_reg};
+  wire [FIELD_W-1:0] chosen = operate_take_sum_reg ? sum_field :
+      operate_take_other_reg ? operate_other_reg : operate_result_reg;
   wire [DATA_W-1:0] placed = {{(DATA_W - FIELD_W) {1'b0}}, chosen} << {operate_offset_reg, 3'b000};
   reg [DATA_W-1:0] new_beat;
   reg [DATA_W-1:0] old_value;
