@@ -126,6 +126,63 @@ A snoop filter row holds every way and then the pseudo-LRU tree bits (SF_WAYS - 
 
 The data buffer has one line slot a tracker, so inbound data always has a place to land. A mesh write takes a bank ahead of an AXI R beat, which waits with RREADY low. A beat that has to be combined with bytes already in its slot (the requester's WrData and an owner's SnpRespData, in either order) goes through a small merge queue. It reads the stored beat, overlays the new one byte by byte under the requester's byte mask, which is kept in flops, and writes the result back, so no RAM write mask is needed. The merge queue holds that beat's data credit until it is done. Only a WriteUniquePtl brings byte enables, so the buffer notes at each allocation whether the tracker serves one, and it takes the WrData of any other request as a full line whatever its ``be`` says.
 
+Atomic execution in the data buffer
+-----------------------------------
+
+Far atomics run in the data buffer, next to the line they work on. Every tracker also has an operand entry of 256 bits in a third 1R1W RAM behind the same wrapper (128 x 256 bits in the large build, 32 x 256 in the small one), so an operand always has a place to land. We note at allocation which trackers serve an atomic. Their WrData beat is the operand. It goes through the merge queue into the operand RAM, holding its credit until it is written, and it is reported on ``wrdata_done`` after that one beat. Its beat number is kept in flops, and an operand on another beat than the request's address bit 5 is treated like a poisoned one.
+
+The tracker starts an atomic with an execute command and gets a done report back.
+
+==================  =========  =====  =======================================================================================
+Port                Direction  Width  Meaning
+==================  =========  =====  =======================================================================================
+``alloc_atomic``    in         1      with ``alloc_valid``, the new tracker serves an atomic
+``ex_valid``        in         1      execute command offered
+``ex_ready``        out        1      low while ``ex_trk`` is the pass target of an execute accepted 1, 2 or 4 cycles earlier
+``ex_trk``          in         TRK_W  executing tracker, whose slot holds the line and whose entry holds the operand
+``ex_opcode``       in         4      AtomicStore, AtomicLoad, AtomicSwap or AtomicCompare
+``ex_atomic_op``    in         3      operation of AtomicStore and AtomicLoad
+``ex_size``         in         3      log2 of the field size in bytes
+``ex_offset``       in         6      address bits 5 to 0 of the field
+``ex_keep``         in         1      leave the value unchanged and report err
+``ex_pass``         in         1      write the new line into the successor's slot
+``ex_pass_trk``     in         TRK_W  successor tracker
+``ex_done_valid``   out        1      execute done, five cycles after its accept
+``ex_done_trk``     out        TRK_W  tracker of that execute
+``ex_done_err``     out        1      the value was left unchanged
+``ex_done_dirty``   out        1      the line holds an owner's dirty data
+``ex_done_failed``  out        1      the line came from a failed memory read
+==================  =========  =====  =======================================================================================
+
+The ALU (``gha_dbuf_alu``) has three stages behind the RAM read.
+
+=====  ======================================================================================================
+Cycle  Work
+=====  ======================================================================================================
+t      command accepted, target beat of the slot and the operand read (the other beat too, for a pass)
+t + 1  align: old field, operand and swap value shifted down to bit 0, sign-extended for SMAX and SMIN
+t + 2  operate: 64-bit add, 65-bit signed compare (zero-extended values for UMAX and UMIN), 128-bit equality, logic ops
+t + 3  insert: result chosen, shifted to its lanes and merged into the old beat under the lane mask
+t + 4  new beat written into the slot or the successor's slot, old value written into the operand entry
+t + 5  done report to the tracker with err, dirty and failed
+=====  ======================================================================================================
+
+The old value is the old field at its byte lanes with every other byte zero (for a compare, the target's own N bytes). A read on client A of an atomic tracker returns it from the operand entry instead of the slot, so egress sends the one-beat CompData the way it reads any beat.
+
+When the successor is a well-formed atomic, the command asks for a pass. The new beat, the other beat of the line and the line's poison, dirty and failed flags are then written into the successor's slot at t + 4. A successor accepted at t + 3 cannot read that write yet, so it takes its old beat from the ALU's insert register, and its other beat from the copy that travels beside the ALU. That forward is the loop of a run, one atomic every three cycles, and ``make test-unit-dbuf`` checks the three-cycle spacing of every forwarded member. For example, four AtomicLoad ADD to one counter, with operands in and offered at once, are accepted at t, t + 3, t + 6 and t + 9. A successor offered one, two or four cycles after its predecessor is held off with ``ex_ready`` low for a cycle or two, because its slot read would miss the write and at t + 4 the insert register may already hold another result. From t + 5 on it reads its slot.
+
+An atomic's line can come from memory and from an owner in either order. An R beat is not written once the owner's SnpRespData of that beat has been decoded, so the owner's data stays. Owner data marks the line dirty, and an R error marks it as a failed read unless owner data replaces it. Both flags and the beat poison travel with a passed line. A poisoned operand, a poisoned or failed line and the tracker's keep flag each leave the value unchanged and set err in the done report, and a poisoned or failed line also poisons the CompData beat of the old value.
+
+The execute must never wait once it is accepted, because a run's forward depends on its fixed timing. It reads ahead of every other client of the banks and the operand RAM, and an offered execute already keeps client A off both and client B off its banks, so that neither ready signal waits for the execute's own checks. Its writes at t + 4 have the banks to themselves. Merge writes and R beats wait for a cycle, and a mesh beat that would write the same bank goes round through the merge queue, which we know a cycle ahead from the operate stage. A WrData beat without byte enables is the one exception. It stays direct and its write is dropped, since it carries no bytes and its SnpRespData would also go direct and could overtake it in the queue. Without atomics in flight, none of this changes a cycle of the other flows.
+
+=================================  =========================================================================================
+Check                              Result
+=================================  =========================================================================================
+``make formal``                    ``gha_dbuf_alu.add``, ``.logic``, ``.minmax``, ``.swap`` and ``.compare`` prove the ALU against a reference expression for every operation and size, the forward included, and ``gha_dbuf_alu_checker`` asserts the same in simulation
+``make test-unit-dbuf``            every operation and size at its edges, runs that pass the line with forwards and held-off executes, poisoned operands and lines, owner data over memory data in both orders, and runs beside random mesh and R traffic
+``make synth-unit UNIT=gha_dbuf``  the clock is met by the estimate with 16.9 ps to spare, and by the ideal clock the ALU's sum misses by 52.3 ps (three endpoints, all in the operate stage), because the synthesis builds the 64-bit add as a ripple adder 40 cells deep while the estimate leaves it room. The unit has 78,052 cells, 16,613 registers and 14,277 um2 of area
+=================================  =========================================================================================
+
 Debug unit
 ----------
 
