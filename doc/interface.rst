@@ -38,17 +38,19 @@ rst_n  in   1      synchronous reset, active low
 
 Request class, requester to home:
 
-=============  ===  =====  =================================================================
-Port           Dir  Width  Meaning
-=============  ===  =====  =================================================================
-s_req_valid    in   1      a request flit is present
-s_req_opcode   in   4      request opcode
-s_req_src      in   4      requester id
-s_req_txn_id   in   8      requester's transaction id, returned in every answer to it
-s_req_qos      in   2      QoS class, 3 is the highest
-s_req_addr     in   48     byte address, bits 5:0 are ignored
-s_req_crd_rtn  out  N_REQ  bit r pulses once for each request credit returned to requester r
-=============  ===  =====  =================================================================
+===============  ===  =====  ======================================================================
+Port             Dir  Width  Meaning
+===============  ===  =====  ======================================================================
+s_req_valid      in   1      a request flit is present
+s_req_opcode     in   4      request opcode
+s_req_src        in   4      requester id
+s_req_txn_id     in   8      requester's transaction id, returned in every answer to it
+s_req_qos        in   2      QoS class, 3 is the highest
+s_req_addr       in   48     byte address, bits 5:0 are ignored except for an atomic
+s_req_atomic_op  in   3      atomic operation of an AtomicStore or AtomicLoad, 0 for other requests
+s_req_size       in   3      atomic operand size, log2 of the bytes, 0 for other requests
+s_req_crd_rtn    out  N_REQ  bit r pulses once for each request credit returned to requester r
+===============  ===  =====  ======================================================================
 
 Snoop class, home to requester:
 
@@ -228,6 +230,10 @@ request   0x6     WriteUniquePtl   requester              home
 request   0x7     CleanShared      requester              home
 request   0x8     CleanInvalid     requester              home
 request   0x9     DomainExit       requester              home
+request   0xA     AtomicStore      requester              home
+request   0xB     AtomicLoad       requester              home
+request   0xC     AtomicSwap       requester              home
+request   0xD     AtomicCompare    requester              home
 snoop     0x0     SnpFwdShared     home                   owner
 snoop     0x1     SnpFwdUnique     home                   owner
 snoop     0x2     SnpInv           home                   holder
@@ -245,7 +251,7 @@ data      0x2     SnpRespData      snooped requester      home
 data      0x3     FwdData          owner                  requester
 ========  ======  ===============  =====================  =========
 
-Request opcodes 0xA to 0xF are illegal, and so are the unused snoop and response opcodes. The state encoding is I = 0, S = 1, E = 2, O = 3, M = 4. The error code is OK = 0, DATA = 1 (poisoned data, in a CompData or in the WrData of a WriteUnique, or a failed memory write) and PROTOCOL = 2 (the request was not served).
+Request opcodes 0xE and 0xF are illegal, and so are the unused snoop and response opcodes. The four opcodes 0xA to 0xD are the atomics. The state encoding is I = 0, S = 1, E = 2, O = 3, M = 4. The error code is OK = 0, DATA = 1 (poisoned data, in a CompData or in the WrData of a WriteUnique, a failed memory write, or an atomic that was not applied) and PROTOCOL = 2 (the request was not served).
 
 Identifiers
 ~~~~~~~~~~~
@@ -260,7 +266,7 @@ A field not listed for a message is 0, and a receiver ignores it.
 ===========================  ==============================================================================================================================
 Message                      Fields
 ===========================  ==============================================================================================================================
-request                      src, txn_id, qos, addr (ignored for DomainExit)
+request                      src, txn_id, qos, addr (ignored for DomainExit), atomic_op and size (atomics only)
 SnpFwdShared, SnpFwdUnique   tgt (the owner), htid, addr, fwd_id (the requester), fwd_txn_id (its txn_id)
 SnpInv                       tgt, htid, addr, ack_to_req, and fwd_id and fwd_txn_id when ack_to_req is set
 SnpCleanInv, SnpCleanShared  tgt, htid, addr
@@ -275,11 +281,53 @@ SnpRespData                  src, htid (from the snoop), beat, data, poison
 FwdData                      src (the owner), tgt (the snoop's fwd_id), txn_id (the snoop's fwd_txn_id), htid (the snoop's htid), beat, data, poison, state
 ===========================  ==============================================================================================================================
 
-Comp carries the granted state only for an Upgrade (M). Every other Comp grants nothing and carries I, whether it is sent at once or after snoops and a memory write (a WriteUnique, CleanShared or CleanInvalid). When ``fwd`` is set the state comes with FwdData, and the requester ignores the state field of the Comp. ``ack_cnt`` is the number of SnpInv with ``ack_to_req`` that the home sent for the transaction, 0 to 15. CompData grants E or S. FwdData grants S or O for SnpFwdShared and E or M for SnpFwdUnique.
+Comp carries the granted state only for an Upgrade (M). Every other Comp grants nothing and carries I, whether it is sent at once or after snoops and a memory write (a WriteUnique, CleanShared or CleanInvalid). When ``fwd`` is set the state comes with FwdData, and the requester ignores the state field of the Comp. ``ack_cnt`` is the number of SnpInv with ``ack_to_req`` that the home sent for the transaction, 0 to 15. The CompData of a read grants E or S, and that of an atomic carries I with ``ack_cnt`` 0. FwdData grants S or O for SnpFwdShared and E or M for SnpFwdUnique.
 
-A data message is two flits, beat 0 (bytes 0 to 31) and beat 1 (bytes 32 to 63), and byte i of a beat sits in data bits 8i+7:8i. The home sends beat 0 of a CompData first and beat 1 after it, and a testbench must accept beats of other CompData messages between them. Inbound beats may come in either order and mixed with beats of other messages, because the home places each by its HTID and beat number. ``be`` matters only for the WrData of a WriteUniquePtl. The home treats every other inbound data message as a full line.
+A data message is two flits, beat 0 (bytes 0 to 31) and beat 1 (bytes 32 to 63), and byte i of a beat sits in data bits 8i+7:8i. The two exceptions are the operand of an atomic (WrData) and the old value that an atomic returns (CompData), which are one flit each (see the next section). The home sends beat 0 of a CompData first and beat 1 after it, and a testbench must accept beats of other CompData messages between them. Inbound beats may come in either order and mixed with beats of other messages, because the home places each by its HTID and beat number. ``be`` matters only for the WrData of a WriteUniquePtl. The home treats every other inbound data message as a full line, apart from an atomic's operand.
 
 A transaction receives dirty data from at most one requester, so a second SnpRespData for one HTID is unexpected. The home sends Comp, DBIDResp, CompStale, CompData and snoops. It takes SnpResp, CompAck, WrData and SnpRespData. Any other opcode on an inbound port, and any SnpResp, CompAck or data beat that its HTID's tracker does not expect, is dropped and logged (class UNEXPECTED_RSP or UNEXPECTED_DAT) and still returns its credit.
+
+Atomic requests
+~~~~~~~~~~~~~~~
+
+An atomic asks the home to apply an operation to one field of a line, so that a contended counter or lock never travels from cache to cache. The home collects the line from memory and from any cache that holds it, applies the operation once, returns the old value of the field to the requester (except for AtomicStore), and leaves no cache holding the line.
+
+The field is N = 2^size bytes long, starts at byte addr[5:0] of the line, and is little-endian. addr[5:0] must be a multiple of N, so the field lies within one beat, and addr[5] names that beat. V is the field's old value and D the operand. AtomicCompare carries a compare value C and a swap value W of N bytes each.
+
+=============  ======================  =========  ==========================  ===========
+Opcode         size                    atomic_op  New field value             Returns
+=============  ======================  =========  ==========================  ===========
+AtomicStore    0 to 3 (1 to 8 bytes)   0 to 7     op(V, D)                    nothing
+AtomicLoad     0 to 3 (1 to 8 bytes)   0 to 7     op(V, D)                    V
+AtomicSwap     0 to 3 (1 to 8 bytes)   0          D                           V
+AtomicCompare  0 to 4 (1 to 16 bytes)  0          W if V equals C, else V     V
+=============  ======================  =========  ==========================  ===========
+
+====  ====  ===================================================
+Code  Name  op(V, D)
+====  ====  ===================================================
+0     ADD   V + D modulo 2^(8N)
+1     CLR   V AND NOT D
+2     EOR   V XOR D
+3     SET   V OR D
+4     SMAX  the larger of V and D, as signed N-byte integers
+5     SMIN  the smaller of V and D, as signed N-byte integers
+6     UMAX  the larger of V and D, as unsigned N-byte integers
+7     UMIN  the smaller of V and D, as unsigned N-byte integers
+====  ====  ===================================================
+
+An atomic is malformed when its size is out of range for its opcode, when addr[5:0] is not a multiple of N, or when an AtomicSwap or AtomicCompare carries a nonzero atomic_op. The home finds this on arrival and answers with Comp (state I, ``err`` PROTOCOL) at the request's first decision. A malformed atomic gets no DBIDResp, the requester sends no WrData for it, and it is logged as ATOMIC_MALFORMED.
+
+A well-formed atomic gets DBIDResp, and the requester then sends its operand as one WrData beat with the HTID of the DBIDResp and ``beat`` = addr[5]. The operand sits in the beat as follows:
+
+* AtomicStore, AtomicLoad and AtomicSwap: D in byte lanes addr[4:0] to addr[4:0] + N - 1.
+* AtomicCompare: the operand fills the 2N-byte window, aligned to 2N, that contains the field. C sits in the field's own N bytes at addr[4:0], and W in the other half of the window. A 16-byte compare fills the whole beat.
+
+``be`` marks the operand's bytes. The home ignores ``be`` and every byte outside the operand, and it takes the operand's position from the request rather than from ``beat`` or ``be``. A second WrData beat for the same HTID is unexpected (UNEXPECTED_DAT).
+
+AtomicLoad, AtomicSwap and AtomicCompare complete with a CompData of a single beat, ``beat`` = addr[5], carrying V in the field's byte lanes and 0 in every other byte. For AtomicCompare V returns where C was sent. AtomicStore completes with Comp. Both carry state I, ``ack_cnt`` 0 and ``err`` OK or DATA, and the Comp has ``fwd`` clear. The requester sends no CompAck for an atomic.
+
+For example, an AtomicLoad ADD with size 2 and addr[5:0] = 0x28 works on bytes 40 to 43 of the line. Its operand is in bits 95:64 of a WrData beat 1, and its CompData is beat 1 with V in bits 95:64 and every other bit 0. An AtomicCompare with size 2 and addr[5:0] = 0x2C has the window of bytes 40 to 47, so C goes in bits 127:96 and W in bits 95:64 of beat 1, and V comes back in bits 127:96. A 16-byte AtomicCompare at 0x10 carries C in bytes 16 to 31 and W in bytes 0 to 15 of beat 0.
 
 Requester rules
 ---------------
@@ -292,8 +340,11 @@ The home relies on the requesters to keep these rules, and the cache models of a
 4. A requester sends no new request for a line while its own WriteBack or Evict of that line is outstanding.
 5. A read (ReadShared, ReadUnique or Upgrade) completes when the requester has its data, the home's completion and as many InvAcks as the completion's ``ack_cnt``. Only then does it send CompAck. InvAcks can arrive before the completion and are counted from the start. More InvAcks than ``ack_cnt`` is a protocol error, which the testbench reports. An Upgrade can complete with data (CompData, or Comp with ``fwd`` and then FwdData), and the requester must then take that data. A completion with ``err`` = PROTOCOL needs no CompAck.
 6. Before leaving, a requester writes back or evicts every E, M and O line it holds, then sends DomainExit as its last request. It comes back online with an empty cache.
+7. A requester sends the operand of a well-formed atomic as one WrData beat after the atomic's DBIDResp, and sends no CompAck for an atomic. It answers every snoop while its atomic is outstanding, as rule 1 says, because the home may snoop the requester's own copy before it can execute the atomic.
 
 A requester with an Upgrade outstanding keeps its S or O copy until the Comp arrives, unless a snoop invalidates it, and never drops it silently. Its presence bit is still set, so the home answers with a Comp without data, and a requester that had dropped the line would have nothing to complete with. The home cannot detect this.
+
+A requester normally sends an atomic for a line it holds in I or S, but it may hold the line in any state by the time the home serves the atomic. Its own ReadShared or Upgrade, ahead of the atomic in the line's order, can make it the owner, and the home then snoops it like any other holder. Its copy is gone when the atomic completes.
 
 The WrData of a WriteBack is sent after its DBIDResp, and a CompStale releases the buffer without data. A WriteUniqueFull or WriteUniquePtl sends its two WrData beats after its DBIDResp. A requester never has two snoops of one line outstanding from the home, because the home starts the next transaction of a line only after the previous one has all its answers.
 
@@ -336,46 +387,55 @@ Home behaviour
 
 The directory entry of a line holds a presence vector P, with one bit a requester, and an optional owner that holds the line in E, M or O. The owner's bit is always set, and an entry whose presence vector becomes empty is removed. Every line held in any state by any requester has its bit set (a wildcard way counts as holding every bit), so the snoop filter is inclusive. The home cannot tell E from M, because E turns into M silently.
 
-The home serves the transactions of one line one at a time. When a transaction starts, the home reads the entry, sends its snoops, memory accesses and immediate answers, and writes the entry. When the transaction sends no snoop, that write is already the final entry. Otherwise the first write only adds the requester's bit where the flow gives it a copy, and the final entry is written after the caches have answered, because a bit may be cleared only once its cache has confirmed. The next transaction of the line starts after the previous one has received every answer it waits for (CompAck for a read, every SnpResp, SnpRespData and WrData, the memory read data and the B response of its memory write) and has sent every message it owes.
+The home serves the transactions of one line one at a time. When a transaction starts, the home reads the entry, sends its snoops, memory accesses and immediate answers, and writes the entry. When the transaction sends no snoop, that write is already the final entry. Otherwise the first write only adds the requester's bit where the flow gives it a copy, and the final entry is written after the caches have answered, because a bit may be cleared only once its cache has confirmed. The next transaction of the line starts after the previous one has received every answer it waits for (CompAck for a read, every SnpResp, SnpRespData and WrData, the memory read data and the B response of its memory write) and has sent every message it owes. The one exception is an atomic that takes the line passed on by the atomic before it (see runs of atomics below).
 
 Outcomes
 ~~~~~~~~
 
 R is the requester, X the recorded owner and P the presence vector. P - R is P without R, and "size of" counts requesters. "Sharers" means an entry with no owner. All snoops go to online requesters only. "Acks to R" means SnpInv with ``ack_to_req`` set, whose InvAcks go to R and are counted in ``ack_cnt``. "Acks to home" means snoops answered by SnpResp to the home.
 
-===============  ========================  =================================================================================================================================================  =====================================================  =======
-Request          Directory                 Home sends                                                                                                                                         Final entry                                            R sends
-===============  ========================  =================================================================================================================================================  =====================================================  =======
-ReadShared       no entry                  AR, CompData grants E                                                                                                                              P = {R}, owner R                                       CompAck
-ReadShared       sharers, R in P or not    AR, CompData grants S                                                                                                                              P + R, no owner                                        CompAck
-ReadShared       owner X, X not R          SnpFwdShared to X, Comp with fwd                                                                                                                   P + R, owner X, or see the forward rules               CompAck
-ReadShared       owner R                   Comp with err PROTOCOL, logged                                                                                                                     unchanged                                              nothing
-ReadUnique       no entry                  AR, CompData grants E, ack_cnt 0                                                                                                                   P = {R}, owner R                                       CompAck
-ReadUnique       sharers                   AR, SnpInv to P - R with acks to R, CompData grants E with ack_cnt = size of P - R                                                                 P = {R}, owner R                                       CompAck
-ReadUnique       owner X, X not R          SnpFwdUnique to X, SnpInv to P - R - X with acks to R, Comp with fwd and ack_cnt = size of P - R - X                                               P = {R}, owner R                                       CompAck
-ReadUnique       owner R                   Comp with err PROTOCOL, logged                                                                                                                     unchanged                                              nothing
-Upgrade          R in P                    SnpInv to P - R with acks to R (an owner X included), Comp grants M with ack_cnt = size of P - R                                                   P = {R}, owner R                                       CompAck
-Upgrade          R not in P                served as ReadUnique in the same directory state                                                                                                   as ReadUnique                                          CompAck
-WriteBack        owner R                   DBIDResp, then after WrData a full-line memory write                                                                                               R removed, no owner                                    WrData
-WriteBack        owner not R, or no owner  CompStale, no memory write                                                                                                                         R removed if present                                   nothing
-Evict            any                       Comp                                                                                                                                               R removed, owner removed if R                          nothing
-WriteUniqueFull  no entry                  DBIDResp, full-line memory write, Comp after B                                                                                                     no entry                                               WrData
-WriteUniqueFull  entry                     SnpInv to every requester in P with acks to home, DBIDResp, full-line memory write, Comp after B and every SnpResp                                 no entry                                               WrData
-WriteUniquePtl   no entry or sharers       as WriteUniqueFull, memory write with R's byte strobes                                                                                             no entry                                               WrData
-WriteUniquePtl   owner X                   SnpCleanInv to X and SnpInv to P - X with acks to home, DBIDResp, memory write, Comp after B and every SnpResp                                     no entry                                               WrData
-CleanShared      no entry or sharers       Comp                                                                                                                                               unchanged                                              nothing
-CleanShared      owner X                   SnpCleanShared to X with ack to home, full-line memory write if X sends data, Comp after the SnpResp and B                                         P, no owner, X removed if it answered from its buffer  nothing
-CleanInvalid     no entry                  Comp                                                                                                                                               no entry                                               nothing
-CleanInvalid     entry                     SnpCleanInv to the owner, SnpInv to the other requesters in P, acks to home, full-line memory write if data comes, Comp after every SnpResp and B  no entry                                               nothing
-DomainExit       any                       see the domain exit section                                                                                                                        see that section                                       nothing
-illegal opcode   any                       Comp with err PROTOCOL, logged                                                                                                                     unchanged                                              nothing
-===============  ========================  =================================================================================================================================================  =====================================================  =======
+================  ========================  ========================================================================================================================================================  =====================================================  =======
+Request           Directory                 Home sends                                                                                                                                                Final entry                                            R sends
+================  ========================  ========================================================================================================================================================  =====================================================  =======
+ReadShared        no entry                  AR, CompData grants E                                                                                                                                     P = {R}, owner R                                       CompAck
+ReadShared        sharers, R in P or not    AR, CompData grants S                                                                                                                                     P + R, no owner                                        CompAck
+ReadShared        owner X, X not R          SnpFwdShared to X, Comp with fwd                                                                                                                          P + R, owner X, or see the forward rules               CompAck
+ReadShared        owner R                   Comp with err PROTOCOL, logged                                                                                                                            unchanged                                              nothing
+ReadUnique        no entry                  AR, CompData grants E, ack_cnt 0                                                                                                                          P = {R}, owner R                                       CompAck
+ReadUnique        sharers                   AR, SnpInv to P - R with acks to R, CompData grants E with ack_cnt = size of P - R                                                                        P = {R}, owner R                                       CompAck
+ReadUnique        owner X, X not R          SnpFwdUnique to X, SnpInv to P - R - X with acks to R, Comp with fwd and ack_cnt = size of P - R - X                                                      P = {R}, owner R                                       CompAck
+ReadUnique        owner R                   Comp with err PROTOCOL, logged                                                                                                                            unchanged                                              nothing
+Upgrade           R in P                    SnpInv to P - R with acks to R (an owner X included), Comp grants M with ack_cnt = size of P - R                                                          P = {R}, owner R                                       CompAck
+Upgrade           R not in P                served as ReadUnique in the same directory state                                                                                                          as ReadUnique                                          CompAck
+WriteBack         owner R                   DBIDResp, then after WrData a full-line memory write                                                                                                      R removed, no owner                                    WrData
+WriteBack         owner not R, or no owner  CompStale, no memory write                                                                                                                                R removed if present                                   nothing
+Evict             any                       Comp                                                                                                                                                      R removed, owner removed if R                          nothing
+WriteUniqueFull   no entry                  DBIDResp, full-line memory write, Comp after B                                                                                                            no entry                                               WrData
+WriteUniqueFull   entry                     SnpInv to every requester in P with acks to home, DBIDResp, full-line memory write, Comp after B and every SnpResp                                        no entry                                               WrData
+WriteUniquePtl    no entry or sharers       as WriteUniqueFull, memory write with R's byte strobes                                                                                                    no entry                                               WrData
+WriteUniquePtl    owner X                   SnpCleanInv to X and SnpInv to P - X with acks to home, DBIDResp, memory write, Comp after B and every SnpResp                                            no entry                                               WrData
+CleanShared       no entry or sharers       Comp                                                                                                                                                      unchanged                                              nothing
+CleanShared       owner X                   SnpCleanShared to X with ack to home, full-line memory write if X sends data, Comp after the SnpResp and B                                                P, no owner, X removed if it answered from its buffer  nothing
+CleanInvalid      no entry                  Comp                                                                                                                                                      no entry                                               nothing
+CleanInvalid      entry                     SnpCleanInv to the owner, SnpInv to the other requesters in P, acks to home, full-line memory write if data comes, Comp after every SnpResp and B         no entry                                               nothing
+DomainExit        any                       see the domain exit section                                                                                                                               see that section                                       nothing
+atomic            no entry                  DBIDResp, AR, completion once the operand and both R beats are in                                                                                         no entry                                               WrData
+atomic            sharers, R in P or not    DBIDResp, AR, SnpInv to every requester in P with acks to home, completion once the operand, both R beats and every SnpResp are in                        no entry                                               WrData
+atomic            owner X, X may be R       DBIDResp, AR, SnpCleanInv to X and SnpInv to P - X with acks to home, completion once the operand, both R beats and every SnpResp and SnpRespData are in  no entry                                               WrData
+atomic            wildcard set              DBIDResp, AR, SnpCleanInv to every online requester with acks to home, completion as for an owner                                                         no entry, no way taken                                 WrData
+malformed atomic  any                       Comp with err PROTOCOL, logged, no DBIDResp                                                                                                               unchanged                                              nothing
+illegal opcode    any                       Comp with err PROTOCOL, logged                                                                                                                            unchanged                                              nothing
+================  ========================  ========================================================================================================================================================  =====================================================  =======
 
-In the ReadUnique, Upgrade and sharer rows, when the set of SnpInv targets is empty the transaction sends no snoop, ``ack_cnt`` is 0, and the final entry is written at once. Otherwise the entry first holds P + R, and the final entry is written after CompAck. Note that the requester of a WriteUnique, CleanShared or CleanInvalid is snooped like any other holder when its own bit is set.
+In the ReadUnique, Upgrade and sharer rows, when the set of SnpInv targets is empty the transaction sends no snoop, ``ack_cnt`` is 0, and the final entry is written at once. Otherwise the entry first holds P + R, and the final entry is written after CompAck. Note that the requester of a WriteUnique, CleanShared, CleanInvalid or atomic is snooped like any other holder when its own bit is set.
 
 An Upgrade grants M rather than E. An owner in O may be among the invalidated requesters, and its dirty data then lives on only in R's copy, which an E line could drop with a clean Evict.
 
 For a WriteUniquePtl whose owner sends dirty data, the home merges R's bytes over the owner's line and writes the full line with all strobes set. When the owner answers without data, the home writes R's bytes alone with R's strobes. The result is the same in either arrival order of WrData and SnpRespData.
+
+In the atomic rows, "atomic" stands for any of AtomicStore, AtomicLoad, AtomicSwap and AtomicCompare, and the completion is a CompData with the old value, or a Comp for AtomicStore. The home reads memory even when there is an owner, because it cannot tell E from M. When X sends dirty data, each beat of it replaces the memory data of the same beat, in either arrival order. The atomic executes only when everything its row waits for is in. Until then a sharer may still be reading its old copy, or an E owner may still turn its copy into M and answer with dirty data. After the completion the home writes the full new line to memory with all strobes set, unless it passes the line to the next atomic (see runs of atomics below). The final entry is written once every SnpResp is in, and it removes the line's entry. An atomic never creates an entry and never recalls a victim, and after it no cache holds the line.
+
+An atomic from the recorded owner is served by the owner row with X = R, unlike a ReadShared or ReadUnique, because the requester rules let R become the owner through its own earlier request. R then answers SnpCleanInv with its dirty data if it has written the line.
 
 Forward rules
 ~~~~~~~~~~~~~
@@ -383,6 +443,22 @@ Forward rules
 After a SnpFwdShared the home looks at the owner's SnpResp. When X kept the line (state O, ``from_buf`` clear), the entry stays P + R with owner X. When X kept state I (it answered from its eviction buffer and ``from_buf`` is set), X is removed. R then becomes the owner if ``pass_dirty`` is set (R got O from a WriteBack buffer), and otherwise the line has no owner (R got S from an Evict buffer). A CleanShared follows the same rule for X's bit and always leaves the line without an owner. After a SnpFwdUnique the final entry is P = {R} with owner R whatever X answered.
 
 A forwarded read ends on the last of R's CompAck and X's SnpResp (with its SnpRespData where flagged), which can arrive in either order. The final entry is written only then.
+
+Runs of atomics
+~~~~~~~~~~~~~~~
+
+When atomics to one line wait behind each other, the home hands the new line from each one straight to the next instead of writing it to memory and reading it back. We call such a sequence a run. Its first member is served by its row of the outcome table. When a member's result is computed, the request that follows it in the line's order at that moment decides where the new line goes.
+
+1. The next request is a well-formed atomic. It takes the new line as its old line, executes as soon as its operand is in, and sends its completion. It sends no snoop and no AR, because no cache can hold the line by then. The member that passed the line writes no memory, whatever its errors.
+2. The next request is anything else, or there is none yet. The member writes the full new line to memory with all strobes set, and the line's next request is served after the B, as after any write.
+
+A run of k atomics therefore makes one memory read and at most one memory write, and every member completes as soon as its result is computed, without waiting for memory. Every atomic gets its DBIDResp at its first decision, whether it arrives at an idle line or behind other requests, so the operands of waiting atomics are at the home before their turn.
+
+For example, requesters 1, 2 and 3 send AtomicLoad ADD with operands 1, 2 and 3, in that order, to a line that no cache holds and that holds 10 in memory. Each of them gets its DBIDResp soon after its request. The home reads the line once and returns 10 to requester 1, 11 to requester 2 and 13 to requester 3, and after the third completion it writes 16 to memory. A ReadShared that arrived after the third atomic is served after the B and reads 16.
+
+An atomic that arrives after a member has chosen case 2 waits for that member's B, reads memory and starts a new run. This is slower but returns the same values. A testbench cannot see from the ports when a member makes its choice, so it must accept either case whenever an atomic arrives while a run executes.
+
+A recall of the line (for a victim or for the exit walk) can be ordered behind the first member only while that member still has the line's entry. The recall then becomes the member's successor, and the member takes case 2. A member gives up the entry before it passes the line, and a recall is never ordered between two members that pass the line.
 
 Victim recall
 ~~~~~~~~~~~~~
@@ -396,35 +472,42 @@ A way is busy while a transaction holds it. The home decides each transaction on
 * a recall holds its victim's way,
 * a request woken behind a finished transaction of its line holds that transaction's way until its own decision, which replaces it.
 
-A holder keeps its way from the cycle after its decision (for a recall, the cycle after the decision of its miss) up to and including the cycle in which its HTID is released. It keeps it even when its own entry write empties the way or another line is written into it meanwhile, so a way can be busy for a line that has no transaction left. A request that is decided without a way, such as a miss that waits for a retry, a wildcard broadcast or an Evict of a line with no entry, holds none.
+A holder keeps its way from the cycle after its decision (for a recall, the cycle after the decision of its miss) up to and including the cycle in which its HTID is released. It keeps it even when its own entry write empties the way or another line is written into it meanwhile, so a way can be busy for a line that has no transaction left. A request that is decided without a way, such as a miss that waits for a retry, a wildcard broadcast, an Evict of a line with no entry or an atomic of a line with no entry, holds none. An atomic that takes a passed line is not decided at all and holds no way either.
 
 The recall is a transaction of its own with an HTID from the recall or shared pool. It sends SnpCleanInv to the victim's owner and SnpInv to its other holders, all with acks to home, writes any dirty data to memory, and removes the victim. Then the waiting request's entry is written into the way. The request's memory read leaves at once whatever happens to its way, and its CompData waits until its entry is written. When every candidate way is busy, the waiting request takes one of them anyway. Its recall is then ordered directly behind the transaction that the victim line is serving, ahead of any request waiting for that line, and it sends no snoop when the way no longer holds the victim by its turn. If the victim line has no transaction left by then, the recall starts at once as for an idle victim, one op later. In every case the waiting request's entry (P = {R}, owner R) is written into the way before its CompData leaves, and the CompData grants E.
 
 Uncorrectable entry
 ~~~~~~~~~~~~~~~~~~~
 
-A way with an uncorrectable error is a wildcard. It is never a victim, and it stays a wildcard until the next reset sweep. A request whose line misses every good way of a set that holds a wildcard treats the line as present everywhere. The home sends SnpCleanInv to every online requester, the requester included, with acks to home, writes any dirty data to memory, and then serves the request as a miss (memory read and a new entry in a good way). The error is logged once it is found (class SF_UNCORRECTABLE), and a line found in a good way is served normally.
+A way with an uncorrectable error is a wildcard. It is never a victim, and it stays a wildcard until the next reset sweep. A request whose line misses every good way of a set that holds a wildcard treats the line as present everywhere. The home sends SnpCleanInv to every online requester, the requester included, with acks to home, writes any dirty data to memory, and then serves the request as a miss (memory read and a new entry in a good way). An atomic is the exception. It reads memory alongside the broadcast, takes any dirty data as its old line, and creates no entry. The error is logged once it is found (class SF_UNCORRECTABLE), and a line found in a good way is served normally.
 
 Errors
 ~~~~~~
 
-==================================================  ===============================================================  ==============================
-Event                                               Seen at the ports                                                Log class
-==================================================  ===============================================================  ==============================
-read from the recorded owner                        Comp with err PROTOCOL                                           READ_FROM_OWNER
-illegal request opcode                              Comp with err PROTOCOL                                           ILLEGAL_OPCODE
-request from a requester that is not online         dropped, no credit returned                                      REQ_OFFLINE
-request after the requester's DomainExit            dropped, no credit returned                                      REQ_OFFLINE
-request beyond the requester's credits              dropped, no credit returned                                      REQ_CREDIT
-unexpected response or data                         dropped, credit returned                                         UNEXPECTED_RSP, UNEXPECTED_DAT
-AXI read error (SLVERR or DECERR on either R beat)  both CompData beats poisoned with err DATA                       AXI_READ
-AXI write error                                     Comp with err DATA when the request owes a Comp after its write  AXI_WRITE
-poisoned WrData of a WriteUnique                    Comp with err DATA, memory written with the data as sent         not logged
-correctable snoop filter error                      none, corrected and written back                                 SF_CORRECTED
-uncorrectable snoop filter error                    wildcard broadcast as above                                      SF_UNCORRECTABLE
-==================================================  ===============================================================  ==============================
+==================================================  ==================================================================================================  ==============================
+Event                                               Seen at the ports                                                                                   Log class
+==================================================  ==================================================================================================  ==============================
+read from the recorded owner                        Comp with err PROTOCOL                                                                              READ_FROM_OWNER
+illegal request opcode                              Comp with err PROTOCOL                                                                              ILLEGAL_OPCODE
+malformed atomic                                    Comp with err PROTOCOL, no DBIDResp                                                                 ATOMIC_MALFORMED
+request from a requester that is not online         dropped, no credit returned                                                                         REQ_OFFLINE
+request after the requester's DomainExit            dropped, no credit returned                                                                         REQ_OFFLINE
+request beyond the requester's credits              dropped, no credit returned                                                                         REQ_CREDIT
+unexpected response or data                         dropped, credit returned                                                                            UNEXPECTED_RSP, UNEXPECTED_DAT
+AXI read error (SLVERR or DECERR on either R beat)  both CompData beats poisoned with err DATA                                                          AXI_READ
+AXI write error                                     Comp with err DATA when the request owes a Comp after its write                                     AXI_WRITE
+poisoned WrData of a WriteUnique                    Comp with err DATA, memory written with the data as sent                                            not logged
+poisoned operand of an atomic                       err DATA to that atomic alone, field unchanged                                                      not logged
+poisoned SnpRespData beat for an atomic             err DATA and a poisoned CompData beat to every atomic of the run, field unchanged                   not logged
+AXI read error for an atomic, no owner data         err DATA and a poisoned CompData beat to every atomic of the run, field unchanged, no memory write  AXI_READ
+AXI write error of a run                            none, the completions have left                                                                     AXI_WRITE
+correctable snoop filter error                      none, corrected and written back                                                                    SF_CORRECTED
+uncorrectable snoop filter error                    wildcard broadcast as above                                                                         SF_UNCORRECTABLE
+==================================================  ==================================================================================================  ==============================
 
-A poisoned CompData is otherwise a normal completion, so the requester sends CompAck and the entry is updated as usual. The home keeps no poison for inbound data, and a poisoned WrData or SnpRespData beat is written to memory as received. A WriteUnique whose WrData carries poison on either beat gets err DATA in its Comp, which is the only place the poison is reported. A WriteBack has no Comp and SnpRespData no completion of its own, so their poison is lost.
+A poisoned CompData is otherwise a normal completion, so the requester sends CompAck and the entry is updated as usual. Apart from the line of an atomic, the home keeps no poison for inbound data, and a poisoned WrData or SnpRespData beat is written to memory as received. A WriteUnique whose WrData carries poison on either beat gets err DATA in its Comp, which is the only place the poison is reported. A WriteBack has no Comp and SnpRespData no completion of its own, so their poison is lost.
+
+An atomic works on a line whose every beat comes from X's SnpRespData when X sends data and from memory otherwise, and an R beat with SLVERR or DECERR counts as a poisoned beat. The line is poisoned when either beat is, and it keeps its poison when it is passed along a run. A poisoned line leaves the field unchanged, and every atomic that works on it, the members it is passed to included, gets ``err`` DATA, with its CompData beat poisoned. A poisoned operand also leaves the field unchanged, but only its own atomic gets ``err`` DATA, and its CompData beat is not poisoned because V is good. The member that ends the run writes a line that came from X's SnpRespData to memory as received, poisoned or not, and writes nothing when the line came from a failed memory read. An atomic that was sent DBIDResp always waits for its WrData, even when an error has already decided its answer, so that a late operand never meets a reused HTID.
 
 Domain exit
 ~~~~~~~~~~~
@@ -437,6 +520,8 @@ A requester leaves the domain in four steps.
 4. The home then stops snooping the requester, broadcasts included, and waits until every transaction that was in progress at that moment has ended, so that no transaction still names the requester as a snoop target. It then lowers ``dom_ack[r]`` and clears DOM_EXIT bit r in the same cycle, and sends Comp for the DomainExit after that (state I, ``ack_cnt`` 0, ``err`` OK, the HTID of the tracker that took the DomainExit). The requester sends nothing in reply. It lowers ``dom_req`` and is offline until it enters again with an empty cache.
 
 A requester that is offline when it sends DomainExit is refused like any other request from it (REQ_OFFLINE).
+
+An atomic ends only when its HTID is released, which can be well after its completion, for example after the B of the run's memory write. Step 3 waits for that, as for any other request.
 
 A wildcard way met by the walk may hide a line of the requester, so the walk recalls it by broadcast. It rebuilds the line from the way's stored tag and serves it like a request that meets an uncorrectable entry: SnpCleanInv to every online requester, the exiting one included, with acks to home, and any dirty data written to memory. The way stays a wildcard, and it does not count as a line found by the pass. When the double-bit error hit the tag itself, the rebuilt line is not the one the way held, and only rule 6 protects that line's data.
 
@@ -451,9 +536,9 @@ Ordering
 
 Where two requests or messages meet on one line or one resource, the table gives the outcome. Anything not listed there is free in order.
 
-============================================================  ===================================================================================================================================
+============================================================  =====================================================================================================================================
 Case                                                          Outcome
-============================================================  ===================================================================================================================================
+============================================================  =====================================================================================================================================
 same line from several requesters                             served in the order of arrival on s_req, whatever the QoS, requester or free trackers
 different lines                                               order is free
 WriteBack or Evict crossing a snoop                           the buffer answers as in the snoop table, and the WriteBack or Evict is served afterwards as the outcome table says (details below)
@@ -464,9 +549,16 @@ memory accesses of one line                                   at most one AXI re
 reads of different lines                                      may return in any order and with R beats of different IDs interleaved
 request arbitration                                           highest QoS class first, oldest first within a class, promotion after QOS_AGE cycles
 trackers                                                      a request takes a shared tracker, or its requester's reserved one when the shared pool is empty
-============================================================  ===================================================================================================================================
+atomics of one line                                           applied in the order of arrival on s_req like every request, each exactly once, each working on the value that the one before it left
+DBIDResp of an atomic behind other requests of its line       sent at the atomic's first decision, before the earlier requests have finished, and the one exception to same-line order
+operand of an atomic                                          may arrive at any time after the DBIDResp, and the atomic and every later request of its line wait for it
+malformed atomic and the requests of its line                 order is free, because the malformed atomic is answered at its first decision and takes no place in the line's order
+atomic from the recorded owner                                served by the owner row with X = R, and R's dirty data, if any, is the old line
+completions of one run                                        may leave in any order among themselves, and their values follow the arrival order
+atomic and a recall of its line                               the recall is ordered behind the member that holds the entry, which then writes memory, and never between members that pass the line
+============================================================  =====================================================================================================================================
 
-Same-line order means that every message the home sends for the later request comes after every message the earlier one waits for has arrived. Requests dropped at the port take no place in the order.
+Same-line order means that every message the home sends for the later request comes after every message the earlier one waits for has arrived. Requests dropped at the port take no place in the order. An atomic's DBIDResp is the one message that leaves early, so that its operand is at the home by its turn. A requester that has its atomic's completion and then sends another request for the line sees the atomic's result, because that request is later in the line's order than the whole run.
 
 A WriteBack from X that crosses a snoop to X is answered from the WriteBack buffer, and by the time the WriteBack is served the home no longer records X as owner, so it answers CompStale and writes nothing. A SnpFwdShared or SnpFwdUnique passes the dirty line to R (O or M). A SnpCleanInv or SnpCleanShared brings the dirty line to the home, which writes it to memory. A SnpInv reaches an owner only where its data is not needed (an Upgrade from a sharer with the same data, or a full-line WriteUnique). An Evict crossing a snoop is answered clean from the Evict buffer and then completed with Comp. Under rule 3 a buffer that has answered once answers later snoops without data. So a second snoop, such as an uncorrectable-entry broadcast after a forward, never brings stale dirty data to the home.
 
@@ -479,9 +571,9 @@ The request port serves requesters through one buffer of four entries each. Amon
 Memory
 ------
 
-The home reads and writes whole lines. A read is one AR with two R beats. A write is one AW with two W beats, and AW and W may come in either order. WSTRB is all ones except for a WriteUniquePtl written without owner data, where it carries R's byte enables (a beat without any written byte has WSTRB 0). Memory may reorder reads across IDs, and the home may hold RREADY low while its data buffer is busy. BREADY may stay high. At most N_RD reads are in flight, counted from the AR handshake to the last R beat. Writes are bounded only by the trackers. EXOKAY counts as OKAY.
+The home reads and writes whole lines, atomics included. A read is one AR with two R beats. A write is one AW with two W beats, and AW and W may come in either order. WSTRB is all ones except for a WriteUniquePtl written without owner data, where it carries R's byte enables (a beat without any written byte has WSTRB 0). Memory may reorder reads across IDs, and the home may hold RREADY low while its data buffer is busy. BREADY may stay high. At most N_RD reads are in flight, counted from the AR handshake to the last R beat. Writes are bounded only by the trackers. EXOKAY counts as OKAY.
 
-A line has at most one memory access in flight. A read is in flight from its AR handshake to its last R handshake and a write from its first AW or W handshake to its B handshake, both cycles included. The next access of the line therefore handshakes no earlier than the cycle after that last R or B, never in the same cycle. The latency section gives the bound from a B to the next request of the line.
+A line has at most one memory access in flight. A run of atomics keeps this rule because only its first member reads memory and only its last member writes it. A read is in flight from its AR handshake to its last R handshake and a write from its first AW or W handshake to its B handshake, both cycles included. The next access of the line therefore handshakes no earlier than the cycle after that last R or B, never in the same cycle. The latency section gives the bound from a B to the next request of the line.
 
 Set index
 ---------
@@ -502,9 +594,13 @@ Latency
 
 With no contention, a request on ``s_req`` in cycle t drives ``m_snp_valid`` or ``m_axi_arvalid`` in cycle t + 6 at the latest. "No contention" means that no other op uses the pipeline or the request's bank in that time, the snoop or AR queue is empty, a snoop credit is available and fewer than N_RD reads are in flight.
 
+An atomic is bound by the same rule, so with no contention its first snoop or its AR leaves by cycle t + 6.
+
 When the first transaction of a chain of same-line requests receives the last answer it waits for on ``s_rsp`` in cycle t (its CompAck, or the owner's SnpResp if that comes later), the next request's snoop or AR leaves by cycle t + 5 under the same conditions. This is the handoff latency that bounds a hot line.
 
-A transaction whose last answer is the B of its memory write (a WriteBack, a WriteUnique, a clean request that wrote data, or a recall) does not hand off. It closes after the B, and any Comp it owes after the B leaves first. When that B is in cycle t, the next request of the line sends its first message (snoop, AR or DBIDResp) by cycle t + 16 under the same conditions. For example, a ReadShared that waits behind a WriteBack sends its AR 10 cycles after the WriteBack's B, and one behind a WriteUniqueFull 16 cycles after it.
+A transaction whose last answer is the B of its memory write (a WriteBack, a WriteUnique, a clean request that wrote data, a recall, or the atomic that ends a run) does not hand off. It closes after the B, and any Comp it owes after the B leaves first. When that B is in cycle t, the next request of the line sends its first message (snoop, AR or DBIDResp) by cycle t + 16 under the same conditions. For example, a ReadShared that waits behind a WriteBack sends its AR 10 cycles after the WriteBack's B, and one behind a WriteUniqueFull 16 cycles after it.
+
+A run of atomics on a hot line executes one atomic at least every 8 cycles once its first member has executed. At the ports, consecutive completions of the run leave at most 8 cycles apart, as long as every member's operand is in by the time the member before it executes, no outbound credit is missing and no other traffic uses the pipeline or the data buffer. For example, when each of the 16 requesters (4 in the small build) sends one AtomicLoad ADD to one line at the same time at the default memory latency, the old values returned are distinct and follow the arrival order, the line ends with the sum of the operands, and the run makes one AR and one AW.
 
 Register map
 ------------
@@ -592,7 +688,7 @@ Error log
 
 Every error event increments ERR_COUNT, which saturates at 0xFFFFFFFF. The first event after the log is cleared is captured in ERR_INFO, ERR_SET and ERR_ADDR_LO/HI and sets VALID. Every event that is not captured sets OVERFLOW and changes no captured field. When several events arrive in one cycle, each of them is counted, one of them is captured if the log is open, and which one is not specified.
 
-An error event happens in the cycle after the one in which the error is found. An error of a port is found in the cycle of its flit or handshake: the request for REQ_OFFLINE and REQ_CREDIT, the response or data beat for UNEXPECTED_RSP and UNEXPECTED_DAT, the R beat for AXI_READ and the B for AXI_WRITE. A snoop filter error is found at the S4 of the op that reads the way, and ILLEGAL_OPCODE and READ_FROM_OWNER at the S5 of the request's decision. For example, an unexpected SnpResp on ``s_rsp`` in cycle t and an unexpected data beat on ``s_dat`` in the same cycle are two error events of cycle t + 1. ERR_COUNT adds 2, the ERROR event counts that cycle once, and ``irq`` rises by cycle t + 5 when PROTOCOL_ERROR is enabled. An AXI_READ error on both R beats of a read is two events in two cycles.
+An error event happens in the cycle after the one in which the error is found. An error of a port is found in the cycle of its flit or handshake: the request for REQ_OFFLINE and REQ_CREDIT, the response or data beat for UNEXPECTED_RSP and UNEXPECTED_DAT, the R beat for AXI_READ and the B for AXI_WRITE. A snoop filter error is found at the S4 of the op that reads the way, and ILLEGAL_OPCODE, READ_FROM_OWNER and ATOMIC_MALFORMED at the S5 of the request's decision. For example, an unexpected SnpResp on ``s_rsp`` in cycle t and an unexpected data beat on ``s_dat`` in the same cycle are two error events of cycle t + 1. ERR_COUNT adds 2, the ERROR event counts that cycle once, and ``irq`` rises by cycle t + 5 when PROTOCOL_ERROR is enabled. An AXI_READ error on both R beats of a read is two events in two cycles.
 
 ===========  =====  =========  ======  ========================================================================================================
 Register     Bits   Field      Access  Meaning
@@ -621,10 +717,11 @@ Class  Name              Event                                                  
 0x4    AXI_WRITE         B with SLVERR or DECERR                                   REQ, LINE
 0x5    REQ_OFFLINE       request from a requester not online or after DomainExit   REQ, LINE
 0x6    REQ_CREDIT        request from an online requester holding no credit        REQ, LINE
-0x7    ILLEGAL_OPCODE    request opcode 0xA to 0xF                                 REQ, LINE
+0x7    ILLEGAL_OPCODE    request opcode 0xE or 0xF                                 REQ, LINE
 0x8    READ_FROM_OWNER   ReadShared or ReadUnique from the recorded owner          REQ, LINE
 0x9    UNEXPECTED_RSP    response that no tracker expects                          REQ (the source), LINE not specified
 0xA    UNEXPECTED_DAT    data beat that no tracker expects                         REQ (the source), LINE not specified
+0xB    ATOMIC_MALFORMED  atomic with a bad size, alignment or operation            REQ, LINE
 =====  ================  ========================================================  ====================================
 
 An op that finds errors in two ways of one row reports one of them. A wildcard way can be reported again by later ops that read its set, so a test checks that at least one SF_UNCORRECTABLE event was counted rather than an exact number.
@@ -640,7 +737,7 @@ Bit  Name              Set by
 0    SF_UNCORRECTABLE  an error event of class 0x2
 1    SF_CORRECTED      an error event of class 0x1
 2    AXI_ERROR         an error event of class 0x3 or 0x4
-3    PROTOCOL_ERROR    an error event of class 0x5 to 0xA
+3    PROTOCOL_ERROR    an error event of class 0x5 to 0xB
 4    TRIGGER           a taken trigger branch with the TRIGGER action
 5    CHECKER_FAIL      a taken trigger branch with the FAIL action
 6    TRACE_DONE        the trace buffer stopping, for any reason
@@ -664,7 +761,7 @@ WI_THROTTLE     10:8  LIMIT        4      at most LIMIT request credits outstand
 QOS_AGE         7:0   LIMIT        64     cycles a buffered request waits before it is raised to the top QoS class, 0 turns promotion off
 ==============  ====  ===========  =====  ===============================================================================================
 
-A disabled way is still looked up, so a line in it is found and served as usual. When every good way of a set is disabled, the mask is ignored for that set. With FORCE_BCAST set, every transaction whose row of the outcome table sends SnpInv, and every victim recall, sends it to every online requester except the requester of a ReadUnique or Upgrade and the owner that gets a forwarding or cleaning snoop. A requester whose own bit is set is still snooped by a WriteUnique or CleanInvalid. ``ack_cnt`` counts every SnpInv sent with acks to the requester, and each online requester that does not hold the line answers from state I. The throttle counts the credits that the requester holds plus its buffered requests. It withholds credit returns while that count is at LIMIT and never takes back a credit already returned, so lowering LIMIT takes effect as the requester spends its credits. Raising LIMIT, or clearing EN, returns the withheld credits at once. The home pulses ``s_req_crd_rtn[r]`` once a cycle, starting within 4 cycles after the write completes, until the count reaches the new limit (four with the throttle off). For example, a requester that has spent every credit under a LIMIT of 0 gets three pulses in a row when LIMIT is raised to 3. A throttled requester that enters the domain gets LIMIT credits rather than four.
+A disabled way is still looked up, so a line in it is found and served as usual. When every good way of a set is disabled, the mask is ignored for that set. With FORCE_BCAST set, every transaction whose row of the outcome table sends SnpInv, and every victim recall, sends it to every online requester except the requester of a ReadUnique or Upgrade and the owner that gets a forwarding or cleaning snoop. A requester whose own bit is set is still snooped by a WriteUnique or CleanInvalid, and the requester of an atomic is snooped whether its bit is set or not. ``ack_cnt`` counts every SnpInv sent with acks to the requester, and each online requester that does not hold the line answers from state I. The throttle counts the credits that the requester holds plus its buffered requests. It withholds credit returns while that count is at LIMIT and never takes back a credit already returned, so lowering LIMIT takes effect as the requester spends its credits. Raising LIMIT, or clearing EN, returns the withheld credits at once. The home pulses ``s_req_crd_rtn[r]`` once a cycle, starting within 4 cycles after the write completes, until the count reaches the new limit (four with the throttle off). For example, a requester that has spent every credit under a LIMIT of 0 gets three pulses in a row when LIMIT is raised to 3. A throttled requester that enters the domain gets LIMIT credits rather than four.
 
 ECC error injection
 ~~~~~~~~~~~~~~~~~~~
@@ -702,7 +799,7 @@ HWM_EGRQ  response and data messages waiting in egress
 Event counters
 ~~~~~~~~~~~~~~
 
-Counter n adds one in every cycle in which the event chosen by EVC_SEL(n) bits 4:0 occurs, and wraps to 0 after 2^48 - 1. EVC_SEL values 24 to 31 count nothing. EVC_CTRL bit 0 (FREEZE, RW) stops every counter, and bit 1 (CLEAR, WO) zeroes all sixteen in the cycle after the write, frozen or not. EVC_HI returns the live upper bits, so software freezes the counters, or reads high, low and high again, to get a consistent 48-bit value.
+Counter n adds one in every cycle in which the event chosen by EVC_SEL(n) bits 4:0 occurs, and wraps to 0 after 2^48 - 1. EVC_SEL values 26 to 31 count nothing. EVC_CTRL bit 0 (FREEZE, RW) stops every counter, and bit 1 (CLEAR, WO) zeroes all sixteen in the cycle after the write, frozen or not. EVC_HI returns the live upper bits, so software freezes the counters, or reads high, low and high again, to get a consistent 48-bit value.
 
 A counter adds each event in the cycle after the event, so a CLEAR whose access completes in cycle c leaves the counters holding every event from cycle c on. An event in the cycle of the clear counts, and so does one in cycle c itself. A FREEZE that completes in cycle c keeps the events up to cycle c - 1. The trigger engine sees every event in the cycle in which it happens (see the trigger engine section), and the counters count it in the same way whatever the event. ERROR is the one event that comes a cycle after the port flit that causes it, because an error event happens in the cycle after the error is found.
 
@@ -735,9 +832,13 @@ Event  Name               Counted in a cycle with
 21     ERROR              at least one error event
 22     BANK_BLOCK         an op held back by its bank slot or set interlock
 23     TRK_FULL           no free shared tracker
+24     ATOMIC_EXEC        a well-formed atomic executed (below)
+25     LINE_PASS          a line passed from an atomic to the next one
 =====  =================  ==================================================
 
-Events 2 to 8, 22 and 23 are internal and can only be bounded by a testbench, for example SF_HIT plus SF_MISS never exceeds OP_ISSUE.
+Events 2 to 8 and 22 to 25 are internal and can only be bounded by a testbench, for example SF_HIT plus SF_MISS never exceeds OP_ISSUE.
+
+ATOMIC_EXEC counts every well-formed atomic once, when its new value is computed or left unchanged by an error. A malformed atomic never executes. LINE_PASS counts one for each member that takes a passed line. Both happen after the last message that the atomic waits for has arrived and before its completion leaves (for LINE_PASS, the completion of the member that takes the line). Every executed atomic has either read memory or taken a passed line, so in a test where only atomics use a line, the AR handshakes for that line plus the LINE_PASS count equal the ATOMIC_EXEC count.
 
 Debug unit
 ~~~~~~~~~~
@@ -792,6 +893,7 @@ For the port groups (1 to 10) the sample is the cycle in which the flit or hands
 - PIPE_ISSUE in the op's S1 cycle. The op types are NEW 0, WAKE 1, HANDOFF 2, FINAL 3, RECALL 4, FILL 5 and RETRY 6.
 - PIPE_DECIDE in the op's S5 cycle, for NEW, WAKE, HANDOFF, RECALL and RETRY ops. A NEW op that was appended to a chain at S3 does not reach S5.
 - TRK_ALLOC in the S3 cycle of the NEW op that took the tracker at S2, when its chain append is decided. Recall trackers are not shown (the RECALL event marks them).
+- An atomic that takes a passed line issues no op, so it has no PIPE_ISSUE, PIPE_DECIDE or SF_LOOKUP sample. The DBIDResp of an atomic that was appended to a chain is no decision and has no PIPE_DECIDE sample either.
 - TRK_FREE in the cycle in which the tracker is freed, one cycle after it closes. A recall's tracker shows OPCODE 0x8 (CleanInvalid), NODE 0 and bit 58 set. The line is not carried, and for a request the TRK_ALLOC sample with the same HTID gives it.
 - SF_LOOKUP in the op's S5 cycle, so it shares its sample with the op's PIPE_DECIDE. The way is the hit way on a hit, the way chosen for a miss, or 0 when none was chosen. Bit 63 is set when the op found a correctable or an uncorrectable error in its set.
 
@@ -817,7 +919,7 @@ DBG_CMP_CFG      17:16  LANE      lane compared
 Trigger engine
 ^^^^^^^^^^^^^^
 
-The engine sees eight inputs in every sample: the four comparator matches (bits 0 to 3), the hits of counters 0 and 1 (bits 4 and 5), and the two events chosen by DBG_TRIG_EVT (bits 6 and 7, event numbers as for the event counters, and 24 to 31 never occur). An event is seen in the sample of the cycle in which it happens, so an event and a port flit of the same cycle are seen in one sample. A port event (REQ_ACCEPT, SNP_SENT, SNP_RESP, FWD, the AXI events, RSP_SENT, DAT_SENT and COMP_STALE) happens in the cycle of its flit or handshake. OP_ISSUE, HANDOFF and BANK_BLOCK happen in the op's S1 cycle, CHAIN_APPEND at S3, SF_HIT, SF_MISS, SF_VICTIM, ECC_CORRECTED and ECC_UNCORRECTABLE at S4, and RECALL at S5. ERROR happens in the cycle of the error event (see the error log section), TRK_FULL in every cycle in which no shared tracker is free, and CYCLE in every sample. The decision-side events therefore share the samples of the probe groups of their stage with no offset. A HANDOFF is seen in the sample of the handoff op's PIPE_ISSUE, which is the cycle of the answer that started it, a CHAIN_APPEND in that of the chained TRK_ALLOC, and a RECALL in the PIPE_DECIDE sample of the op that starts it. Only ERROR falls one sample after the flit, lookup or decision that found it.
+The engine sees eight inputs in every sample: the four comparator matches (bits 0 to 3), the hits of counters 0 and 1 (bits 4 and 5), and the two events chosen by DBG_TRIG_EVT (bits 6 and 7, event numbers as for the event counters, and 26 to 31 never occur). An event is seen in the sample of the cycle in which it happens, so an event and a port flit of the same cycle are seen in one sample. A port event (REQ_ACCEPT, SNP_SENT, SNP_RESP, FWD, the AXI events, RSP_SENT, DAT_SENT and COMP_STALE) happens in the cycle of its flit or handshake. OP_ISSUE, HANDOFF and BANK_BLOCK happen in the op's S1 cycle, CHAIN_APPEND at S3, SF_HIT, SF_MISS, SF_VICTIM, ECC_CORRECTED and ECC_UNCORRECTABLE at S4, and RECALL at S5. ERROR happens in the cycle of the error event (see the error log section), TRK_FULL in every cycle in which no shared tracker is free, and CYCLE in every sample. The decision-side events therefore share the samples of the probe groups of their stage with no offset. A HANDOFF is seen in the sample of the handoff op's PIPE_ISSUE, which is the cycle of the answer that started it, a CHAIN_APPEND in that of the chained TRK_ALLOC, and a RECALL in the PIPE_DECIDE sample of the op that starts it. Only ERROR falls one sample after the flit, lookup or decision that found it.
 
 While DBG_TRIG_CTRL.ARM is 0 the engine stays in state 0 with both counters at 0 and takes no action. Once armed, it evaluates in each sample the four branches of its current state in order, branch 0 first, and takes the first one that is enabled and whose condition holds. The condition is the AND, over every input i whose MASK bit is 1, of input i XOR INVERT bit i, so a branch with MASK 0 always holds. A taken branch moves to NEXT and performs its actions. When no branch is taken, the state and the counters hold.
 
