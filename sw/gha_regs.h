@@ -79,6 +79,7 @@
 #define GHA_ERRC_READ_FROM_OWNER 0x8u
 #define GHA_ERRC_UNEXPECTED_RSP 0x9u
 #define GHA_ERRC_UNEXPECTED_DAT 0xAu
+#define GHA_ERRC_ATOMIC_MALFORMED 0xBu
 
 /* interrupts: status reads raw AND enable, write one clears the raw bit */
 #define GHA_INT_STATUS 0x080u
@@ -204,7 +205,9 @@
 #define GHA_EVT_ERROR 21u
 #define GHA_EVT_BANK_BLOCK 22u
 #define GHA_EVT_TRK_FULL 23u
-#define GHA_EVT_NUM 24u
+#define GHA_EVT_ATOMIC_EXEC 24u
+#define GHA_EVT_LINE_PASS 25u
+#define GHA_EVT_NUM 26u
 
 /* debug unit, 0x800 to 0xFFF */
 #define GHA_DBG_BASE 0x800u
