@@ -1,7 +1,7 @@
 Galago-HA design review
 =======================
 
-The plan was reviewed before design work by reviewers who had only the requirements and the plan. They worked concrete cases through it and reported the faults they could show. Each was fixed in the plan, and each fix has a test or run that shows it. A second review of the settled protocol found six more cases, listed in the second table. Tests live in ``dv/tests/cases``, and tests marked as not built yet are in the known-issues list.
+The plan was reviewed before design work by reviewers who had only the requirements and the plan. They worked concrete cases through it and reported the faults they could show. Each was fixed in the plan, and each fix has a test or run that shows it. A second review of the settled protocol found six more cases, listed in the second table. The far atomics, the first addition after release 1.0, were reviewed the same way across their meeting points with chains, recalls, the data buffer, errors and the latency budget, and the third table lists those cases. Tests live in ``dv/tests/cases``, and tests marked as not built yet are in the known-issues list.
 
 Plan review
 -----------
@@ -37,3 +37,17 @@ S4   A miss needs a way and every candidate is busy, so its recall joins the tai
 S5   A WriteUniquePtl finds an owner in E. The plan sent SnpCleanInv and waited for the owner's data to merge, but a clean owner has no dirty data to send, so the write hung.                                                                                                                                                                                                                                             critical  A clean owner answers SnpCleanInv without data. The home then writes only the requester's bytes with their strobes, and merges over the owner's line only when dirty data comes.                         dv/tests/cases/write_unique_outcomes
 S6   The mesh picks the slice from a hash of line-address bits, so within one slice some low line-address bits can be constant. With a plain low-bit set index those lines fall into a few sets and one bank.                                                                                                                                                                                                              major     The set index XOR-folds the tag into the low line-address bits, so every set and bank is reachable whatever bits the slice fixes.                                                                        every random test and the inclusion checker use the folded index, dv/tests/cases/slice_constant_bits
 ===  ====================================================================================================================================================================================================================================================================================================================================================================================================================  ========  =======================================================================================================================================================================================================  ===============================================================================================================
+
+Far atomics
+-----------
+
+===  =========================================================================================================================================================================================================================================================================================================================================================  ========  ===============================================================================================================================================================================================================  ==========================================================================================================================================================================
+No.  Failing case                                                                                                                                                                                                                                                                                                                                               Severity  Fix                                                                                                                                                                                                              Test or run
+===  =========================================================================================================================================================================================================================================================================================================================================================  ========  ===============================================================================================================================================================================================================  ==========================================================================================================================================================================
+14   The SnpInv answer of sharer 5 is held for 400 cycles. The atomic runs on the memory data, completes and passes the line on while sharer 5 still reads its old copy, so a flag written after the atomics is seen before them. In a variant an E owner turns M silently, and its dirty SnpRespData, arriving after the ALU has run, overwrites the result.   critical  An atomic executes only when its operand, both memory read beats and every snoop answer sent to the home are in.                                                                                                 dv/tests/cases/atomic_slow_sharer (slow sharer and a flag-then-data reader), dv/tests/cases/atomic_e_owner_writes, make model (gha_atomics)
+15   Atomics A1, A2 and A3 wait on one line. A2 starts from the line A1 passed, finishes and is freed first, and its free wakes A3, which has already started, so A3 executes twice. A1 is freed later and wakes its stale link, by then a reused tracker of another line, which then has two heads.                                                            critical  A member that takes a passed line is marked started and is never woken. It closes only after its predecessor has been freed, so a run closes in chain order.                                                     dv/tests/cases/atomic_run_three (the head's CompData held back by data credits), the chain checker's order and once properties and their proofs with the passed-line start
+16   A1 has a poisoned operand, writes the owner's dirty line to memory as its own write and also passes the line. A2 ends the run and writes its result under another AXI ID while A1's write is in flight, so memory may keep the older line. In a variant A1 closes with R beats still outstanding, and they land in the slot of the tracker's next holder.  major     A member that passes the line never writes memory. The passed line carries its poison and its origin, and the member that ends the run writes it. A head closes only after every beat of its memory read is in.  dv/tests/cases/atomic_poison_dirty_run (memory reordering across IDs), dv/tests/cases/atomic_pass_slow_r (owner data ahead of slow R beats), make model (gha_atomics)
+17   The ReadShared of requester 4 makes it the owner (E), and its own AtomicLoad behind it is refused as a read from the owner, although the requester kept to its rules. The refused atomic ends before its WrData, which then lands in the tracker's next holder.                                                                                            major     An atomic from the recorded owner is served by the owner flow with X = R. An atomic that was sent DBIDResp never ends before its WrData has arrived.                                                             dv/tests/cases/atomic_from_owner, dv/tests/cases/atomic_after_upgrade, random runs with atomics from holders, make model (gha_atomics)
+18   At the target of one atomic every 8 cycles, the serial loop of a run held the RAM read, align, add, insert, slot write, copy to the successor, close, free and wake, which is 10 cycles, and 13 to 15 with a wake op.                                                                                                                                      major     The successor starts at the pass. The inserted beat is written into its slot and forwarded from the insert register to its align stage, so the loop is only align, add and insert.                               dv/tests/cases/atomic_hot_counter, a figure test that reports the cycles per atomic and the memory reads and writes
+19   A miss in the same set takes the line of the head atomic as a busy victim after the pass, and its recall is linked behind the head, in front of a successor that has already started.                                                                                                                                                                      major     A head passes its line only after its final entry write. A recall can then be linked only before the pass, and the head writes memory instead of passing the line.                                               dv/tests/cases/atomic_busy_victim (small build, every way busy)
+===  =========================================================================================================================================================================================================================================================================================================================================================  ========  ===============================================================================================================================================================================================================  ==========================================================================================================================================================================

@@ -5,7 +5,7 @@ RUMUR ?= rumur
 MODEL_CC ?= cc
 MODEL_CFLAGS ?= -O2 -mcx16
 MODEL_BUILD := $(BUILD_DIR)/model
-MODEL_RUNS := gha_protocol gha_protocol_one_line gha_pipeline_one_set
+MODEL_RUNS := gha_protocol gha_protocol_one_line gha_pipeline_one_set gha_atomics
 MODEL_FULL_RUNS := gha_pipeline
 
 define model_verifier
