@@ -558,13 +558,13 @@ end;
 -- Case 1 passes the line to an atomic successor. Case 2 writes it to memory,
 -- except a line from a failed read, which is not written at all.
 procedure EndAtomic();
-var v: Data; p: boolean; o: boolean; first: boolean;
+var v: Data; p: boolean; o: boolean; pass: boolean;
 begin
-  first := false;
+  pass := false;
   if queue.len > 1 then
-    first := IsAtomic(queue.e[1].op);
+    pass := IsAtomic(queue.e[1].op);
   endif;
-  if first then
+  if pass then
     v := trk.lineVal;
     p := trk.linePoison;
     o := trk.lineOwner;
@@ -976,7 +976,7 @@ ruleset c: Cache do
 
     case SnpCleanInv:
       if st = M | st = O then
-        cover "dirty owner answers its own atomic" cache[c].aop != NoReq;
+        cover "dirty owner with an atomic of its own answers SnpCleanInv" cache[c].aop != NoReq;
         SendRespData(c, I, cache[c].val);
         Invalidate(c);
       elsif buf = WriteBack then

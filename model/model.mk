@@ -53,3 +53,27 @@ $(MODEL_BUILD)/gha_pipeline_one_set.m: model/gha_pipeline.m
 
 $(MODEL_BUILD)/gha_pipeline_one_set.verifier: $(MODEL_BUILD)/gha_pipeline_one_set.m
 	$(model_verifier)
+
+# Faulty copies of the atomics model, each of which rumur must fail with the message that the
+# copy's .expect file names. A fault that passes, or fails for another reason, fails the target.
+# The search runs on one thread, so that the first failure found is the same in every run.
+MODEL_FAULTS := sharer_answer_skipped owner_answer_skipped passing_member_writes \
+	execute_before_read owner_atomic_refused failed_read_written
+
+.PHONY: model-faults
+model-faults: model/gha_atomics.m model/atomics_faults.py
+	@command -v $(RUMUR) >/dev/null 2>&1 || { echo "model: rumur not found (Debian package rumur)" >&2; exit 1; }
+	python3 model/atomics_faults.py model/gha_atomics.m $(MODEL_BUILD)/faults
+	@for fault in $(MODEL_FAULTS); do \
+	  base=$(MODEL_BUILD)/faults/$$fault; \
+	  $(RUMUR) --threads 1 --quiet --output $$base.c $$base.m && \
+	  $(MODEL_CC) $(MODEL_CFLAGS) -o $$base.verifier $$base.c -lpthread || exit 1; \
+	  if $$base.verifier > $$base.log 2>&1 || grep -q "No error found" $$base.log; then \
+	    echo "model-faults: $$fault was not caught" >&2; exit 1; \
+	  fi; \
+	  if ! grep -qF -f $$base.expect $$base.log; then \
+	    grep -v "states explored" $$base.log | head -n 20; \
+	    echo "model-faults: $$fault failed without: $$(cat $$base.expect)" >&2; exit 1; \
+	  fi; \
+	  echo "model-faults: $$fault caught: $$(cat $$base.expect)"; \
+	done
