@@ -2,8 +2,9 @@ Protocol models
 ===============
 
 We model-check the coherence protocol with rumur before its RTL is written.
-The message-level model lives in ``model/gha_protocol.m`` and the cycle-level
-model of the home pipeline in ``model/gha_pipeline.m``. ``make model``
+The message-level model lives in ``model/gha_protocol.m``, the cycle-level
+model of the home pipeline in ``model/gha_pipeline.m``, and the far atomics
+have a message-level model of their own in ``model/gha_atomics.m``. ``make model``
 builds every model into ``$(BUILD_DIR)/model``, compiles the generated C with
 ``-O2 -mcx16``, runs it with one thread a core and fails on any assertion,
 invariant, error statement, unreached cover, deadlock or missing rumur. It is
@@ -468,3 +469,243 @@ closes, as a single step, fails in ten cycles.
 
 The directed test ``compack_same_cycle`` sweeps the CompAck against the new
 request over every offset from S1 to S6.
+
+Atomics model
+-------------
+
+The far atomics have their own message-level model, so that the protocol
+model keeps its size. Three caches share
+one line, which the home serves in arrival order as in the protocol model.
+Each cache can have one AtomicLoad ADD open, sent in any state of its line and
+beside its own plain request, but not beside its own WriteBack or Evict. The
+plain requests are ReadShared, Upgrade, WriteBack and Evict, an Upgrade that
+lost its copy becomes a ReadUnique, and a cache may drop an S line silently.
+
+The home follows the atomic flows of the interface specification. An atomic
+gets its DBIDResp when it arrives, wherever it waits in the queue, and its
+operand then travels to the home on its own and may be poisoned. When the
+atomic starts it reads memory and sends SnpInv to the sharers and SnpCleanInv
+to the owner, the requester included, all answered to the home. It executes
+once its operand, the read and every snoop answer are in, and the entry is
+removed when the last answer arrives. After executing, a member whose
+successor is an atomic passes the line (value, poison and origin) to it, and
+the successor executes as soon as its own operand is in. Otherwise the member
+writes the line to memory and the queue moves on after the B, and a line from
+a failed read is not written at all.
+
+The atomic's memory read and write are messages in flight, and the read
+answers either with the data or with an error, which poisons the line. The
+plain flows read and write memory at once, and they assert that no access of
+an atomic is in flight, so the rule of one memory access a line is checked.
+The data is a 2-bit counter. An atomic adds 1 and a store adds 2 (a cache
+stores once, when it turns E into M). A ghost copy of the last written value
+follows every store and every applied atomic.
+
+Checks
+~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - check
+     - how
+   * - single writer, data, inclusion
+     - the invariants of the protocol model, on the one line
+   * - old value
+     - assertion: the line an atomic executes on holds the last written value,
+       unless it is poisoned, so every old value returned is the value left by
+       the write before it in the line's order
+   * - exactly once
+     - the completion closes the cache's atomic, and a second execution finds
+       none and stops the run with an error. Deadlock detection shows that
+       every open atomic can still execute.
+   * - errors
+     - a poisoned operand or line leaves the value unchanged (the data checks
+       see any change), and the home must execute with the operand that the
+       requester sent
+   * - no copy left
+     - assertion: no cache holds the line, and no eviction buffer can still
+       answer for it, when an atomic executes
+   * - memory
+     - assertion: at most one memory access of the line in flight, and an
+       invariant that memory holds the last write whenever no request is open,
+       no memory write is in flight and no cache or buffer holds dirty data
+   * - arrival order
+     - each queued request counts the older requests still waiting, and must
+       count none when it starts, passed members included
+   * - no unexpected message
+     - error statements in every receive rule, among them WrData, read data
+       and B that no tracker expects
+   * - deadlock
+     - rumur deadlock detection, and the invariant that some message or memory
+       access is in flight while any request is open
+   * - reachability
+     - covers: three atomics waiting on the line, third member of a run taking
+       the line, poisoned operand passing a dirty owner line, failed read passed
+       along a run, atomic from the recorded owner, dirty owner with an atomic
+       of its own answering SnpCleanInv, WriteBack buffer answering an atomic,
+       stale WriteBack, Upgrade whose copy an atomic took, atomic arriving while
+       a run writes memory, owner data and a sharer's answer arriving after the
+       read and the operand
+
+Size and results
+~~~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - run
+     - caches, lines
+     - open requests
+     - states
+     - rules fired
+     - time
+   * - ``gha_atomics``
+     - 3, 1
+     - 3, at most 1 plain
+     - 4,226,584
+     - 19,237,972
+     - 216 s
+
+The model passes with no error, every cover reached. The time is that of the
+``make model`` run, with one thread a core on an 8-core machine at a load
+average of 70 to 90. That whole ``make model`` took 9 min 56 s and 579 s of
+CPU time, compiles included, and the other three runs took 215 s, 57 s and
+21 s in it. An earlier search of the same model with four threads
+(``rumur --threads 4``) took 215 s and 191 s of CPU time, so the model stays
+within five minutes of CPU time.
+
+What the atomics model leaves out
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+* At most one plain request is open at a time. A first version without this
+  limit, and with AtomicStore beside AtomicLoad, was stopped after five
+  minutes with more than 6 million states and the queue still growing. The
+  races of plain requests among themselves are checked by the protocol
+  model.
+* One line, so there is no victim recall and no exit walk. The recall that
+  must be ordered before the pass (review finding 19) is left to the
+  directed test and the chain checker.
+* Trackers and the order in which the members of a run close and free (review
+  finding 15) are not modelled. The chain checker and its proofs cover them.
+* One operation (AtomicLoad ADD of 1). AtomicStore, AtomicSwap,
+  AtomicCompare, the other operations and sizes, malformed atomics and the
+  ALU are left to the unit and directed tests.
+* The DBIDResp and the completion reach the requester at once. The old value
+  is checked at execution, where it is taken from the line, rather than in the
+  completion.
+* Poisoned SnpRespData, uncorrectable entries, domain exit and AXI write
+  errors. Memory read errors and poisoned operands are modelled.
+* WriteUnique and the clean requests. ReadUnique is reached only through an
+  Upgrade that lost its copy, and a cache writes its line once.
+
+Decisions for the specification
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The atomics model settles these points, and the RTL must follow them.
+
+1. An atomic executes only when its operand, both read beats and every snoop
+   answer sent to the home are in. A member that took a passed line waits
+   for its operand alone.
+2. The owner's dirty data replaces the memory data whatever the read
+   returned, so a failed read under owner data poisons nothing. A line from a
+   failed read is poisoned, passed on as it is, and never written to memory.
+3. Only the member that ends a run writes memory. A member that passes the
+   line writes nothing, whatever its errors.
+4. The entry is removed when the last snoop answer arrives, before the atomic
+   can execute, and no cache holds the line from then on.
+5. An atomic from the recorded owner is served by the owner flow with X = R.
+6. An atomic gets its DBIDResp on arrival, and its tracker never ends before
+   its operand has arrived.
+7. A requester may send an atomic in any state and beside its own read or
+   Upgrade. An Upgrade behind the requester's own atomic finds its copy gone
+   and is served as a ReadUnique with data.
+8. A WriteBack that crosses an atomic's SnpCleanInv answers from its buffer
+   with the dirty data, and the WriteBack then gets CompStale.
+
+Counterexamples
+~~~~~~~~~~~~~~~
+
+With the flows above the model passes. Each of the faults below is put into
+a copy of the model by ``model/atomics_faults.py``, and ``make model-faults``
+requires rumur to fail every copy with the message given here. It caught all
+six in 9 min 10 s (100 s of CPU time, compiles included) at the load of the
+``make model`` run above. The traces are
+shortened to the steps that matter, and each names the directed test in
+``dv/tests/cases`` that replays it. C0, C1 and C2 are caches.
+
+**Sharer answer not awaited (review finding 14).** The atomic waits for the
+owner's answer and its read, but not for the sharers.
+
+1. C1 reads the line and gets E. C0's ReadShared is forwarded to C1, so C1
+   holds O and C0 holds S.
+2. C2's AtomicLoad gets its DBIDResp while C0's read is still open, and its
+   operand arrives.
+3. The atomic sends SnpCleanInv to C1 and SnpInv to C0. C1 answers and the
+   read returns.
+4. The atomic executes while C0 still holds its S copy ("an atomic executes
+   while a cache holds the line").
+
+Directed test: ``atomic_slow_sharer``.
+
+**Owner answer not awaited (review finding 14).** The atomic executes as soon
+as its read and operand are in.
+
+1. C1 reads the line and gets E. C0's AtomicLoad waits behind it, and its
+   operand arrives.
+2. C1 sends CompAck, and the atomic sends SnpCleanInv to C1 and reads memory.
+3. The read returns and the atomic executes on the memory value while C1
+   still holds E. C1 can now turn M, and its dirty data would overwrite the
+   result (invariant "every copy holds the last write").
+
+Directed test: ``atomic_e_owner_writes``.
+
+**Passing member writes memory (review finding 16).** A member that passes an
+owner's line also writes it to memory.
+
+1. C1 reads the line (E) and stores, so it holds M. C0 and C2 send
+   AtomicLoad, and both operands arrive.
+2. C0's atomic sends SnpCleanInv to C1, which answers with its dirty data.
+3. C0 executes on C1's data, writes that line to memory and passes the new
+   line to C2, which executes at once and writes its own result while the
+   first write is still in flight ("two memory accesses of one line in
+   flight").
+
+Directed test: ``atomic_poison_dirty_run``, with C0's operand poisoned as in
+the review.
+
+**Execution ahead of the read (review finding 16).** The atomic executes on
+the owner's data without waiting for its memory read.
+
+1. C1 reads the line (E) and stores. C0 sends AtomicLoad, and its operand
+   arrives.
+2. C0's atomic sends SnpCleanInv to C1 and reads memory. C1 answers with its
+   dirty data.
+3. C0 executes and writes the line to memory while its read is still in
+   flight ("two memory accesses of one line in flight"). In the RTL the late
+   R beats would land in the tracker's next holder.
+
+Directed test: ``atomic_pass_slow_r``.
+
+**Atomic from the owner refused (review finding 17).** An atomic that finds its
+own requester recorded as owner is refused and ends at once.
+
+1. C1 sends ReadShared and then AtomicLoad for the same line.
+2. The ReadShared is served (E), and the atomic gets its DBIDResp.
+3. After C1's CompAck the atomic finds C1 as owner, is refused and ends.
+4. C1's operand arrives for no atomic ("WrData that no atomic expects").
+
+Directed tests: ``atomic_from_owner``, and ``atomic_after_upgrade`` for the
+same case reached through an Upgrade.
+
+**Failed read written to memory.** The run writes a line that came from a
+failed read.
+
+1. C1 sends AtomicLoad, and its operand arrives.
+2. The memory read fails, and the atomic answers with err DATA.
+3. With no successor, the atomic writes the line it never had, and memory no
+   longer holds the last write (invariant "memory holds the last write when
+   the line is at rest").
+
+Directed test: ``atomic_read_error_run``, a run of atomics whose read fails,
+in which every member gets err DATA and no AW is sent.
