@@ -41,13 +41,13 @@ S6   The mesh picks the slice from a hash of line-address bits, so within one sl
 Far atomics
 -----------
 
-===  =========================================================================================================================================================================================================================================================================================================================================================  ========  ===============================================================================================================================================================================================================  ==========================================================================================================================================================================
+===  =========================================================================================================================================================================================================================================================================================================================================================  ========  ===============================================================================================================================================================================================================  ===========================================================================================================================================================================================
 No.  Failing case                                                                                                                                                                                                                                                                                                                                               Severity  Fix                                                                                                                                                                                                              Test or run
-===  =========================================================================================================================================================================================================================================================================================================================================================  ========  ===============================================================================================================================================================================================================  ==========================================================================================================================================================================
-14   The SnpInv answer of sharer 5 is held for 400 cycles. The atomic runs on the memory data, completes and passes the line on while sharer 5 still reads its old copy, so a flag written after the atomics is seen before them. In a variant an E owner turns M silently, and its dirty SnpRespData, arriving after the ALU has run, overwrites the result.   critical  An atomic executes only when its operand, both memory read beats and every snoop answer sent to the home are in.                                                                                                 dv/tests/cases/atomic_slow_sharer (slow sharer and a flag-then-data reader), dv/tests/cases/atomic_e_owner_writes, make model (gha_atomics)
+===  =========================================================================================================================================================================================================================================================================================================================================================  ========  ===============================================================================================================================================================================================================  ===========================================================================================================================================================================================
+14   The SnpInv answer of sharer 5 is held for 400 cycles. The atomic runs on the memory data, completes and passes the line on while sharer 5 still reads its old copy, so a flag written after the atomics is seen before them. In a variant an E owner turns M silently, and its dirty SnpRespData, arriving after the ALU has run, overwrites the result.   critical  An atomic executes only when its operand, both memory read beats and every snoop answer sent to the home are in.                                                                                                 dv/tests/cases/atomic_slow_sharer (slow sharer and a flag-then-data reader), dv/tests/cases/atomic_e_owner_writes, make model (gha_atomics) and make model-faults
 15   Atomics A1, A2 and A3 wait on one line. A2 starts from the line A1 passed, finishes and is freed first, and its free wakes A3, which has already started, so A3 executes twice. A1 is freed later and wakes its stale link, by then a reused tracker of another line, which then has two heads.                                                            critical  A member that takes a passed line is marked started and is never woken. It closes only after its predecessor has been freed, so a run closes in chain order.                                                     dv/tests/cases/atomic_run_three (the head's CompData held back by data credits), the chain checker's order and once properties and their proofs with the passed-line start
-16   A1 has a poisoned operand, writes the owner's dirty line to memory as its own write and also passes the line. A2 ends the run and writes its result under another AXI ID while A1's write is in flight, so memory may keep the older line. In a variant A1 closes with R beats still outstanding, and they land in the slot of the tracker's next holder.  major     A member that passes the line never writes memory. The passed line carries its poison and its origin, and the member that ends the run writes it. A head closes only after every beat of its memory read is in.  dv/tests/cases/atomic_poison_dirty_run (memory reordering across IDs), dv/tests/cases/atomic_pass_slow_r (owner data ahead of slow R beats), make model (gha_atomics)
-17   The ReadShared of requester 4 makes it the owner (E), and its own AtomicLoad behind it is refused as a read from the owner, although the requester kept to its rules. The refused atomic ends before its WrData, which then lands in the tracker's next holder.                                                                                            major     An atomic from the recorded owner is served by the owner flow with X = R. An atomic that was sent DBIDResp never ends before its WrData has arrived.                                                             dv/tests/cases/atomic_from_owner, dv/tests/cases/atomic_after_upgrade, random runs with atomics from holders, make model (gha_atomics)
+16   A1 has a poisoned operand, writes the owner's dirty line to memory as its own write and also passes the line. A2 ends the run and writes its result under another AXI ID while A1's write is in flight, so memory may keep the older line. In a variant A1 closes with R beats still outstanding, and they land in the slot of the tracker's next holder.  major     A member that passes the line never writes memory. The passed line carries its poison and its origin, and the member that ends the run writes it. A head closes only after every beat of its memory read is in.  dv/tests/cases/atomic_poison_dirty_run (memory reordering across IDs), dv/tests/cases/atomic_pass_slow_r (owner data ahead of slow R beats), make model (gha_atomics) and make model-faults
+17   The ReadShared of requester 4 makes it the owner (E), and its own AtomicLoad behind it is refused as a read from the owner, although the requester kept to its rules. The refused atomic ends before its WrData, which then lands in the tracker's next holder.                                                                                            major     An atomic from the recorded owner is served by the owner flow with X = R. An atomic that was sent DBIDResp never ends before its WrData has arrived.                                                             dv/tests/cases/atomic_from_owner, dv/tests/cases/atomic_after_upgrade, random runs with atomics from holders, make model (gha_atomics) and make model-faults
 18   At the target of one atomic every 8 cycles, the serial loop of a run held the RAM read, align, add, insert, slot write, copy to the successor, close, free and wake, which is 10 cycles, and 13 to 15 with a wake op.                                                                                                                                      major     The successor starts at the pass. The inserted beat is written into its slot and forwarded from the insert register to its align stage, so the loop is only align, add and insert.                               dv/tests/cases/atomic_hot_counter, a figure test that reports the cycles per atomic and the memory reads and writes
 19   A miss in the same set takes the line of the head atomic as a busy victim after the pass, and its recall is linked behind the head, in front of a successor that has already started.                                                                                                                                                                      major     A head passes its line only after its final entry write. A recall can then be linked only before the pass, and the head writes memory instead of passing the line.                                               dv/tests/cases/atomic_busy_victim (small build, every way busy)
-===  =========================================================================================================================================================================================================================================================================================================================================================  ========  ===============================================================================================================================================================================================================  ==========================================================================================================================================================================
+===  =========================================================================================================================================================================================================================================================================================================================================================  ========  ===============================================================================================================================================================================================================  ===========================================================================================================================================================================================

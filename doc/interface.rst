@@ -318,10 +318,10 @@ Code  Name  op(V, D)
 
 An atomic is malformed when its size is out of range for its opcode, when addr[5:0] is not a multiple of N, or when an AtomicSwap or AtomicCompare carries a nonzero atomic_op. The home finds this on arrival and answers with Comp (state I, ``err`` PROTOCOL) at the request's first decision. A malformed atomic gets no DBIDResp, the requester sends no WrData for it, and it is logged as ATOMIC_MALFORMED.
 
-A well-formed atomic gets DBIDResp, and the requester then sends its operand as one WrData beat with the HTID of the DBIDResp and ``beat`` = addr[5]. The operand sits in the beat as follows:
+A well-formed atomic gets DBIDResp, and the requester then sends its operand as one WrData beat with the HTID of the DBIDResp and ``beat`` = addr[5]. The operand sits in the beat as follows.
 
-* AtomicStore, AtomicLoad and AtomicSwap: D in byte lanes addr[4:0] to addr[4:0] + N - 1.
-* AtomicCompare: the operand fills the 2N-byte window, aligned to 2N, that contains the field. C sits in the field's own N bytes at addr[4:0], and W in the other half of the window. A 16-byte compare fills the whole beat.
+* For AtomicStore, AtomicLoad and AtomicSwap, D sits in byte lanes addr[4:0] to addr[4:0] + N - 1.
+* For AtomicCompare, the operand fills the 2N-byte window, aligned to 2N, that contains the field. C sits in the field's own N bytes at addr[4:0], and W in the other half of the window. A 16-byte compare fills the whole beat.
 
 ``be`` marks the operand's bytes. The home ignores ``be`` and every byte outside the operand, and it takes the operand's position from the request rather than from ``beat`` or ``be``. A second WrData beat for the same HTID is unexpected (UNEXPECTED_DAT).
 
@@ -344,7 +344,7 @@ The home relies on the requesters to keep these rules, and the cache models of a
 
 A requester with an Upgrade outstanding keeps its S or O copy until the Comp arrives, unless a snoop invalidates it, and never drops it silently. Its presence bit is still set, so the home answers with a Comp without data, and a requester that had dropped the line would have nothing to complete with. The home cannot detect this.
 
-A requester normally sends an atomic for a line it holds in I or S, but it may hold the line in any state by the time the home serves the atomic. Its own ReadShared or Upgrade, ahead of the atomic in the line's order, can make it the owner, and the home then snoops it like any other holder. Its copy is gone when the atomic completes.
+A requester normally sends an atomic for a line it holds in I or S, but it may hold the line in any state by the time the home serves the atomic. Its own ReadShared or Upgrade, ahead of the atomic in the line's order, can make it the owner, and the home then snoops it like any other holder. Its copy is gone when the atomic completes. For example, a requester in S that sends an atomic and then an Upgrade of the line loses its copy to the atomic's SnpInv, and its Upgrade is then served as a ReadUnique with data.
 
 The WrData of a WriteBack is sent after its DBIDResp, and a CompStale releases the buffer without data. A WriteUniqueFull or WriteUniquePtl sends its two WrData beats after its DBIDResp. A requester never has two snoops of one line outstanding from the home, because the home starts the next transaction of a line only after the previous one has all its answers.
 
@@ -505,7 +505,7 @@ correctable snoop filter error                      none, corrected and written 
 uncorrectable snoop filter error                    wildcard broadcast as above                                                                         SF_UNCORRECTABLE
 ==================================================  ==================================================================================================  ==============================
 
-A poisoned CompData is otherwise a normal completion, so the requester sends CompAck and the entry is updated as usual. Apart from the line of an atomic, the home keeps no poison for inbound data, and a poisoned WrData or SnpRespData beat is written to memory as received. A WriteUnique whose WrData carries poison on either beat gets err DATA in its Comp, which is the only place the poison is reported. A WriteBack has no Comp and SnpRespData no completion of its own, so their poison is lost.
+A poisoned CompData of a read is otherwise a normal completion, so the requester sends CompAck and the entry is updated as usual. Apart from the line of an atomic, the home keeps no poison for inbound data, and a poisoned WrData or SnpRespData beat is written to memory as received. A WriteUnique whose WrData carries poison on either beat gets err DATA in its Comp, which is the only place the poison is reported. A WriteBack has no Comp and SnpRespData no completion of its own, so their poison is lost.
 
 An atomic works on a line whose every beat comes from X's SnpRespData when X sends data and from memory otherwise, and an R beat with SLVERR or DECERR counts as a poisoned beat. The line is poisoned when either beat is, and it keeps its poison when it is passed along a run. A poisoned line leaves the field unchanged, and every atomic that works on it, the members it is passed to included, gets ``err`` DATA, with its CompData beat poisoned. A poisoned operand also leaves the field unchanged, but only its own atomic gets ``err`` DATA, and its CompData beat is not poisoned because V is good. The member that ends the run writes a line that came from X's SnpRespData to memory as received, poisoned or not, and writes nothing when the line came from a failed memory read. An atomic that was sent DBIDResp always waits for its WrData, even when an error has already decided its answer, so that a late operand never meets a reused HTID.
 
