@@ -323,7 +323,7 @@ A well-formed atomic gets DBIDResp, and the requester then sends its operand as 
 * For AtomicStore, AtomicLoad and AtomicSwap, D sits in byte lanes addr[4:0] to addr[4:0] + N - 1.
 * For AtomicCompare, the operand fills the 2N-byte window, aligned to 2N, that contains the field. C sits in the field's own N bytes at addr[4:0], and W in the other half of the window. A 16-byte compare fills the whole beat.
 
-``be`` marks the operand's bytes. The home ignores ``be`` and every byte outside the operand, and it takes the operand's position from the request rather than from ``beat`` or ``be``. A second WrData beat for the same HTID is unexpected (UNEXPECTED_DAT).
+``be`` marks the operand's bytes. The home ignores ``be`` and every byte outside the operand, and it takes the operand's position from the request. An operand sent on the other beat is treated as a poisoned operand (see the errors section), and a second WrData beat for the same HTID is unexpected (UNEXPECTED_DAT).
 
 AtomicLoad, AtomicSwap and AtomicCompare complete with a CompData of a single beat, ``beat`` = addr[5], carrying V in the field's byte lanes and 0 in every other byte. For AtomicCompare V returns where C was sent. AtomicStore completes with Comp. Both carry state I, ``ack_cnt`` 0 and ``err`` OK or DATA, and the Comp has ``fwd`` clear. The requester sends no CompAck for an atomic.
 
@@ -484,26 +484,26 @@ A way with an uncorrectable error is a wildcard. It is never a victim, and it st
 Errors
 ~~~~~~
 
-==================================================  ==================================================================================================  ==============================
-Event                                               Seen at the ports                                                                                   Log class
-==================================================  ==================================================================================================  ==============================
-read from the recorded owner                        Comp with err PROTOCOL                                                                              READ_FROM_OWNER
-illegal request opcode                              Comp with err PROTOCOL                                                                              ILLEGAL_OPCODE
-malformed atomic                                    Comp with err PROTOCOL, no DBIDResp                                                                 ATOMIC_MALFORMED
-request from a requester that is not online         dropped, no credit returned                                                                         REQ_OFFLINE
-request after the requester's DomainExit            dropped, no credit returned                                                                         REQ_OFFLINE
-request beyond the requester's credits              dropped, no credit returned                                                                         REQ_CREDIT
-unexpected response or data                         dropped, credit returned                                                                            UNEXPECTED_RSP, UNEXPECTED_DAT
-AXI read error (SLVERR or DECERR on either R beat)  both CompData beats poisoned with err DATA                                                          AXI_READ
-AXI write error                                     Comp with err DATA when the request owes a Comp after its write                                     AXI_WRITE
-poisoned WrData of a WriteUnique                    Comp with err DATA, memory written with the data as sent                                            not logged
-poisoned operand of an atomic                       err DATA to that atomic alone, field unchanged                                                      not logged
-poisoned SnpRespData beat for an atomic             err DATA and a poisoned CompData beat to every atomic of the run, field unchanged                   not logged
-AXI read error for an atomic, no owner data         err DATA and a poisoned CompData beat to every atomic of the run, field unchanged, no memory write  AXI_READ
-AXI write error of a run                            none, the completions have left                                                                     AXI_WRITE
-correctable snoop filter error                      none, corrected and written back                                                                    SF_CORRECTED
-uncorrectable snoop filter error                    wildcard broadcast as above                                                                         SF_UNCORRECTABLE
-==================================================  ==================================================================================================  ==============================
+=======================================================  ==================================================================================================  ==============================
+Event                                                    Seen at the ports                                                                                   Log class
+=======================================================  ==================================================================================================  ==============================
+read from the recorded owner                             Comp with err PROTOCOL                                                                              READ_FROM_OWNER
+illegal request opcode                                   Comp with err PROTOCOL                                                                              ILLEGAL_OPCODE
+malformed atomic                                         Comp with err PROTOCOL, no DBIDResp                                                                 ATOMIC_MALFORMED
+request from a requester that is not online              dropped, no credit returned                                                                         REQ_OFFLINE
+request after the requester's DomainExit                 dropped, no credit returned                                                                         REQ_OFFLINE
+request beyond the requester's credits                   dropped, no credit returned                                                                         REQ_CREDIT
+unexpected response or data                              dropped, credit returned                                                                            UNEXPECTED_RSP, UNEXPECTED_DAT
+AXI read error (SLVERR or DECERR on either R beat)       both CompData beats poisoned with err DATA                                                          AXI_READ
+AXI write error                                          Comp with err DATA when the request owes a Comp after its write                                     AXI_WRITE
+poisoned WrData of a WriteUnique                         Comp with err DATA, memory written with the data as sent                                            not logged
+poisoned operand of an atomic, or one on the other beat  err DATA to that atomic alone, field unchanged                                                      not logged
+poisoned SnpRespData beat for an atomic                  err DATA and a poisoned CompData beat to every atomic of the run, field unchanged                   not logged
+AXI read error for an atomic, no owner data              err DATA and a poisoned CompData beat to every atomic of the run, field unchanged, no memory write  AXI_READ
+AXI write error of a run                                 none, the completions have left                                                                     AXI_WRITE
+correctable snoop filter error                           none, corrected and written back                                                                    SF_CORRECTED
+uncorrectable snoop filter error                         wildcard broadcast as above                                                                         SF_UNCORRECTABLE
+=======================================================  ==================================================================================================  ==============================
 
 A poisoned CompData of a read is otherwise a normal completion, so the requester sends CompAck and the entry is updated as usual. Apart from the line of an atomic, the home keeps no poison for inbound data, and a poisoned WrData or SnpRespData beat is written to memory as received. A WriteUnique whose WrData carries poison on either beat gets err DATA in its Comp, which is the only place the poison is reported. A WriteBack has no Comp and SnpRespData no completion of its own, so their poison is lost.
 
