@@ -707,5 +707,5 @@ failed read.
    longer holds the last write (invariant "memory holds the last write when
    the line is at rest").
 
-Directed test: ``atomic_read_error_run``, a run of atomics whose read fails,
-in which every member gets err DATA and no AW is sent.
+Directed test: ``atomic_errors``, whose run of two atomics on a failed read
+checks that every member gets err DATA and that no AW is sent.
