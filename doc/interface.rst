@@ -507,7 +507,7 @@ uncorrectable snoop filter error                         wildcard broadcast as a
 
 A poisoned CompData of a read is otherwise a normal completion, so the requester sends CompAck and the entry is updated as usual. Apart from the line of an atomic, the home keeps no poison for inbound data, and a poisoned WrData or SnpRespData beat is written to memory as received. A WriteUnique whose WrData carries poison on either beat gets err DATA in its Comp, which is the only place the poison is reported. A WriteBack has no Comp and SnpRespData no completion of its own, so their poison is lost.
 
-An atomic works on a line whose every beat comes from X's SnpRespData when X sends data and from memory otherwise, and an R beat with SLVERR or DECERR counts as a poisoned beat. The line is poisoned when either beat is, and it keeps its poison when it is passed along a run. A poisoned line leaves the field unchanged, and every atomic that works on it, the members it is passed to included, gets ``err`` DATA, with its CompData beat poisoned. A poisoned operand also leaves the field unchanged, but only its own atomic gets ``err`` DATA, and its CompData beat is not poisoned because V is good. The member that ends the run writes a line that came from X's SnpRespData to memory as received, poisoned or not, and writes nothing when the line came from a failed memory read. An atomic that was sent DBIDResp always waits for its WrData, even when an error has already decided its answer, so that a late operand never meets a reused HTID.
+An atomic works on a line whose every beat comes from X's SnpRespData when X sends data and from memory otherwise, and an R beat with SLVERR or DECERR counts as a poisoned beat. The line is poisoned when either beat is, and it keeps its poison when it is passed along a run. A poisoned line leaves the field unchanged, and every atomic that works on it, the members it is passed to included, gets ``err`` DATA, with its CompData beat poisoned. A poisoned operand also leaves the field unchanged, but only its own atomic gets ``err`` DATA, and its CompData beat is not poisoned because V is good. The member that ends the run writes a poisoned line from X's SnpRespData to memory unchanged, as it was received, and writes nothing when the line came from a failed memory read. An atomic that was sent DBIDResp always waits for its WrData, even when an error has already decided its answer, so that a late operand never meets a reused HTID.
 
 Domain exit
 ~~~~~~~~~~~
@@ -919,7 +919,7 @@ DBG_CMP_CFG      17:16  LANE      lane compared
 Trigger engine
 ^^^^^^^^^^^^^^
 
-The engine sees eight inputs in every sample: the four comparator matches (bits 0 to 3), the hits of counters 0 and 1 (bits 4 and 5), and the two events chosen by DBG_TRIG_EVT (bits 6 and 7, event numbers as for the event counters, and 26 to 31 never occur). An event is seen in the sample of the cycle in which it happens, so an event and a port flit of the same cycle are seen in one sample. A port event (REQ_ACCEPT, SNP_SENT, SNP_RESP, FWD, the AXI events, RSP_SENT, DAT_SENT and COMP_STALE) happens in the cycle of its flit or handshake. OP_ISSUE, HANDOFF and BANK_BLOCK happen in the op's S1 cycle, CHAIN_APPEND at S3, SF_HIT, SF_MISS, SF_VICTIM, ECC_CORRECTED and ECC_UNCORRECTABLE at S4, and RECALL at S5. ERROR happens in the cycle of the error event (see the error log section), TRK_FULL in every cycle in which no shared tracker is free, and CYCLE in every sample. The decision-side events therefore share the samples of the probe groups of their stage with no offset. A HANDOFF is seen in the sample of the handoff op's PIPE_ISSUE, which is the cycle of the answer that started it, a CHAIN_APPEND in that of the chained TRK_ALLOC, and a RECALL in the PIPE_DECIDE sample of the op that starts it. Only ERROR falls one sample after the flit, lookup or decision that found it.
+The engine sees eight inputs in every sample: the four comparator matches (bits 0 to 3), the hits of counters 0 and 1 (bits 4 and 5), and the two events chosen by DBG_TRIG_EVT (bits 6 and 7, event numbers as for the event counters, and 26 to 31 never occur). An event is seen in the sample of the cycle in which it happens, so an event and a port flit of the same cycle are seen in one sample. A port event (REQ_ACCEPT, SNP_SENT, SNP_RESP, FWD, the AXI events, RSP_SENT, DAT_SENT and COMP_STALE) happens in the cycle of its flit or handshake. OP_ISSUE, HANDOFF and BANK_BLOCK happen in the op's S1 cycle, CHAIN_APPEND at S3, SF_HIT, SF_MISS, SF_VICTIM, ECC_CORRECTED and ECC_UNCORRECTABLE at S4, and RECALL at S5. ERROR happens in the cycle of the error event (see the error log section), TRK_FULL in every cycle in which no shared tracker is free, and CYCLE in every sample. ATOMIC_EXEC and LINE_PASS happen in data buffer cycles that the event counter section bounds. The decision-side events therefore share the samples of the probe groups of their stage with no offset. A HANDOFF is seen in the sample of the handoff op's PIPE_ISSUE, which is the cycle of the answer that started it, a CHAIN_APPEND in that of the chained TRK_ALLOC, and a RECALL in the PIPE_DECIDE sample of the op that starts it. Only ERROR falls one sample after the flit, lookup or decision that found it.
 
 While DBG_TRIG_CTRL.ARM is 0 the engine stays in state 0 with both counters at 0 and takes no action. Once armed, it evaluates in each sample the four branches of its current state in order, branch 0 first, and takes the first one that is enabled and whose condition holds. The condition is the AND, over every input i whose MASK bit is 1, of input i XOR INVERT bit i, so a branch with MASK 0 always holds. A taken branch moves to NEXT and performs its actions. When no branch is taken, the state and the counters hold.
 
