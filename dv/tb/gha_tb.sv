@@ -46,10 +46,6 @@ module gha_tb #(
   logic [`GHA_ADDR_W-1:0] s_req_addr;
   logic [`GHA_ATOP_W-1:0] s_req_atomic_op;
   logic [`GHA_ATSIZE_W-1:0] s_req_size;
-
-  // atomic fields, sent by no requester model yet
-  assign s_req_atomic_op = '0;
-  assign s_req_size = '0;
   logic [N_REQ-1:0] s_req_crd_rtn;
 
   // snoop class
@@ -302,6 +298,8 @@ module gha_tb #(
       .s_req_txn_id(s_req_txn_id),
       .s_req_qos(s_req_qos),
       .s_req_addr(s_req_addr),
+      .s_req_atomic_op(s_req_atomic_op),
+      .s_req_size(s_req_size),
       .s_req_crd_rtn(s_req_crd_rtn),
       .m_snp_valid(m_snp_valid),
       .m_snp_opcode(m_snp_opcode),

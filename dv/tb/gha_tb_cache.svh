@@ -80,6 +80,7 @@
     evict_buffer_t buffers[line_t];
     pending_t pending[line_t];
     line_t by_txn[int];
+    atomic_t atomics[int];
     int next_txn;
     int pending_reads;
 
@@ -127,6 +128,7 @@
       buffers.delete();
       pending.delete();
       by_txn.delete();
+      atomics.delete();
       snoop_queue.delete();
       snoop_ready.delete();
       out_req.delete();
@@ -170,7 +172,7 @@
     endfunction
 
     function bit idle();
-      return pending.num() == 0 && snoop_queue.size() == 0 && out_req.size() == 0
+      return pending.num() == 0 && atomics.num() == 0 && snoop_queue.size() == 0 && out_req.size() == 0
           && out_rsp.size() == 0 && out_dat.size() == 0;
     endfunction
 
@@ -188,7 +190,7 @@
       for (int i = 0; i < 256; i++) begin
         int candidate;
         candidate = (next_txn + i) % 256;
-        if (!by_txn.exists(candidate)) begin
+        if (!by_txn.exists(candidate) && !atomics.exists(candidate)) begin
           txn = candidate[`GHA_TXN_W-1:0];
           next_txn = (candidate + 1) % 256;
           return 1;
@@ -618,6 +620,10 @@
 
     function void receive_rsp(flit_t f);
       line_t line;
+      if (f.opcode[2:0] != `GHA_RSP_INV_ACK && atomics.exists(int'(f.txn))) begin
+        atomic_rsp(f);
+        return;
+      end
       case (f.opcode[2:0])
         `GHA_RSP_INV_ACK: begin
           if (!find_pending(f.txn, "InvAck", line)) return;
@@ -724,6 +730,10 @@
       line_t line;
       bit forwarded;
       forwarded = (f.opcode[1:0] == `GHA_DAT_FWD_DATA);
+      if (!forwarded && atomics.exists(int'(f.txn))) begin
+        atomic_release(f);
+        return;
+      end
       if (!forwarded && f.opcode[1:0] != `GHA_DAT_COMP_DATA) begin
         tb_error($sformatf("%s got data opcode %0d", name(), f.opcode));
         return;
@@ -818,6 +828,10 @@
       end
       line = pick_line();
       roll -= cfg.pct_evict;
+      if (cfg.pct_atomic > 0 && chance(cfg.pct_atomic)) begin
+        void'(random_atomic(line));
+        return;
+      end
       if (roll < cfg.pct_io_write) begin
         void'(write_unique(line, chance(50)));
       end else if (roll < cfg.pct_io_write + cfg.pct_clean) begin
@@ -827,6 +841,237 @@
       end else begin
         void'(load(line));
       end
+    endfunction
+
+    // Atomics
+
+    function bit atomic_on_line(line_t line);
+      foreach (atomics[txn]) if (atomics[txn].line == line) return 1;
+      return 0;
+    endfunction
+
+    // The home serves an atomic whatever this cache holds of the line by
+    // then, so neither the state nor a request still pending on the line
+    // holds it back here.
+    function bit send_atomic(logic [3:0] op, line_t line, logic [5:0] offset, logic [2:0] atop, logic [2:0] size,
+                             atomic_value_t value, atomic_value_t swap_value);
+      atomic_t a;
+      flit_t f;
+      logic [`GHA_TXN_W-1:0] txn;
+      if (phase != PHASE_ONLINE) return 0;
+      if (!alloc_txn(txn)) return 0;
+      a = '{default: '0};
+      a.op = op;
+      a.atop = atop;
+      a.size = size;
+      a.offset = offset;
+      a.line = line;
+      a.cache = id;
+      a.txn = txn;
+      a.operand = atomic_operand_beat(op, size, offset, value, swap_value, a.be);
+      a.malformed = atomic_malformed(op, atop, size, offset);
+      a.issued = cycle;
+      a.arrival = -1;
+      a.completed = -1;
+      a.done = -1;
+      a.log_index = -1;
+      atomics[int'(txn)] = a;
+      f = '0;
+      f.cls = CLS_REQ;
+      f.opcode = op;
+      f.src = 4'(id);
+      f.txn = txn;
+      f.qos = 2'($urandom % 4);
+      f.addr = {line, offset};
+      f.atomic_op = atop;
+      f.size = size;
+      out_req.push_back(f);
+      trace(line, $sformatf("%s sends %s size %0d offset %0d txn %0d", name(), atomic_name(op, atop), size, offset, txn));
+      stat_requests++;
+      return 1;
+    endfunction
+
+    function void atomic_rsp(flit_t f);
+      int key;
+      flit_t d;
+      key = int'(f.txn);
+      case (f.opcode[2:0])
+        `GHA_RSP_DBID: begin
+          if (atomics[key].malformed) begin
+            tb_error($sformatf("%s got DBIDResp for its malformed %s txn %0d", name(),
+                               atomic_name(atomics[key].op, atomics[key].atop), key));
+          end
+          if (atomics[key].got_dbid) tb_error($sformatf("%s got a second DBIDResp for its atomic txn %0d", name(), key));
+          atomics[key].got_dbid = 1;
+          atomics[key].htid = f.htid;
+          atomics[key].poisoned = mesh.poison_wrdata[id];
+          d = '0;
+          d.cls = CLS_DAT;
+          d.opcode = {2'b0, `GHA_DAT_WR_DATA};
+          d.src = 4'(id);
+          d.htid = f.htid;
+          d.beat = atomics[key].offset[5];
+          d.data = atomics[key].operand;
+          d.be = atomics[key].be;
+          out_dat.push_back(d);
+        end
+        `GHA_RSP_COMP: atomic_release(f);
+        default: tb_error($sformatf("%s got response opcode %0d for its atomic txn %0d", name(), f.opcode, key));
+      endcase
+    endfunction
+
+    // Completion of an atomic as it leaves the home. Every snoop answer is
+    // in by then and later requests of the line wait behind it, so the
+    // atomic takes its place in the global order here.
+    function void atomic_completion(flit_t f);
+      int key;
+      atomic_t a;
+      bit is_data;
+      int bytes;
+      line_data_t old_line;
+      atomic_value_t new_value;
+      beat_t expected_beat;
+      string what;
+      key = int'(f.txn);
+      if (!atomics.exists(key)) return;
+      a = atomics[key];
+      is_data = (f.cls == CLS_DAT);
+      what = $sformatf("%s of cache %0d (txn %0d, line %h, offset %0d, size %0d)", atomic_name(a.op, a.atop), id, key,
+                       a.line, a.offset, a.size);
+      if (a.completed >= 0) begin
+        tb_error($sformatf("%s: second completion (class %0d opcode %0d beat %0d)", what, f.cls, f.opcode, f.beat));
+        return;
+      end
+      a.completed = cycle;
+      a.err = f.err;
+      bytes = atomic_bytes(a.size);
+
+      // message and fields
+      if (a.malformed) begin
+        a.expected_err = `GHA_ERR_PROTOCOL;
+        if (is_data) tb_error($sformatf("malformed %s answered with CompData", what));
+      end else begin
+        if (is_data && !atomic_returns_data(a.op)) tb_error($sformatf("%s answered with CompData", what));
+        if (!is_data && atomic_returns_data(a.op)) tb_error($sformatf("%s answered with Comp, not CompData", what));
+        if (!a.got_dbid) tb_error($sformatf("%s completed before its DBIDResp reached the requester", what));
+        if (is_data && f.beat != a.offset[5]) tb_error($sformatf("%s: CompData on beat %0d", what, f.beat));
+      end
+      if (f.state != `GHA_ST_I) tb_error($sformatf("%s: completion state %s, expected I", what, state_name(f.state)));
+      if (f.ack_cnt != 0) tb_error($sformatf("%s: completion ack_cnt %0d", what, f.ack_cnt));
+      if (!is_data && f.fwd) tb_error($sformatf("%s: Comp with fwd set", what));
+
+      if (!a.malformed) begin
+        // after the atomic no cache holds the line
+        if (global_state.exists(a.line)) begin
+          string states;
+          states = "";
+          for (int r = 0; r < cfg.n_req; r++) states = {states, state_name(global_state[a.line][r*3+:3])};
+          tb_error($sformatf("%s completes while caches hold the line: %s", what, states));
+        end
+        a.line_bad = mem_read_err.exists(a.line) || atomic_poisoned_lines.exists(a.line);
+        a.expected_err = (a.line_bad || a.poisoned) ? `GHA_ERR_DATA : `GHA_ERR_OK;
+        if (a.line_bad || unchecked.exists(a.line)) begin
+          if (mem_read_err.exists(a.line)) unchecked[a.line] = 1'b1;
+          a.old_value = is_data ? beat_field(f.data, int'(a.offset[4:0]), bytes) : '0;
+        end else begin
+          old_line = image_get(a.line);
+          a.old_value = line_field(old_line, int'(a.offset), bytes);
+          expected_beat = atomic_return_beat(a.size, a.offset, a.old_value);
+          if (is_data && f.data !== expected_beat) begin
+            tb_error($sformatf("%s: CompData differs from the reference\n  expected %h\n  seen     %h", what,
+                               expected_beat, f.data));
+          end
+          if (!a.poisoned && f.err == a.expected_err) begin
+            new_value = atomic_result(a.op, a.atop, a.size, a.offset, a.old_value, a.operand);
+            image_store(a.line, line_insert(old_line, int'(a.offset), bytes, new_value));
+            a.applied = 1;
+          end
+        end
+      end
+      if (f.err != a.expected_err) tb_error($sformatf("%s: err %0d, expected %0d", what, f.err, a.expected_err));
+      a.log_index = atomic_log.size();
+      atomic_log.push_back(a);
+      atomics[key] = a;
+      stat_atomics++;
+    endfunction
+
+    function void atomic_release(flit_t f);
+      int key;
+      done_record_t record;
+      key = int'(f.txn);
+      if (atomics[key].completed < 0) tb_error($sformatf("%s got a completion of atomic txn %0d the home never sent", name(), key));
+      if (atomics[key].log_index >= 0) atomic_log[atomics[key].log_index].done = cycle;
+      if (keep_done_log) begin
+        record = '{default: 0};
+        record.cache = id;
+        record.op = atomics[key].op;
+        record.line = atomics[key].line;
+        record.issued = atomics[key].issued;
+        record.done = cycle;
+        record.had_data = (f.cls == CLS_DAT);
+        record.err = f.err;
+        record.poison = f.poison;
+        record.grant = f.state;
+        record.ack_cnt = int'(f.ack_cnt);
+        done_log.push_back(record);
+      end
+      trace(atomics[key].line, $sformatf("%s gets the completion of atomic txn %0d", name(), key));
+      atomics.delete(key);
+      stat_completions++;
+      last_progress = cycle;
+    endfunction
+
+    // values at the edges of the ALU more often than at random
+    function atomic_value_t random_atomic_value(logic [2:0] size);
+      atomic_value_t mask;
+      mask = atomic_mask(size);
+      case ($urandom % 8)
+        0: return '0;
+        1: return 1;
+        2: return mask;
+        3: return mask >> 1;
+        4: return (mask >> 1) + 1;
+        default: return {$urandom, $urandom, $urandom, $urandom} & mask;
+      endcase
+    endfunction
+
+    function bit random_atomic(line_t line);
+      logic [3:0] op;
+      logic [2:0] atop;
+      logic [2:0] size;
+      logic [5:0] offset;
+      atomic_value_t value;
+      int bytes;
+      if (phase != PHASE_ONLINE || atomic_on_line(line) || buffers.exists(line)) return 0;
+      if (pending.num() + atomics.num() >= cfg.miss_queue) return 0;
+      if (get_state(line) != `GHA_ST_I && get_state(line) != `GHA_ST_S) return 0;
+      if (pending.exists(line) && !(pending[line].op inside {`GHA_REQ_READ_SHARED, `GHA_REQ_READ_UNIQUE, `GHA_REQ_UPGRADE}))
+        return 0;
+      op = `GHA_REQ_ATOMIC_STORE + 4'($urandom % 4);
+      atop = (op == `GHA_REQ_ATOMIC_STORE || op == `GHA_REQ_ATOMIC_LOAD) ? 3'($urandom % 8) : 3'h0;
+      size = 3'($urandom % ((op == `GHA_REQ_ATOMIC_COMPARE) ? 5 : 4));
+      bytes = atomic_bytes(size);
+      offset = 6'(($urandom % (64 / bytes)) * bytes);
+      value = random_atomic_value(size);
+
+      // a compare hits when the line still holds what the image says now
+      if (op == `GHA_REQ_ATOMIC_COMPARE && chance(50) && !unchecked.exists(line)) begin
+        value = line_field(image_get(line), int'(offset), bytes);
+      end
+      if (cfg.pct_atomic_malformed > 0 && chance(cfg.pct_atomic_malformed)) begin
+        case ($urandom % 3)
+          0: size = (op == `GHA_REQ_ATOMIC_COMPARE) ? 3'd5 : 3'd4 + 3'($urandom % 4);
+          1: begin
+            if (size == 0) size = 1;
+            offset = offset | 6'h1;
+          end
+          default: begin
+            if (op == `GHA_REQ_ATOMIC_STORE || op == `GHA_REQ_ATOMIC_LOAD) op = `GHA_REQ_ATOMIC_SWAP;
+            atop = 3'(1 + $urandom % 7);
+          end
+        endcase
+      end
+      return send_atomic(op, line, offset, atop, size, value, random_atomic_value(size));
     endfunction
 
     // Domain exit
@@ -939,6 +1184,11 @@
         set_state(held[i], `GHA_ST_I);
       end
       foreach (buffers[line]) tb_error($sformatf("%s still has an eviction buffer of line %h after its exit", name(), line));
+      foreach (atomics[txn]) begin
+        tb_error($sformatf("%s still waits for its %s txn %0d on line %h after its exit", name(),
+                           atomic_name(atomics[txn].op, atomics[txn].atop), txn, atomics[txn].line));
+      end
+      atomics.delete();
       foreach (pending[line]) begin
         tb_error($sformatf("%s still waits for opcode %0d on line %h after its exit", name(), pending[line].op, line));
       end
@@ -984,6 +1234,11 @@
                  name(), pending[line].op, line, pending[line].txn, pending[line].issued, pending[line].got_comp,
                  pending[line].fwd, pending[line].beats, pending[line].acks, pending[line].ack_cnt,
                  pending[line].htid);
+      end
+      foreach (atomics[txn]) begin
+        $display("  %s: %s line %h offset %0d txn %0d issued %0d dbid %0d htid %0d", name(),
+                 atomic_name(atomics[txn].op, atomics[txn].atop), atomics[txn].line, atomics[txn].offset, txn,
+                 atomics[txn].issued, atomics[txn].got_dbid, atomics[txn].htid);
       end
       if (snoop_queue.size() > 0) $display("  %s: %0d snoops waiting", name(), snoop_queue.size());
       if (phase != PHASE_ONLINE) begin

@@ -543,3 +543,57 @@
     if (!port_check.live.exists(key)) return -1;
     return port_check.live[key].arrival;
   endfunction
+
+  // Atomics
+
+  task automatic do_atomic(int cache, logic [3:0] op, line_t line, logic [5:0] offset, logic [2:0] atop,
+                           logic [2:0] size, atomic_value_t value, atomic_value_t swap_value = '0);
+    while (!caches[cache].send_atomic(op, line, offset, atop, size, value, swap_value)) @(tick);
+  endtask
+
+  task automatic wait_atomics(int cache, int limit = 20000);
+    int waited;
+    waited = 0;
+    while (caches[cache].atomics.num() > 0 && waited < limit) begin
+      @(tick);
+      waited++;
+    end
+    if (caches[cache].atomics.num() > 0) begin
+      tb_error($sformatf("cache %0d: atomics not finished within %0d cycles", cache, limit));
+      dump_state();
+    end
+  endtask
+
+  // one atomic, waited for to the end
+  task automatic atomic_line(int cache, logic [3:0] op, line_t line, logic [5:0] offset, logic [2:0] atop,
+                             logic [2:0] size, atomic_value_t value, atomic_value_t swap_value = '0);
+    do_atomic(cache, op, line, offset, atop, size, value, swap_value);
+    wait_atomics(cache);
+  endtask
+
+  // the last atomic of a cache on a line that the home completed
+  function automatic atomic_t last_atomic(int cache, line_t line);
+    atomic_t none;
+    for (int i = atomic_log.size() - 1; i >= 0; i--) begin
+      if (atomic_log[i].cache == cache && atomic_log[i].line == line) return atomic_log[i];
+    end
+    tb_error($sformatf("cache %0d completed no atomic on line %h", cache, line));
+    none = '{default: '0};
+    none.completed = -1;
+    return none;
+  endfunction
+
+  // first AR or snoop of a line from a cycle on, -1 when none
+  function automatic longint first_home_action(line_t line, longint from);
+    longint first;
+    first = -1;
+    foreach (ar_log[i]) begin
+      if (ar_log[i].line == line && ar_log[i].when >= from && (first < 0 || ar_log[i].when < first)) first = ar_log[i].when;
+    end
+    foreach (snoop_log[i]) begin
+      if (snoop_log[i].line == line && snoop_log[i].when >= from && (first < 0 || snoop_log[i].when < first)) begin
+        first = snoop_log[i].when;
+      end
+    end
+    return first;
+  endfunction

@@ -43,10 +43,14 @@
     int cache_extra_lat[4][MAX_REQ];
     // WrData beats of a requester go out poisoned
     bit poison_wrdata[MAX_REQ];
+    // SnpRespData beats of a requester go out poisoned
+    bit poison_snpdata[MAX_REQ];
     // dom_req rises with the reset release instead of after the sweep
     bit dom_req_early;
     // outbound credit pulses driven while reset is low, which the home must ignore
     bit credit_pulses_in_reset;
+    // no outbound credit of a class goes back to the home while set
+    bit hold_credits[4];
 
     // port logs for directed tests, kept until a test clears them
     typedef struct {
@@ -63,6 +67,7 @@
       for (int r = 0; r < MAX_REQ; r++) begin
         qos_force[r] = -1;
         poison_wrdata[r] = 0;
+        poison_snpdata[r] = 0;
         for (int c = 0; c < 4; c++) begin
           home_extra_lat[c][r] = 0;
           cache_extra_lat[c][r] = 0;
@@ -70,6 +75,7 @@
       end
       dom_req_early = 0;
       credit_pulses_in_reset = 0;
+      for (int c = 0; c < 4; c++) hold_credits[c] = 0;
       reset();
     endfunction
 
@@ -128,6 +134,7 @@
         f.poison = 1'b1;
         if (waits_write_comp(f.src, f.htid)) wrdata_poisoned[int'(f.src) * HTID_NUM + int'(f.htid)] = 1'b1;
       end
+      if (f.cls == CLS_DAT && f.opcode == `GHA_DAT_SNP_RESP_DATA && poison_snpdata[f.src]) f.poison = 1'b1;
       ready = latency_from(to_home_last[f.cls][f.src]) + home_extra_lat[f.cls][f.src];
       to_home_last[f.cls][f.src] = ready;
       to_home[f.cls][f.src].push_back(f);
@@ -296,7 +303,7 @@
 
     // credit pulse owed to the home on an outbound class this cycle
     function bit credit_pulse(logic [1:0] cls);
-      if (out_owed[cls] == 0 || chance(cfg.crd_stall_pct)) return 0;
+      if (hold_credits[cls] || out_owed[cls] == 0 || chance(cfg.crd_stall_pct)) return 0;
       out_owed[cls]--;
       out_given[cls]++;
       return 1;

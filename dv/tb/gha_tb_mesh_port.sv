@@ -13,6 +13,8 @@ module gha_tb_mesh_port #(
     output logic [`GHA_TXN_W-1:0] s_req_txn_id,
     output logic [`GHA_QOS_W-1:0] s_req_qos,
     output logic [`GHA_ADDR_W-1:0] s_req_addr,
+    output logic [`GHA_ATOP_W-1:0] s_req_atomic_op,
+    output logic [`GHA_ATSIZE_W-1:0] s_req_size,
     input logic [N_REQ-1:0] s_req_crd_rtn,
 
     input logic m_snp_valid,
@@ -113,7 +115,10 @@ module gha_tb_mesh_port #(
         tb_error("response flit has unknown bits");
       end
       port_check.on_home_out(f, cycle);
-      if (f.opcode == {1'b0, `GHA_RSP_COMP} && f.tgt < cfg.n_req) caches[f.tgt].home_comp_seen(mesh.poison_rule(f));
+      if (f.opcode == {1'b0, `GHA_RSP_COMP} && f.tgt < cfg.n_req) begin
+        caches[f.tgt].home_comp_seen(mesh.poison_rule(f));
+        caches[f.tgt].atomic_completion(f);
+      end
       mesh.from_home(f);
     end
     if (m_dat_valid) begin
@@ -131,6 +136,7 @@ module gha_tb_mesh_port #(
       f.err = m_dat_err;
       if ($isunknown({m_dat_opcode, m_dat_tgt, m_dat_txn_id, m_dat_htid, m_dat_beat})) tb_error("data flit has unknown bits");
       port_check.on_home_out(f, cycle);
+      if (f.tgt < cfg.n_req) caches[f.tgt].atomic_completion(f);
       mesh.from_home(f);
     end
   endfunction
@@ -164,6 +170,7 @@ module gha_tb_mesh_port #(
       send = mesh.pick_rogue(CLS_REQ, f);
       if (!send && mesh.pick_home(CLS_REQ, f)) begin
         port_check.on_request(f, cycle + 1);
+        if (caches[f.src].atomics.exists(int'(f.txn))) caches[f.src].atomics[int'(f.txn)].arrival = cycle + 1;
         send = 1;
       end
       if (send) begin
@@ -173,6 +180,8 @@ module gha_tb_mesh_port #(
         s_req_txn_id <= f.txn;
         s_req_qos <= f.qos;
         s_req_addr <= f.addr;
+        s_req_atomic_op <= f.atomic_op;
+        s_req_size <= f.size;
       end
 
       // response class

@@ -26,6 +26,8 @@ package gha_tb_pkg;
     logic [`GHA_HTID_W-1:0] htid;
     logic [`GHA_QOS_W-1:0] qos;
     logic [`GHA_ADDR_W-1:0] addr;
+    logic [`GHA_ATOP_W-1:0] atomic_op;
+    logic [`GHA_ATSIZE_W-1:0] size;
     logic [`GHA_STATE_W-1:0] state;
     logic [`GHA_ACKCNT_W-1:0] ack_cnt;
     logic fwd;
@@ -74,6 +76,9 @@ package gha_tb_pkg;
     int pct_io_write;
     int pct_clean;
     int pct_upgrade_hold;
+    // percent of random accesses sent as atomics, and of those malformed
+    int pct_atomic;
+    int pct_atomic_malformed;
     int watchdog;
   } config_t;
 
@@ -114,6 +119,8 @@ package gha_tb_pkg;
     cfg.pct_io_write = 3;
     cfg.pct_clean = 3;
     cfg.pct_upgrade_hold = 0;
+    cfg.pct_atomic = 0;
+    cfg.pct_atomic_malformed = 0;
     cfg.watchdog = 20000;
   endfunction
 
@@ -180,6 +187,7 @@ package gha_tb_pkg;
 
   `include "gha_tb_regs.svh"
   `include "gha_tb_memory.svh"
+  `include "gha_tb_atomic.svh"
   `include "gha_tb_port_check.svh"
   `include "gha_tb_cache.svh"
   `include "gha_tb_mesh.svh"

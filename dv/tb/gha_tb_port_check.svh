@@ -9,6 +9,9 @@
     logic [`GHA_HTID_W-1:0] htid;
     bit htid_known;
     int wrdata_beats;
+    bit atomic;
+    bit malformed;
+    bit got_dbid;
   } port_request_t;
 
   class gha_tb_port_check;
@@ -80,17 +83,36 @@
       r.htid = '0;
       r.htid_known = 0;
       r.wrdata_beats = 0;
+      r.atomic = is_atomic(f.opcode);
+      r.malformed = r.atomic && atomic_malformed(f.opcode, f.atomic_op, f.size, f.addr[5:0]);
+      r.got_dbid = 0;
       live[key] = r;
-      line_queue[r.line].push_back(key);
+      // a malformed atomic takes no place in the line's order
+      if (!r.malformed) line_queue[r.line].push_back(key);
       request_count++;
     endfunction
 
     // first message of the home that names a request
     function void start(int key, logic [`GHA_HTID_W-1:0] htid, longint when, bit is_snoop, string what);
       int head;
+      if (!bind_htid(key, htid, what)) return;
+      if (live[key].started) return;
+      live[key].started = 1;
+
+      // every earlier request of the line must have all its answers in
+      head = line_queue[live[key].line][0];
+      if (head != key) begin
+        tb_error($sformatf("%s starts %s (line %h, arrived cycle %0d) before %s, which arrived earlier, is done",
+                           what, key_name(key), live[key].line, live[key].arrival, key_name(head)));
+      end
+      if (is_snoop) note_issue_latency(when - live[key].arrival);
+    endfunction
+
+    // tracker named by a message of the home, which no other live request may hold
+    function bit bind_htid(int key, logic [`GHA_HTID_W-1:0] htid, string what);
       if (!live.exists(key)) begin
         tb_error($sformatf("%s names %s, which has no live request", what, key_name(key)));
-        return;
+        return 0;
       end
       if (live[key].htid_known && live[key].htid != htid) begin
         tb_error($sformatf("%s names %s with tracker %0d, earlier messages used tracker %0d",
@@ -105,16 +127,40 @@
         live[key].htid = htid;
         live[key].htid_known = 1;
       end
-      if (live[key].started) return;
-      live[key].started = 1;
+      return 1;
+    endfunction
 
-      // every earlier request of the line must have all its answers in
-      head = line_queue[live[key].line][0];
-      if (head != key) begin
-        tb_error($sformatf("%s starts %s (line %h, arrived cycle %0d) before %s, which arrived earlier, is done",
-                           what, key_name(key), live[key].line, live[key].arrival, key_name(head)));
+    // An atomic's DBIDResp may come while it waits in the chain, so only its
+    // completion counts as its start in the line's order. The completion may
+    // not leave before the operand is in.
+    function void on_atomic_out(int key, flit_t f, longint when);
+      string what;
+      what = (f.cls == CLS_DAT) ? "CompData" : (f.opcode == `GHA_RSP_DBID) ? "DBIDResp" : "Comp";
+      if (f.cls == CLS_RSP && f.opcode == `GHA_RSP_DBID) begin
+        if (!bind_htid(key, f.htid, what)) return;
+        if (live[key].malformed) tb_error($sformatf("DBIDResp for the malformed atomic of %s", key_name(key)));
+        if (live[key].got_dbid) tb_error($sformatf("second DBIDResp for the atomic of %s", key_name(key)));
+        live[key].got_dbid = 1;
+        return;
       end
-      if (is_snoop) note_issue_latency(when - live[key].arrival);
+      if (f.cls == CLS_RSP && f.opcode != `GHA_RSP_COMP) begin
+        tb_error($sformatf("home sent response opcode %0d for the atomic of %s", f.opcode, key_name(key)));
+        return;
+      end
+      if (live[key].malformed) begin
+        if (!bind_htid(key, f.htid, what)) return;
+        live[key].started = 1;
+        finish(key, what);
+        return;
+      end
+      start(key, f.htid, when, 0, what);
+      if (!live.exists(key)) return;
+      if (!live[key].got_dbid) tb_error($sformatf("%s of the atomic of %s before any DBIDResp", what, key_name(key)));
+      if (live[key].wrdata_beats != 1) begin
+        tb_error($sformatf("%s of the atomic of %s left with %0d operand beats in", what, key_name(key),
+                           live[key].wrdata_beats));
+      end
+      finish(key, what);
     endfunction
 
     function void finish(int key, string what);
@@ -151,7 +197,11 @@
                                 line: f.addr[`GHA_ADDR_W-1:`GHA_OFFSET_W], htid: f.htid,
                                 ack_to_req: f.ack_to_req, fwd_id: int'(f.fwd_id)});
           if (f.opcode == `GHA_SNP_FWD_SHARED || f.opcode == `GHA_SNP_FWD_UNIQUE || f.ack_to_req) begin
-            start(key_of(f.fwd_id, f.fwd_txn), f.htid, when, 1, "snoop");
+            key = key_of(f.fwd_id, f.fwd_txn);
+            if (live.exists(key) && live[key].atomic) begin
+              tb_error($sformatf("snoop opcode %0d names the atomic of %s as its requester", f.opcode, key_name(key)));
+            end
+            start(key, f.htid, when, 1, "snoop");
           end
           if (!f.ack_to_req) begin
             if (snoop_wait.exists(skey)) begin
@@ -162,6 +212,10 @@
         end
         CLS_RSP: begin
           key = key_of(f.tgt, f.txn);
+          if (live.exists(key) && live[key].atomic) begin
+            on_atomic_out(key, f, when);
+            return;
+          end
           start(key, f.htid, when, 0, "response");
           if (!live.exists(key)) return;
           case (f.opcode)
@@ -186,6 +240,10 @@
         CLS_DAT: begin
           key = key_of(f.tgt, f.txn);
           if (f.opcode != `GHA_DAT_COMP_DATA) tb_error($sformatf("home sent data opcode %0d", f.opcode));
+          if (live.exists(key) && live[key].atomic) begin
+            on_atomic_out(key, f, when);
+            return;
+          end
           if (f.beat == 1'b0 && compdata_beat0[f.htid]) begin
             tb_error($sformatf("CompData beat 0 of tracker %0d sent twice", f.htid));
           end
@@ -218,7 +276,9 @@
             snoop_wait.delete(skey);
           end
         end else if (f.opcode == `GHA_RSP_COMP_ACK) begin
-          if (htid_holder[f.htid] < 0 || htid_holder[f.htid] / 256 != f.src) begin
+          if (htid_holder[f.htid] >= 0 && live[htid_holder[f.htid]].atomic) begin
+            tb_error($sformatf("CompAck from requester %0d for tracker %0d, which serves an atomic", f.src, f.htid));
+          end else if (htid_holder[f.htid] < 0 || htid_holder[f.htid] / 256 != f.src) begin
             tb_error($sformatf("CompAck from requester %0d for tracker %0d, which serves no read of it", f.src, f.htid));
           end else begin
             finish(htid_holder[f.htid], "CompAck");
@@ -232,6 +292,9 @@
         end else begin
           live[key].wrdata_beats++;
           if (live[key].op == `GHA_REQ_WRITE_BACK && live[key].wrdata_beats == 2) finish(key, "WrData");
+          else if (live.exists(key) && live[key].atomic && live[key].wrdata_beats > 1) begin
+            tb_error($sformatf("second operand beat for the atomic of %s", key_name(key)));
+          end
         end
       end
     endfunction
