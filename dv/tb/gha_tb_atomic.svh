@@ -25,6 +25,8 @@
     bit line_bad;
     atomic_value_t old_value;
     bit applied;
+    bit executed;
+    longint executed_at;
     int log_index;
   } atomic_t;
 

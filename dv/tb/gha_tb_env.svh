@@ -597,3 +597,109 @@
     end
     return first;
   endfunction
+
+  // Reference execution of one atomic. Members of a run execute in the
+  // line's arrival order, so an atomic whose completion is still held
+  // executes here as soon as a later member of its line completes.
+  function automatic void atomic_execute(int cache, int txn);
+    atomic_t a;
+    int bytes;
+    line_data_t old_line;
+    atomic_value_t new_value;
+    a = caches[cache].atomics[txn];
+    if (a.executed) return;
+    a.executed = 1;
+    a.executed_at = cycle;
+    bytes = atomic_bytes(a.size);
+    if (global_state.exists(a.line)) begin
+      string states;
+      states = "";
+      for (int r = 0; r < cfg.n_req; r++) states = {states, state_name(global_state[a.line][r*3+:3])};
+      tb_error($sformatf("%s of cache %0d (txn %0d, line %h) completes while caches hold the line: %s",
+                         atomic_name(a.op, a.atop), cache, txn, a.line, states));
+    end
+    a.line_bad = mem_read_err.exists(a.line) || atomic_poisoned_lines.exists(a.line);
+    a.expected_err = (a.line_bad || a.poisoned) ? `GHA_ERR_DATA : `GHA_ERR_OK;
+    if (a.line_bad || unchecked.exists(a.line)) begin
+      if (mem_read_err.exists(a.line)) unchecked[a.line] = 1'b1;
+      a.line_bad = 1;
+    end else begin
+      old_line = image_get(a.line);
+      a.old_value = line_field(old_line, int'(a.offset), bytes);
+      if (!a.poisoned) begin
+        new_value = atomic_result(a.op, a.atop, a.size, a.offset, a.old_value, a.operand);
+        image_store(a.line, line_insert(old_line, int'(a.offset), bytes, new_value));
+        a.applied = 1;
+      end
+    end
+    caches[cache].atomics[txn] = a;
+  endfunction
+
+  // completion of an atomic as it leaves the home
+  function automatic void atomic_home_out(flit_t f);
+    int txn;
+    int key;
+    atomic_t a;
+    bit is_data;
+    bit completion;
+    beat_t expected_beat;
+    string what;
+    txn = int'(f.txn);
+    if (f.tgt >= cfg.n_req || !caches[f.tgt].atomics.exists(txn)) return;
+    is_data = (f.cls == CLS_DAT);
+    completion = is_data || (f.cls == CLS_RSP && f.opcode == {1'b0, `GHA_RSP_COMP});
+    if (!completion) return;
+    a = caches[f.tgt].atomics[txn];
+    what = $sformatf("%s of cache %0d (txn %0d, line %h, offset %0d, size %0d)", atomic_name(a.op, a.atop), f.tgt, txn,
+                     a.line, a.offset, a.size);
+    if (a.completed >= 0) begin
+      tb_error($sformatf("%s: second completion (class %0d opcode %0d beat %0d)", what, f.cls, f.opcode, f.beat));
+      return;
+    end
+
+    // message and fields
+    if (a.malformed) begin
+      a.expected_err = `GHA_ERR_PROTOCOL;
+      if (is_data) tb_error($sformatf("malformed %s answered with CompData", what));
+    end else begin
+      if (is_data && !atomic_returns_data(a.op)) tb_error($sformatf("%s answered with CompData", what));
+      if (!is_data && atomic_returns_data(a.op)) tb_error($sformatf("%s answered with Comp, not CompData", what));
+      if (!a.got_dbid) tb_error($sformatf("%s completed before its DBIDResp reached the requester", what));
+      if (is_data && f.beat != a.offset[5]) tb_error($sformatf("%s: CompData on beat %0d", what, f.beat));
+    end
+    if (f.state != `GHA_ST_I) tb_error($sformatf("%s: completion state %s, expected I", what, state_name(f.state)));
+    if (f.ack_cnt != 0) tb_error($sformatf("%s: completion ack_cnt %0d", what, f.ack_cnt));
+    if (!is_data && f.fwd) tb_error($sformatf("%s: Comp with fwd set", what));
+
+    // earlier members of the run first
+    if (!a.malformed) begin
+      key = port_check.key_of(f.tgt, txn);
+      if (port_check.line_queue.exists(a.line)) begin
+        for (int i = 0; i < port_check.line_queue[a.line].size(); i++) begin
+          int other;
+          other = port_check.line_queue[a.line][i];
+          if (other == key) break;
+          if (port_check.live[other].atomic && caches[other / 256].atomics.exists(other % 256)) begin
+            atomic_execute(other / 256, other % 256);
+          end
+        end
+      end
+      atomic_execute(f.tgt, txn);
+      a = caches[f.tgt].atomics[txn];
+      if (is_data && !a.line_bad) begin
+        expected_beat = atomic_return_beat(a.size, a.offset, a.old_value);
+        if (f.data !== expected_beat) begin
+          tb_error($sformatf("%s: CompData differs from the reference\n  expected %h\n  seen     %h", what,
+                             expected_beat, f.data));
+        end
+      end
+      if (a.line_bad && is_data) a.old_value = beat_field(f.data, int'(a.offset[4:0]), atomic_bytes(a.size));
+    end
+    if (f.err != a.expected_err) tb_error($sformatf("%s: err %0d, expected %0d", what, f.err, a.expected_err));
+    a.completed = cycle;
+    a.err = f.err;
+    a.log_index = atomic_log.size();
+    atomic_log.push_back(a);
+    caches[f.tgt].atomics[txn] = a;
+    stat_atomics++;
+  endfunction

@@ -114,11 +114,9 @@ module gha_tb_mesh_port #(
       if ($isunknown({m_rsp_opcode, m_rsp_tgt, m_rsp_txn_id, m_rsp_htid, m_rsp_ack_cnt})) begin
         tb_error("response flit has unknown bits");
       end
+      atomic_home_out(f);
       port_check.on_home_out(f, cycle);
-      if (f.opcode == {1'b0, `GHA_RSP_COMP} && f.tgt < cfg.n_req) begin
-        caches[f.tgt].home_comp_seen(mesh.poison_rule(f));
-        caches[f.tgt].atomic_completion(f);
-      end
+      if (f.opcode == {1'b0, `GHA_RSP_COMP} && f.tgt < cfg.n_req) caches[f.tgt].home_comp_seen(mesh.poison_rule(f));
       mesh.from_home(f);
     end
     if (m_dat_valid) begin
@@ -135,8 +133,8 @@ module gha_tb_mesh_port #(
       f.ack_cnt = m_dat_ack_cnt;
       f.err = m_dat_err;
       if ($isunknown({m_dat_opcode, m_dat_tgt, m_dat_txn_id, m_dat_htid, m_dat_beat})) tb_error("data flit has unknown bits");
+      atomic_home_out(f);
       port_check.on_home_out(f, cycle);
-      if (f.tgt < cfg.n_req) caches[f.tgt].atomic_completion(f);
       mesh.from_home(f);
     end
   endfunction

@@ -153,8 +153,19 @@
         finish(key, what);
         return;
       end
-      start(key, f.htid, when, 0, what);
-      if (!live.exists(key)) return;
+      if (!bind_htid(key, f.htid, what)) return;
+      live[key].started = 1;
+
+      // members of a run execute in order, but their completions may leave out of order
+      for (int i = 0; i < line_queue[live[key].line].size(); i++) begin
+        int other;
+        other = line_queue[live[key].line][i];
+        if (other == key) break;
+        if (!live[other].atomic) begin
+          tb_error($sformatf("%s of the atomic of %s (line %h, arrived cycle %0d) before %s, which arrived earlier, is done",
+                             what, key_name(key), live[key].line, live[key].arrival, key_name(other)));
+        end
+      end
       if (!live[key].got_dbid) tb_error($sformatf("%s of the atomic of %s before any DBIDResp", what, key_name(key)));
       if (live[key].wrdata_beats != 1) begin
         tb_error($sformatf("%s of the atomic of %s left with %0d operand beats in", what, key_name(key),
