@@ -703,3 +703,19 @@
     caches[f.tgt].atomics[txn] = a;
     stat_atomics++;
   endfunction
+
+  // Send an atomic and wait until it is on the request port, so that the
+  // next one of the line arrives behind it.
+  task automatic do_atomic_arrived(int cache, logic [3:0] op, line_t line, logic [5:0] offset, logic [2:0] atop,
+                                   logic [2:0] size, atomic_value_t value, atomic_value_t swap_value = '0);
+    int txn;
+    int waited;
+    do_atomic(cache, op, line, offset, atop, size, value, swap_value);
+    txn = (caches[cache].next_txn + 255) % 256;
+    waited = 0;
+    while (caches[cache].atomics.exists(txn) && caches[cache].atomics[txn].arrival < 0 && waited < 1000) begin
+      @(tick);
+      waited++;
+    end
+    if (waited >= 1000) tb_error($sformatf("cache %0d: atomic txn %0d not on the request port", cache, txn));
+  endtask

@@ -20,8 +20,8 @@ module gha_tb_test;
 
     mesh.cache_extra_lat[CLS_SNP][2] = SLOW_SNOOP;
     clear_logs();
-    do_atomic(0, `GHA_REQ_ATOMIC_LOAD, line, 6'h18, `GHA_ATOP_ADD, `GHA_ATSIZE_8, 64'h1);
-    do_atomic(1, `GHA_REQ_ATOMIC_LOAD, line, 6'h18, `GHA_ATOP_ADD, `GHA_ATSIZE_8, 64'h1);
+    do_atomic_arrived(0, `GHA_REQ_ATOMIC_LOAD, line, 6'h18, `GHA_ATOP_ADD, `GHA_ATSIZE_8, 64'h1);
+    do_atomic_arrived(1, `GHA_REQ_ATOMIC_LOAD, line, 6'h18, `GHA_ATOP_ADD, `GHA_ATSIZE_8, 64'h1);
     for (int waited = 0; waited < 1000 && snoops_seen(line, `GHA_SNP_CLEAN_INV, 2) == 0; waited++) wait_cycles(1);
     if (snoops_seen(line, `GHA_SNP_CLEAN_INV, 2) == 0) tb_error("no SnpCleanInv to the E owner");
 
