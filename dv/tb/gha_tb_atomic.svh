@@ -23,6 +23,7 @@
     logic [1:0] err;
     logic [1:0] expected_err;
     bit line_bad;
+    bit unknown;
     atomic_value_t old_value;
     bit applied;
     bit executed;

@@ -620,10 +620,9 @@
     end
     a.line_bad = mem_read_err.exists(a.line) || atomic_poisoned_lines.exists(a.line);
     a.expected_err = (a.line_bad || a.poisoned) ? `GHA_ERR_DATA : `GHA_ERR_OK;
-    if (a.line_bad || unchecked.exists(a.line)) begin
-      if (mem_read_err.exists(a.line)) unchecked[a.line] = 1'b1;
-      a.line_bad = 1;
-    end else begin
+    if (mem_read_err.exists(a.line)) unchecked[a.line] = 1'b1;
+    a.unknown = a.line_bad || unchecked.exists(a.line);
+    if (!a.unknown) begin
       old_line = image_get(a.line);
       a.old_value = line_field(old_line, int'(a.offset), bytes);
       if (!a.poisoned) begin
@@ -686,14 +685,19 @@
       end
       atomic_execute(f.tgt, txn);
       a = caches[f.tgt].atomics[txn];
-      if (is_data && !a.line_bad) begin
+      if (is_data && !a.unknown) begin
         expected_beat = atomic_return_beat(a.size, a.offset, a.old_value);
         if (f.data !== expected_beat) begin
           tb_error($sformatf("%s: CompData differs from the reference\n  expected %h\n  seen     %h", what,
                              expected_beat, f.data));
         end
       end
-      if (a.line_bad && is_data) a.old_value = beat_field(f.data, int'(a.offset[4:0]), atomic_bytes(a.size));
+      if (a.unknown && is_data) a.old_value = beat_field(f.data, int'(a.offset[4:0]), atomic_bytes(a.size));
+
+      // a poisoned line poisons the returned beat, a poisoned operand does not
+      if (is_data && f.poison !== a.line_bad) begin
+        tb_error($sformatf("%s: CompData poison %b, expected %b", what, f.poison, a.line_bad));
+      end
     end
     if (f.err != a.expected_err) tb_error($sformatf("%s: err %0d, expected %0d", what, f.err, a.expected_err));
     a.completed = cycle;

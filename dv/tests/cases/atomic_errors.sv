@@ -1,0 +1,68 @@
+// Atomics with a poisoned operand, with poisoned owner data and with a
+`include "gha_defs.vh"
+
+// memory read that fails: err DATA to the right members and the line
+// left as it was
+module gha_tb_test;
+  import gha_tb_pkg::*;
+
+  task automatic run();
+    line_t line;
+    line_data_t original;
+    logic [31:0] value;
+    quiet_mesh(4);
+    wait_ready();
+
+    // poisoned operand: that atomic alone, the next one still applies
+    line = 42'ha_1000;
+    mesh.poison_wrdata[0] = 1;
+    do_atomic_arrived(0, `GHA_REQ_ATOMIC_LOAD, line, 6'h4, `GHA_ATOP_ADD, `GHA_ATSIZE_4, 32'h55);
+    do_atomic(1, `GHA_REQ_ATOMIC_LOAD, line, 6'h4, `GHA_ATOP_ADD, `GHA_ATSIZE_4, 32'h1);
+    wait_atomics(0);
+    mesh.poison_wrdata[0] = 0;
+    wait_atomics(1);
+    expect_equal("poisoned operand: err", last_atomic(0, line).err, `GHA_ERR_DATA);
+    expect_equal("after the poisoned operand: err", last_atomic(1, line).err, `GHA_ERR_OK);
+    expect_equal("after the poisoned operand: old value", last_atomic(1, line).old_value, last_atomic(0, line).old_value);
+    read_line(2, line);
+
+    // poisoned owner data: every member of the run, and memory takes the owner's line as sent
+    line = 42'ha_1100;
+    write_line(2, line);
+    original = image_get(line);
+    atomic_poisoned_lines[line] = 1'b1;
+    mesh.poison_snpdata[2] = 1;
+    do_atomic_arrived(0, `GHA_REQ_ATOMIC_SWAP, line, 6'h30, 0, `GHA_ATSIZE_8, 64'h1);
+    do_atomic(1, `GHA_REQ_ATOMIC_STORE, line, 6'h30, `GHA_ATOP_ADD, `GHA_ATSIZE_8, 64'h1);
+    wait_atomics(0);
+    wait_atomics(1);
+    mesh.poison_snpdata[2] = 0;
+    expect_equal("poisoned owner data: first err", last_atomic(0, line).err, `GHA_ERR_DATA);
+    expect_equal("poisoned owner data: second err", last_atomic(1, line).err, `GHA_ERR_DATA);
+    wait_memory_quiet(50);
+    atomic_poisoned_lines.delete(line);
+    if (mem_read_line(line) !== original) tb_error("memory does not hold the owner's line as sent");
+    read_line(3, line);
+
+    // SLVERR on the read: every member gets DATA and memory is not written
+    line = 42'ha_1200;
+    mem_read_err[line] = `GHA_AXI_RESP_SLVERR;
+    unchecked[line] = 1'b1;
+    original = mem_read_line(line);
+    gha_tb.u_apb.write(REG_ERR_STATUS, 32'h3);
+    clear_logs();
+    do_atomic_arrived(0, `GHA_REQ_ATOMIC_LOAD, line, 6'h0, `GHA_ATOP_ADD, `GHA_ATSIZE_1, 8'h1);
+    do_atomic(1, `GHA_REQ_ATOMIC_COMPARE, line, 6'h20, 0, `GHA_ATSIZE_16, 0, '1);
+    wait_atomics(0);
+    wait_atomics(1);
+    expect_equal("failed read: first err", last_atomic(0, line).err, `GHA_ERR_DATA);
+    expect_equal("failed read: second err", last_atomic(1, line).err, `GHA_ERR_DATA);
+    wait_memory_quiet(50);
+    expect_equal("failed read: memory writes", writes_of(line), 0);
+    if (mem_read_line(line) !== original) tb_error("memory changed after a failed read");
+    gha_tb.u_apb.read(REG_ERR_INFO, value);
+    expect_equal("failed read: logged class", value[3:0], ERRC_AXI_READ);
+    mem_read_err.delete(line);
+    finish_test();
+  endtask
+endmodule
