@@ -19,7 +19,8 @@ DV_TB_FILES = $(addprefix $(DV_TB_DIR)/, \
 	gha_tb.sv)
 
 DV_TESTS = $(sort $(basename $(notdir $(wildcard $(DV_CASE_DIR)/*.sv))))
-DV_FIGURE_TESTS = latency_figure throughput_cold throughput_full throughput_full_sf hot_line hot_line_modified dbg_trace_latency
+DV_FIGURE_TESTS = latency_figure throughput_cold throughput_full throughput_full_sf hot_line hot_line_modified dbg_trace_latency \
+	atomic_hot_counter
 DV_RANDOM_INIT_TESTS = random_init
 
 # fixed seed of each test; tests not listed run with seed 1
@@ -35,15 +36,18 @@ DV_SEED_hot_line_mixed = 67
 DV_SEED_dbg_random_programs = 61
 DV_SEED_dbg_trace = 67
 DV_SEED_dbg_non_intrusion = 71
+DV_SEED_dbg_non_intrusion_atomics = 79
 DV_SEED_dbg_events = 73
 dv_seed = $(or $(DV_SEED_$(1)),1)
 
 # testbench defines of a test: the second home of the cycle-identity check
 DV_DEFINES_dbg_non_intrusion = GHA_TB_TWIN
+DV_DEFINES_dbg_non_intrusion_atomics = GHA_TB_TWIN
 
 # tests that run on several fixed seeds, each its own result (TEST.seedN)
 DV_SEEDS_random_recall = 37 1 2 3 4 5 6 7 8 9
 DV_SEEDS_dom_exit_traffic = 61 67 71
+DV_SEEDS_random_atomics = 83 89 97 101
 
 TEST ?= smoke
 BUILD ?= large

@@ -36,6 +36,8 @@
     port_check.reset();
     for (int r = 0; r < MAX_REQ; r++) caches[r].reset();
     clear_models_state();
+    atomic_log.delete();
+    atomic_poisoned_lines.delete();
     last_progress = cycle;
     domain_reset();
   endfunction
