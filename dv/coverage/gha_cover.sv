@@ -6,6 +6,9 @@ module gha_cover (
     input logic rst_n,
     input logic s_req_valid,
     input logic [`GHA_REQ_OP_W-1:0] s_req_opcode,
+    input logic [`GHA_ATOP_W-1:0] s_req_atomic_op,
+    input logic [`GHA_ATSIZE_W-1:0] s_req_size,
+    input logic [`GHA_ADDR_W-1:0] s_req_addr,
     input logic m_snp_valid,
     input logic [`GHA_SNP_OP_W-1:0] m_snp_opcode,
     input logic m_snp_ack_to_req,
@@ -36,6 +39,81 @@ module gha_cover (
       bins clean_shared = {`GHA_REQ_CLEAN_SHARED};
       bins clean_invalid = {`GHA_REQ_CLEAN_INVALID};
       bins domain_exit = {`GHA_REQ_DOMAIN_EXIT};
+      bins atomic_store = {`GHA_REQ_ATOMIC_STORE};
+      bins atomic_load = {`GHA_REQ_ATOMIC_LOAD};
+      bins atomic_swap = {`GHA_REQ_ATOMIC_SWAP};
+      bins atomic_compare = {`GHA_REQ_ATOMIC_COMPARE};
+    }
+  endgroup
+
+  // atomic requests: every operation on every size, and the malformed kinds
+  wire atomic_request = s_req_opcode inside {`GHA_REQ_ATOMIC_STORE, `GHA_REQ_ATOMIC_LOAD, `GHA_REQ_ATOMIC_SWAP,
+                                             `GHA_REQ_ATOMIC_COMPARE};
+  wire with_operation = s_req_opcode inside {`GHA_REQ_ATOMIC_STORE, `GHA_REQ_ATOMIC_LOAD};
+  wire [5:0] atomic_offset = s_req_addr[5:0];
+  wire misaligned = (atomic_offset & ((6'd1 << s_req_size) - 6'd1)) != 6'd0;
+
+  covergroup cg_atomic;
+    cp_opcode: coverpoint s_req_opcode {
+      bins store = {`GHA_REQ_ATOMIC_STORE};
+      bins load = {`GHA_REQ_ATOMIC_LOAD};
+      bins swap = {`GHA_REQ_ATOMIC_SWAP};
+      bins compare = {`GHA_REQ_ATOMIC_COMPARE};
+    }
+    cp_size: coverpoint s_req_size {
+      bins size_1 = {0};
+      bins size_2 = {1};
+      bins size_4 = {2};
+      bins size_8 = {3};
+      bins size_16 = {4};
+      bins out_of_range = {[5:7]};
+    }
+    cp_beat: coverpoint s_req_addr[5];
+    cp_misaligned: coverpoint misaligned;
+    cp_operation_size: coverpoint {s_req_atomic_op, s_req_size} iff (with_operation) {
+      bins add_1 = {6'd0};
+      bins add_2 = {6'd1};
+      bins add_4 = {6'd2};
+      bins add_8 = {6'd3};
+      bins clr_1 = {6'd8};
+      bins clr_2 = {6'd9};
+      bins clr_4 = {6'd10};
+      bins clr_8 = {6'd11};
+      bins eor_1 = {6'd16};
+      bins eor_2 = {6'd17};
+      bins eor_4 = {6'd18};
+      bins eor_8 = {6'd19};
+      bins set_1 = {6'd24};
+      bins set_2 = {6'd25};
+      bins set_4 = {6'd26};
+      bins set_8 = {6'd27};
+      bins smax_1 = {6'd32};
+      bins smax_2 = {6'd33};
+      bins smax_4 = {6'd34};
+      bins smax_8 = {6'd35};
+      bins smin_1 = {6'd40};
+      bins smin_2 = {6'd41};
+      bins smin_4 = {6'd42};
+      bins smin_8 = {6'd43};
+      bins umax_1 = {6'd48};
+      bins umax_2 = {6'd49};
+      bins umax_4 = {6'd50};
+      bins umax_8 = {6'd51};
+      bins umin_1 = {6'd56};
+      bins umin_2 = {6'd57};
+      bins umin_4 = {6'd58};
+      bins umin_8 = {6'd59};
+    }
+    cp_swap_compare_size: coverpoint {s_req_opcode[0], s_req_size} iff (!with_operation) {
+      bins swap_1 = {4'd0};
+      bins swap_2 = {4'd1};
+      bins swap_4 = {4'd2};
+      bins swap_8 = {4'd3};
+      bins compare_1 = {4'd8};
+      bins compare_2 = {4'd9};
+      bins compare_4 = {4'd10};
+      bins compare_8 = {4'd11};
+      bins compare_16 = {4'd12};
     }
   endgroup
 
@@ -90,10 +168,12 @@ module gha_cover (
   cg_snoop snoop_cover = new;
   cg_response response_cover = new;
   cg_comp_data comp_data_cover = new;
+  cg_atomic atomic_cover = new;
 
   always @(posedge clk) begin
     if (rst_n) begin
       if (s_req_valid) request_cover.sample();
+      if (s_req_valid && atomic_request) atomic_cover.sample();
       if (m_snp_valid) snoop_cover.sample();
       if (m_rsp_valid) response_cover.sample();
       if (m_dat_valid && !m_dat_beat) comp_data_cover.sample();
@@ -130,6 +210,32 @@ module gha_cover (
   c_trackers_full :
   cover property (@(posedge clk) rst_n && events[`GHA_EVT_TRK_FULL]);
 
+  // Atomic directory cases as the snoops show them: an atomic on the
+  // request port followed by SnpInv only (sharers), SnpCleanInv (owner or
+  // wildcard), or an AR with no snoop (no entry).
+  c_atomic_request :
+  cover property (@(posedge clk) rst_n && s_req_valid && atomic_request);
+  c_atomic_sharers :
+  cover property (@(posedge clk) rst_n && s_req_valid && atomic_request ##[1:8]
+                  m_snp_valid && m_snp_opcode == `GHA_SNP_INV && !m_snp_ack_to_req);
+  c_atomic_owner :
+  cover property (@(posedge clk) rst_n && s_req_valid && atomic_request ##[1:8]
+                  m_snp_valid && m_snp_opcode == `GHA_SNP_CLEAN_INV);
+  c_atomic_old_value_beat_1 :
+  cover property (@(posedge clk) rst_n && m_dat_valid && m_dat_beat && m_dat_state == `GHA_ST_I);
+  c_atomic_poisoned_old_value :
+  cover property (@(posedge clk) rst_n && m_dat_valid && m_dat_state == `GHA_ST_I && m_dat_poison);
+
+  // executed atomics and passed lines, once the event list has them
+  if (`GHA_EVT_NUM > `GHA_EVT_LINE_PASS) begin : g_atomic_events
+    c_atomic_exec :
+    cover property (@(posedge clk) rst_n && events[`GHA_EVT_ATOMIC_EXEC]);
+    c_line_pass :
+    cover property (@(posedge clk) rst_n && events[`GHA_EVT_LINE_PASS]);
+    c_line_pass_back_to_back :
+    cover property (@(posedge clk) rst_n && events[`GHA_EVT_LINE_PASS] ##[1:8] events[`GHA_EVT_LINE_PASS]);
+  end
+
 endmodule
 
 bind gha_top gha_cover u_cover (
@@ -137,6 +243,9 @@ bind gha_top gha_cover u_cover (
     .rst_n(rst_n),
     .s_req_valid(s_req_valid),
     .s_req_opcode(s_req_opcode),
+    .s_req_atomic_op(s_req_atomic_op),
+    .s_req_size(s_req_size),
+    .s_req_addr(s_req_addr),
     .m_snp_valid(m_snp_valid),
     .m_snp_opcode(m_snp_opcode),
     .m_snp_ack_to_req(m_snp_ack_to_req),

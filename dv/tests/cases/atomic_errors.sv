@@ -63,6 +63,23 @@ module gha_tb_test;
     gha_tb.u_apb.read(REG_ERR_INFO, value);
     expect_equal("failed read: logged class", value[3:0], ERRC_AXI_READ);
     mem_read_err.delete(line);
+
+    // a failed write of the run is only logged, the completions have left with OK
+    line = 42'ha_1300;
+    mem_write_err[line] = `GHA_AXI_RESP_SLVERR;
+    unchecked[line] = 1'b1;
+    gha_tb.u_apb.write(REG_ERR_STATUS, 32'h3);
+    do_atomic_arrived(2, `GHA_REQ_ATOMIC_LOAD, line, 6'h10, `GHA_ATOP_SET, `GHA_ATSIZE_2, 16'h1);
+    do_atomic(3, `GHA_REQ_ATOMIC_STORE, line, 6'h10, `GHA_ATOP_SET, `GHA_ATSIZE_2, 16'h2);
+    wait_atomics(2);
+    wait_atomics(3);
+    expect_equal("failed write: first err", last_atomic(2, line).err, `GHA_ERR_OK);
+    expect_equal("failed write: second err", last_atomic(3, line).err, `GHA_ERR_OK);
+    wait_memory_quiet(50);
+    expect_equal("failed write: memory writes", writes_of(line), 1);
+    gha_tb.u_apb.read(REG_ERR_INFO, value);
+    expect_equal("failed write: logged class", value[3:0], ERRC_AXI_WRITE);
+    mem_write_err.delete(line);
     finish_test();
   endtask
 endmodule

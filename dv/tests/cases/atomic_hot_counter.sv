@@ -18,6 +18,8 @@ module gha_tb_test;
     logic [63:0] start_value;
     int reads;
     int writes;
+    logic [31:0] executed;
+    logic [31:0] passed;
     quiet_mesh(4);
     wait_ready();
 
@@ -38,6 +40,11 @@ module gha_tb_test;
     // the hot counter, in no cache, all requests at once
     line = 42'ha_5000;
     start_value = image_get(line)[63:0];
+    wait_idle();
+    wait_memory_quiet(50);
+    gha_tb.u_apb.write(reg_evc_sel(0), `GHA_EVT_ATOMIC_EXEC);
+    gha_tb.u_apb.write(reg_evc_sel(1), `GHA_EVT_LINE_PASS);
+    gha_tb.u_apb.write(REG_EVC_CTRL, 32'h2);
     clear_logs();
     atomic_log.delete();
     for (int r = 0; r < cfg.n_req; r++) begin
@@ -48,6 +55,12 @@ module gha_tb_test;
     for (int r = 0; r < cfg.n_req; r++) wait_atomics(r, 5000);
     wait_idle();
     wait_memory_quiet(100);
+
+    // one execution for each atomic, and a pass to every member but the first
+    gha_tb.u_apb.read(reg_evc_lo(0), executed);
+    gha_tb.u_apb.read(reg_evc_lo(1), passed);
+    expect_equal("ATOMIC_EXEC events", executed, cfg.n_req);
+    expect_equal("LINE_PASS events", passed, cfg.n_req - 1);
 
     // old values in arrival order
     foreach (atomic_log[i]) if (atomic_log[i].line == line) run_log.push_back(atomic_log[i]);
