@@ -10,6 +10,8 @@ module gha_tb_test;
     line_t line;
     line_data_t original;
     logic [31:0] value;
+    int txn;
+    flit_t rogue;
     quiet_mesh(4);
     wait_ready();
 
@@ -80,6 +82,36 @@ module gha_tb_test;
     gha_tb.u_apb.read(REG_ERR_INFO, value);
     expect_equal("failed write: logged class", value[3:0], ERRC_AXI_WRITE);
     mem_write_err.delete(line);
+
+    // a second operand beat for a waiting atomic is dropped and logged
+    line = 42'ha_1400;
+    write_line(2, line);
+    mesh.cache_extra_lat[CLS_SNP][2] = 200;
+    gha_tb.u_apb.write(REG_ERR_STATUS, 32'h3);
+    do_atomic(0, `GHA_REQ_ATOMIC_LOAD, line, 6'h20, `GHA_ATOP_ADD, `GHA_ATSIZE_8, 64'h3);
+    txn = (caches[0].next_txn + 255) % 256;
+    for (int waited = 0; waited < 1000 && caches[0].atomics.exists(txn) && !caches[0].atomics[txn].got_dbid; waited++) begin
+      wait_cycles(1);
+    end
+    if (!caches[0].atomics.exists(txn) || !caches[0].atomics[txn].got_dbid) begin
+      tb_error("no DBIDResp for the atomic while its owner is slow");
+    end else begin
+      rogue = '0;
+      rogue.cls = CLS_DAT;
+      rogue.opcode = {2'b0, `GHA_DAT_WR_DATA};
+      rogue.src = 4'd0;
+      rogue.htid = caches[0].atomics[txn].htid;
+      rogue.beat = 1'b1;
+      rogue.data = '1;
+      rogue.be = '1;
+      wait_cycles(20);
+      mesh.rogue[CLS_DAT].push_back(rogue);
+    end
+    wait_atomics(0);
+    mesh.cache_extra_lat[CLS_SNP][2] = 0;
+    gha_tb.u_apb.read(REG_ERR_INFO, value);
+    expect_equal("second operand beat: logged class", value[3:0], ERRC_UNEXPECTED_DAT);
+    expect_equal("second operand beat: err", last_atomic(0, line).err, `GHA_ERR_OK);
     finish_test();
   endtask
 endmodule
