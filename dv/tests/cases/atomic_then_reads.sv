@@ -15,6 +15,7 @@ module gha_tb_test;
       if (round % 2) write_line(3, line);
       do_atomic_arrived(0, `GHA_REQ_ATOMIC_SWAP, line, 6'(round * 4), 0, `GHA_ATSIZE_4, 32'hcafe_0000 + round);
       do_load(1, line);
+      for (int waited = 0; waited < 100 && arrival_of(1, line) < 0; waited++) wait_cycles(1);
       do_store(2, line);
       wait_atomics(0);
       wait_line(1, line);
