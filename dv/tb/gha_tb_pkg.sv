@@ -192,6 +192,7 @@ package gha_tb_pkg;
   `include "gha_tb_cache.svh"
   `include "gha_tb_mesh.svh"
   `include "gha_tb_env.svh"
+  `include "gha_tb_atomic_env.svh"
   `include "gha_tb_dbg_model.svh"
 
 endpackage
