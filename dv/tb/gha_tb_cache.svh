@@ -1143,7 +1143,9 @@
     function void exit_step();
       case (phase)
         PHASE_FLUSH: flush_for_exit();
-        PHASE_EXIT_SENT: if (exit_comp && dom_ack_pins[id] !== 1'b1) leave_domain();
+        // An atomic sends no CompAck, so its completion may still be in
+        // the mesh when the exit's Comp arrives. The cache leaves once it has it.
+        PHASE_EXIT_SENT: if (exit_comp && dom_ack_pins[id] !== 1'b1 && atomics.num() == 0) leave_domain();
         PHASE_ENTERING: if (dom_ack_pins[id] === 1'b1) phase = PHASE_ONLINE;
         default: ;
       endcase
