@@ -860,6 +860,10 @@
       logic [`GHA_TXN_W-1:0] txn;
       if (phase != PHASE_ONLINE) return 0;
       if (!alloc_txn(txn)) return 0;
+
+      // The home may write the result to memory before the completion
+      // leaves, so the image must hold the line before then.
+      void'(image_get(line));
       a = '{default: '0};
       a.op = op;
       a.atop = atop;
