@@ -40,6 +40,7 @@ module gha_tb_test;
     evict_line(0, line);
     expect_state(1, line, `GHA_ST_S);
     expect_state(2, line, `GHA_ST_S);
+    wait_memory_quiet(50);
     clear_logs();
     atomic_line(1, `GHA_REQ_ATOMIC_SWAP, line, 6'h28, 0, `GHA_ATSIZE_8, 64'h0123_4567_89ab_cdef);
     settle(line);

@@ -30,6 +30,7 @@ module gha_tb_test;
     expect_state(2, data_line, `GHA_ST_S);
 
     // the run: the first atomic passes its line to the second
+    wait_memory_quiet(50);
     mesh.cache_extra_lat[CLS_SNP][slow] = SLOW_SNOOP;
     mesh.clear_port_logs();
     clear_logs();
