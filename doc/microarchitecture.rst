@@ -84,6 +84,38 @@ A pass ends when every set has been read, the redo queue is empty and no walk op
 
 The tracker reports the requesters that live transactions name as a registered vector of N_REQ bits, reduced from every entry. It is one cycle late, and that is covered by the four cycles for which the requester must stay idle before we leave it out of the decisions.
 
+Far atomics
+-----------
+
+An atomic (AtomicStore, AtomicLoad, AtomicSwap or AtomicCompare) is executed at the home. We get the line, take it away from every cache, run the operation once in the data buffer's ALU and return the old value. The atomic travels through the pipeline and the tracker like any other request, and only a few units know about it.
+
+Request fields
+~~~~~~~~~~~~~~
+
+Ingress keeps the atomic operation, the size and the byte offset (``s_req_addr[5:0]``) with the buffered request, and the snoop filter carries them from S1 to S2 beside the opcode, where the tracker stores them with its entry. For any other opcode the three fields are stored as zero.
+
+Ingress also checks the fields on the port and marks a malformed atomic. It is malformed when its size is out of range for its opcode (above 8 bytes, or above 16 for AtomicCompare), when the offset is not aligned to the size, or when AtomicSwap or AtomicCompare carries a nonzero operation. The tracker keeps such a request out of the address match, the way it already keeps out a DomainExit, so it is never appended to a chain and always reaches S5 as a NEW op. The decision answers it there with Comp (I, err PROTOCOL) and logs it under ATOMIC_MALFORMED, and the tracker ends with that Comp. It gets no DBIDResp, so the requester sends no WrData for it.
+
+Decision rows
+~~~~~~~~~~~~~
+
+Every row reads memory, and none writes the entry at S5 or allocates a way, so an atomic never starts a victim recall. An atomic from the recorded owner is served by the owner row like any other, because its own earlier ReadShared or Upgrade may have made it the owner.
+
+===================  =============================================================================  ========================
+Entry                Snoops, answers to home                                                        Entry written later
+===================  =============================================================================  ========================
+none                 none                                                                           none
+sharers only         SnpInv to every sharer, the requester included                                 freed by the FINAL op
+owner X              SnpCleanInv to X (the requester may be X), SnpInv to the other sharers         freed by the FINAL op
+wildcard             SnpCleanInv to every online requester, with no retry afterwards                none
+===================  =============================================================================  ========================
+
+The home cannot tell E from M, so it reads memory in the owner row as well, and the owner's dirty data replaces the memory beat it overlaps in either arrival order. A row with snoops waits for its FINAL op, which the last SnpResp raises as for a CleanInvalid, and that op writes an empty entry.
+
+DBIDResp leaves at the S5 of the atomic's first pass, so operands of atomics that wait in a chain are at home before their turn. A head gets it from the decision. An atomic appended at S3 never reaches S5, so the tracker marks it as waiting for WrData and sends the DBIDResp through its deferred message pick, two cycles later, which is the cycle its S5 would have been. Its later WAKE or HANDOFF decision therefore sends none. An atomic that was sent DBIDResp waits for its WrData before it can end, so a late operand never lands in a reused tracker.
+
+The completion waits for the result. AtomicStore gets a dataless Comp and the other three get a CompData of one beat (the beat of ``offset[5]``), both with state I and AckCnt 0, and no CompAck is expected. Egress reads only that beat of the slot for such a job.
+
 Units
 -----
 

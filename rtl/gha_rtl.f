@@ -20,6 +20,7 @@ rtl/core/gha_trk_match.v
 rtl/core/gha_trk_pick.v
 rtl/core/gha_trk_queue.v
 rtl/core/gha_trk_retire.v
+rtl/core/gha_trk_atomic.v
 rtl/core/gha_trk.v
 rtl/core/gha_dec_table.v
 rtl/core/gha_dec.v

@@ -15,10 +15,13 @@ module gha_egr_checker #(
     input wire [$clog2(N_REQ)-1:0] egr2_tgt,
     input wire [`GHA_TXN_W-1:0] egr2_txn_id,
     input wire [`GHA_ERR_W-1:0] egr2_err,
+    input wire egr2_single,
+    input wire egr2_beat,
     input wire m_rsp_valid,
     input wire m_rsp_crd_rtn,
     input wire m_dat_valid,
     input wire m_dat_beat,
+    input wire m_dat_single_reg,
     input wire [`GHA_HTID_W-1:0] m_dat_htid,
     input wire m_dat_crd_rtn,
     input wire rda_valid,
@@ -56,7 +59,7 @@ module gha_egr_checker #(
       rsp_credits <= rsp_credits + (m_rsp_crd_rtn ? 1 : 0) - (m_rsp_valid ? 1 : 0);
       dat_credits <= dat_credits + (m_dat_crd_rtn ? 1 : 0) - (m_dat_valid ? 1 : 0);
       if (m_dat_valid) begin
-        expect_second <= !m_dat_beat;
+        expect_second <= !m_dat_beat && !m_dat_single_reg;
         expect_htid   <= m_dat_htid;
       end
     end
@@ -81,9 +84,14 @@ module gha_egr_checker #(
   assert property (@(posedge clk) disable iff (!rst_n)
       !(m_dat_crd_rtn && !read_accept && dat_credit_reg == CREDIT_MAX));
 
+  // a single-beat CompData may carry either beat
   beats_in_order :
   assert property (@(posedge clk) disable iff (!rst_n)
-      m_dat_valid |-> (m_dat_beat == expect_second) && (!expect_second || m_dat_htid == expect_htid));
+      m_dat_valid |-> (expect_second ? (m_dat_beat && m_dat_htid == expect_htid) :
+      (!m_dat_beat || m_dat_single_reg)));
+
+  single_beat_alone :
+  assert property (@(posedge clk) disable iff (!rst_n) m_dat_valid && m_dat_single_reg |-> !expect_second);
 
   immediate_no_overflow :
   assert property (@(posedge clk) disable iff (!rst_n) !(egr1_valid && immediate_full));
@@ -104,6 +112,10 @@ module gha_egr_checker #(
       egr2_txn_id
   ) && $stable(
       egr2_err
+  ) && $stable(
+      egr2_single
+  ) && $stable(
+      egr2_beat
   ));
 
   read_held :
@@ -133,10 +145,13 @@ bind gha_egr gha_egr_checker #(
     .egr2_tgt(egr2_tgt),
     .egr2_txn_id(egr2_txn_id),
     .egr2_err(egr2_err),
+    .egr2_single(egr2_single),
+    .egr2_beat(egr2_beat),
     .m_rsp_valid(m_rsp_valid),
     .m_rsp_crd_rtn(m_rsp_crd_rtn),
     .m_dat_valid(m_dat_valid),
     .m_dat_beat(m_dat_beat),
+    .m_dat_single_reg(m_dat_single_reg),
     .m_dat_htid(m_dat_htid),
     .m_dat_crd_rtn(m_dat_crd_rtn),
     .rda_valid(rda_valid),

@@ -52,6 +52,7 @@ module gha_dec #(
     input wire s5_a_pass_dirty,
     input wire s5_a_rd_issued,
     input wire s5_a_wildcard_done,
+    input wire s5_a_malformed,
     // verilator lint_off UNUSEDSIGNAL
     // a FILL names both trackers in s5_trk and s5_trk2, so the cross links are not needed here
     input wire [$clog2(N_TRK)-1:0] s5_a_miss_trk,
@@ -177,8 +178,11 @@ module gha_dec #(
   wire [N_REQ-1:0] head_bit = {{(N_REQ - 1) {1'b0}}, 1'b1} << s5_a_src;
   wire head_rs = (s5_a_opcode == `GHA_REQ_READ_SHARED);
   wire head_unique = (s5_a_opcode == `GHA_REQ_READ_UNIQUE) || (s5_a_opcode == `GHA_REQ_UPGRADE);
+  wire head_atomic = (s5_a_opcode >= `GHA_REQ_ATOMIC_STORE)
+      && (s5_a_opcode <= `GHA_REQ_ATOMIC_COMPARE);
   wire head_free = (s5_a_opcode == `GHA_REQ_WRITE_UNIQUE_FULL)
-      || (s5_a_opcode == `GHA_REQ_WRITE_UNIQUE_PTL) || (s5_a_opcode == `GHA_REQ_CLEAN_INVALID);
+      || (s5_a_opcode == `GHA_REQ_WRITE_UNIQUE_PTL) || (s5_a_opcode == `GHA_REQ_CLEAN_INVALID)
+      || head_atomic;
   wire head_cs = (s5_a_opcode == `GHA_REQ_CLEAN_SHARED);
   wire head_leave = (s5_a_opcode == `GHA_REQ_WRITE_BACK) || (s5_a_opcode == `GHA_REQ_EVICT)
       || (s5_a_opcode == `GHA_REQ_DOMAIN_EXIT);
@@ -257,6 +261,8 @@ module gha_dec #(
   wire [TRK_W-1:0] dec_trk = op_handoff ? s5_trk2 : s5_trk;
   wire dec_recall = op_handoff ? s5_b_kind_recall : (s5_a_kind_recall || op_recall);
   wire [`GHA_REQ_OP_W-1:0] dec_opcode = op_handoff ? s5_b_opcode : s5_a_opcode;
+  wire dec_first = (s5_type == `GHA_OP_NEW);
+  wire dec_malformed = !op_handoff && s5_a_malformed;
   wire [REQ_W-1:0] dec_req = op_handoff ? s5_b_src : s5_a_src;
   wire [`GHA_TXN_W-1:0] dec_txn = op_handoff ? s5_b_txn_id : s5_a_txn_id;
   wire dec_rd_issued = op_handoff ? s5_b_rd_issued : s5_a_rd_issued;
@@ -294,7 +300,9 @@ module gha_dec #(
       .force_bcast(force_bcast),
       .dec_trk(dec_trk),
       .dec_recall(dec_recall),
+      .dec_first(dec_first),
       .dec_opcode(dec_opcode),
+      .dec_malformed(dec_malformed),
       .dec_req(dec_req),
       .dec_txn(dec_txn),
       .dec_rd_issued(dec_rd_issued),

@@ -19,7 +19,9 @@ module gha_dec_table #(
     // tracker to decide for
     input wire [$clog2(N_TRK)-1:0] dec_trk,
     input wire dec_recall,
+    input wire dec_first,
     input wire [`GHA_REQ_OP_W-1:0] dec_opcode,
+    input wire dec_malformed,
     input wire [$clog2(N_REQ)-1:0] dec_req,
     input wire [`GHA_TXN_W-1:0] dec_txn,
     input wire dec_rd_issued,
@@ -145,7 +147,12 @@ module gha_dec_table #(
   wire op_cs = (dec_opcode == `GHA_REQ_CLEAN_SHARED);
   wire op_ci = (dec_opcode == `GHA_REQ_CLEAN_INVALID);
   wire op_exit = (dec_opcode == `GHA_REQ_DOMAIN_EXIT);
-  wire op_bad = (dec_opcode > `GHA_REQ_DOMAIN_EXIT);
+  wire op_store = (dec_opcode == `GHA_REQ_ATOMIC_STORE);
+  wire op_atomic = op_store || (dec_opcode == `GHA_REQ_ATOMIC_LOAD)
+      || (dec_opcode == `GHA_REQ_ATOMIC_SWAP) || (dec_opcode == `GHA_REQ_ATOMIC_COMPARE);
+  wire op_illegal = (dec_opcode > `GHA_REQ_ATOMIC_COMPARE);
+  wire op_malformed = op_atomic && dec_malformed;
+  wire op_bad = op_illegal || op_malformed;
 
   // an Upgrade that lost its copy is served as ReadUnique
   wire read_unique = op_ru || (op_upg && !present);
@@ -176,6 +183,15 @@ module gha_dec_table #(
   wire f_cs_now = request && op_cs && !ent_owner_valid;
   wire f_ci_snp = request && op_ci && ent_valid;
   wire f_ci_now = request && op_ci && !ent_valid;
+
+  // Atomics read memory in every row and take the line away from every cache. The owner, the
+  // requester included, is cleaned to home because E and M look alike here. The entry is freed by
+  // the FINAL op after the answers, or left alone when there is none.
+  wire atomic = request && op_atomic;
+  wire f_at_shared = atomic && ent_valid && !ent_owner_valid;
+  wire f_at_owned = atomic && ent_owner_valid;
+  wire at_snoop = f_at_shared || f_at_owned;
+  wire wild_atomic = wild_flow && op_atomic;
   wire recall_holds = recall_flow && !op_exit && in_way && (hit_way == dec_way) && ent_valid;
   wire walk_holds = walk_flow && !wild_flow && in_way && present;
 
@@ -201,10 +217,10 @@ module gha_dec_table #(
   wire rs_fwd = f_fwd && op_rs;
   wire ru_fwd = f_fwd && read_unique;
   wire ack_to_req = f_fwd || f_ru_mem || f_upg;
-  wire first_valid = (f_fwd || f_cs_snp
+  wire first_valid = (f_fwd || f_cs_snp || f_at_owned
       || (((f_wu && op_wup) || f_ci_snp || recall_holds || victim_snoop) && snoop_owner_valid));
   wire inv_row = ru_fwd || f_ru_mem || f_upg || (f_wu && ent_valid) || f_ci_snp || recall_holds
-      || victim_snoop;
+      || victim_snoop || at_snoop;
   wire [N_REQ-1:0] exclude = (ack_to_req ? req_bit : {N_REQ{1'b0}})
       | (first_valid ? snoop_owner_bit : {N_REQ{1'b0}});
   wire [N_REQ-1:0] target_pool = force_bcast ? online : snoop_presence;
@@ -338,15 +354,18 @@ module gha_dec_table #(
 
   // memory read
   wire read_flow = f_miss || f_rs_mem || f_ru_mem;
-  assign ar_valid = read_flow && !dec_rd_issued;
+  wire at_read = atomic || wild_atomic;
+  assign ar_valid = (read_flow || at_read) && !dec_rd_issued;
   assign ar_trk   = dec_trk;
   assign ar_line  = line;
 
   // immediate message
   wire error_flow = bad_flow || f_err_owner;
-  wire dbid = f_wb_own || f_wu;
+  // An appended atomic got its DBIDResp from the tracker at its append, so only a first pass sends one.
+  wire at_dbid = at_read && dec_first;
+  wire dbid = f_wb_own || f_wu || at_dbid;
   assign egr1_valid = error_flow || f_fwd || f_upg || f_wb_own || f_wb_stale || f_ev || f_wu
-      || f_cs_now || f_ci_now;
+      || f_cs_now || f_ci_now || at_dbid;
   assign egr1_kind = dbid ? `GHA_EGR_DBID : (f_wb_stale ? `GHA_EGR_COMP_STALE : `GHA_EGR_COMP);
   assign egr1_trk = dec_trk;
   assign egr1_tgt = dec_req;
@@ -359,7 +378,9 @@ module gha_dec_table #(
   assign egr1_err = error_flow ? `GHA_ERR_PROTOCOL : `GHA_ERR_OK;
 
   assign err_valid = error_flow;
-  assign err_class = bad_flow ? `GHA_ERRC_ILLEGAL_OPCODE : `GHA_ERRC_READ_FROM_OWNER;
+  wire [`GHA_ERRC_W-1:0] bad_class;
+  assign bad_class = op_malformed ? `GHA_ERRC_ATOMIC_MALFORMED : `GHA_ERRC_ILLEGAL_OPCODE;
+  assign err_class = bad_flow ? bad_class : `GHA_ERRC_READ_FROM_OWNER;
 
   // Tracker update. A request holds the way its line sits in, or the way its miss takes, so that
   // the victim choice sees the line as busy until the tracker is freed.
@@ -370,20 +391,21 @@ module gha_dec_table #(
   assign upd_wrdata_pend = dbid;
   assign upd_rd_issued = ar_valid;
   assign upd_snp_pend = f_fwd || (f_wu && ent_valid) || f_cs_snp || f_ci_snp || wild_flow
-      || recall_holds || walk_holds;
+      || recall_holds || walk_holds || at_snoop;
   assign upd_final_pend = f_fwd || ((f_ru_mem || f_upg) && read_inv_any) || (f_wu && ent_valid)
-      || f_cs_snp || f_ci_snp || walk_holds;
+      || f_cs_snp || f_ci_snp || walk_holds || at_snoop;
   assign upd_fill_pend = miss_recall;
   assign upd_retry_pend = miss_retry;
-  assign upd_wildcard = wild_flow;
-  assign upd_comp_deferred = f_wu || f_cs_snp || f_ci_snp || f_exit;
-  assign upd_compdata = read_flow;
-  assign upd_dat_state = f_rs_mem ? `GHA_ST_S : (f_exit ? `GHA_ST_I : `GHA_ST_E);
+  assign upd_wildcard = wild_flow && !op_atomic;
+  assign upd_comp_deferred = f_wu || f_cs_snp || f_ci_snp || f_exit || (at_read && op_store);
+  assign upd_compdata = read_flow || (at_read && !op_store);
+  assign upd_dat_state = f_rs_mem ? `GHA_ST_S : ((f_exit || at_read) ? `GHA_ST_I : `GHA_ST_E);
   assign upd_ack_cnt = f_ru_mem ? ack_count : {`GHA_ACKCNT_W{1'b0}};
   assign upd_err = egr1_err;
   assign upd_fwd = f_fwd;
   assign upd_rsp_now = egr1_valid;
   assign upd_done_now = !(upd_ack_pend || upd_wrdata_pend || upd_rd_issued || upd_snp_pend
-      || upd_final_pend || upd_fill_pend || upd_retry_pend || upd_wildcard || upd_comp_deferred);
+      || upd_final_pend || upd_fill_pend || upd_retry_pend || upd_wildcard || upd_comp_deferred
+      || upd_compdata);
 
 endmodule

@@ -3,8 +3,8 @@
 // Immediate responses from the decision stage and deferred Comp and CompData jobs from the
 // trackers are queued and sent under the outbound response and data credits. The immediate queue
 // has no backpressure, so it holds one message for every tracker. CompData reads both beats from
-// the data buffer and reserves a data credit for each beat before the read, so a beat never waits
-// at the port.
+// the data buffer (only the named beat for an atomic's old value) and reserves a data credit for
+// each beat before the read, so a beat never waits at the port.
 `include "gha_defs.vh"
 
 module gha_egr #(
@@ -35,6 +35,8 @@ module gha_egr #(
     input wire [`GHA_ACKCNT_W-1:0] egr2_ack_cnt,
     input wire egr2_fwd,
     input wire [`GHA_ERR_W-1:0] egr2_err,
+    input wire egr2_single,
+    input wire egr2_beat,
     output wire egr2_ready,
 
     // response port
@@ -111,15 +113,19 @@ module gha_egr #(
   };
 
   // CompData jobs need no kind or forward flag
-  localparam JOB_W = TRK_W + REQ_W + `GHA_TXN_W + `GHA_STATE_W + `GHA_ACKCNT_W + `GHA_ERR_W;
+  localparam JOB_W = 2 + TRK_W + REQ_W + `GHA_TXN_W + `GHA_STATE_W + `GHA_ACKCNT_W + `GHA_ERR_W;
   localparam JOB_ERR_LSB = 0;
   localparam JOB_ACK_LSB = JOB_ERR_LSB + `GHA_ERR_W;
   localparam JOB_STATE_LSB = JOB_ACK_LSB + `GHA_ACKCNT_W;
   localparam JOB_TXN_LSB = JOB_STATE_LSB + `GHA_STATE_W;
   localparam JOB_TGT_LSB = JOB_TXN_LSB + `GHA_TXN_W;
   localparam JOB_TRK_LSB = JOB_TGT_LSB + REQ_W;
+  localparam JOB_BEAT_LSB = JOB_TRK_LSB + TRK_W;
+  localparam JOB_SINGLE_LSB = JOB_BEAT_LSB + 1;
 
-  wire [JOB_W-1:0] egr2_job = {egr2_trk, egr2_tgt, egr2_txn_id, egr2_state, egr2_ack_cnt, egr2_err};
+  wire [JOB_W-1:0] egr2_job = {
+    egr2_single, egr2_beat, egr2_trk, egr2_tgt, egr2_txn_id, egr2_state, egr2_ack_cnt, egr2_err
+  };
 
   // queues
   wire immediate_empty;
@@ -266,6 +272,7 @@ module gha_egr #(
   reg beat_reg;
   reg pend_valid_reg;
   reg pend_beat_reg;
+  reg pend_single_reg;
   reg [TRK_W-1:0] pend_trk_reg;
   reg [REQ_W-1:0] pend_tgt_reg;
   reg [`GHA_TXN_W-1:0] pend_txn_id_reg;
@@ -273,14 +280,18 @@ module gha_egr #(
   reg [`GHA_ACKCNT_W-1:0] pend_ack_cnt_reg;
   reg [`GHA_ERR_W-1:0] pend_err_reg;
 
+  wire job_single = data_job[JOB_SINGLE_LSB];
+  wire job_beat = job_single ? data_job[JOB_BEAT_LSB] : beat_reg;
+  wire job_last = job_single || beat_reg;
   assign rda_valid = !data_job_empty && (dat_credit_reg != {CREDIT_W{1'b0}});
   assign rda_trk   = data_job[JOB_TRK_LSB+:TRK_W];
-  assign rda_beat  = beat_reg;
+  assign rda_beat  = job_beat;
   wire read_accept = rda_valid && rda_ready;
-  assign data_job_pop = read_accept && beat_reg;
+  assign data_job_pop = read_accept && job_last;
 
   reg m_dat_valid_reg;
   reg m_dat_beat_reg;
+  reg m_dat_single_reg;
   reg [TRK_W-1:0] m_dat_trk_reg;
   reg [REQ_W-1:0] m_dat_tgt_reg;
   reg [`GHA_TXN_W-1:0] m_dat_txn_id_reg;
@@ -298,6 +309,7 @@ module gha_egr #(
       beat_reg <= 1'b0;
       pend_valid_reg <= 1'b0;
       pend_beat_reg <= 1'b0;
+      pend_single_reg <= 1'b0;
       pend_trk_reg <= {TRK_W{1'b0}};
       pend_tgt_reg <= {REQ_W{1'b0}};
       pend_txn_id_reg <= {`GHA_TXN_W{1'b0}};
@@ -306,6 +318,7 @@ module gha_egr #(
       pend_err_reg <= `GHA_ERR_OK;
       m_dat_valid_reg <= 1'b0;
       m_dat_beat_reg <= 1'b0;
+      m_dat_single_reg <= 1'b0;
       m_dat_trk_reg <= {TRK_W{1'b0}};
       m_dat_tgt_reg <= {REQ_W{1'b0}};
       m_dat_txn_id_reg <= {`GHA_TXN_W{1'b0}};
@@ -316,12 +329,13 @@ module gha_egr #(
     end else begin
       dat_credit_reg <= dat_credit_reg + {{(CREDIT_W - 1) {1'b0}}, m_dat_crd_rtn} -
           {{(CREDIT_W - 1) {1'b0}}, read_accept};
-      if (read_accept) begin
+      if (read_accept && !job_single) begin
         beat_reg <= !beat_reg;
       end
       pend_valid_reg <= read_accept;
       if (read_accept) begin
-        pend_beat_reg <= beat_reg;
+        pend_beat_reg <= job_beat;
+        pend_single_reg <= job_single;
         pend_trk_reg <= data_job[JOB_TRK_LSB+:TRK_W];
         pend_tgt_reg <= data_job[JOB_TGT_LSB+:REQ_W];
         pend_txn_id_reg <= data_job[JOB_TXN_LSB+:`GHA_TXN_W];
@@ -332,6 +346,7 @@ module gha_egr #(
       m_dat_valid_reg <= beat_arrives;
       if (beat_arrives) begin
         m_dat_beat_reg <= pend_beat_reg;
+        m_dat_single_reg <= pend_single_reg;
         m_dat_trk_reg <= pend_trk_reg;
         m_dat_tgt_reg <= pend_tgt_reg;
         m_dat_txn_id_reg <= pend_txn_id_reg;
@@ -408,7 +423,7 @@ module gha_egr #(
 
   assign rsp_sent_valid = m_rsp_valid_reg;
   assign rsp_sent_trk = m_rsp_trk_reg;
-  assign dat_sent_valid = m_dat_valid_reg && m_dat_beat_reg;
+  assign dat_sent_valid = m_dat_valid_reg && (m_dat_beat_reg || m_dat_single_reg);
   assign dat_sent_trk = m_dat_trk_reg;
   assign queue_depth = queue_depth_reg;
   assign evt_rsp_sent = m_rsp_valid_reg;

@@ -23,10 +23,9 @@ module gha_ingress #(
     input wire [`GHA_NODE_W-1:0] s_req_src,
     input wire [`GHA_TXN_W-1:0] s_req_txn_id,
     input wire [`GHA_QOS_W-1:0] s_req_qos,
-    // verilator lint_off UNUSEDSIGNAL
-    // The byte offset within the line is not used by the home.
     input wire [`GHA_ADDR_W-1:0] s_req_addr,
-    // verilator lint_on UNUSEDSIGNAL
+    input wire [`GHA_ATOP_W-1:0] s_req_atomic_op,
+    input wire [`GHA_ATSIZE_W-1:0] s_req_size,
     output wire [N_REQ-1:0] s_req_crd_rtn,
 
     // membership and overrides
@@ -52,6 +51,10 @@ module gha_ingress #(
     output reg [`GHA_QOS_W-1:0] new_qos,
     output reg [`GHA_LINE_W-1:0] new_line,
     output reg [$clog2(SF_SETS)-1:0] new_set,
+    output reg [`GHA_ATOP_W-1:0] new_atomic_op,
+    output reg [`GHA_ATSIZE_W-1:0] new_atomic_size,
+    output reg [`GHA_OFFSET_W-1:0] new_atomic_offset,
+    output reg new_malformed,
     input wire new_grant,
 
     // domain exit
@@ -86,6 +89,10 @@ module gha_ingress #(
   reg [`GHA_QOS_W-1:0] entry_qos_reg[0:N_ENTRY-1];
   reg [`GHA_LINE_W-1:0] entry_line_reg[0:N_ENTRY-1];
   reg [SET_W-1:0] entry_set_reg[0:N_ENTRY-1];
+  reg [`GHA_ATOP_W-1:0] entry_atomic_op_reg[0:N_ENTRY-1];
+  reg [`GHA_ATSIZE_W-1:0] entry_atomic_size_reg[0:N_ENTRY-1];
+  reg [`GHA_OFFSET_W-1:0] entry_atomic_offset_reg[0:N_ENTRY-1];
+  reg [N_ENTRY-1:0] entry_malformed_reg;
 
   // buffer control
   reg [N_ENTRY-1:0] entry_valid_reg;
@@ -109,6 +116,10 @@ module gha_ingress #(
   reg [`GHA_QOS_W-1:0] p0_qos_reg;
   reg [`GHA_LINE_W-1:0] p0_line_reg;
   reg [SET_W-1:0] p0_set_reg;
+  reg [`GHA_ATOP_W-1:0] p0_atomic_op_reg;
+  reg [`GHA_ATSIZE_W-1:0] p0_atomic_size_reg;
+  reg [`GHA_OFFSET_W-1:0] p0_atomic_offset_reg;
+  reg p0_malformed_reg;
 
   // per-requester state
   reg [N_REQ*SLOT_W-1:0] read_ptr_reg;
@@ -138,6 +149,29 @@ module gha_ingress #(
   // arrival decode
   wire [`GHA_LINE_W-1:0] arrival_line = s_req_addr[`GHA_ADDR_W-1:`GHA_OFFSET_W];
   wire [REQ_W-1:0] arrival_src = s_req_src[REQ_W-1:0];
+  wire [`GHA_OFFSET_W-1:0] arrival_offset = s_req_addr[`GHA_OFFSET_W-1:0];
+
+  // Malformed atomics are marked here and never join a chain, so they are answered at their
+  // first pass. Non-atomic requests keep zero fields whatever the port carries.
+  wire arrival_atomic = (s_req_opcode >= `GHA_REQ_ATOMIC_STORE) &&
+      (s_req_opcode <= `GHA_REQ_ATOMIC_COMPARE);
+  wire arrival_compare = (s_req_opcode == `GHA_REQ_ATOMIC_COMPARE);
+  wire arrival_swap = (s_req_opcode == `GHA_REQ_ATOMIC_SWAP);
+  wire [`GHA_ATSIZE_W-1:0] size_max = arrival_compare ? `GHA_ATSIZE_16 : `GHA_ATSIZE_8;
+  reg [`GHA_OFFSET_W-1:0] size_mask;
+  always @(*) begin
+    case (s_req_size)
+      `GHA_ATSIZE_1: size_mask = 6'h00;
+      `GHA_ATSIZE_2: size_mask = 6'h01;
+      `GHA_ATSIZE_4: size_mask = 6'h03;
+      `GHA_ATSIZE_8: size_mask = 6'h07;
+      default: size_mask = 6'h0f;
+    endcase
+  end
+  wire size_bad = (s_req_size > size_max);
+  wire align_bad = |(arrival_offset & size_mask);
+  wire operation_bad = (arrival_compare || arrival_swap) && (s_req_atomic_op != `GHA_ATOP_ADD);
+  wire arrival_malformed = arrival_atomic && (size_bad || align_bad || operation_bad);
   wire arrival_src_ok;
 
   generate
@@ -341,6 +375,10 @@ module gha_ingress #(
     new_qos = {`GHA_QOS_W{1'b0}};
     new_line = {`GHA_LINE_W{1'b0}};
     new_set = {SET_W{1'b0}};
+    new_atomic_op = {`GHA_ATOP_W{1'b0}};
+    new_atomic_size = {`GHA_ATSIZE_W{1'b0}};
+    new_atomic_offset = {`GHA_OFFSET_W{1'b0}};
+    new_malformed = 1'b0;
     if (!any_buffered) begin
       new_opcode = p0_opcode_reg;
       new_src = p0_src;
@@ -348,6 +386,10 @@ module gha_ingress #(
       new_qos = p0_qos_reg;
       new_line = p0_line_reg;
       new_set = p0_set_reg;
+      new_atomic_op = p0_atomic_op_reg;
+      new_atomic_size = p0_atomic_size_reg;
+      new_atomic_offset = p0_atomic_offset_reg;
+      new_malformed = p0_malformed_reg;
     end
     for (req = 0; req < N_REQ; req = req + 1) begin
       if (pick[req]) begin
@@ -357,6 +399,10 @@ module gha_ingress #(
         new_qos = new_qos | entry_qos_reg[head_entry[req]];
         new_line = new_line | entry_line_reg[head_entry[req]];
         new_set = new_set | head_set[req*SET_W+:SET_W];
+        new_atomic_op = new_atomic_op | entry_atomic_op_reg[head_entry[req]];
+        new_atomic_size = new_atomic_size | entry_atomic_size_reg[head_entry[req]];
+        new_atomic_offset = new_atomic_offset | entry_atomic_offset_reg[head_entry[req]];
+        new_malformed = new_malformed | entry_malformed_reg[head_entry[req]];
       end
     end
   end
@@ -517,6 +563,10 @@ module gha_ingress #(
     p0_qos_reg <= s_req_qos;
     p0_line_reg <= arrival_line;
     p0_set_reg <= arrival_set;
+    p0_atomic_op_reg <= arrival_atomic ? s_req_atomic_op : {`GHA_ATOP_W{1'b0}};
+    p0_atomic_size_reg <= arrival_atomic ? s_req_size : {`GHA_ATSIZE_W{1'b0}};
+    p0_atomic_offset_reg <= arrival_atomic ? arrival_offset : {`GHA_OFFSET_W{1'b0}};
+    p0_malformed_reg <= arrival_malformed;
   end
 
   // The fields are written even under a bypass, which leaves the slot invalid, so that the grant
@@ -528,6 +578,10 @@ module gha_ingress #(
       entry_qos_reg[p0_entry_reg] <= p0_qos_reg;
       entry_line_reg[p0_entry_reg] <= p0_line_reg;
       entry_set_reg[p0_entry_reg] <= p0_set_reg;
+      entry_atomic_op_reg[p0_entry_reg] <= p0_atomic_op_reg;
+      entry_atomic_size_reg[p0_entry_reg] <= p0_atomic_size_reg;
+      entry_atomic_offset_reg[p0_entry_reg] <= p0_atomic_offset_reg;
+      entry_malformed_reg[p0_entry_reg] <= p0_malformed_reg;
     end
   end
 

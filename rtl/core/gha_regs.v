@@ -448,7 +448,7 @@ module gha_regs #(
           pick_sources[INT_AXI_ERROR] = 1'b1;
         end
         if ((record[LINE_W+REQ_W+:ERRC_W] >= `GHA_ERRC_REQ_OFFLINE) &&
-            (record[LINE_W+REQ_W+:ERRC_W] <= `GHA_ERRC_UNEXPECTED_DAT)) begin
+            (record[LINE_W+REQ_W+:ERRC_W] <= `GHA_ERRC_ATOMIC_MALFORMED)) begin
           pick_sources[INT_PROTOCOL_ERROR] = 1'b1;
         end
       end

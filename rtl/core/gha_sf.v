@@ -28,6 +28,10 @@ module gha_sf #(
     input  wire [     `GHA_QOS_W-1:0] new_qos,
     input  wire [    `GHA_LINE_W-1:0] new_line,
     input  wire [$clog2(SF_SETS)-1:0] new_set,
+    input  wire [    `GHA_ATOP_W-1:0] new_atomic_op,
+    input  wire [  `GHA_ATSIZE_W-1:0] new_atomic_size,
+    input  wire [  `GHA_OFFSET_W-1:0] new_atomic_offset,
+    input  wire                       new_malformed,
     output wire                       new_grant,
 
     // handoff and finalize
@@ -81,6 +85,10 @@ module gha_sf #(
     output wire [  $clog2(N_REQ)-1:0] s2_src,
     output wire [     `GHA_TXN_W-1:0] s2_txn_id,
     output wire [     `GHA_QOS_W-1:0] s2_qos,
+    output wire [    `GHA_ATOP_W-1:0] s2_atomic_op,
+    output wire [  `GHA_ATSIZE_W-1:0] s2_atomic_size,
+    output wire [  `GHA_OFFSET_W-1:0] s2_atomic_offset,
+    output wire                       s2_malformed,
     input  wire [  $clog2(N_TRK)-1:0] s2_alloc_trk,
 
     // S3
@@ -227,6 +235,10 @@ module gha_sf #(
   reg  [        REQ_W-1:0] s2_src_reg;
   reg  [   `GHA_TXN_W-1:0] s2_txn_id_reg;
   reg  [   `GHA_QOS_W-1:0] s2_qos_reg;
+  reg  [  `GHA_ATOP_W-1:0] s2_atomic_op_reg;
+  reg  [`GHA_ATSIZE_W-1:0] s2_atomic_size_reg;
+  reg  [`GHA_OFFSET_W-1:0] s2_atomic_offset_reg;
+  reg                      s2_malformed_reg;
 
   // what-if overrides, taken at issue and carried with the op
   reg  [      SF_WAYS-1:0] s2_way_disable_reg;
@@ -355,6 +367,14 @@ module gha_sf #(
     s2_qos_reg    <= issue_qos;
   end
 
+  // Atomic fields are taken from ingress without the grant, because only a NEW op reads them.
+  always @(posedge clk) begin
+    s2_atomic_op_reg     <= new_atomic_op;
+    s2_atomic_size_reg   <= new_atomic_size;
+    s2_atomic_offset_reg <= new_atomic_offset;
+    s2_malformed_reg     <= new_malformed;
+  end
+
   assign s2_valid = s2_valid_reg;
   assign s2_type = s2_type_reg;
   assign s2_trk = s2_trk_reg;
@@ -365,6 +385,10 @@ module gha_sf #(
   assign s2_src = s2_src_reg;
   assign s2_txn_id = s2_txn_id_reg;
   assign s2_qos = s2_qos_reg;
+  assign s2_atomic_op = s2_atomic_op_reg;
+  assign s2_atomic_size = s2_atomic_size_reg;
+  assign s2_atomic_offset = s2_atomic_offset_reg;
+  assign s2_malformed = s2_malformed_reg;
 
   // override copies
   always @(posedge clk) begin

@@ -18,11 +18,8 @@ module gha_top #(
     input wire [`GHA_TXN_W-1:0] s_req_txn_id,
     input wire [`GHA_QOS_W-1:0] s_req_qos,
     input wire [`GHA_ADDR_W-1:0] s_req_addr,
-    // verilator lint_off UNUSEDSIGNAL
-    // atomic fields, read by no unit until atomics are served
     input wire [`GHA_ATOP_W-1:0] s_req_atomic_op,
     input wire [`GHA_ATSIZE_W-1:0] s_req_size,
-    // verilator lint_on UNUSEDSIGNAL
     output wire [N_REQ-1:0] s_req_crd_rtn,
 
     // snoop class
@@ -204,6 +201,10 @@ module gha_top #(
   wire [`GHA_QOS_W-1:0] new_qos;
   wire [LINE_W-1:0] new_line;
   wire [SET_W-1:0] new_set;
+  wire [`GHA_ATOP_W-1:0] new_atomic_op;
+  wire [`GHA_ATSIZE_W-1:0] new_atomic_size;
+  wire [`GHA_OFFSET_W-1:0] new_atomic_offset;
+  wire new_malformed;
   wire new_grant;
   wire [`GHA_SF_BANKS-1:0] issue_bank_ok;
   wire [`GHA_SF_BANKS-1:0] pipe_set_valid;
@@ -246,6 +247,10 @@ module gha_top #(
   wire [REQ_W-1:0] s2_src;
   wire [`GHA_TXN_W-1:0] s2_txn_id;
   wire [`GHA_QOS_W-1:0] s2_qos;
+  wire [`GHA_ATOP_W-1:0] s2_atomic_op;
+  wire [`GHA_ATSIZE_W-1:0] s2_atomic_size;
+  wire [`GHA_OFFSET_W-1:0] s2_atomic_offset;
+  wire s2_malformed;
   wire [TRK_W-1:0] s2_alloc_trk;
   wire s3_chained;
   wire s4_valid;
@@ -290,6 +295,7 @@ module gha_top #(
   wire s5_a_pass_dirty;
   wire s5_a_rd_issued;
   wire s5_a_wildcard_done;
+  wire s5_a_malformed;
   wire [TRK_W-1:0] s5_a_miss_trk;
   wire [TRK_W-1:0] s5_a_recall_trk;
   wire [`GHA_REQ_OP_W-1:0] s5_b_opcode;
@@ -402,11 +408,27 @@ module gha_top #(
   wire [`GHA_ACKCNT_W-1:0] egr2_ack_cnt;
   wire egr2_fwd;
   wire [`GHA_ERR_W-1:0] egr2_err;
+  wire egr2_single;
+  wire egr2_beat;
   wire egr2_ready;
   wire rsp_sent_valid;
   wire [TRK_W-1:0] rsp_sent_trk;
   wire dat_sent_valid;
   wire [TRK_W-1:0] dat_sent_trk;
+
+  // atomic execution
+  wire exec_valid;
+  wire [TRK_W-1:0] exec_trk;
+  // verilator lint_off UNUSEDSIGNAL
+  // read by the data buffer's ALU once it has its command port
+  wire [`GHA_REQ_OP_W-1:0] exec_opcode;
+  wire [`GHA_ATOP_W-1:0] exec_atomic_op;
+  wire [`GHA_ATSIZE_W-1:0] exec_size;
+  wire [`GHA_OFFSET_W-1:0] exec_offset;
+  // verilator lint_on UNUSEDSIGNAL
+  wire exec_ready;
+  wire exec_done_valid;
+  wire [TRK_W-1:0] exec_done_trk;
 
   // data buffer
   wire slot_clear_valid;
@@ -504,6 +526,10 @@ module gha_top #(
   wire evt_bank_block;
   wire evt_append;
   wire evt_handoff;
+  // verilator lint_off UNUSEDSIGNAL
+  // counted once the event list has the atomic events
+  wire evt_atomic_exec;
+  // verilator lint_on UNUSEDSIGNAL
   wire evt_snp_sent;
   wire evt_snp_resp;
   wire evt_ar;
@@ -592,6 +618,8 @@ module gha_top #(
       .s_req_txn_id(s_req_txn_id),
       .s_req_qos(s_req_qos),
       .s_req_addr(s_req_addr),
+      .s_req_atomic_op(s_req_atomic_op),
+      .s_req_size(s_req_size),
       .s_req_crd_rtn(s_req_crd_rtn),
       .sweep_done(sweep_done),
       .online(online),
@@ -611,6 +639,10 @@ module gha_top #(
       .new_qos(new_qos),
       .new_line(new_line),
       .new_set(new_set),
+      .new_atomic_op(new_atomic_op),
+      .new_atomic_size(new_atomic_size),
+      .new_atomic_offset(new_atomic_offset),
+      .new_malformed(new_malformed),
       .new_grant(new_grant),
       .exit_accept(exit_accept),
       .exit_src(exit_src),
@@ -640,6 +672,10 @@ module gha_top #(
       .new_qos(new_qos),
       .new_line(new_line),
       .new_set(new_set),
+      .new_atomic_op(new_atomic_op),
+      .new_atomic_size(new_atomic_size),
+      .new_atomic_offset(new_atomic_offset),
+      .new_malformed(new_malformed),
       .new_grant(new_grant),
       .hf_valid(hf_valid),
       .hf_type(hf_type),
@@ -681,6 +717,10 @@ module gha_top #(
       .s2_src(s2_src),
       .s2_txn_id(s2_txn_id),
       .s2_qos(s2_qos),
+      .s2_atomic_op(s2_atomic_op),
+      .s2_atomic_size(s2_atomic_size),
+      .s2_atomic_offset(s2_atomic_offset),
+      .s2_malformed(s2_malformed),
       .s2_alloc_trk(s2_alloc_trk),
       .s3_chained(s3_chained),
       .s4_valid(s4_valid),
@@ -761,6 +801,10 @@ module gha_top #(
       .s2_src(s2_src),
       .s2_txn_id(s2_txn_id),
       .s2_qos(s2_qos),
+      .s2_atomic_op(s2_atomic_op),
+      .s2_atomic_size(s2_atomic_size),
+      .s2_atomic_offset(s2_atomic_offset),
+      .s2_malformed(s2_malformed),
       .s2_alloc_trk(s2_alloc_trk),
       .s3_chained(s3_chained),
       .s4_valid(s4_valid),
@@ -782,6 +826,7 @@ module gha_top #(
       .s5_a_pass_dirty(s5_a_pass_dirty),
       .s5_a_rd_issued(s5_a_rd_issued),
       .s5_a_wildcard_done(s5_a_wildcard_done),
+      .s5_a_malformed(s5_a_malformed),
       .s5_a_miss_trk(s5_a_miss_trk),
       .s5_a_recall_trk(s5_a_recall_trk),
       .s5_b_opcode(s5_b_opcode),
@@ -853,6 +898,15 @@ module gha_top #(
       .rsp_sent_trk(rsp_sent_trk),
       .dat_sent_valid(dat_sent_valid),
       .dat_sent_trk(dat_sent_trk),
+      .exec_valid(exec_valid),
+      .exec_trk(exec_trk),
+      .exec_opcode(exec_opcode),
+      .exec_atomic_op(exec_atomic_op),
+      .exec_size(exec_size),
+      .exec_offset(exec_offset),
+      .exec_ready(exec_ready),
+      .exec_done_valid(exec_done_valid),
+      .exec_done_trk(exec_done_trk),
       .hf_valid(hf_valid),
       .hf_type(hf_type),
       .hf_trk(hf_trk),
@@ -884,6 +938,8 @@ module gha_top #(
       .egr2_ack_cnt(egr2_ack_cnt),
       .egr2_fwd(egr2_fwd),
       .egr2_err(egr2_err),
+      .egr2_single(egr2_single),
+      .egr2_beat(egr2_beat),
       .egr2_ready(egr2_ready),
       .slot_clear_valid(slot_clear_valid),
       .slot_clear_trk(slot_clear_trk),
@@ -909,7 +965,8 @@ module gha_top #(
       .err_src(trk_err_src),
       .err_line(trk_err_line),
       .evt_append(evt_append),
-      .evt_handoff(evt_handoff)
+      .evt_handoff(evt_handoff),
+      .evt_atomic_exec(evt_atomic_exec)
   );
 
   // coherence decision at S5
@@ -954,6 +1011,7 @@ module gha_top #(
       .s5_a_pass_dirty(s5_a_pass_dirty),
       .s5_a_rd_issued(s5_a_rd_issued),
       .s5_a_wildcard_done(s5_a_wildcard_done),
+      .s5_a_malformed(s5_a_malformed),
       .s5_a_miss_trk(s5_a_miss_trk),
       .s5_a_recall_trk(s5_a_recall_trk),
       .s5_b_opcode(s5_b_opcode),
@@ -1221,6 +1279,23 @@ module gha_top #(
       .err_line(dbuf_err_line)
   );
 
+  // The data buffer has no atomic ALU port yet, so every command is answered a cycle later and
+  // the line in the slot is left as it is.
+  reg exec_done_valid_reg;
+  reg [TRK_W-1:0] exec_done_trk_reg;
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      exec_done_valid_reg <= 1'b0;
+      exec_done_trk_reg   <= {TRK_W{1'b0}};
+    end else begin
+      exec_done_valid_reg <= exec_valid;
+      exec_done_trk_reg   <= exec_trk;
+    end
+  end
+  assign exec_ready = 1'b1;
+  assign exec_done_valid = exec_done_valid_reg;
+  assign exec_done_trk = exec_done_trk_reg;
+
   // AXI4 memory master
   gha_axi #(
       .N_REQ(N_REQ),
@@ -1339,6 +1414,8 @@ module gha_top #(
       .egr2_ack_cnt(egr2_ack_cnt),
       .egr2_fwd(egr2_fwd),
       .egr2_err(egr2_err),
+      .egr2_single(egr2_single),
+      .egr2_beat(egr2_beat),
       .egr2_ready(egr2_ready),
       .m_rsp_valid(m_rsp_valid),
       .m_rsp_opcode(m_rsp_opcode),

@@ -36,6 +36,10 @@ module gha_trk #(
     input wire [$clog2(N_REQ)-1:0] s2_src,
     input wire [`GHA_TXN_W-1:0] s2_txn_id,
     input wire [`GHA_QOS_W-1:0] s2_qos,
+    input wire [`GHA_ATOP_W-1:0] s2_atomic_op,
+    input wire [`GHA_ATSIZE_W-1:0] s2_atomic_size,
+    input wire [`GHA_OFFSET_W-1:0] s2_atomic_offset,
+    input wire s2_malformed,
     output wire [$clog2(N_TRK)-1:0] s2_alloc_trk,
     output wire [N_REQ-1:0] trk_can_alloc,
     output wire trk_shared_full,
@@ -68,6 +72,7 @@ module gha_trk #(
     output reg s5_a_pass_dirty,
     output reg s5_a_rd_issued,
     output reg s5_a_wildcard_done,
+    output reg s5_a_malformed,
     output reg [$clog2(N_TRK)-1:0] s5_a_miss_trk,
     output reg [$clog2(N_TRK)-1:0] s5_a_recall_trk,
     output reg [`GHA_REQ_OP_W-1:0] s5_b_opcode,
@@ -161,6 +166,18 @@ module gha_trk #(
     input wire [$clog2(N_TRK)-1:0] rsp_sent_trk,
     input wire dat_sent_valid,
     input wire [$clog2(N_TRK)-1:0] dat_sent_trk,
+
+    // atomic execution in the data buffer
+    output wire exec_valid,
+    output wire [$clog2(N_TRK)-1:0] exec_trk,
+    output wire [`GHA_REQ_OP_W-1:0] exec_opcode,
+    output wire [`GHA_ATOP_W-1:0] exec_atomic_op,
+    output wire [`GHA_ATSIZE_W-1:0] exec_size,
+    output wire [`GHA_OFFSET_W-1:0] exec_offset,
+    input wire exec_ready,
+    input wire exec_done_valid,
+    input wire [$clog2(N_TRK)-1:0] exec_done_trk,
+
     output wire egr2_valid,
     output wire [`GHA_EGR_KIND_W-1:0] egr2_kind,
     output wire [$clog2(N_TRK)-1:0] egr2_trk,
@@ -170,6 +187,8 @@ module gha_trk #(
     output wire [`GHA_ACKCNT_W-1:0] egr2_ack_cnt,
     output wire egr2_fwd,
     output wire [`GHA_ERR_W-1:0] egr2_err,
+    output wire egr2_single,
+    output wire egr2_beat,
     input wire egr2_ready,
 
     // op sources
@@ -218,7 +237,8 @@ module gha_trk #(
     output reg [$clog2(N_REQ)-1:0] err_src,
     output reg [`GHA_LINE_W-1:0] err_line,
     output wire evt_append,
-    output wire evt_handoff
+    output wire evt_handoff,
+    output wire evt_atomic_exec
 );
 
   localparam REQ_W = $clog2(N_REQ);
@@ -229,6 +249,9 @@ module gha_trk #(
   localparam OP_W = `GHA_REQ_OP_W;
   localparam TXN_W = `GHA_TXN_W;
   localparam QOS_W = `GHA_QOS_W;
+  localparam ATOP_W = `GHA_ATOP_W;
+  localparam ATSIZE_W = `GHA_ATSIZE_W;
+  localparam OFFSET_W = `GHA_OFFSET_W;
 
   // allocation
   wire new_alloc = s2_valid && (s2_type == `GHA_OP_NEW);
@@ -269,6 +292,11 @@ module gha_trk #(
   wire [N_TRK*TXN_W-1:0] txn_flat;
   wire [N_TRK-1:0] kind_recall;
   wire [N_TRK*TRK_W-1:0] miss_trk_flat;
+  wire [N_TRK-1:0] malformed;
+  wire [N_TRK-1:0] atomic_beat;
+  wire [N_TRK*ATOP_W-1:0] atomic_op_flat;
+  wire [N_TRK*ATSIZE_W-1:0] atomic_size_flat;
+  wire [N_TRK*OFFSET_W-1:0] atomic_offset_flat;
 
   // entry fields by index
   wire [LINE_W-1:0] line_arr[0:N_TRK-1];
@@ -314,6 +342,10 @@ module gha_trk #(
       // verilator lint_on UNUSEDSIGNAL
       reg [TRK_W-1:0] miss_trk_reg;
       reg [TRK_W-1:0] recall_trk_reg;
+      reg malformed_reg;
+      reg [ATOP_W-1:0] atomic_op_reg;
+      reg [ATSIZE_W-1:0] atomic_size_reg;
+      reg [OFFSET_W-1:0] atomic_offset_reg;
 
       // control fields
       always @(posedge clk) begin
@@ -342,6 +374,10 @@ module gha_trk #(
           src_reg <= s2_src;
           txn_reg <= s2_txn_id;
           qos_reg <= s2_qos;
+          malformed_reg <= s2_malformed;
+          atomic_op_reg <= s2_atomic_op;
+          atomic_size_reg <= s2_atomic_size;
+          atomic_offset_reg <= s2_atomic_offset;
         end else if (rc_hit) begin
           line_reg <= rc_line;
           set_reg <= rc_set;
@@ -349,6 +385,10 @@ module gha_trk #(
           src_reg <= rc_walk ? rc_walk_src : {REQ_W{1'b0}};
           txn_reg <= {TXN_W{1'b0}};
           qos_reg <= {QOS_W{1'b0}};
+          malformed_reg <= 1'b0;
+          atomic_op_reg <= {ATOP_W{1'b0}};
+          atomic_size_reg <= {ATSIZE_W{1'b0}};
+          atomic_offset_reg <= {OFFSET_W{1'b0}};
         end
         if (rc_hit) begin
           way_reg <= rc_way;
@@ -372,6 +412,11 @@ module gha_trk #(
       assign txn_flat[e*TXN_W+:TXN_W] = txn_reg;
       assign kind_recall[e] = kind_recall_reg;
       assign miss_trk_flat[e*TRK_W+:TRK_W] = miss_trk_reg;
+      assign malformed[e] = malformed_reg;
+      assign atomic_beat[e] = atomic_offset_reg[OFFSET_W-1];
+      assign atomic_op_flat[e*ATOP_W+:ATOP_W] = atomic_op_reg;
+      assign atomic_size_flat[e*ATSIZE_W+:ATSIZE_W] = atomic_size_reg;
+      assign atomic_offset_flat[e*OFFSET_W+:OFFSET_W] = atomic_offset_reg;
       assign line_arr[e] = line_reg;
       assign set_arr[e] = set_reg;
       assign way_arr[e] = way_reg;
@@ -409,6 +454,11 @@ module gha_trk #(
   wire [TRK_W-1:0] hf_req_b_trk;
   wire ack_error_valid;
   wire [TRK_W-1:0] ack_error_trk;
+  wire append_atomic_valid;
+  wire [TRK_W-1:0] append_atomic_trk;
+  wire [N_TRK-1:0] exec_done;
+  wire [N_TRK-1:0] atomic_live;
+  wire [N_TRK-1:0] atomic_inputs_in;
 
   gha_trk_retire #(
       .N_REQ(N_REQ),
@@ -426,6 +476,8 @@ module gha_trk #(
       .txn_flat(txn_flat),
       .line_flat(line_flat),
       .miss_trk_flat(miss_trk_flat),
+      .malformed(malformed),
+      .atomic_beat(atomic_beat),
       .upd_valid(upd_valid),
       .upd_trk(upd_trk),
       .upd_ack_pend(upd_ack_pend),
@@ -454,6 +506,11 @@ module gha_trk #(
       .fill_miss_trk(fill_miss_trk),
       .fill_recall_trk(fill_recall_trk),
       .exit_release(exit_release),
+      .append_atomic_valid(append_atomic_valid),
+      .append_atomic_trk(append_atomic_trk),
+      .exec_done(exec_done),
+      .atomic_live(atomic_live),
+      .atomic_inputs_in(atomic_inputs_in),
       .hf_req_a(hf_req_a),
       .hf_req_a_trk(hf_req_a_trk),
       .hf_req_b(hf_req_b),
@@ -509,6 +566,8 @@ module gha_trk #(
       .egr2_ack_cnt(egr2_ack_cnt),
       .egr2_fwd(egr2_fwd),
       .egr2_err(egr2_err),
+      .egr2_single(egr2_single),
+      .egr2_beat(egr2_beat),
       .egr2_ready(egr2_ready),
       .rc_done_valid(rc_done_valid),
       .rc_done_recall_trk(rc_done_recall_trk),
@@ -522,9 +581,11 @@ module gha_trk #(
   );
 
   // chains, close and free, op sources
-  // A DomainExit request names no line, so it joins no chain and takes no part in the compare.
+  // A DomainExit request names no line, so it joins no chain and takes no part in the compare. A
+  // malformed atomic is kept out the same way, so it is answered at its first pass.
   wire s2_exit = (s2_opcode == `GHA_REQ_DOMAIN_EXIT);
-  wire [`GHA_OP_TYPE_W-1:0] s2_chain_type = s2_exit ? `GHA_OP_WALK : s2_type;
+  wire s2_unchained = s2_exit || ((s2_type == `GHA_OP_NEW) && s2_malformed);
+  wire [`GHA_OP_TYPE_W-1:0] s2_chain_type = s2_unchained ? `GHA_OP_WALK : s2_type;
   gha_trk_chain #(
       .N_TRK  (N_TRK),
       .SF_SETS(SF_SETS)
@@ -585,6 +646,33 @@ module gha_trk #(
       .first_live(first_live),
       .evt_append(evt_append),
       .evt_handoff(evt_handoff)
+  );
+
+  // atomic execution
+  gha_trk_atomic #(
+      .N_TRK(N_TRK)
+  ) u_atomic (
+      .clk(clk),
+      .rst_n(rst_n),
+      .atomic_live(atomic_live),
+      .atomic_inputs_in(atomic_inputs_in),
+      .opcode_flat(opcode_flat),
+      .atomic_op_flat(atomic_op_flat),
+      .atomic_size_flat(atomic_size_flat),
+      .atomic_offset_flat(atomic_offset_flat),
+      .free_valid(free_valid),
+      .free_trk(free_trk),
+      .exec_valid(exec_valid),
+      .exec_trk(exec_trk),
+      .exec_opcode(exec_opcode),
+      .exec_atomic_op(exec_atomic_op),
+      .exec_size(exec_size),
+      .exec_offset(exec_offset),
+      .exec_ready(exec_ready),
+      .exec_done_valid(exec_done_valid),
+      .exec_done_trk(exec_done_trk),
+      .exec_done(exec_done),
+      .evt_atomic_exec(evt_atomic_exec)
   );
 
   // Transactions that name each requester, for the end of its exit. A DomainExit request waits for
@@ -690,20 +778,28 @@ module gha_trk #(
   // Another miss of the set waits for a way. The op's own tracker is left
   // out, since a retry op is the oldest waiting miss of its set.
   reg [TRK_W-1:0] s3_own_reg;
+  reg s3_atomic_reg;
   reg s4_retry_wait_reg;
   wire [N_TRK-1:0] s3_own_onehot = {{(N_TRK - 1) {1'b0}}, 1'b1} << s3_own_reg;
   wire retry_wait_next = |(s3_set_match_reg & busy & way_wait & ~s3_own_onehot);
+
+  // An atomic appended at S3 never reaches S5, so the tracker sends its DBIDResp.
+  wire s2_atomic = (s2_opcode >= `GHA_REQ_ATOMIC_STORE) && (s2_opcode <= `GHA_REQ_ATOMIC_COMPARE);
+  assign append_atomic_valid = s3_chained && s3_atomic_reg;
+  assign append_atomic_trk   = s3_own_reg;
 
   always @(posedge clk) begin
     if (!rst_n) begin
       s3_set_match_reg <= {N_TRK{1'b0}};
       s3_own_reg <= {TRK_W{1'b0}};
+      s3_atomic_reg <= 1'b0;
       s4_busy_ways <= {SF_WAYS{1'b0}};
       s4_reserved_ways <= {SF_WAYS{1'b0}};
       s4_retry_wait_reg <= 1'b0;
     end else begin
       s3_set_match_reg <= s2_set_match;
       s3_own_reg <= new_alloc ? new_trk : s2_trk;
+      s3_atomic_reg <= new_alloc && s2_atomic && !s2_malformed;
       s4_busy_ways <= busy_ways_next;
       s4_reserved_ways <= reserved_ways_next;
       s4_retry_wait_reg <= retry_wait_next;
@@ -725,6 +821,7 @@ module gha_trk #(
       s5_a_pass_dirty <= 1'b0;
       s5_a_rd_issued <= 1'b0;
       s5_a_wildcard_done <= 1'b0;
+      s5_a_malformed <= 1'b0;
       s5_a_miss_trk <= {TRK_W{1'b0}};
       s5_a_recall_trk <= {TRK_W{1'b0}};
       s5_b_opcode <= {OP_W{1'b0}};
@@ -746,6 +843,7 @@ module gha_trk #(
       s5_a_pass_dirty <= pass_dirty[s4_trk];
       s5_a_rd_issued <= rd_issued[s4_trk];
       s5_a_wildcard_done <= wildcard_done[s4_trk];
+      s5_a_malformed <= malformed[s4_trk];
       s5_a_miss_trk <= miss_trk_arr[s4_trk];
       s5_a_recall_trk <= recall_trk_arr[s4_trk];
       s5_b_opcode <= opcode_arr[s4_trk2];

@@ -19,6 +19,8 @@ module gha_trk_retire #(
     input wire [N_TRK*`GHA_TXN_W-1:0] txn_flat,
     input wire [N_TRK*`GHA_LINE_W-1:0] line_flat,
     input wire [N_TRK*$clog2(N_TRK)-1:0] miss_trk_flat,
+    input wire [N_TRK-1:0] malformed,
+    input wire [N_TRK-1:0] atomic_beat,
 
     // S5 decision
     input wire upd_valid,
@@ -49,6 +51,13 @@ module gha_trk_retire #(
     input wire [$clog2(N_TRK)-1:0] fill_miss_trk,
     input wire [$clog2(N_TRK)-1:0] fill_recall_trk,
     input wire [N_REQ-1:0] exit_release,
+
+    // atomics appended at S3 and their execution
+    input wire append_atomic_valid,
+    input wire [$clog2(N_TRK)-1:0] append_atomic_trk,
+    input wire [N_TRK-1:0] exec_done,
+    output wire [N_TRK-1:0] atomic_live,
+    output wire [N_TRK-1:0] atomic_inputs_in,
 
     // handoff and finalize requests
     input wire hf_req_a,
@@ -114,6 +123,8 @@ module gha_trk_retire #(
     output reg [`GHA_ACKCNT_W-1:0] egr2_ack_cnt,
     output reg egr2_fwd,
     output reg [`GHA_ERR_W-1:0] egr2_err,
+    output reg egr2_single,
+    output reg egr2_beat,
     input wire egr2_ready,
 
     // recall done and retries
@@ -145,6 +156,7 @@ module gha_trk_retire #(
   wire [N_TRK-1:0] wc_retry_req;
   wire [N_TRK-1:0] masked_write;
   wire [N_TRK-1:0] egr2_is_data;
+  wire [N_TRK-1:0] dbid_req;
   wire [N_TRK-1:0] fwd_vec;
 
   // entry fields by index
@@ -221,6 +233,7 @@ module gha_trk_retire #(
   reg [TRK_W-1:0] mw_sel_trk_reg;
   reg egr2_sel_valid_reg;
   reg [TRK_W-1:0] egr2_sel_trk_reg;
+  reg egr2_sel_dbid_reg;
   reg rc_sel_valid_reg;
   reg [TRK_W-1:0] rc_sel_trk_reg;
   reg rc_mid_valid_reg;
@@ -262,6 +275,7 @@ module gha_trk_retire #(
       wire wr_hit = wr_done_valid && (wr_done_trk == index);
       wire rsp_hit = rsp_sent_valid && (rsp_sent_trk == index);
       wire dat_hit = dat_sent_valid && (dat_sent_trk == index);
+      wire append_hit = append_atomic_valid && (append_atomic_trk == index);
 
       reg decided_reg;
       reg snp_pend_reg;
@@ -296,21 +310,30 @@ module gha_trk_retire #(
       reg [ACK_W-1:0] ack_cnt_reg;
       reg fwd_reg;
       reg [ERR_W-1:0] err_reg;
+      reg dbid_req_reg;
 
       // memory write once its data is in
       wire is_ptl = (opcode == `GHA_REQ_WRITE_UNIQUE_PTL);
       wire is_exit = (opcode == `GHA_REQ_DOMAIN_EXIT);
       wire exit_held = is_exit && !kind_recall[e] && !exit_release[src_arr[e]];
       wire snoops_ok = !snp_pend_reg && (!with_data_reg || snpdata_got_reg);
-      wire by_wrdata = wrdata_exp_reg && !kind_recall[e];
-      wire mw_fire = decided_reg && !mw_started_reg &&
-          (by_wrdata ? (!wrdata_pend_reg && (!is_ptl || snoops_ok)) : (with_data_reg && snoops_ok));
-      wire mw_needed = by_wrdata || with_data_reg;
+
+      // An atomic writes its whole new line once it has executed, and its operand is no line data.
+      wire is_atomic = (opcode >= `GHA_REQ_ATOMIC_STORE) && (opcode <= `GHA_REQ_ATOMIC_COMPARE) &&
+          !kind_recall[e] && !malformed[e];
+      wire inputs_in = decided_reg && !wrdata_pend_reg && !rd_pend_reg && snoops_ok;
+      wire by_wrdata = wrdata_exp_reg && !kind_recall[e] && !is_atomic;
+      wire mw_fire = decided_reg && !mw_started_reg && (is_atomic ? exec_done[e] :
+          (by_wrdata ? (!wrdata_pend_reg && (!is_ptl || snoops_ok)) : (with_data_reg && snoops_ok)));
+      wire mw_needed = by_wrdata || with_data_reg || is_atomic;
       wire mw_all_done = (!mw_needed || mw_started_reg) && !mw_fire && !mw_req_reg && !wr_pend_reg;
 
       // deferred messages
-      wire comp_fire = comp_deferred_reg && decided_reg && !wrdata_pend_reg && snoops_ok && mw_all_done && !exit_held;
-      wire compdata_fire = compdata_reg && !rd_pend_reg && !fill_pend_reg && !retry_pend_reg;
+      // The completion of an atomic leaves with its result and does not wait for memory.
+      wire comp_fire = comp_deferred_reg && decided_reg && !wrdata_pend_reg && snoops_ok &&
+          (is_atomic ? exec_done[e] : mw_all_done) && !exit_held;
+      wire compdata_fire = compdata_reg && !rd_pend_reg && !fill_pend_reg && !retry_pend_reg &&
+          (!is_atomic || exec_done[e]);
       wire egr2_fire = comp_fire || compdata_fire;
 
       // recall done, wildcard broadcast done
@@ -355,6 +378,7 @@ module gha_trk_retire #(
           ack_cnt_reg <= {ACK_W{1'b0}};
           fwd_reg <= 1'b0;
           err_reg <= {ERR_W{1'b0}};
+          dbid_req_reg <= 1'b0;
         end else begin
           // decision at S5, or a recall started by the miss's own decision
           if (upd_hit) begin
@@ -387,7 +411,7 @@ module gha_trk_retire #(
             ack_pend_reg <= 1'b0;
           end
 
-          if (upd_hit && upd_wrdata_pend) begin
+          if ((upd_hit && upd_wrdata_pend) || append_hit) begin
             wrdata_exp_reg  <= 1'b1;
             wrdata_pend_reg <= 1'b1;
           end else if (wrdata_hit) begin
@@ -461,12 +485,20 @@ module gha_trk_retire #(
           end else if (data_bad) begin
             err_reg <= data_err;
           end
+          // An appended atomic gets its DBIDResp here, long before its completion can be due,
+          // because the completion waits for the operand that the DBIDResp asks for.
+          if (append_hit) begin
+            dbid_req_reg <= 1'b1;
+          end else if (egr2_taken[e]) begin
+            dbid_req_reg <= 1'b0;
+          end
           if (egr2_fire) begin
             egr2_req_reg <= 1'b1;
-          end else if (egr2_taken[e]) begin
+          end else if (egr2_taken[e] && !dbid_req_reg) begin
             egr2_req_reg <= 1'b0;
           end
-          rsp_owed_reg <= rsp_owed_reg + {1'b0, upd_hit && upd_rsp_now} + {1'b0, comp_fire} - {1'b0, rsp_hit};
+          rsp_owed_reg <= rsp_owed_reg + {1'b0, upd_hit && upd_rsp_now} + {1'b0, comp_fire} +
+              {1'b0, append_hit} - {1'b0, rsp_hit};
           if (compdata_fire) begin
             dat_owed_reg <= 1'b1;
           end else if (dat_hit) begin
@@ -495,7 +527,10 @@ module gha_trk_retire #(
       assign wildcard_done[e] = wildcard_done_reg;
       assign way_wait[e] = retry_pend_reg && !(wildcard_reg && !wildcard_done_reg);
       assign mw_req[e] = mw_req_reg;
-      assign egr2_req[e] = egr2_req_reg;
+      assign egr2_req[e] = egr2_req_reg || dbid_req_reg;
+      assign dbid_req[e] = dbid_req_reg;
+      assign atomic_live[e] = busy[e] && is_atomic;
+      assign atomic_inputs_in[e] = inputs_in;
       assign rc_done_req[e] = rc_done_req_reg;
       assign wc_retry_req[e] = wc_retry_req_reg;
       assign masked_write[e] = is_ptl && !with_data_reg;
@@ -508,7 +543,7 @@ module gha_trk_retire #(
       assign dat_state_arr[e] = dat_state_reg;
       assign ack_cnt_arr[e] = ack_cnt_reg;
       assign err_arr[e] = err_reg;
-      assign owes_message[e] = comp_deferred_reg || compdata_reg || egr2_req_reg ||
+      assign owes_message[e] = comp_deferred_reg || compdata_reg || egr2_req_reg || dbid_req_reg ||
           (rsp_owed_reg != 2'd0) || dat_owed_reg;
       assign mem_settled[e] = !wrdata_pend_reg && !(with_data_reg && !snpdata_got_reg) && !rd_pend_reg && mw_all_done;
       assign expect_wrdata[e] = wrdata_pend_reg;
@@ -551,6 +586,7 @@ module gha_trk_retire #(
     if (!rst_n) begin
       egr2_sel_valid_reg <= 1'b0;
       egr2_sel_trk_reg <= {TRK_W{1'b0}};
+      egr2_sel_dbid_reg <= 1'b0;
       egr2_valid <= 1'b0;
       egr2_kind <= `GHA_EGR_COMP;
       egr2_trk <= {TRK_W{1'b0}};
@@ -560,14 +596,21 @@ module gha_trk_retire #(
       egr2_ack_cnt <= {ACK_W{1'b0}};
       egr2_fwd <= 1'b0;
       egr2_err <= {ERR_W{1'b0}};
+      egr2_single <= 1'b0;
+      egr2_beat <= 1'b0;
     end else begin
       if (egr2_sel_load) begin
         egr2_sel_valid_reg <= egr2_pick_valid;
         egr2_sel_trk_reg   <= egr2_pick_index;
+        egr2_sel_dbid_reg  <= |(egr2_pick_onehot & dbid_req);
       end
       if (egr2_out_load) begin
         egr2_valid <= egr2_sel_valid_reg;
-        egr2_kind <= egr2_is_data[egr2_sel_trk_reg] ? `GHA_EGR_COMP_DATA : `GHA_EGR_COMP;
+        if (egr2_sel_dbid_reg) begin
+          egr2_kind <= `GHA_EGR_DBID;
+        end else begin
+          egr2_kind <= egr2_is_data[egr2_sel_trk_reg] ? `GHA_EGR_COMP_DATA : `GHA_EGR_COMP;
+        end
         egr2_trk <= egr2_sel_trk_reg;
         egr2_tgt <= src_arr[egr2_sel_trk_reg];
         egr2_txn_id <= txn_arr[egr2_sel_trk_reg];
@@ -575,6 +618,8 @@ module gha_trk_retire #(
         egr2_ack_cnt <= ack_cnt_arr[egr2_sel_trk_reg];
         egr2_fwd <= fwd_vec[egr2_sel_trk_reg];
         egr2_err <= err_arr[egr2_sel_trk_reg];
+        egr2_single <= atomic_live[egr2_sel_trk_reg];
+        egr2_beat <= atomic_beat[egr2_sel_trk_reg];
       end
     end
   end

@@ -40,6 +40,7 @@ typedef struct {
   bit a_pass_dirty;
   bit a_rd_issued;
   bit a_wildcard_done;
+  bit a_malformed;
   bit b_recall;
   int b_opcode;
   int b_src;
@@ -176,7 +177,9 @@ class dec_model;
         end
       end
       `GHA_REQ_READ_UNIQUE, `GHA_REQ_UPGRADE: e = make_entry(bit_of(req), 1'b1, req);
-      `GHA_REQ_WRITE_UNIQUE_FULL, `GHA_REQ_WRITE_UNIQUE_PTL, `GHA_REQ_CLEAN_INVALID:
+      `GHA_REQ_WRITE_UNIQUE_FULL, `GHA_REQ_WRITE_UNIQUE_PTL, `GHA_REQ_CLEAN_INVALID,
+      `GHA_REQ_ATOMIC_STORE, `GHA_REQ_ATOMIC_LOAD, `GHA_REQ_ATOMIC_SWAP,
+      `GHA_REQ_ATOMIC_COMPARE:
       e = make_entry('0, 1'b0, 0);
       `GHA_REQ_CLEAN_SHARED: begin
         if (now.valid && now.owner_valid) begin
@@ -321,11 +324,41 @@ class dec_model;
     end
   endfunction
 
+  static function bit is_atomic(int opcode);
+    return opcode >= `GHA_REQ_ATOMIC_STORE && opcode <= `GHA_REQ_ATOMIC_COMPARE;
+  endfunction
+
+  // Atomic: memory read in every row, DBIDResp on the first pass only, the old value or a Comp
+  // once it has run. Holders are snooped with answers to home and the entry is freed afterwards.
+  static function void atomic(inout dec_out_t o, input dec_in_t in, int trk, int opcode, int req,
+                              int txn, bit rd_issued, bit first, entry_t e, bit broadcast);
+    mask_t owner_bit = e.owner_valid ? bit_of(e.owner) : '0;
+    if (first) begin
+      send_comp(o, `GHA_EGR_DBID, trk, req, txn, `GHA_ST_I, 0, 1'b0, `GHA_ERR_OK);
+      o.upd_wrdata_pend = 1'b1;
+    end
+    read_memory(o, trk, in.line, rd_issued);
+    if (opcode == `GHA_REQ_ATOMIC_STORE) o.upd_comp_deferred = 1'b1;
+    else o.upd_compdata = 1'b1;
+    o.upd_dat_state = `GHA_ST_I;
+    if (broadcast) begin
+      send_job(o, trk, in.line, req, txn, 1'b0, 0, 0, in.online, `GHA_SNP_CLEAN_INV, 1'b0);
+      o.upd_snp_pend = 1'b1;
+    end else if (e.valid) begin
+      mask_t inv = widen(e.presence & ~owner_bit, in.online, in.force_bcast, owner_bit);
+      send_job(o, trk, in.line, req, txn, e.owner_valid, `GHA_SNP_CLEAN_INV, e.owner, inv,
+               `GHA_SNP_INV, 1'b0);
+      o.upd_snp_pend = 1'b1;
+      o.upd_final_pend = 1'b1;
+    end
+  endfunction
+
   // Decision for a request tracker on entry e. in_way says whether the line sits in a way of the
   // set (hit_way); a miss then reuses that way.
   static function void decide_request(inout dec_out_t o, input dec_in_t in, int trk, int opcode,
                                       int req, int txn, bit rd_issued, bit wildcard_done,
-                                      entry_t e, bit in_way, int hit_way);
+                                      entry_t e, bit in_way, int hit_way, bit first = 1'b0,
+                                      bit malformed = 1'b0);
     mask_t online = in.online;
     mask_t others;
     mask_t inv;
@@ -344,9 +377,14 @@ class dec_model;
       o.upd_way = hit_way;
     end
 
-    // illegal opcodes
-    if (opcode > `GHA_REQ_DOMAIN_EXIT) begin
+    // illegal opcodes and malformed atomics
+    if (opcode > `GHA_REQ_ATOMIC_COMPARE) begin
       protocol_error(o, in, trk, req, txn, `GHA_ERRC_ILLEGAL_OPCODE);
+      finish_upd(o);
+      return;
+    end
+    if (is_atomic(opcode) && malformed) begin
+      protocol_error(o, in, trk, req, txn, `GHA_ERRC_ATOMIC_MALFORMED);
       finish_upd(o);
       return;
     end
@@ -360,6 +398,11 @@ class dec_model;
     end
 
     // line hidden by an uncorrectable way: clean every online cache first
+    if (!in_way && in.uncorrectable && !wildcard_done && online != '0 && is_atomic(opcode)) begin
+      atomic(o, in, trk, opcode, req, txn, rd_issued, first, e, 1'b1);
+      finish_upd(o);
+      return;
+    end
     if (!in_way && in.uncorrectable && !wildcard_done && online != '0) begin
       send_job(o, trk, in.line, req, txn, 1'b0, 0, 0, online, `GHA_SNP_CLEAN_INV, 1'b0);
       o.upd_wildcard = 1'b1;
@@ -500,6 +543,10 @@ class dec_model;
         end
       end
 
+      `GHA_REQ_ATOMIC_STORE, `GHA_REQ_ATOMIC_LOAD, `GHA_REQ_ATOMIC_SWAP,
+      `GHA_REQ_ATOMIC_COMPARE:
+      atomic(o, in, trk, op, req, txn, rd_issued, first, e, 1'b0);
+
       default: ;
     endcase
     finish_upd(o);
@@ -548,7 +595,8 @@ class dec_model;
                         in.a_wildcard_done);
         end else begin
           decide_request(o, in, in.trk, in.a_opcode, in.a_src, in.a_txn, in.a_rd_issued,
-                         in.a_wildcard_done, fresh, in.hit, in.hit_way);
+                         in.a_wildcard_done, fresh, in.hit, in.hit_way,
+                         in.op_type == `GHA_OP_NEW, in.a_malformed);
         end
       end
 

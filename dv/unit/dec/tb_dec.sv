@@ -50,6 +50,7 @@ module tb_dec;
   logic s5_victim_busy;
   logic s5_a_kind_recall;
   logic [`GHA_REQ_OP_W-1:0] s5_a_opcode;
+  logic s5_a_malformed;
   logic [REQ_W-1:0] s5_a_src;
   logic [`GHA_TXN_W-1:0] s5_a_txn_id;
   logic s5_a_way_valid;
@@ -174,6 +175,7 @@ module tb_dec;
       .s5_walk_line('0),
       .s5_a_kind_recall(s5_a_kind_recall),
       .s5_a_opcode(s5_a_opcode),
+      .s5_a_malformed(s5_a_malformed),
       .s5_a_src(s5_a_src),
       .s5_a_txn_id(s5_a_txn_id),
       .s5_a_way_valid(s5_a_way_valid),
@@ -304,6 +306,7 @@ module tb_dec;
     s5_victim_busy = in.victim_busy;
     s5_a_kind_recall = in.a_recall;
     s5_a_opcode = in.a_opcode[`GHA_REQ_OP_W-1:0];
+    s5_a_malformed = in.a_malformed;
     s5_a_src = in.a_src[REQ_W-1:0];
     s5_a_txn_id = in.a_txn[`GHA_TXN_W-1:0];
     s5_a_way_valid = in.a_way_valid;
@@ -740,6 +743,111 @@ module tb_dec;
     end
   endtask
 
+  // Atomic rows against literal expectations, besides the model
+  task automatic expect_bit(input string name, input logic got, input logic want);
+    if (got !== want) begin
+      errors++;
+      $error("atomic row: %s is %0b, expected %0b", name, got, want);
+    end
+  endtask
+
+  task automatic atomic_rows();
+    dec_in_t in;
+    mask_t sharers;
+    int req = 1;
+
+    // no entry: memory read and DBIDResp only
+    in = base(`GHA_OP_NEW);
+    in.a_opcode = `GHA_REQ_ATOMIC_LOAD;
+    in.a_src = req;
+    set_miss(in, 0);
+    run(in);
+    expect_bit("no entry: ar_valid", ar_valid, 1'b1);
+    expect_bit("no entry: DBIDResp", egr1_valid && egr1_kind == `GHA_EGR_DBID, 1'b1);
+    expect_bit("no entry: sj_valid", sj_valid, 1'b0);
+    expect_bit("no entry: wr_en", wr_en, 1'b0);
+    expect_bit("no entry: rc_alloc", rc_alloc, 1'b0);
+    expect_bit("no entry: upd_compdata", upd_compdata, 1'b1);
+    expect_bit("no entry: upd_ack_pend", upd_ack_pend, 1'b0);
+
+    // sharers, the requester among them: SnpInv to each with answers home
+    in = base(`GHA_OP_NEW);
+    in.a_opcode = `GHA_REQ_ATOMIC_STORE;
+    in.a_src = req;
+    sharers = bit_of_tb(0) | bit_of_tb(req);
+    set_hit(in, sharers, -1);
+    run(in);
+    expect_bit("sharers: inv mask", sj_valid && sj_inv_mask == sharers, 1'b1);
+    expect_bit("sharers: SnpInv", sj_inv_opcode == `GHA_SNP_INV, 1'b1);
+    expect_bit("sharers: acks home", sj_ack_to_req, 1'b0);
+    expect_bit("sharers: home count", sj_home_cnt == 5'd2, 1'b1);
+    expect_bit("sharers: final write later", upd_final_pend, 1'b1);
+    expect_bit("sharers: Comp deferred", upd_comp_deferred, 1'b1);
+    expect_bit("sharers: wr_en", wr_en, 1'b0);
+    expect_bit("sharers: ar_valid", ar_valid, 1'b1);
+
+    // owner is the requester, woken behind a chain: no second DBIDResp
+    in = base(`GHA_OP_WAKE);
+    in.a_opcode = `GHA_REQ_ATOMIC_SWAP;
+    in.a_src = req;
+    set_hit(in, bit_of_tb(0) | bit_of_tb(req), req);
+    run(in);
+    expect_bit("owner R: SnpCleanInv to R", sj_fwd_valid && sj_fwd_tgt == REQ_W'(req) &&
+               sj_fwd_opcode == `GHA_SNP_CLEAN_INV, 1'b1);
+    expect_bit("owner R: SnpInv to the other", sj_inv_mask == bit_of_tb(0), 1'b1);
+    expect_bit("owner R: no error", egr1_valid, 1'b0);
+    expect_bit("owner R: no wrdata wait", upd_wrdata_pend, 1'b0);
+    expect_bit("owner R: ar_valid", ar_valid, 1'b1);
+
+    // wildcard: every online requester cleaned, no retry
+    in = base(`GHA_OP_NEW);
+    in.a_opcode = `GHA_REQ_ATOMIC_COMPARE;
+    in.a_src = req;
+    set_miss(in, 6);
+    run(in);
+    expect_bit("wildcard: mask", sj_valid && sj_inv_mask == in.online &&
+               sj_inv_opcode == `GHA_SNP_CLEAN_INV, 1'b1);
+    expect_bit("wildcard: no retry", upd_retry_pend || upd_wildcard, 1'b0);
+    expect_bit("wildcard: ar_valid", ar_valid, 1'b1);
+    expect_bit("wildcard: DBIDResp", egr1_valid && egr1_kind == `GHA_EGR_DBID, 1'b1);
+
+    // malformed: Comp with PROTOCOL and nothing else
+    in = base(`GHA_OP_NEW);
+    in.a_opcode = `GHA_REQ_ATOMIC_LOAD;
+    in.a_src = req;
+    in.a_malformed = 1'b1;
+    set_hit(in, bit_of_tb(0), 0);
+    run(in);
+    expect_bit("malformed: Comp PROTOCOL", egr1_valid && egr1_kind == `GHA_EGR_COMP &&
+               egr1_err == `GHA_ERR_PROTOCOL, 1'b1);
+    expect_bit("malformed: no snoop, read or write", sj_valid || ar_valid || wr_en, 1'b0);
+    expect_bit("malformed: done now", upd_done_now, 1'b1);
+    expect_bit("malformed: logged", err_valid && err_class == `GHA_ERRC_ATOMIC_MALFORMED, 1'b1);
+
+    // the FINAL op of an atomic frees the entry
+    in = base(`GHA_OP_FINAL);
+    in.a_opcode = `GHA_REQ_ATOMIC_LOAD;
+    in.a_src = req;
+    set_hit(in, bit_of_tb(0), -1);
+    run(in);
+    expect_bit("final: entry freed", wr_en && !wr_valid, 1'b1);
+  endtask
+
+  // malformed atomics of every kind on every directory state
+  task automatic atomic_malformed(input int rounds);
+    for (int round = 0; round < rounds; round++)
+    for (int opcode = `GHA_REQ_ATOMIC_STORE; opcode <= `GHA_REQ_ATOMIC_COMPARE; opcode++) begin
+      dec_in_t in = base(`GHA_OP_NEW);
+      in.a_opcode = opcode;
+      in.a_src = $urandom_range(N_REQ - 1);
+      in.a_malformed = 1'b1;
+      in.a_rd_issued = $urandom_range(1);
+      random_dir(in);
+      in.force_bcast = $urandom_range(1);
+      run(in);
+    end
+  endtask
+
   function automatic mask_t bit_of_tb(int r);
     mask_t m = '0;
     m[r] = 1'b1;
@@ -760,6 +868,8 @@ module tb_dec;
 `ifdef GHA_LARGE
     handoffs(2, 1'b0);
     random_vectors(RANDOM_VECTORS);
+    atomic_rows();
+    atomic_malformed(64);
 `else
     exhaustive_decide(`GHA_OP_NEW);
     exhaustive_decide(`GHA_OP_WAKE);
@@ -769,6 +879,8 @@ module tb_dec;
     handoffs(1, 1'b1);
     fills();
     random_vectors(RANDOM_VECTORS);
+    atomic_rows();
+    atomic_malformed(64);
 `endif
 
     $display("tb_dec: %0d vectors, %0d snoop jobs, %0d writes, %0d recalls, %0d reads, %0d errors logged, %0d retries, %0d wildcards, %0d zero AckCnt",

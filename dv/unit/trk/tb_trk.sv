@@ -200,6 +200,16 @@ module tb_trk;
   wire [LINE_W-1:0] err_line;
   wire evt_append;
   wire evt_handoff;
+  wire evt_atomic_exec;
+  wire s5_a_malformed;
+  wire egr2_single;
+  wire egr2_beat;
+  wire exec_valid;
+  wire [TRK_W-1:0] exec_trk;
+  wire [`GHA_REQ_OP_W-1:0] exec_opcode;
+  wire [`GHA_ATOP_W-1:0] exec_atomic_op;
+  wire [`GHA_ATSIZE_W-1:0] exec_size;
+  wire [`GHA_OFFSET_W-1:0] exec_offset;
 
   gha_trk #(
       .N_REQ(N_REQ),
@@ -220,6 +230,10 @@ module tb_trk;
       .s2_src(s2_src),
       .s2_txn_id(s2_txn_id),
       .s2_qos(s2_qos),
+      .s2_atomic_op('0),
+      .s2_atomic_size('0),
+      .s2_atomic_offset('0),
+      .s2_malformed(1'b0),
       .s2_alloc_trk(s2_alloc_trk),
       .trk_can_alloc(trk_can_alloc),
       .s3_chained(s3_chained),
@@ -240,6 +254,7 @@ module tb_trk;
       .s5_a_pass_dirty(s5_a_pass_dirty),
       .s5_a_rd_issued(s5_a_rd_issued),
       .s5_a_wildcard_done(s5_a_wildcard_done),
+      .s5_a_malformed(s5_a_malformed),
       .s5_a_miss_trk(s5_a_miss_trk),
       .s5_a_recall_trk(s5_a_recall_trk),
       .s5_b_kind_recall(s5_b_kind_recall),
@@ -320,6 +335,15 @@ module tb_trk;
       .rsp_sent_trk(rsp_sent_trk),
       .dat_sent_valid(dat_sent_valid),
       .dat_sent_trk(dat_sent_trk),
+      .exec_valid(exec_valid),
+      .exec_trk(exec_trk),
+      .exec_opcode(exec_opcode),
+      .exec_atomic_op(exec_atomic_op),
+      .exec_size(exec_size),
+      .exec_offset(exec_offset),
+      .exec_ready(1'b1),
+      .exec_done_valid(1'b0),
+      .exec_done_trk('0),
       .egr2_valid(egr2_valid),
       .egr2_kind(egr2_kind),
       .egr2_trk(egr2_trk),
@@ -329,6 +353,8 @@ module tb_trk;
       .egr2_ack_cnt(egr2_ack_cnt),
       .egr2_fwd(egr2_fwd),
       .egr2_err(egr2_err),
+      .egr2_single(egr2_single),
+      .egr2_beat(egr2_beat),
       .egr2_ready(egr2_ready),
       .hf_valid(hf_valid),
       .hf_type(hf_type),
@@ -367,7 +393,8 @@ module tb_trk;
       .err_src(err_src),
       .err_line(err_line),
       .evt_append(evt_append),
-      .evt_handoff(evt_handoff)
+      .evt_handoff(evt_handoff),
+      .evt_atomic_exec(evt_atomic_exec)
   );
 
   initial clk = 1'b0;
