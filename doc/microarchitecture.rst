@@ -116,6 +116,28 @@ DBIDResp leaves at the S5 of the atomic's first pass, so operands of atomics tha
 
 The completion waits for the result. AtomicStore gets a dataless Comp and the other three get a CompData of one beat (the beat of ``offset[5]``), both with state I and AckCnt 0, and no CompAck is expected. Egress reads only that beat of the slot for such a job.
 
+Execution
+~~~~~~~~~
+
+The fields of the atomic stay with its tracker entry. ``gha_trk_atomic`` sends the atomic to the data buffer's ALU once the tracker has its operand, both beats of its memory read (the read done), and every home-directed snoop answer with any snoop data merged into the slot. Until then a sharer may still hold the line, or an E owner may still turn it into M and send dirty data, so an earlier result could be stale or be overwritten. The pick takes the lowest ready tracker into a command register that holds until the data buffer takes it, and a started flag keeps the tracker from being sent twice. The data buffer reports the result by tracker index, and the flags clear when the tracker is freed.
+
+======================  =====  ===================================================================
+Signal                  Dir    Meaning
+======================  =====  ===================================================================
+``exec_valid``          out    command held until ``exec_ready``
+``exec_trk``            out    tracker, which names the slot and the operand entry
+``exec_opcode``         out    AtomicStore, AtomicLoad, AtomicSwap or AtomicCompare
+``exec_atomic_op``      out    operation of AtomicStore and AtomicLoad
+``exec_size``           out    log2 of the field size in bytes
+``exec_offset``         out    byte offset of the field in the line, bit 5 is the beat
+``exec_done_valid``     in     new beat written to the slot, old value ready for CompData
+``exec_done_trk``       in     tracker of the result
+======================  =====  ===================================================================
+
+As soon as the result is in, the completion is picked (AtomicStore Comp, or the single-beat CompData with the old value) and the tracker starts its memory write of the whole line with every strobe set. The completion does not wait for B, because every snoop answer is in and every later access to the line waits behind the atomic in its chain. The tracker itself ends only after B, as every write does, and wakes its successor then. In this case the successor reads the line from memory again.
+
+Errors follow the line. A failed or poisoned read and a poisoned operand give err DATA, and the value is left unchanged. A line that came from a failed read is not written back, unless an owner's dirty data replaced it. An error in the B of the atomic's write is only logged (AXI_WRITE), because its completion may already have left. An appended atomic can see its poisoned operand before its own decision, so its decision keeps an error that is already recorded.
+
 Units
 -----
 

@@ -311,6 +311,7 @@ module gha_trk_retire #(
       reg fwd_reg;
       reg [ERR_W-1:0] err_reg;
       reg dbid_req_reg;
+      reg rd_failed_reg;
 
       // memory write once its data is in
       wire is_ptl = (opcode == `GHA_REQ_WRITE_UNIQUE_PTL);
@@ -319,13 +320,16 @@ module gha_trk_retire #(
       wire snoops_ok = !snp_pend_reg && (!with_data_reg || snpdata_got_reg);
 
       // An atomic writes its whole new line once it has executed, and its operand is no line data.
+      // A line that came from a failed read is not written back, unless an owner's dirty data
+      // replaced it.
       wire is_atomic = (opcode >= `GHA_REQ_ATOMIC_STORE) && (opcode <= `GHA_REQ_ATOMIC_COMPARE) &&
           !kind_recall[e] && !malformed[e];
       wire inputs_in = decided_reg && !wrdata_pend_reg && !rd_pend_reg && snoops_ok;
+      wire atomic_write = is_atomic && (with_data_reg || !rd_failed_reg);
       wire by_wrdata = wrdata_exp_reg && !kind_recall[e] && !is_atomic;
-      wire mw_fire = decided_reg && !mw_started_reg && (is_atomic ? exec_done[e] :
+      wire mw_fire = decided_reg && !mw_started_reg && (is_atomic ? (atomic_write && exec_done[e]) :
           (by_wrdata ? (!wrdata_pend_reg && (!is_ptl || snoops_ok)) : (with_data_reg && snoops_ok)));
-      wire mw_needed = by_wrdata || with_data_reg || is_atomic;
+      wire mw_needed = by_wrdata || with_data_reg || atomic_write;
       wire mw_all_done = (!mw_needed || mw_started_reg) && !mw_fire && !mw_req_reg && !wr_pend_reg;
 
       // deferred messages
@@ -341,7 +345,9 @@ module gha_trk_retire #(
       wire wc_fire = wildcard_reg && !wildcard_done_reg && decided_reg && snoops_ok && mw_all_done;
 
       wire [ERR_W-1:0] data_err = (err_reg == `GHA_ERR_OK) ? `GHA_ERR_DATA : err_reg;
-      wire data_bad = (rd_hit && rd_done_err) || (wr_hit && wr_done_err) || (wrdata_hit && dat_poison);
+      // The completion of an atomic has left before its B, whose error is only logged.
+      wire data_bad = (rd_hit && rd_done_err) || (wr_hit && wr_done_err && !is_atomic) ||
+          (wrdata_hit && dat_poison);
 
       always @(posedge clk) begin
         if (!rst_n || free_hit) begin
@@ -379,6 +385,7 @@ module gha_trk_retire #(
           fwd_reg <= 1'b0;
           err_reg <= {ERR_W{1'b0}};
           dbid_req_reg <= 1'b0;
+          rd_failed_reg <= 1'b0;
         end else begin
           // decision at S5, or a recall started by the miss's own decision
           if (upd_hit) begin
@@ -423,6 +430,9 @@ module gha_trk_retire #(
             rd_pend_reg   <= 1'b1;
           end else if (rd_hit) begin
             rd_pend_reg <= 1'b0;
+          end
+          if (rd_hit && rd_done_err) begin
+            rd_failed_reg <= 1'b1;
           end
 
           if (upd_hit && upd_final_pend) begin
@@ -480,8 +490,9 @@ module gha_trk_retire #(
             comp_deferred_reg <= 1'b0;
             compdata_reg <= 1'b0;
           end
+          // An appended atomic may see its poisoned operand before its decision.
           if (upd_hit) begin
-            err_reg <= data_bad ? data_err : upd_err;
+            err_reg <= data_bad ? data_err : (is_atomic ? err_reg : upd_err);
           end else if (data_bad) begin
             err_reg <= data_err;
           end

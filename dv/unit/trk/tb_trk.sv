@@ -42,6 +42,7 @@ module tb_trk;
   localparam F_RECALL = 8;
   localparam F_RETRY = 9;
   localparam F_WILD = 10;
+  localparam F_ATOMIC = 11;
 
   logic clk;
   logic rst_n;
@@ -201,6 +202,12 @@ module tb_trk;
   wire evt_append;
   wire evt_handoff;
   wire evt_atomic_exec;
+  logic [`GHA_ATOP_W-1:0] s2_atomic_op;
+  logic [`GHA_ATSIZE_W-1:0] s2_atomic_size;
+  logic [`GHA_OFFSET_W-1:0] s2_atomic_offset;
+  logic exec_ready;
+  logic exec_done_valid;
+  logic [TRK_W-1:0] exec_done_trk;
   wire s5_a_malformed;
   wire egr2_single;
   wire egr2_beat;
@@ -230,9 +237,9 @@ module tb_trk;
       .s2_src(s2_src),
       .s2_txn_id(s2_txn_id),
       .s2_qos(s2_qos),
-      .s2_atomic_op('0),
-      .s2_atomic_size('0),
-      .s2_atomic_offset('0),
+      .s2_atomic_op(s2_atomic_op),
+      .s2_atomic_size(s2_atomic_size),
+      .s2_atomic_offset(s2_atomic_offset),
       .s2_malformed(1'b0),
       .s2_alloc_trk(s2_alloc_trk),
       .trk_can_alloc(trk_can_alloc),
@@ -341,9 +348,9 @@ module tb_trk;
       .exec_atomic_op(exec_atomic_op),
       .exec_size(exec_size),
       .exec_offset(exec_offset),
-      .exec_ready(1'b1),
-      .exec_done_valid(1'b0),
-      .exec_done_trk('0),
+      .exec_ready(exec_ready),
+      .exec_done_valid(exec_done_valid),
+      .exec_done_trk(exec_done_trk),
       .egr2_valid(egr2_valid),
       .egr2_kind(egr2_kind),
       .egr2_trk(egr2_trk),
@@ -404,6 +411,7 @@ module tb_trk;
   // test settings
   int seed;
   int n_requests;
+  int n_atomics;
   int p_block;  // percent of cycles with S1 blocked
   int p_arrive;  // percent of cycles with a new arrival
   int p_recall;  // percent of memory reads that recall a victim
@@ -524,6 +532,25 @@ module tb_trk;
   int m_ack_cnt[N_TRK];
   int m_err[N_TRK];
 
+  // atomics: fields by request, execution state by tracker
+  int req_atop[int];
+  int req_size[int];
+  int req_offset[int];
+  bit m_atomic[N_TRK];
+  bit m_dbid_given[N_TRK];
+  bit m_dbid_owed[N_TRK];
+  bit m_exec_wait[N_TRK];
+  bit m_exec_sent[N_TRK];
+  bit m_exec_done[N_TRK];
+  bit m_rd_failed[N_TRK];
+  longint t_exec[N_TRK];
+  int n_atomic_exec;
+  int n_atomic_dbid_append;
+  int n_atomic_single;
+  int n_atomic_write;
+  int n_atomic_no_write;
+  int n_atomic_wake;
+
   // event due cycles, 0 when none
   longint t_snp[N_TRK];
   longint t_ack[N_TRK];
@@ -601,7 +628,11 @@ module tb_trk;
         !m_hf_wait[t] && !m_wrdata_pend[t] && !m_rd_pend[t] && !m_snpdata_pend[t] && !m_mw_need[t] &&
         !m_wr_pend[t] && !m_comp_def[t] && !m_compdata[t] && !m_fill_pend[t] && (m_rsp_owed[t] == 0) &&
         (m_dat_owed[t] == 0) && !m_rc_done_due[t] && !m_retry_due[t] && !m_retry_wait[t] &&
-        !(m_wild[t] && !m_wild_done[t]);
+        !(m_wild[t] && !m_wild_done[t]) && !m_dbid_owed[t] && !m_exec_wait[t];
+  endfunction
+
+  function automatic bit atomic_opcode(int op);
+    return op >= `GHA_REQ_ATOMIC_STORE && op <= `GHA_REQ_ATOMIC_COMPARE;
   endfunction
 
   // position of t in its chain, -1 if absent
@@ -729,12 +760,15 @@ module tb_trk;
         `GHA_REQ_WRITE_UNIQUE_FULL: flow = F_WUF;
         `GHA_REQ_WRITE_UNIQUE_PTL: flow = F_PTL;
         `GHA_REQ_CLEAN_SHARED: flow = F_CLEAN;
+        `GHA_REQ_ATOMIC_STORE, `GHA_REQ_ATOMIC_LOAD, `GHA_REQ_ATOMIC_SWAP, `GHA_REQ_ATOMIC_COMPARE:
+        flow = F_ATOMIC;
         default: flow = F_EVICT;
       endcase
     end
     m_flow[t] = flow;
     m_decided[t] = 1'b1;
-    m_err[t] = `GHA_ERR_OK;
+    // an appended atomic keeps the error of an operand that came before its decision
+    if (flow != F_ATOMIC) m_err[t] = `GHA_ERR_OK;
     upd_valid = 1'b1;
     upd_trk = t[TRK_W-1:0];
     upd_way_valid = 1'b1;
@@ -903,6 +937,43 @@ module tb_trk;
         t_snp[t] = cycle + rnd(4, max_delay);
         if (m_with_data[t]) t_snpdata[t] = cycle + rnd(4, max_delay);
       end
+      F_ATOMIC: begin
+        // An appended atomic had its DBIDResp from the tracker at S3.
+        if (!m_dbid_given[t]) begin
+          upd_wrdata_pend = 1'b1;
+          upd_rsp_now = 1'b1;
+          m_wrdata_pend[t] = 1'b1;
+          m_dbid_given[t] = 1'b1;
+          m_rsp_owed[t]++;
+          t_rsp[t] = cycle + rnd(1, 6);
+        end else begin
+          n_atomic_wake++;
+        end
+        upd_rd_issued = 1'b1;
+        m_rd_pend[t] = 1'b1;
+        t_rd[t] = cycle + rnd(3, max_delay);
+        if (chance(50)) begin
+          upd_snp_pend = 1'b1;
+          upd_final_pend = 1'b1;
+          m_snp_pend[t] = 1'b1;
+          m_final_pend[t] = 1'b1;
+          m_with_data[t] = chance(50);
+          m_snpdata_pend[t] = m_with_data[t];
+          t_snp[t] = cycle + rnd(4, max_delay);
+          if (m_with_data[t]) t_snpdata[t] = cycle + rnd(4, max_delay);
+        end
+        if (m_opcode[t] == `GHA_REQ_ATOMIC_STORE) begin
+          upd_comp_deferred = 1'b1;
+          m_comp_def[t] = 1'b1;
+        end else begin
+          upd_compdata = 1'b1;
+          m_compdata[t] = 1'b1;
+        end
+        upd_dat_state = `GHA_ST_I;
+        m_state[t] = `GHA_ST_I;
+        m_ack_cnt[t] = 0;
+        m_exec_wait[t] = 1'b1;
+      end
       F_RECALL: begin
         upd_snp_pend = 1'b1;
         m_snp_pend[t] = 1'b1;
@@ -1019,6 +1090,20 @@ module tb_trk;
     snp_this = -1;
     resp_this = -1;
     resp_valid = 1'b0;
+    exec_done_valid = 1'b0;
+    exec_done_trk = '0;
+
+    // result of an atomic written; its line goes to memory unless it came from a failed read
+    t = due(t_exec);
+    if (t >= 0) begin
+      t_exec[t] = 0;
+      exec_done_valid = 1'b1;
+      exec_done_trk = t[TRK_W-1:0];
+      m_exec_wait[t] = 1'b0;
+      m_exec_done[t] = 1'b1;
+      if (m_with_data[t] || !m_rd_failed[t]) m_mw_need[t] = 1'b1;
+      else n_atomic_no_write++;
+    end
 
     // A snoop round is done in the cycle after its last SnpResp.
     if (snp_done_next >= 0) begin
@@ -1125,6 +1210,7 @@ module tb_trk;
       if (chance(p_err)) begin
         rd_done_err = 1'b1;
         m_err[t] = `GHA_ERR_DATA;
+        m_rd_failed[t] = 1'b1;
         err_trks.push_back(t);
       end
     end
@@ -1138,7 +1224,7 @@ module tb_trk;
       m_wr_pend[t] = 1'b0;
       if (chance(p_err)) begin
         wr_done_err = 1'b1;
-        m_err[t] = `GHA_ERR_DATA;
+        if (!m_atomic[t]) m_err[t] = `GHA_ERR_DATA;
         err_trks.push_back(t);
       end
     end
@@ -1180,6 +1266,22 @@ module tb_trk;
   // jobs leaving the tracker
   task automatic observe_jobs();
     int t;
+    if (exec_valid && exec_ready) begin
+      t = exec_trk;
+      if (!m_busy[t] || !m_exec_wait[t] || m_exec_sent[t])
+        fail($sformatf("execute command for tracker %0d not expected", t));
+      else begin
+        if (m_wrdata_pend[t] || m_rd_pend[t] || m_snp_pend[t] || m_snpdata_pend[t])
+          fail($sformatf("atomic %0d executes before its operand, read and snoop answers", t));
+        if (exec_opcode != m_opcode[t][`GHA_REQ_OP_W-1:0] || exec_atomic_op != req_atop[m_req[t]][`GHA_ATOP_W-1:0] ||
+            exec_size != req_size[m_req[t]][`GHA_ATSIZE_W-1:0] ||
+            exec_offset != req_offset[m_req[t]][`GHA_OFFSET_W-1:0])
+          fail($sformatf("execute command of %0d carries the wrong fields", t));
+        m_exec_sent[t] = 1'b1;
+        n_atomic_exec++;
+        t_exec[t] = cycle + rnd(3, 8);
+      end
+    end
     if (mw_valid && mw_ready) begin
       t = mw_trk;
       if (!m_busy[t] || !m_mw_need[t]) fail($sformatf("memory write for tracker %0d not expected", t));
@@ -1188,6 +1290,10 @@ module tb_trk;
         if ((m_flow[t] == F_PTL) && m_snp_pend[t]) fail($sformatf("partial write for %0d before the snoops", t));
         if (mw_masked != m_mw_masked[t]) fail($sformatf("memory write mask of %0d wrong", t));
         if (mw_line != line_of[m_lid[t]]) fail($sformatf("memory write line of %0d wrong", t));
+        if (m_atomic[t]) begin
+          n_atomic_write++;
+          if (!m_exec_done[t]) fail($sformatf("memory write of atomic %0d before its result", t));
+        end
         m_mw_need[t] = 1'b0;
         m_wr_pend[t] = 1'b1;
         t_wr[t] = cycle + ((!m_recall[t] && m_req[t] == written_req) ? 300 : rnd(2, max_delay));
@@ -1195,7 +1301,33 @@ module tb_trk;
     end
     if (egr2_valid && egr2_ready) begin
       t = egr2_trk;
-      if (egr2_kind == `GHA_EGR_COMP_DATA) begin
+      if (egr2_kind == `GHA_EGR_DBID) begin
+        if (!m_dbid_owed[t]) fail($sformatf("DBIDResp for tracker %0d not owed", t));
+        m_dbid_owed[t] = 1'b0;
+        m_rsp_owed[t]++;
+        t_rsp2[t] = cycle + rnd(1, max_delay);
+      end else if (m_atomic[t]) begin
+        if (!m_exec_done[t]) fail($sformatf("completion of atomic %0d before its result", t));
+        if (m_wrdata_pend[t] || m_snp_pend[t] || m_snpdata_pend[t])
+          fail($sformatf("completion of atomic %0d before its operand and snoop answers", t));
+        if (m_opcode[t] == `GHA_REQ_ATOMIC_STORE) begin
+          if (egr2_kind != `GHA_EGR_COMP || !m_comp_def[t]) fail($sformatf("AtomicStore %0d without its Comp", t));
+          m_comp_def[t] = 1'b0;
+          m_rsp_owed[t]++;
+          t_rsp2[t] = cycle + rnd(1, max_delay);
+        end else begin
+          if (egr2_kind != `GHA_EGR_COMP_DATA || !m_compdata[t])
+            fail($sformatf("atomic %0d without its CompData", t));
+          if (!egr2_single || egr2_beat != req_offset[m_req[t]][`GHA_OFFSET_W-1])
+            fail($sformatf("CompData of atomic %0d is not the single beat of its operand", t));
+          if (egr2_state != `GHA_ST_I || egr2_ack_cnt != 0) fail($sformatf("CompData fields of %0d wrong", t));
+          n_atomic_single++;
+          m_compdata[t] = 1'b0;
+          m_dat_owed[t]++;
+          t_dat[t] = cycle + rnd(1, max_delay);
+        end
+      end else if (egr2_kind == `GHA_EGR_COMP_DATA) begin
+        if (egr2_single) fail($sformatf("CompData of %0d marked single", t));
         if (!m_compdata[t]) fail($sformatf("CompData for tracker %0d not owed", t));
         if (m_rd_pend[t] || m_fill_pend[t]) fail($sformatf("CompData for %0d before its read or fill", t));
         if (egr2_state != m_state[t] || egr2_ack_cnt != m_ack_cnt[t])
@@ -1493,6 +1625,9 @@ module tb_trk;
     s2_src = p2.src[REQ_W-1:0];
     s2_txn_id = p2.txn[`GHA_TXN_W-1:0];
     s2_qos = 2'd0;
+    s2_atomic_op = req_atop.exists(p2.req) ? req_atop[p2.req][`GHA_ATOP_W-1:0] : '0;
+    s2_atomic_size = req_size.exists(p2.req) ? req_size[p2.req][`GHA_ATSIZE_W-1:0] : '0;
+    s2_atomic_offset = req_offset.exists(p2.req) ? req_offset[p2.req][`GHA_OFFSET_W-1:0] : '0;
     pipe_set_valid = {p5.valid, p4.valid, p3.valid, p2.valid};
     s4_valid = p4.valid;
     s4_type = p4.typ[`GHA_OP_TYPE_W-1:0];
@@ -1534,6 +1669,14 @@ module tb_trk;
     m_ack_manual[a] = 1'b0;
     m_wild[a] = 1'b0;
     m_wild_done[a] = 1'b0;
+    m_err[a] = `GHA_ERR_OK;
+    m_atomic[a] = atomic_opcode(p2.opcode);
+    m_dbid_given[a] = 1'b0;
+    m_dbid_owed[a] = 1'b0;
+    m_exec_wait[a] = 1'b0;
+    m_exec_sent[a] = 1'b0;
+    m_exec_done[a] = 1'b0;
+    m_rd_failed[a] = 1'b0;
     req_trk[p2.req] = a;
     p2.trk = a;
   endtask
@@ -1562,6 +1705,12 @@ module tb_trk;
     if (s3_chained) begin
       n_append++;
       if (holding == 0) n_append_closing++;
+      if (m_atomic[p3.trk]) begin
+        m_dbid_given[p3.trk] = 1'b1;
+        m_dbid_owed[p3.trk] = 1'b1;
+        m_wrdata_pend[p3.trk] = 1'b1;
+        n_atomic_dbid_append++;
+      end
     end
     chain_q[l].push_back(p3.trk);
     if (!s3_chained) model_start(p3.trk, "new head");
@@ -1631,6 +1780,14 @@ module tb_trk;
       m_dat_owed[t] = 0;
       m_ack_manual[t] = 0;
       m_err[t] = `GHA_ERR_OK;
+      m_atomic[t] = 0;
+      m_dbid_given[t] = 0;
+      m_dbid_owed[t] = 0;
+      m_exec_wait[t] = 0;
+      m_exec_sent[t] = 0;
+      m_exec_done[t] = 0;
+      m_rd_failed[t] = 0;
+      t_exec[t] = 0;
       t_snp[t] = 0;
       t_ack[t] = 0;
       t_rd[t] = 0;
@@ -1721,6 +1878,7 @@ module tb_trk;
     count_errors();
     mw_ready = chance(p_ready);
     egr2_ready = chance(p_ready);
+    exec_ready = chance(p_ready);
     #1;
     stage2_alloc();
     if (dut.u_chain.append && |(dut.u_chain.rc_sel & dut.u_chain.tail_hit)) n_race++;
@@ -1753,6 +1911,8 @@ module tb_trk;
     wake_grant = 1'b0;
     mw_ready = 1'b0;
     egr2_ready = 1'b0;
+    exec_ready = 1'b0;
+    exec_done_valid = 1'b0;
     issue_bank_ok = 4'hf;
     snp_done_valid = 1'b0;
     ack_valid = 1'b0;
@@ -1822,6 +1982,34 @@ module tb_trk;
       $display("  hf_q %p wake_q %p fill_q %p arrivals %0d", hf_q, wake_q, fill_q, arrivals.size());
       $finish;
     end
+  endtask
+
+  // Atomics mixed with other requests over four lines, so that many are appended behind a head
+  // and get their DBIDResp at S3. The fields are random, since the tracker only carries them.
+  task automatic atomic_test(int count);
+    int req = 5000;
+    int opcodes[11] = '{`GHA_REQ_ATOMIC_STORE, `GHA_REQ_ATOMIC_LOAD, `GHA_REQ_ATOMIC_SWAP,
+                        `GHA_REQ_ATOMIC_COMPARE, `GHA_REQ_ATOMIC_LOAD, `GHA_REQ_ATOMIC_SWAP,
+                        `GHA_REQ_READ_SHARED, `GHA_REQ_READ_UNIQUE, `GHA_REQ_WRITE_UNIQUE_FULL,
+                        `GHA_REQ_CLEAN_SHARED, `GHA_REQ_EVICT};
+    sweep_mode = 1'b0;
+    do_reset();
+    while (req < 5000 + count) begin
+      if (arrivals.size() < 24 && chance(p_arrive)) begin
+        req_atop[req] = rnd(0, 7);
+        req_size[req] = rnd(0, 4);
+        req_offset[req] = rnd(0, 63);
+        add_request(req, rnd(0, 3), opcodes[rnd(0, 10)], cycle);
+        req++;
+      end
+      one_cycle();
+    end
+    drain(DONE_LIMIT * 4);
+    $display("atomics: %0d executed, %0d DBIDResp at append, %0d woken, %0d single-beat CompData, %0d line writes, %0d without a write after a failed read",
+             n_atomic_exec, n_atomic_dbid_append, n_atomic_wake, n_atomic_single, n_atomic_write, n_atomic_no_write);
+    if (n_atomic_exec == 0 || n_atomic_dbid_append == 0 || n_atomic_wake == 0 || n_atomic_single == 0 ||
+        n_atomic_write == 0 || n_atomic_no_write == 0)
+      fail("atomic run left a case unexercised");
   endtask
 
   // random traffic over a few hot lines
@@ -1971,6 +2159,12 @@ module tb_trk;
     reqs_finished = 0;
     progress_cycle = 0;
     progress_finished = 0;
+    n_atomic_exec = 0;
+    n_atomic_dbid_append = 0;
+    n_atomic_single = 0;
+    n_atomic_write = 0;
+    n_atomic_no_write = 0;
+    n_atomic_wake = 0;
     if (!$value$plusargs("requests=%d", n_requests)) n_requests = 3000;
     if (!$value$plusargs("block=%d", p_block)) p_block = 15;
     if (!$value$plusargs("arrive=%d", p_arrive)) p_arrive = 40;
@@ -2005,6 +2199,8 @@ module tb_trk;
     race_case();
     written_case(F_CLEAN, 4000);
     written_case(F_WILD, 4002);
+    if (!$value$plusargs("atomics=%d", n_atomics)) n_atomics = 1500;
+    atomic_test(n_atomics);
 
     // CompAck to an idle tracker and to one that waits for no CompAck
     sweep_mode = 1'b1;
