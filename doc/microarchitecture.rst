@@ -138,6 +138,20 @@ As soon as the result is in, the completion is picked (AtomicStore Comp, or the 
 
 Errors follow the line. A failed or poisoned read and a poisoned operand give err DATA, and the value is left unchanged. A line that came from a failed read is not written back, unless an owner's dirty data replaced it. An error in the B of the atomic's write is only logged (AXI_WRITE), because its completion may already have left. An appended atomic can see its poisoned operand before its own decision, so its decision keeps an error that is already recorded.
 
+Events and debug
+~~~~~~~~~~~~~~~~
+
+The event list gains two numbers, so it holds 26 events.
+
+======  ===========  ==========================================================================
+Event   Name         Counted
+======  ===========  ==========================================================================
+24      ATOMIC_EXEC  once for each execute command the data buffer takes, in the following cycle
+25      LINE_PASS    once for each line passed from a chain member to its atomic successor
+======  ===========  ==========================================================================
+
+ATOMIC_EXEC comes from a flop in ``gha_trk_atomic``, so the debug probe lines it up with the events that are seen one cycle late. The probe groups and comparators carry the full request opcode, so atomics show in them without any change, and the malformed class is one of the protocol errors that raise PROTOCOL_ERROR.
+
 Units
 -----
 

@@ -526,10 +526,8 @@ module gha_top #(
   wire evt_bank_block;
   wire evt_append;
   wire evt_handoff;
-  // verilator lint_off UNUSEDSIGNAL
-  // counted once the event list has the atomic events
   wire evt_atomic_exec;
-  // verilator lint_on UNUSEDSIGNAL
+  wire evt_line_pass;
   wire evt_snp_sent;
   wire evt_snp_resp;
   wire evt_ar;
@@ -571,6 +569,11 @@ module gha_top #(
       ecc_uncorr_valid;
   assign events[`GHA_EVT_BANK_BLOCK] = evt_bank_block;
   assign events[`GHA_EVT_TRK_FULL] = trk_shared_full;
+  assign events[`GHA_EVT_ATOMIC_EXEC] = evt_atomic_exec;
+  assign events[`GHA_EVT_LINE_PASS] = evt_line_pass;
+
+  // Every atomic head writes its line to memory for now, so no line is passed.
+  assign evt_line_pass = 1'b0;
 
   // The counters register the event they select, which adds it in its own cycle only when it
   // comes from a flop. These four come from decision logic, so we register them here, which

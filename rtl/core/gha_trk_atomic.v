@@ -47,6 +47,7 @@ module gha_trk_atomic #(
 
   reg [N_TRK-1:0] started_reg;
   reg [N_TRK-1:0] done_reg;
+  reg evt_exec_reg;
 
   wire pick_valid;
   wire [N_TRK-1:0] pick_onehot;
@@ -78,7 +79,9 @@ module gha_trk_atomic #(
       done_reg <= {N_TRK{1'b0}};
       exec_valid <= 1'b0;
       exec_trk <= {TRK_W{1'b0}};
+      evt_exec_reg <= 1'b0;
     end else begin
+      evt_exec_reg <= exec_valid && exec_ready;
       started_reg <= (started_reg | (take ? pick_onehot : {N_TRK{1'b0}})) & ~free_onehot;
       done_reg <= (done_reg | done_onehot) & ~free_onehot;
       if (load) begin
@@ -99,6 +102,7 @@ module gha_trk_atomic #(
   end
 
   assign exec_done = done_reg;
-  assign evt_atomic_exec = exec_valid && exec_ready;
+  // counted from a flop, in the cycle after the command was taken
+  assign evt_atomic_exec = evt_exec_reg;
 
 endmodule

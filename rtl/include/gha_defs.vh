@@ -144,7 +144,7 @@
 
 // event numbers for the event counters
 `define GHA_EVT_W 5
-`define GHA_EVT_NUM 24
+`define GHA_EVT_NUM 26
 `define GHA_EVT_CYCLE 5'd0
 `define GHA_EVT_REQ_ACCEPT 5'd1
 `define GHA_EVT_OP_ISSUE 5'd2
