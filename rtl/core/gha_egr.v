@@ -350,7 +350,8 @@ module gha_egr #(
         m_dat_trk_reg <= pend_trk_reg;
         m_dat_tgt_reg <= pend_tgt_reg;
         m_dat_txn_id_reg <= pend_txn_id_reg;
-        m_dat_poison_reg <= rda_poison || (pend_err_reg == `GHA_ERR_DATA);
+        // The old value of an atomic is poisoned only when its line is, whatever its err says.
+        m_dat_poison_reg <= rda_poison || (!pend_single_reg && (pend_err_reg == `GHA_ERR_DATA));
         m_dat_state_reg <= pend_state_reg;
         m_dat_ack_cnt_reg <= pend_ack_cnt_reg;
         m_dat_err_reg <= pend_err_reg;

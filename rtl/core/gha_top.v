@@ -419,16 +419,16 @@ module gha_top #(
   // atomic execution
   wire exec_valid;
   wire [TRK_W-1:0] exec_trk;
-  // verilator lint_off UNUSEDSIGNAL
-  // read by the data buffer's ALU once it has its command port
   wire [`GHA_REQ_OP_W-1:0] exec_opcode;
   wire [`GHA_ATOP_W-1:0] exec_atomic_op;
   wire [`GHA_ATSIZE_W-1:0] exec_size;
   wire [`GHA_OFFSET_W-1:0] exec_offset;
-  // verilator lint_on UNUSEDSIGNAL
   wire exec_ready;
   wire exec_done_valid;
   wire [TRK_W-1:0] exec_done_trk;
+  wire exec_done_err;
+  wire exec_done_dirty;
+  wire exec_done_failed;
 
   // data buffer
   wire slot_clear_valid;
@@ -910,6 +910,9 @@ module gha_top #(
       .exec_ready(exec_ready),
       .exec_done_valid(exec_done_valid),
       .exec_done_trk(exec_done_trk),
+      .exec_done_err(exec_done_err),
+      .exec_done_dirty(exec_done_dirty),
+      .exec_done_failed(exec_done_failed),
       .hf_valid(hf_valid),
       .hf_type(hf_type),
       .hf_trk(hf_trk),
@@ -1227,15 +1230,9 @@ module gha_top #(
       .exit_done(exit_done)
   );
 
-  // verilator lint_off UNUSEDSIGNAL
-  // atomic execute results, read by no unit until atomics are served
-  wire dbuf_ex_ready;
-  wire dbuf_ex_done_valid;
-  wire [TRK_W-1:0] dbuf_ex_done_trk;
-  wire dbuf_ex_done_err;
-  wire dbuf_ex_done_dirty;
-  wire dbuf_ex_done_failed;
-  // verilator lint_on UNUSEDSIGNAL
+  // A malformed atomic takes no data, so it is allocated as a plain request.
+  wire alloc_atomic = (s2_opcode >= `GHA_REQ_ATOMIC_STORE) &&
+      (s2_opcode <= `GHA_REQ_ATOMIC_COMPARE) && !s2_malformed;
 
   // data buffer and partial-write merge
   gha_dbuf #(
@@ -1263,7 +1260,7 @@ module gha_top #(
       .alloc_valid(s2_valid && (s2_type == `GHA_OP_NEW)),
       .alloc_trk(s2_alloc_trk),
       .alloc_partial(s2_opcode == `GHA_REQ_WRITE_UNIQUE_PTL),
-      .alloc_atomic(1'b0),
+      .alloc_atomic(alloc_atomic),
       .slot_clear_valid(slot_clear_valid),
       .slot_clear_trk(slot_clear_trk),
       .expect_wrdata(expect_wrdata),
@@ -1287,43 +1284,26 @@ module gha_top #(
       .rdb_data(rdb_data),
       .rdb_strb(rdb_strb),
       .rdb_data_valid(rdb_data_valid),
-      .ex_valid(1'b0),
-      .ex_ready(dbuf_ex_ready),
-      .ex_trk({TRK_W{1'b0}}),
-      .ex_opcode({`GHA_REQ_OP_W{1'b0}}),
-      .ex_atomic_op({`GHA_ATOP_W{1'b0}}),
-      .ex_size({`GHA_ATSIZE_W{1'b0}}),
-      .ex_offset(6'd0),
+      .ex_valid(exec_valid),
+      .ex_ready(exec_ready),
+      .ex_trk(exec_trk),
+      .ex_opcode(exec_opcode),
+      .ex_atomic_op(exec_atomic_op),
+      .ex_size(exec_size),
+      .ex_offset(exec_offset),
       .ex_keep(1'b0),
       .ex_pass(1'b0),
       .ex_pass_trk({TRK_W{1'b0}}),
-      .ex_done_valid(dbuf_ex_done_valid),
-      .ex_done_trk(dbuf_ex_done_trk),
-      .ex_done_err(dbuf_ex_done_err),
-      .ex_done_dirty(dbuf_ex_done_dirty),
-      .ex_done_failed(dbuf_ex_done_failed),
+      .ex_done_valid(exec_done_valid),
+      .ex_done_trk(exec_done_trk),
+      .ex_done_err(exec_done_err),
+      .ex_done_dirty(exec_done_dirty),
+      .ex_done_failed(exec_done_failed),
       .err_valid(dbuf_err_valid),
       .err_class(dbuf_err_class),
       .err_src(dbuf_err_src),
       .err_line(dbuf_err_line)
   );
-
-  // The data buffer has no atomic ALU port yet, so every command is answered a cycle later and
-  // the line in the slot is left as it is.
-  reg exec_done_valid_reg;
-  reg [TRK_W-1:0] exec_done_trk_reg;
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      exec_done_valid_reg <= 1'b0;
-      exec_done_trk_reg   <= {TRK_W{1'b0}};
-    end else begin
-      exec_done_valid_reg <= exec_valid;
-      exec_done_trk_reg   <= exec_trk;
-    end
-  end
-  assign exec_ready = 1'b1;
-  assign exec_done_valid = exec_done_valid_reg;
-  assign exec_done_trk = exec_done_trk_reg;
 
   // AXI4 memory master
   gha_axi #(

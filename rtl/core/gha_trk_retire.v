@@ -56,6 +56,11 @@ module gha_trk_retire #(
     input wire append_atomic_valid,
     input wire [$clog2(N_TRK)-1:0] append_atomic_trk,
     input wire [N_TRK-1:0] exec_done,
+    input wire exec_done_valid,
+    input wire [$clog2(N_TRK)-1:0] exec_done_trk,
+    input wire exec_done_err,
+    input wire exec_done_dirty,
+    input wire exec_done_failed,
     output wire [N_TRK-1:0] atomic_live,
     output wire [N_TRK-1:0] atomic_inputs_in,
 
@@ -276,6 +281,7 @@ module gha_trk_retire #(
       wire rsp_hit = rsp_sent_valid && (rsp_sent_trk == index);
       wire dat_hit = dat_sent_valid && (dat_sent_trk == index);
       wire append_hit = append_atomic_valid && (append_atomic_trk == index);
+      wire exec_hit = exec_done_valid && (exec_done_trk == index);
 
       reg decided_reg;
       reg snp_pend_reg;
@@ -311,7 +317,7 @@ module gha_trk_retire #(
       reg fwd_reg;
       reg [ERR_W-1:0] err_reg;
       reg dbid_req_reg;
-      reg rd_failed_reg;
+      reg skip_write_reg;
 
       // memory write once its data is in
       wire is_ptl = (opcode == `GHA_REQ_WRITE_UNIQUE_PTL);
@@ -320,12 +326,12 @@ module gha_trk_retire #(
       wire snoops_ok = !snp_pend_reg && (!with_data_reg || snpdata_got_reg);
 
       // An atomic writes its whole new line once it has executed, and its operand is no line data.
-      // A line that came from a failed read is not written back, unless an owner's dirty data
-      // replaced it.
+      // The data buffer reports a line that came from a failed read and was not replaced by an
+      // owner's dirty data, and that line is not written back.
       wire is_atomic = (opcode >= `GHA_REQ_ATOMIC_STORE) && (opcode <= `GHA_REQ_ATOMIC_COMPARE) &&
           !kind_recall[e] && !malformed[e];
       wire inputs_in = decided_reg && !wrdata_pend_reg && !rd_pend_reg && snoops_ok;
-      wire atomic_write = is_atomic && (with_data_reg || !rd_failed_reg);
+      wire atomic_write = is_atomic && !skip_write_reg;
       wire by_wrdata = wrdata_exp_reg && !kind_recall[e] && !is_atomic;
       wire mw_fire = decided_reg && !mw_started_reg && (is_atomic ? (atomic_write && exec_done[e]) :
           (by_wrdata ? (!wrdata_pend_reg && (!is_ptl || snoops_ok)) : (with_data_reg && snoops_ok)));
@@ -347,7 +353,7 @@ module gha_trk_retire #(
       wire [ERR_W-1:0] data_err = (err_reg == `GHA_ERR_OK) ? `GHA_ERR_DATA : err_reg;
       // The completion of an atomic has left before its B, whose error is only logged.
       wire data_bad = (rd_hit && rd_done_err) || (wr_hit && wr_done_err && !is_atomic) ||
-          (wrdata_hit && dat_poison);
+          (wrdata_hit && dat_poison) || (exec_hit && exec_done_err);
 
       always @(posedge clk) begin
         if (!rst_n || free_hit) begin
@@ -385,7 +391,7 @@ module gha_trk_retire #(
           fwd_reg <= 1'b0;
           err_reg <= {ERR_W{1'b0}};
           dbid_req_reg <= 1'b0;
-          rd_failed_reg <= 1'b0;
+          skip_write_reg <= 1'b0;
         end else begin
           // decision at S5, or a recall started by the miss's own decision
           if (upd_hit) begin
@@ -431,8 +437,8 @@ module gha_trk_retire #(
           end else if (rd_hit) begin
             rd_pend_reg <= 1'b0;
           end
-          if (rd_hit && rd_done_err) begin
-            rd_failed_reg <= 1'b1;
+          if (exec_hit) begin
+            skip_write_reg <= exec_done_failed && !exec_done_dirty;
           end
 
           if (upd_hit && upd_final_pend) begin

@@ -208,6 +208,9 @@ module tb_trk;
   logic exec_ready;
   logic exec_done_valid;
   logic [TRK_W-1:0] exec_done_trk;
+  logic exec_done_err;
+  logic exec_done_dirty;
+  logic exec_done_failed;
   wire s5_a_malformed;
   wire egr2_single;
   wire egr2_beat;
@@ -351,6 +354,9 @@ module tb_trk;
       .exec_ready(exec_ready),
       .exec_done_valid(exec_done_valid),
       .exec_done_trk(exec_done_trk),
+      .exec_done_err(exec_done_err),
+      .exec_done_dirty(exec_done_dirty),
+      .exec_done_failed(exec_done_failed),
       .egr2_valid(egr2_valid),
       .egr2_kind(egr2_kind),
       .egr2_trk(egr2_trk),
@@ -1092,6 +1098,9 @@ module tb_trk;
     resp_valid = 1'b0;
     exec_done_valid = 1'b0;
     exec_done_trk = '0;
+    exec_done_err = 1'b0;
+    exec_done_dirty = 1'b0;
+    exec_done_failed = 1'b0;
 
     // result of an atomic written; its line goes to memory unless it came from a failed read
     t = due(t_exec);
@@ -1099,6 +1108,13 @@ module tb_trk;
       t_exec[t] = 0;
       exec_done_valid = 1'b1;
       exec_done_trk = t[TRK_W-1:0];
+      exec_done_dirty = m_with_data[t];
+      exec_done_failed = m_rd_failed[t];
+      // an error the data buffer finds by itself, such as a poisoned line
+      if (chance(p_err)) begin
+        exec_done_err = 1'b1;
+        m_err[t] = `GHA_ERR_DATA;
+      end
       m_exec_wait[t] = 1'b0;
       m_exec_done[t] = 1'b1;
       if (m_with_data[t] || !m_rd_failed[t]) m_mw_need[t] = 1'b1;
