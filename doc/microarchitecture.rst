@@ -114,29 +114,45 @@ The home cannot tell E from M, so it reads memory in the owner row as well, and 
 
 DBIDResp leaves at the S5 of the atomic's first pass, so operands of atomics that wait in a chain are at home before their turn. A head gets it from the decision. An atomic appended at S3 never reaches S5, so the tracker marks it as waiting for WrData and sends the DBIDResp through its deferred message pick, two cycles later, which is the cycle its S5 would have been. Its later WAKE or HANDOFF decision therefore sends none. An atomic that was sent DBIDResp waits for its WrData before it can end, so a late operand never lands in a reused tracker.
 
-The completion waits for the result. AtomicStore gets a dataless Comp and the other three get a CompData of one beat (the beat of ``offset[5]``), both with state I and AckCnt 0, and no CompAck is expected. Egress reads only that beat of the slot for such a job.
+The completion waits for the result. AtomicStore gets a dataless Comp and the other three get a CompData of one beat (the beat of ``offset[5]``), both with state I and AckCnt 0, and no CompAck is expected. Egress reads only that beat for such a job, and the data buffer answers the read with the old value in the field's lanes and zero elsewhere.
 
 Execution
 ~~~~~~~~~
 
-The fields of the atomic stay with its tracker entry. ``gha_trk_atomic`` sends the atomic to the data buffer's ALU once the tracker has its operand, both beats of its memory read (the read done), and every home-directed snoop answer with any snoop data merged into the slot. Until then a sharer may still hold the line, or an E owner may still turn it into M and send dirty data, so an earlier result could be stale or be overwritten. The pick takes the lowest ready tracker into a command register that holds until the data buffer takes it, and a started flag keeps the tracker from being sent twice. The data buffer reports the result by tracker index, and the flags clear when the tracker is freed.
+The fields of the atomic stay with its tracker entry. ``gha_trk_atomic`` sends the atomic to the data buffer's ALU once the tracker has its operand, both beats of its memory read, every home-directed snoop answer with any snoop data merged into the slot, and its final entry write. Until then a sharer may still hold the line, or an E owner may still turn it into M and send dirty data, so an earlier result could be stale or be overwritten. The pick takes the lowest ready tracker, a second stage looks up its chain successor, and the command register holds until the data buffer takes it. A started flag keeps the tracker from being sent twice, and the data buffer reports the result by tracker index.
 
-======================  =====  ===================================================================
-Signal                  Dir    Meaning
-======================  =====  ===================================================================
-``exec_valid``          out    command held until ``exec_ready``
-``exec_trk``            out    tracker, which names the slot and the operand entry
-``exec_opcode``         out    AtomicStore, AtomicLoad, AtomicSwap or AtomicCompare
-``exec_atomic_op``      out    operation of AtomicStore and AtomicLoad
-``exec_size``           out    log2 of the field size in bytes
-``exec_offset``         out    byte offset of the field in the line, bit 5 is the beat
-``exec_done_valid``     in     new beat written to the slot, old value ready for CompData
-``exec_done_trk``       in     tracker of the result
-======================  =====  ===================================================================
+=======================  =====  ===================================================================
+Signal                   Dir    Meaning
+=======================  =====  ===================================================================
+``exec_valid``           out    command held until ``exec_ready``
+``exec_trk``             out    tracker, which names the slot and the operand entry
+``exec_opcode``          out    AtomicStore, AtomicLoad, AtomicSwap or AtomicCompare
+``exec_atomic_op``       out    operation of AtomicStore and AtomicLoad
+``exec_size``            out    log2 of the field size in bytes
+``exec_offset``          out    byte offset of the field in the line, bit 5 is the beat
+``exec_pass``            out    the new line goes to the successor's slot
+``exec_pass_trk``        out    the successor that takes it
+``exec_done_valid``      in     result written, old value ready for CompData
+``exec_done_trk``        in     tracker of the result
+``exec_done_err``        in     the value was left unchanged, err DATA
+``exec_done_dirty``      in     the line came from an owner's SnpRespData
+``exec_done_failed``     in     the line came from a failed memory read
+=======================  =====  ===================================================================
 
-As soon as the result is in, the completion is picked (AtomicStore Comp, or the single-beat CompData with the old value) and the tracker starts its memory write of the whole line with every strobe set. The completion does not wait for B, because every snoop answer is in and every later access to the line waits behind the atomic in its chain. The tracker itself ends only after B, as every write does, and wakes its successor then. In this case the successor reads the line from memory again.
+As soon as the result is in, the completion is picked (AtomicStore Comp, or the single-beat CompData with the old value). It does not wait for memory, because every snoop answer is in and every later access to the line waits behind the atomic in its chain. An error in the B of the line write is therefore only logged (AXI_WRITE). A poisoned operand gives err DATA to its own atomic, and a poisoned line or a failed read gives err DATA to every atomic that works on the line. An appended atomic can see its poisoned operand before it is decided, so that error is kept.
 
-Errors follow the line. A failed or poisoned read and a poisoned operand give err DATA, and the value is left unchanged. A line that came from a failed read is not written back, unless an owner's dirty data replaced it. An error in the B of the atomic's write is only logged (AXI_WRITE), because its completion may already have left. An appended atomic can see its poisoned operand before its own decision, so its decision keeps an error that is already recorded.
+Passing the line
+~~~~~~~~~~~~~~~~
+
+When the successor of the executing atomic is a well-formed atomic, the command asks the data buffer to put the new line into the successor's slot, and the head writes no memory. In the cycle the data buffer takes the command, the successor is started and decided in the tracker without a pipeline op, because it needs no snoop filter work, no read and no snoop. Its own execute follows as soon as its operand is in, and when the two executes are three cycles apart the data buffer forwards the new beat from its insert register. In every other case (a non-atomic successor, a recall, or no successor at all) the head writes the whole line with every strobe set and ends after B, and its free wakes the successor, which reads memory again. A line from a failed read that no owner data replaced is not written at all. The member that ends a run writes the line once, so a run of k atomics makes one memory read and one memory write. For example, three AtomicLoad ADD from requesters 0, 1 and 2 in a chain execute as 0, 1, 2, the first reads memory, and only the third writes.
+
+Three rules keep the run in order.
+
+1. A head is picked for execution only after its final entry write. From then on it is no first live member of its chain, so no recall can be linked behind it, and its line has no entry that a miss could take as a victim. A recall linked earlier becomes its successor, and the head writes memory instead.
+2. The head that passed its line counts as handed off, so its free wakes nobody, and the successor is never started twice.
+3. The successor keeps its link to the head and does not close until the head has closed, so the members of a run close in chain order. An appended atomic that arrives after the head has chosen to write memory waits for B and reads memory, which is slower but correct.
+
+A head that passes its line still ends only when its completion has left. The chain checker counts the pass as a start and checks its order, and it asserts that the member that takes a line closes after the one that passed it.
 
 Events and debug
 ~~~~~~~~~~~~~~~~
@@ -147,10 +163,10 @@ The event list gains two numbers, so it holds 26 events.
 Event   Name         Counted
 ======  ===========  ==========================================================================
 24      ATOMIC_EXEC  once for each execute command the data buffer takes, in the following cycle
-25      LINE_PASS    once for each line passed from a chain member to its atomic successor
+25      LINE_PASS    once for each line passed to an atomic successor, in the following cycle
 ======  ===========  ==========================================================================
 
-ATOMIC_EXEC comes from a flop in ``gha_trk_atomic``, so the debug probe lines it up with the events that are seen one cycle late. The probe groups and comparators carry the full request opcode, so atomics show in them without any change, and the malformed class is one of the protocol errors that raise PROTOCOL_ERROR.
+Both come from flops in ``gha_trk_atomic``, so the debug probe lines them up with the events that are seen one cycle late. The probe groups and comparators carry the full request opcode, so atomics show in them without any change, and the malformed class is one of the protocol errors that raise PROTOCOL_ERROR.
 
 Units
 -----

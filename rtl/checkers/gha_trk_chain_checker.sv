@@ -37,6 +37,9 @@ module gha_trk_chain_checker #(
     input wire [$clog2(N_TRK+1)-1:0] hf_count,
     input wire [$clog2(N_TRK+1)-1:0] wake_count,
     input wire [$clog2(N_TRK)-1:0] hf_sel,
+    input wire pass_go,
+    input wire [$clog2(N_TRK)-1:0] pass_from,
+    input wire [$clog2(N_TRK)-1:0] pass_to,
     input wire [N_TRK-1:0] ready
 );
 
@@ -82,7 +85,7 @@ module gha_trk_chain_checker #(
   assert property (wake_count < N_TRK[CNT_W-1:0]);
 
   // Every member starts exactly once: as a new head at S3, as a recall that
-  // starts at once, or by a wake or a handoff. A free never wakes a started
+  // starts at once, or by a wake, a handoff or a passed line. A free never wakes a started
   // member, and nothing linked is freed without having started. A DomainExit
   // request is never linked.
   reg [N_TRK-1:0] started_reg;
@@ -114,6 +117,10 @@ module gha_trk_chain_checker #(
       if (handoff_go) begin
         start_twice <= start_twice | started_reg[hf_trk2];
         started_reg[hf_trk2] <= 1'b1;
+      end
+      if (pass_go) begin
+        start_twice <= start_twice | started_reg[pass_to];
+        started_reg[pass_to] <= 1'b1;
       end
       if (free_valid) begin
         free_unstarted <= !started_reg[free_trk] && linked[free_trk];
@@ -177,6 +184,10 @@ module gha_trk_chain_checker #(
         began_reg[hf_trk2] <= 1'b1;
         handed_reg[hf_sel] <= 1'b1;
       end
+      if (pass_go) begin
+        began_reg[pass_to] <= 1'b1;
+        handed_reg[pass_from] <= 1'b1;
+      end
       if (rc_alloc) begin
         member_reg[rc_trk] <= 1'b0;
         recall_reg[rc_trk] <= 1'b1;
@@ -225,6 +236,28 @@ module gha_trk_chain_checker #(
   assert property (free_wake && member_reg[free_next] |-> !older_waiting(free_next) && same_line(free_next, free_trk));
   a_start_order_handoff :
   assert property (handoff_go && member_reg[hf_trk2] |-> !older_waiting(hf_trk2) && same_line(hf_trk2, hf_sel));
+  a_start_order_pass :
+  assert property (pass_go && member_reg[pass_to] |-> !older_waiting(pass_to) && same_line(pass_to, pass_from));
+
+  // The member that takes a passed line closes after the member that passed it.
+  reg [N_TRK-1:0] pred_open_reg;
+  reg [TRK_W-1:0] pred_reg[N_TRK];
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      pred_open_reg <= '0;
+    end else begin
+      for (int trk = 0; trk < N_TRK; trk++) begin
+        if (close_valid_reg && pred_open_reg[trk] && (pred_reg[trk] == close_trk_reg)) pred_open_reg[trk] <= 1'b0;
+      end
+      if (pass_go) begin
+        pred_open_reg[pass_to] <= 1'b1;
+        pred_reg[pass_to] <= pass_from;
+      end
+    end
+  end
+
+  a_pass_close_order :
+  assert property (close_valid_reg |-> !pred_open_reg[close_trk_reg]);
 
   // Every member that has not started has an older member of its line, or a recall of its line,
   // that has not handed off. The scan is kept to the small build, as for the head check above.
@@ -295,5 +328,8 @@ bind gha_trk_chain gha_trk_chain_checker #(
     .hf_count(hf_count),
     .wake_count(wake_count),
     .hf_sel(hf_sel),
+    .pass_go(pass_go),
+    .pass_from(pass_from),
+    .pass_to(pass_to),
     .ready(ready)
 );

@@ -169,7 +169,8 @@ module gha_dbg_probe #(
       (1 << `GHA_EVT_SF_HIT) | (1 << `GHA_EVT_SF_MISS) | (1 << `GHA_EVT_SF_VICTIM) |
       (1 << `GHA_EVT_SNP_RESP) | (1 << `GHA_EVT_AXI_AR) | (1 << `GHA_EVT_AXI_R_BEAT) |
       (1 << `GHA_EVT_AXI_AW) | (1 << `GHA_EVT_AXI_B) | (1 << `GHA_EVT_ECC_CORRECTED) |
-      (1 << `GHA_EVT_ECC_UNCORRECTABLE) | (1 << `GHA_EVT_BANK_BLOCK) | (1 << `GHA_EVT_ATOMIC_EXEC);
+      (1 << `GHA_EVT_ECC_UNCORRECTABLE) | (1 << `GHA_EVT_BANK_BLOCK) | (1 << `GHA_EVT_ATOMIC_EXEC) |
+      (1 << `GHA_EVT_LINE_PASS);
 
   // port taps
   reg req_valid_tap;

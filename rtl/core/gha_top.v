@@ -419,6 +419,8 @@ module gha_top #(
   // atomic execution
   wire exec_valid;
   wire [TRK_W-1:0] exec_trk;
+  wire exec_pass;
+  wire [TRK_W-1:0] exec_pass_trk;
   wire [`GHA_REQ_OP_W-1:0] exec_opcode;
   wire [`GHA_ATOP_W-1:0] exec_atomic_op;
   wire [`GHA_ATSIZE_W-1:0] exec_size;
@@ -571,9 +573,6 @@ module gha_top #(
   assign events[`GHA_EVT_TRK_FULL] = trk_shared_full;
   assign events[`GHA_EVT_ATOMIC_EXEC] = evt_atomic_exec;
   assign events[`GHA_EVT_LINE_PASS] = evt_line_pass;
-
-  // Every atomic head writes its line to memory for now, so no line is passed.
-  assign evt_line_pass = 1'b0;
 
   // The counters register the event they select, which adds it in its own cycle only when it
   // comes from a flop. These four come from decision logic, so we register them here, which
@@ -903,6 +902,8 @@ module gha_top #(
       .dat_sent_trk(dat_sent_trk),
       .exec_valid(exec_valid),
       .exec_trk(exec_trk),
+      .exec_pass(exec_pass),
+      .exec_pass_trk(exec_pass_trk),
       .exec_opcode(exec_opcode),
       .exec_atomic_op(exec_atomic_op),
       .exec_size(exec_size),
@@ -972,7 +973,8 @@ module gha_top #(
       .err_line(trk_err_line),
       .evt_append(evt_append),
       .evt_handoff(evt_handoff),
-      .evt_atomic_exec(evt_atomic_exec)
+      .evt_atomic_exec(evt_atomic_exec),
+      .evt_line_pass(evt_line_pass)
   );
 
   // coherence decision at S5
@@ -1292,8 +1294,8 @@ module gha_top #(
       .ex_size(exec_size),
       .ex_offset(exec_offset),
       .ex_keep(1'b0),
-      .ex_pass(1'b0),
-      .ex_pass_trk({TRK_W{1'b0}}),
+      .ex_pass(exec_pass),
+      .ex_pass_trk(exec_pass_trk),
       .ex_done_valid(exec_done_valid),
       .ex_done_trk(exec_done_trk),
       .ex_done_err(exec_done_err),

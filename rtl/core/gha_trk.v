@@ -170,6 +170,8 @@ module gha_trk #(
     // atomic execution in the data buffer
     output wire exec_valid,
     output wire [$clog2(N_TRK)-1:0] exec_trk,
+    output wire exec_pass,
+    output wire [$clog2(N_TRK)-1:0] exec_pass_trk,
     output wire [`GHA_REQ_OP_W-1:0] exec_opcode,
     output wire [`GHA_ATOP_W-1:0] exec_atomic_op,
     output wire [`GHA_ATSIZE_W-1:0] exec_size,
@@ -241,7 +243,8 @@ module gha_trk #(
     output reg [`GHA_LINE_W-1:0] err_line,
     output wire evt_append,
     output wire evt_handoff,
-    output wire evt_atomic_exec
+    output wire evt_atomic_exec,
+    output wire evt_line_pass
 );
 
   localparam REQ_W = $clog2(N_REQ);
@@ -462,6 +465,13 @@ module gha_trk #(
   wire [N_TRK-1:0] exec_done;
   wire [N_TRK-1:0] atomic_live;
   wire [N_TRK-1:0] atomic_inputs_in;
+  wire [N_TRK-1:0] exec_started;
+  wire pass_go;
+  wire [TRK_W-1:0] pass_from;
+  wire [TRK_W-1:0] pass_to;
+  wire [N_TRK-1:0] pass_wait;
+  wire [N_TRK-1:0] has_next;
+  wire [N_TRK*TRK_W-1:0] next_flat;
 
   gha_trk_retire #(
       .N_REQ(N_REQ),
@@ -517,6 +527,9 @@ module gha_trk #(
       .exec_done_err(exec_done_err),
       .exec_done_dirty(exec_done_dirty),
       .exec_done_failed(exec_done_failed),
+      .pass_go(pass_go),
+      .pass_from(pass_from),
+      .pass_to(pass_to),
       .atomic_live(atomic_live),
       .atomic_inputs_in(atomic_inputs_in),
       .hf_req_a(hf_req_a),
@@ -613,7 +626,7 @@ module gha_trk #(
       .rc_chain(rc_chain),
       .rc_line(rc_line),
       .rc_set(rc_set),
-      .ready(ready),
+      .ready(ready & ~pass_wait),
       .ack_exp(ack_exp),
       .snp_pend(snp_pend),
       .ack_pend(ack_pend),
@@ -626,6 +639,13 @@ module gha_trk #(
       .resp_valid(resp_valid),
       .resp_one_left(resp_one_left),
       .hf_set_free(hf_set_free),
+      .pass_go(pass_go),
+      .pass_from(pass_from),
+      .pass_to(pass_to),
+      .exec_started(exec_started),
+      .pass_wait(pass_wait),
+      .has_next(has_next),
+      .next_flat(next_flat),
       .closing(closing),
       .free_valid(free_valid),
       .free_trk(free_trk),
@@ -664,10 +684,13 @@ module gha_trk #(
       .rst_n(rst_n),
       .atomic_live(atomic_live),
       .atomic_inputs_in(atomic_inputs_in),
+      .final_pend(final_pend),
       .opcode_flat(opcode_flat),
       .atomic_op_flat(atomic_op_flat),
       .atomic_size_flat(atomic_size_flat),
       .atomic_offset_flat(atomic_offset_flat),
+      .has_next(has_next),
+      .next_flat(next_flat),
       .free_valid(free_valid),
       .free_trk(free_trk),
       .exec_valid(exec_valid),
@@ -676,11 +699,18 @@ module gha_trk #(
       .exec_atomic_op(exec_atomic_op),
       .exec_size(exec_size),
       .exec_offset(exec_offset),
+      .exec_pass(exec_pass),
+      .exec_pass_trk(exec_pass_trk),
       .exec_ready(exec_ready),
+      .pass_go(pass_go),
+      .pass_from(pass_from),
+      .pass_to(pass_to),
       .exec_done_valid(exec_done_valid),
       .exec_done_trk(exec_done_trk),
       .exec_done(exec_done),
-      .evt_atomic_exec(evt_atomic_exec)
+      .exec_started(exec_started),
+      .evt_atomic_exec(evt_atomic_exec),
+      .evt_line_pass(evt_line_pass)
   );
 
   // Transactions that name each requester, for the end of its exit. A DomainExit request waits for

@@ -53,6 +53,15 @@ module gha_trk_chain #(
     input wire [N_TRK-1:0] resp_one_left,
     input wire [N_TRK-1:0] hf_set_free,
 
+    // line passed from an atomic to its atomic successor
+    input wire pass_go,
+    input wire [$clog2(N_TRK)-1:0] pass_from,
+    input wire [$clog2(N_TRK)-1:0] pass_to,
+    input wire [N_TRK-1:0] exec_started,
+    output wire [N_TRK-1:0] pass_wait,
+    output wire [N_TRK-1:0] has_next,
+    output wire [N_TRK*$clog2(N_TRK)-1:0] next_flat,
+
     // close and free
     output wire [N_TRK-1:0] closing,
     output reg free_valid,
@@ -96,7 +105,6 @@ module gha_trk_chain #(
 
   wire [N_TRK-1:0] linked;
   wire [N_TRK-1:0] tail;
-  wire [N_TRK-1:0] has_next;
   wire [N_TRK-1:0] handed_off;
   wire [N_TRK-1:0] has_next_save;
   wire [N_TRK*TRK_W-1:0] next_save_flat;
@@ -521,6 +529,8 @@ module gha_trk_chain #(
       wire rc_hit = rc_alloc && (rc_trk == index);
       wire link_rc_hit = link_valid_reg && (link_rc_reg == index);
       wire handoff_hit = handoff_go && (hf_sel == index);
+      wire pass_from_hit = pass_go && (pass_from == index);
+      wire pass_to_hit = pass_go && (pass_to == index);
       wire tail_append = append && tail_hit[e];
 
       reg linked_reg;
@@ -533,6 +543,7 @@ module gha_trk_chain #(
       reg closing_reg;
       reg has_next_save_reg;
       reg [TRK_W-1:0] next_save_reg;
+      reg pass_in_reg;
 
       // predecessor closed last cycle or handed off now
       wire prev_closed = close_valid_reg && (prev_reg == close_trk_reg);
@@ -548,12 +559,19 @@ module gha_trk_chain #(
           handed_off_reg <= 1'b0;
           closing_reg <= 1'b0;
           has_next_save_reg <= 1'b0;
+          pass_in_reg <= 1'b0;
         end else begin
           if (close_pick_onehot[e]) begin
             closing_reg <= 1'b1;
           end
-          if (handoff_hit) begin
+
+          // A head that passes its line counts as handed off, so its free wakes nobody. The
+          // member that takes the line keeps its link, so it closes after its predecessor.
+          if (handoff_hit || pass_from_hit) begin
             handed_off_reg <= 1'b1;
+          end
+          if (pass_to_hit) begin
+            pass_in_reg <= 1'b1;
           end
 
           // The link to a predecessor is dropped in the cycle after its
@@ -632,15 +650,19 @@ module gha_trk_chain #(
       assign tail[e] = tail_reg;
       assign has_next[e] = has_next_reg;
       assign next_arr[e] = next_reg;
+      assign next_flat[e*TRK_W+:TRK_W] = next_reg;
+      assign pass_wait[e] = pass_in_reg && prev_valid_reg;
       assign line_arr[e] = line_flat[e*LINE_W+:LINE_W];
       assign set_arr[e] = set_flat[e*SET_W+:SET_W];
       assign handed_off[e] = handed_off_reg;
       assign closing[e] = closing_reg;
       assign has_next_save[e] = has_next_save_reg;
       assign next_save_flat[e*TRK_W+:TRK_W] = next_save_reg;
-      // A predecessor that closed last cycle still shows in prev_valid_reg.
+      // A predecessor that closed last cycle still shows in prev_valid_reg. An atomic that has
+      // been picked for execution is no place for a recall, because its entry is written
+      // already and it may pass its line.
       assign first_live[e] = busy[e] && linked_reg && !closing_reg && !handed_off_reg &&
-          (!prev_valid_reg || prev_closed);
+          !exec_started[e] && (!prev_valid_reg || prev_closed);
     end
   endgenerate
 

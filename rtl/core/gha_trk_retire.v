@@ -61,6 +61,9 @@ module gha_trk_retire #(
     input wire exec_done_err,
     input wire exec_done_dirty,
     input wire exec_done_failed,
+    input wire pass_go,
+    input wire [$clog2(N_TRK)-1:0] pass_from,
+    input wire [$clog2(N_TRK)-1:0] pass_to,
     output wire [N_TRK-1:0] atomic_live,
     output wire [N_TRK-1:0] atomic_inputs_in,
 
@@ -282,6 +285,8 @@ module gha_trk_retire #(
       wire dat_hit = dat_sent_valid && (dat_sent_trk == index);
       wire append_hit = append_atomic_valid && (append_atomic_trk == index);
       wire exec_hit = exec_done_valid && (exec_done_trk == index);
+      wire pass_from_hit = pass_go && (pass_from == index);
+      wire pass_to_hit = pass_go && (pass_to == index);
 
       reg decided_reg;
       reg snp_pend_reg;
@@ -318,6 +323,7 @@ module gha_trk_retire #(
       reg [ERR_W-1:0] err_reg;
       reg dbid_req_reg;
       reg skip_write_reg;
+      reg passed_reg;
 
       // memory write once its data is in
       wire is_ptl = (opcode == `GHA_REQ_WRITE_UNIQUE_PTL);
@@ -331,11 +337,11 @@ module gha_trk_retire #(
       wire is_atomic = (opcode >= `GHA_REQ_ATOMIC_STORE) && (opcode <= `GHA_REQ_ATOMIC_COMPARE) &&
           !kind_recall[e] && !malformed[e];
       wire inputs_in = decided_reg && !wrdata_pend_reg && !rd_pend_reg && snoops_ok;
-      wire atomic_write = is_atomic && !skip_write_reg;
+      wire atomic_write = is_atomic && !skip_write_reg && !passed_reg;
       wire by_wrdata = wrdata_exp_reg && !kind_recall[e] && !is_atomic;
       wire mw_fire = decided_reg && !mw_started_reg && (is_atomic ? (atomic_write && exec_done[e]) :
           (by_wrdata ? (!wrdata_pend_reg && (!is_ptl || snoops_ok)) : (with_data_reg && snoops_ok)));
-      wire mw_needed = by_wrdata || with_data_reg || atomic_write;
+      wire mw_needed = is_atomic ? atomic_write : (by_wrdata || with_data_reg);
       wire mw_all_done = (!mw_needed || mw_started_reg) && !mw_fire && !mw_req_reg && !wr_pend_reg;
 
       // deferred messages
@@ -392,6 +398,7 @@ module gha_trk_retire #(
           err_reg <= {ERR_W{1'b0}};
           dbid_req_reg <= 1'b0;
           skip_write_reg <= 1'b0;
+          passed_reg <= 1'b0;
         end else begin
           // decision at S5, or a recall started by the miss's own decision
           if (upd_hit) begin
@@ -439,6 +446,15 @@ module gha_trk_retire #(
           end
           if (exec_hit) begin
             skip_write_reg <= exec_done_failed && !exec_done_dirty;
+          end
+
+          // A head that passes its line writes no memory, and the member that takes it is
+          // decided without a pipeline op, as a run needs no read and no snoop.
+          if (pass_from_hit) begin
+            passed_reg <= 1'b1;
+          end
+          if (pass_to_hit) begin
+            decided_reg <= 1'b1;
           end
 
           if (upd_hit && upd_final_pend) begin
@@ -492,6 +508,12 @@ module gha_trk_retire #(
             dat_state_reg <= upd_dat_state;
             ack_cnt_reg <= upd_ack_cnt;
             fwd_reg <= upd_fwd;
+          end else if (pass_to_hit) begin
+            comp_deferred_reg <= (opcode == `GHA_REQ_ATOMIC_STORE);
+            compdata_reg <= (opcode != `GHA_REQ_ATOMIC_STORE);
+            dat_state_reg <= `GHA_ST_I;
+            ack_cnt_reg <= {ACK_W{1'b0}};
+            fwd_reg <= 1'b0;
           end else if (egr2_fire) begin
             comp_deferred_reg <= 1'b0;
             compdata_reg <= 1'b0;

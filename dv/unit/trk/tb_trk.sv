@@ -220,6 +220,9 @@ module tb_trk;
   wire [`GHA_ATOP_W-1:0] exec_atomic_op;
   wire [`GHA_ATSIZE_W-1:0] exec_size;
   wire [`GHA_OFFSET_W-1:0] exec_offset;
+  wire exec_pass;
+  wire [TRK_W-1:0] exec_pass_trk;
+  wire evt_line_pass;
 
   gha_trk #(
       .N_REQ(N_REQ),
@@ -351,6 +354,8 @@ module tb_trk;
       .exec_atomic_op(exec_atomic_op),
       .exec_size(exec_size),
       .exec_offset(exec_offset),
+      .exec_pass(exec_pass),
+      .exec_pass_trk(exec_pass_trk),
       .exec_ready(exec_ready),
       .exec_done_valid(exec_done_valid),
       .exec_done_trk(exec_done_trk),
@@ -407,7 +412,8 @@ module tb_trk;
       .err_line(err_line),
       .evt_append(evt_append),
       .evt_handoff(evt_handoff),
-      .evt_atomic_exec(evt_atomic_exec)
+      .evt_atomic_exec(evt_atomic_exec),
+      .evt_line_pass(evt_line_pass)
   );
 
   initial clk = 1'b0;
@@ -550,6 +556,13 @@ module tb_trk;
   bit m_exec_done[N_TRK];
   bit m_rd_failed[N_TRK];
   longint t_exec[N_TRK];
+  bit m_passed[N_TRK];
+  bit m_pred_open[N_TRK];
+  int m_pred[N_TRK];
+  longint m_append_cycle[N_TRK];
+  longint m_cmd_cycle[N_TRK];
+  int n_atomic_pass;
+  int n_atomic_no_pass_late;
   int n_atomic_exec;
   int n_atomic_dbid_append;
   int n_atomic_single;
@@ -741,6 +754,10 @@ module tb_trk;
     int v = miss_lid ^ 1;
     int f = first_live(v);
     if (recall_on_line(v)) return -1;
+    // An atomic that has no final entry write to make has left its line without an entry, so
+    // no miss can take the line as a victim.
+    if (f >= 0 && m_atomic[chain_q[v][f]] && m_decided[chain_q[v][f]] && !m_final_pend[chain_q[v][f]])
+      return -1;
     if (!busy_line && chain_q[v].size() == 0) return v;
     if (busy_line && f >= 0 && !m_fill_pend[chain_q[v][f]]) return v;
     return -1;
@@ -1110,15 +1127,21 @@ module tb_trk;
       exec_done_trk = t[TRK_W-1:0];
       exec_done_dirty = m_with_data[t];
       exec_done_failed = m_rd_failed[t];
-      // an error the data buffer finds by itself, such as a poisoned line
-      if (chance(p_err)) begin
+      // an error the data buffer finds by itself, such as a poisoned line, and a failed read
+      // inherited along a run
+      if (chance(p_err) || m_rd_failed[t]) begin
         exec_done_err = 1'b1;
         m_err[t] = `GHA_ERR_DATA;
       end
       m_exec_wait[t] = 1'b0;
       m_exec_done[t] = 1'b1;
-      if (m_with_data[t] || !m_rd_failed[t]) m_mw_need[t] = 1'b1;
-      else n_atomic_no_write++;
+      if (m_passed[t]) begin
+        // the successor took the line
+      end else if (m_with_data[t] || !m_rd_failed[t]) begin
+        m_mw_need[t] = 1'b1;
+      end else begin
+        n_atomic_no_write++;
+      end
     end
 
     // A snoop round is done in the cycle after its last SnpResp.
@@ -1282,13 +1305,44 @@ module tb_trk;
   // jobs leaving the tracker
   task automatic observe_jobs();
     int t;
+    if (exec_valid && m_cmd_cycle[exec_trk] == 0) m_cmd_cycle[exec_trk] = cycle;
     if (exec_valid && exec_ready) begin
       t = exec_trk;
       if (!m_busy[t] || !m_exec_wait[t] || m_exec_sent[t])
         fail($sformatf("execute command for tracker %0d not expected", t));
       else begin
-        if (m_wrdata_pend[t] || m_rd_pend[t] || m_snp_pend[t] || m_snpdata_pend[t])
-          fail($sformatf("atomic %0d executes before its operand, read and snoop answers", t));
+        int p;
+        int nxt;
+        if (m_wrdata_pend[t] || m_rd_pend[t] || m_snp_pend[t] || m_snpdata_pend[t] || m_final_pend[t])
+          fail($sformatf("atomic %0d executes before its operand, read, snoop answers and final write", t));
+        p = chain_pos(t);
+        nxt = (p >= 0 && p + 1 < chain_q[m_lid[t]].size()) ? chain_q[m_lid[t]][p+1] : -1;
+        if (exec_pass) begin
+          if (nxt < 0 || exec_pass_trk != nxt[TRK_W-1:0] || !m_atomic[nxt] || m_recall[nxt] || m_started[nxt]) begin
+            fail($sformatf("atomic %0d passes its line to %0d, its successor is %0d", t, exec_pass_trk, nxt));
+          end else begin
+            m_released[t] = 1'b1;
+            m_passed[t] = 1'b1;
+            model_start(nxt, "pass");
+            m_decided[nxt] = 1'b1;
+            m_flow[nxt] = F_ATOMIC;
+            m_exec_wait[nxt] = 1'b1;
+            m_state[nxt] = `GHA_ST_I;
+            m_ack_cnt[nxt] = 0;
+            if (m_opcode[nxt] == `GHA_REQ_ATOMIC_STORE) m_comp_def[nxt] = 1'b1;
+            else m_compdata[nxt] = 1'b1;
+            m_with_data[nxt] = m_with_data[t];
+            m_rd_failed[nxt] = m_rd_failed[t];
+            m_pred_open[nxt] = 1'b1;
+            m_pred[nxt] = t;
+            n_atomic_pass++;
+          end
+        end else if (nxt >= 0 && m_atomic[nxt] && !m_recall[nxt] && !m_started[nxt]) begin
+          // a successor appended after the head chose to write memory waits for its B
+          if (m_append_cycle[nxt] < m_cmd_cycle[t] - 2)
+            fail($sformatf("atomic %0d writes memory although its successor %0d is an atomic", t, nxt));
+          else n_atomic_no_pass_late++;
+        end
         if (exec_opcode != m_opcode[t][`GHA_REQ_OP_W-1:0] || exec_atomic_op != req_atop[m_req[t]][`GHA_ATOP_W-1:0] ||
             exec_size != req_size[m_req[t]][`GHA_ATSIZE_W-1:0] ||
             exec_offset != req_offset[m_req[t]][`GHA_OFFSET_W-1:0])
@@ -1412,6 +1466,8 @@ module tb_trk;
       return;
     end
     if (!model_ready(t)) fail($sformatf("tracker %0d freed before it was done", t));
+    if (m_pred_open[t]) fail($sformatf("tracker %0d took a passed line and is freed before %0d", t, m_pred[t]));
+    for (int k = 0; k < N_TRK; k++) if (m_pred_open[k] && m_pred[k] == t) m_pred_open[k] = 1'b0;
     s = successor(t);
     if (s >= 0 && !m_released[t]) begin
       wake_q.push_back(s);
@@ -1429,10 +1485,11 @@ module tb_trk;
   // every done tracker must be freed in bounded time
   task automatic check_liveness();
     for (int t = 0; t < N_TRK; t++) begin
-      if (model_ready(t)) begin
+      if (model_ready(t) && !m_pred_open[t]) begin
         if (m_ready_cycle[t] == 0) m_ready_cycle[t] = cycle;
         else if (cycle - m_ready_cycle[t] > FREE_LIMIT) begin
           fail($sformatf("tracker %0d done but not freed", t));
+          $display("  dut: ready %b pass_wait %b closing %b busy %b handed %b flow %0d passed %0d pred_open %0d pred %0d decided %b", dut.ready[t], dut.pass_wait[t], dut.closing[t], dut.busy[t], dut.u_chain.handed_off[t], m_flow[t], m_passed[t], m_pred_open[t], m_pred[t], dut.decided[t]);
           m_ready_cycle[t] = cycle;
         end
       end else begin
@@ -1693,6 +1750,10 @@ module tb_trk;
     m_exec_sent[a] = 1'b0;
     m_exec_done[a] = 1'b0;
     m_rd_failed[a] = 1'b0;
+    m_passed[a] = 1'b0;
+    m_pred_open[a] = 1'b0;
+    m_append_cycle[a] = 0;
+    m_cmd_cycle[a] = 0;
     req_trk[p2.req] = a;
     p2.trk = a;
   endtask
@@ -1725,6 +1786,7 @@ module tb_trk;
         m_dbid_given[p3.trk] = 1'b1;
         m_dbid_owed[p3.trk] = 1'b1;
         m_wrdata_pend[p3.trk] = 1'b1;
+        m_append_cycle[p3.trk] = cycle;
         n_atomic_dbid_append++;
       end
     end
@@ -1803,6 +1865,9 @@ module tb_trk;
       m_exec_sent[t] = 0;
       m_exec_done[t] = 0;
       m_rd_failed[t] = 0;
+      m_passed[t] = 0;
+      m_pred_open[t] = 0;
+      m_cmd_cycle[t] = 0;
       t_exec[t] = 0;
       t_snp[t] = 0;
       t_ack[t] = 0;
@@ -2023,8 +2088,10 @@ module tb_trk;
     drain(DONE_LIMIT * 4);
     $display("atomics: %0d executed, %0d DBIDResp at append, %0d woken, %0d single-beat CompData, %0d line writes, %0d without a write after a failed read",
              n_atomic_exec, n_atomic_dbid_append, n_atomic_wake, n_atomic_single, n_atomic_write, n_atomic_no_write);
+    $display("atomics: %0d lines passed, %0d successors appended after their head chose its write",
+             n_atomic_pass, n_atomic_no_pass_late);
     if (n_atomic_exec == 0 || n_atomic_dbid_append == 0 || n_atomic_wake == 0 || n_atomic_single == 0 ||
-        n_atomic_write == 0 || n_atomic_no_write == 0)
+        n_atomic_write == 0 || n_atomic_no_write == 0 || n_atomic_pass == 0)
       fail("atomic run left a case unexercised");
   endtask
 
@@ -2181,6 +2248,8 @@ module tb_trk;
     n_atomic_write = 0;
     n_atomic_no_write = 0;
     n_atomic_wake = 0;
+    n_atomic_pass = 0;
+    n_atomic_no_pass_late = 0;
     if (!$value$plusargs("requests=%d", n_requests)) n_requests = 3000;
     if (!$value$plusargs("block=%d", p_block)) p_block = 15;
     if (!$value$plusargs("arrive=%d", p_arrive)) p_arrive = 40;
