@@ -154,6 +154,22 @@ Three rules keep the run in order.
 
 A head that passes its line still ends only when its completion has left. The chain checker counts the pass as a start and checks its order, and it asserts that the member that takes a line closes after the one that passed it. The chain proofs tie the pass inputs to zero, so they do not cover the pass yet, and the new start is checked only in simulation (``make test-unit-trk`` and the top-level tests).
 
+Timing
+~~~~~~
+
+No atomic term reaches the address match, and the decision rows are flat AND terms beside the existing ones. The execute pick and the successor lookup each take their own cycle, so the only new multiplexers (the successor index and its atomic flag) sit between two registers.
+
+=========================  =========================  =====================  ===================================
+Unit run                   Estimate with wires        Ideal clock            Worst path by the estimate
+=========================  =========================  =====================  ===================================
+``gha_dec``, release 1.0   met, 11 ps to spare        met, 8 ps to spare     ``s5_hit`` to ``upd_done_now``
+``gha_dec``, atomics       met, 7 ps to spare         met, 32 ps to spare    ``s5_hit`` to ``upd_ack_cnt``
+``gha_trk``, release 1.0   met, 17 ps to spare        -52 ps, 13 failing     ``ack_trk`` to ``hf_line``
+``gha_trk``, atomics       met, 16 ps to spare        -126 ps, 104 failing   ``s2_set`` to ``hf_now``
+=========================  =========================  =====================  ===================================
+
+All four rows come from ``make synth-unit`` (``UNIT=gha_dec`` and ``UNIT=gha_trk``), the release rows on the commit before the atomics. Of the 104 ideal-clock failures of ``gha_trk`` with atomics, 101 end in the predecessor flags of the chain entries and start at ``ack_trk``, through the handoff select and its unbuffered fan-out to every entry, two end in ``hf_set`` and one in ``hf_now``. That path carries no atomic logic, but it got longer in this run, and it has to be looked at before the layout.
+
 Events and debug
 ~~~~~~~~~~~~~~~~
 
