@@ -84,6 +84,106 @@ A pass ends when every set has been read, the redo queue is empty and no walk op
 
 The tracker reports the requesters that live transactions name as a registered vector of N_REQ bits, reduced from every entry. It is one cycle late, and that is covered by the four cycles for which the requester must stay idle before we leave it out of the decisions.
 
+Far atomics
+-----------
+
+An atomic (AtomicStore, AtomicLoad, AtomicSwap or AtomicCompare) is executed at the home. We get the line, take it away from every cache, run the operation once in the data buffer's ALU and return the old value. The atomic travels through the pipeline and the tracker like any other request, and only a few units know about it.
+
+Request fields
+~~~~~~~~~~~~~~
+
+Ingress keeps the atomic operation, the size and the byte offset (``s_req_addr[5:0]``) with the buffered request, and the snoop filter carries them from S1 to S2 beside the opcode, where the tracker stores them with its entry. For any other opcode the three fields are stored as zero.
+
+Ingress also checks the fields on the port and marks a malformed atomic. It is malformed when its size is out of range for its opcode (above 8 bytes, or above 16 for AtomicCompare), when the offset is not aligned to the size, or when AtomicSwap or AtomicCompare carries a nonzero operation. The tracker keeps such a request out of the address match, the way it already keeps out a DomainExit, so it is never appended to a chain and always reaches S5 as a NEW op. The decision answers it there with Comp (I, err PROTOCOL) and logs it under ATOMIC_MALFORMED, and the tracker ends with that Comp. It gets no DBIDResp, so the requester sends no WrData for it.
+
+Decision rows
+~~~~~~~~~~~~~
+
+Every row reads memory, and none writes the entry at S5 or allocates a way, so an atomic never starts a victim recall. An atomic from the recorded owner is served by the owner row like any other, because its own earlier ReadShared or Upgrade may have made it the owner.
+
+===================  =============================================================================  ========================
+Entry                Snoops, answers to home                                                        Entry written later
+===================  =============================================================================  ========================
+none                 none                                                                           none
+sharers only         SnpInv to every sharer, the requester included                                 freed by the FINAL op
+owner X              SnpCleanInv to X (the requester may be X), SnpInv to the other sharers         freed by the FINAL op
+wildcard             SnpCleanInv to every online requester, with no retry afterwards                none
+===================  =============================================================================  ========================
+
+The home cannot tell E from M, so it reads memory in the owner row as well, and the owner's dirty data replaces the memory beat it overlaps in either arrival order. A row with snoops waits for its FINAL op, which the last SnpResp raises as for a CleanInvalid, and that op writes an empty entry.
+
+DBIDResp leaves at the S5 of the atomic's first pass, so operands of atomics that wait in a chain are at home before their turn. A head gets it from the decision. An atomic appended at S3 never reaches S5, so the tracker marks it as waiting for WrData and sends the DBIDResp through its deferred message pick, two cycles later, which is the cycle its S5 would have been. Its later WAKE or HANDOFF decision therefore sends none. An atomic that was sent DBIDResp waits for its WrData before it can end, so a late operand never lands in a reused tracker.
+
+The completion waits for the result. AtomicStore gets a dataless Comp and the other three get a CompData of one beat (the beat of ``offset[5]``), both with state I and AckCnt 0, and no CompAck is expected. Egress reads only that beat for such a job, and the data buffer answers the read with the old value in the field's lanes and zero elsewhere.
+
+Execution
+~~~~~~~~~
+
+The fields of the atomic stay with its tracker entry. ``gha_trk_atomic`` sends the atomic to the data buffer's ALU once the tracker has its operand, both beats of its memory read, every home-directed snoop answer with any snoop data merged into the slot, and its final entry write. Until then a sharer may still hold the line, or an E owner may still turn it into M and send dirty data, so an earlier result could be stale or be overwritten. The pick takes the lowest ready tracker, a second stage looks up its chain successor, and the command register holds until the data buffer takes it. A started flag keeps the tracker from being sent twice, and the data buffer reports the result by tracker index.
+
+=======================  =====  ===================================================================
+Signal                   Dir    Meaning
+=======================  =====  ===================================================================
+``exec_valid``           out    command held until ``exec_ready``
+``exec_trk``             out    tracker, which names the slot and the operand entry
+``exec_opcode``          out    AtomicStore, AtomicLoad, AtomicSwap or AtomicCompare
+``exec_atomic_op``       out    operation of AtomicStore and AtomicLoad
+``exec_size``            out    log2 of the field size in bytes
+``exec_offset``          out    byte offset of the field in the line, bit 5 is the beat
+``exec_pass``            out    the new line goes to the successor's slot
+``exec_pass_trk``        out    the successor that takes it
+``exec_done_valid``      in     result written, old value ready for CompData
+``exec_done_trk``        in     tracker of the result
+``exec_done_err``        in     the value was left unchanged, err DATA
+``exec_done_dirty``      in     the line came from an owner's SnpRespData
+``exec_done_failed``     in     the line came from a failed memory read
+=======================  =====  ===================================================================
+
+As soon as the result is in, the completion is picked (AtomicStore Comp, or the single-beat CompData with the old value). It does not wait for memory, because every snoop answer is in and every later access to the line waits behind the atomic in its chain. An error in the B of the line write is therefore only logged (AXI_WRITE). A poisoned operand gives err DATA to its own atomic, and a poisoned line or a failed read gives err DATA to every atomic that works on the line. An appended atomic can see its poisoned operand before it is decided, so that error is kept.
+
+Passing the line
+~~~~~~~~~~~~~~~~
+
+When the successor of the executing atomic is a well-formed atomic, the command asks the data buffer to put the new line into the successor's slot, and the head writes no memory. In the cycle the data buffer takes the command, the successor is started and decided in the tracker without a pipeline op, because it needs no snoop filter work, no read and no snoop. Its own execute follows as soon as its operand is in, and when the two executes are three cycles apart the data buffer forwards the new beat from its insert register. In every other case (a non-atomic successor, a recall, or no successor at all) the head writes the whole line with every strobe set and ends after B, and its free wakes the successor, which reads memory again. A line from a failed read that no owner data replaced is not written at all. The member that ends a run writes the line once, so a run of k atomics makes one memory read and one memory write. For example, three AtomicLoad ADD from requesters 0, 1 and 2 in a chain execute as 0, 1, 2, the first reads memory, and only the third writes.
+
+Three rules keep the run in order.
+
+1. A head is picked for execution only after its final entry write. From then on it is no first live member of its chain, so no recall can be linked behind it, and its line has no entry that a miss could take as a victim. A recall linked earlier becomes its successor, and the head writes memory instead.
+2. The head that passed its line counts as handed off, so its free wakes nobody, and the successor is never started twice.
+3. The successor keeps its link to the head and does not close until the head has closed, so the members of a run close in chain order. An appended atomic that arrives after the head has chosen to write memory waits for B and reads memory, which is slower but correct.
+
+A head that passes its line still ends only when its completion has left. The chain checker counts the pass as a start and checks its order, and it asserts that the member that takes a line closes after the one that passed it. The chain proofs tie the pass inputs to zero, so they do not cover the pass yet, and the new start is checked only in simulation (``make test-unit-trk`` and the top-level tests).
+
+Timing
+~~~~~~
+
+No atomic term reaches the address match, and the decision rows are flat AND terms beside the existing ones. The execute pick and the successor lookup each take their own cycle, so the only new multiplexers (the successor index and its atomic flag) sit between two registers.
+
+=========================  =========================  =====================  ===================================
+Unit run                   Estimate with wires        Ideal clock            Worst path by the estimate
+=========================  =========================  =====================  ===================================
+``gha_dec``, release 1.0   met, 11 ps to spare        met, 8 ps to spare     ``s5_hit`` to ``upd_done_now``
+``gha_dec``, atomics       met, 7 ps to spare         met, 32 ps to spare    ``s5_hit`` to ``upd_ack_cnt``
+``gha_trk``, release 1.0   met, 17 ps to spare        -52 ps, 13 failing     ``ack_trk`` to ``hf_line``
+``gha_trk``, atomics       met, 16 ps to spare        -126 ps, 104 failing   ``s2_set`` to ``hf_now``
+=========================  =========================  =====================  ===================================
+
+All four rows come from ``make synth-unit`` (``UNIT=gha_dec`` and ``UNIT=gha_trk``), the release rows on the commit before the atomics. Of the 104 ideal-clock failures of ``gha_trk`` with atomics, 101 end in the predecessor flags of the chain entries and start at ``ack_trk``, through the handoff select and its unbuffered fan-out to every entry, two end in ``hf_set`` and one in ``hf_now``. That path carries no atomic logic, but it got longer in this run, and it has to be looked at before the layout.
+
+Events and debug
+~~~~~~~~~~~~~~~~
+
+The event list gains two numbers, so it holds 26 events.
+
+======  ===========  ==========================================================================
+Event   Name         Counted
+======  ===========  ==========================================================================
+24      ATOMIC_EXEC  once for each execute command the data buffer takes, in the following cycle
+25      LINE_PASS    once for each line passed to an atomic successor, in the following cycle
+======  ===========  ==========================================================================
+
+Both come from flops in ``gha_trk_atomic``, so the debug probe lines them up with the events that are seen one cycle late. The probe groups and comparators carry the full request opcode, so atomics show in them without any change, and the malformed class is one of the protocol errors that raise PROTOCOL_ERROR.
+
 Units
 -----
 

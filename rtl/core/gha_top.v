@@ -18,11 +18,8 @@ module gha_top #(
     input wire [`GHA_TXN_W-1:0] s_req_txn_id,
     input wire [`GHA_QOS_W-1:0] s_req_qos,
     input wire [`GHA_ADDR_W-1:0] s_req_addr,
-    // verilator lint_off UNUSEDSIGNAL
-    // atomic fields, read by no unit until atomics are served
     input wire [`GHA_ATOP_W-1:0] s_req_atomic_op,
     input wire [`GHA_ATSIZE_W-1:0] s_req_size,
-    // verilator lint_on UNUSEDSIGNAL
     output wire [N_REQ-1:0] s_req_crd_rtn,
 
     // snoop class
@@ -204,6 +201,10 @@ module gha_top #(
   wire [`GHA_QOS_W-1:0] new_qos;
   wire [LINE_W-1:0] new_line;
   wire [SET_W-1:0] new_set;
+  wire [`GHA_ATOP_W-1:0] new_atomic_op;
+  wire [`GHA_ATSIZE_W-1:0] new_atomic_size;
+  wire [`GHA_OFFSET_W-1:0] new_atomic_offset;
+  wire new_malformed;
   wire new_grant;
   wire [`GHA_SF_BANKS-1:0] issue_bank_ok;
   wire [`GHA_SF_BANKS-1:0] pipe_set_valid;
@@ -246,6 +247,10 @@ module gha_top #(
   wire [REQ_W-1:0] s2_src;
   wire [`GHA_TXN_W-1:0] s2_txn_id;
   wire [`GHA_QOS_W-1:0] s2_qos;
+  wire [`GHA_ATOP_W-1:0] s2_atomic_op;
+  wire [`GHA_ATSIZE_W-1:0] s2_atomic_size;
+  wire [`GHA_OFFSET_W-1:0] s2_atomic_offset;
+  wire s2_malformed;
   wire [TRK_W-1:0] s2_alloc_trk;
   wire s3_chained;
   wire s4_valid;
@@ -290,6 +295,7 @@ module gha_top #(
   wire s5_a_pass_dirty;
   wire s5_a_rd_issued;
   wire s5_a_wildcard_done;
+  wire s5_a_malformed;
   wire [TRK_W-1:0] s5_a_miss_trk;
   wire [TRK_W-1:0] s5_a_recall_trk;
   wire [`GHA_REQ_OP_W-1:0] s5_b_opcode;
@@ -402,11 +408,29 @@ module gha_top #(
   wire [`GHA_ACKCNT_W-1:0] egr2_ack_cnt;
   wire egr2_fwd;
   wire [`GHA_ERR_W-1:0] egr2_err;
+  wire egr2_single;
+  wire egr2_beat;
   wire egr2_ready;
   wire rsp_sent_valid;
   wire [TRK_W-1:0] rsp_sent_trk;
   wire dat_sent_valid;
   wire [TRK_W-1:0] dat_sent_trk;
+
+  // atomic execution
+  wire exec_valid;
+  wire [TRK_W-1:0] exec_trk;
+  wire exec_pass;
+  wire [TRK_W-1:0] exec_pass_trk;
+  wire [`GHA_REQ_OP_W-1:0] exec_opcode;
+  wire [`GHA_ATOP_W-1:0] exec_atomic_op;
+  wire [`GHA_ATSIZE_W-1:0] exec_size;
+  wire [`GHA_OFFSET_W-1:0] exec_offset;
+  wire exec_ready;
+  wire exec_done_valid;
+  wire [TRK_W-1:0] exec_done_trk;
+  wire exec_done_err;
+  wire exec_done_dirty;
+  wire exec_done_failed;
 
   // data buffer
   wire slot_clear_valid;
@@ -504,6 +528,8 @@ module gha_top #(
   wire evt_bank_block;
   wire evt_append;
   wire evt_handoff;
+  wire evt_atomic_exec;
+  wire evt_line_pass;
   wire evt_snp_sent;
   wire evt_snp_resp;
   wire evt_ar;
@@ -545,6 +571,8 @@ module gha_top #(
       ecc_uncorr_valid;
   assign events[`GHA_EVT_BANK_BLOCK] = evt_bank_block;
   assign events[`GHA_EVT_TRK_FULL] = trk_shared_full;
+  assign events[`GHA_EVT_ATOMIC_EXEC] = evt_atomic_exec;
+  assign events[`GHA_EVT_LINE_PASS] = evt_line_pass;
 
   // The counters register the event they select, which adds it in its own cycle only when it
   // comes from a flop. These four come from decision logic, so we register them here, which
@@ -592,6 +620,8 @@ module gha_top #(
       .s_req_txn_id(s_req_txn_id),
       .s_req_qos(s_req_qos),
       .s_req_addr(s_req_addr),
+      .s_req_atomic_op(s_req_atomic_op),
+      .s_req_size(s_req_size),
       .s_req_crd_rtn(s_req_crd_rtn),
       .sweep_done(sweep_done),
       .online(online),
@@ -611,6 +641,10 @@ module gha_top #(
       .new_qos(new_qos),
       .new_line(new_line),
       .new_set(new_set),
+      .new_atomic_op(new_atomic_op),
+      .new_atomic_size(new_atomic_size),
+      .new_atomic_offset(new_atomic_offset),
+      .new_malformed(new_malformed),
       .new_grant(new_grant),
       .exit_accept(exit_accept),
       .exit_src(exit_src),
@@ -640,6 +674,10 @@ module gha_top #(
       .new_qos(new_qos),
       .new_line(new_line),
       .new_set(new_set),
+      .new_atomic_op(new_atomic_op),
+      .new_atomic_size(new_atomic_size),
+      .new_atomic_offset(new_atomic_offset),
+      .new_malformed(new_malformed),
       .new_grant(new_grant),
       .hf_valid(hf_valid),
       .hf_type(hf_type),
@@ -681,6 +719,10 @@ module gha_top #(
       .s2_src(s2_src),
       .s2_txn_id(s2_txn_id),
       .s2_qos(s2_qos),
+      .s2_atomic_op(s2_atomic_op),
+      .s2_atomic_size(s2_atomic_size),
+      .s2_atomic_offset(s2_atomic_offset),
+      .s2_malformed(s2_malformed),
       .s2_alloc_trk(s2_alloc_trk),
       .s3_chained(s3_chained),
       .s4_valid(s4_valid),
@@ -761,6 +803,10 @@ module gha_top #(
       .s2_src(s2_src),
       .s2_txn_id(s2_txn_id),
       .s2_qos(s2_qos),
+      .s2_atomic_op(s2_atomic_op),
+      .s2_atomic_size(s2_atomic_size),
+      .s2_atomic_offset(s2_atomic_offset),
+      .s2_malformed(s2_malformed),
       .s2_alloc_trk(s2_alloc_trk),
       .s3_chained(s3_chained),
       .s4_valid(s4_valid),
@@ -782,6 +828,7 @@ module gha_top #(
       .s5_a_pass_dirty(s5_a_pass_dirty),
       .s5_a_rd_issued(s5_a_rd_issued),
       .s5_a_wildcard_done(s5_a_wildcard_done),
+      .s5_a_malformed(s5_a_malformed),
       .s5_a_miss_trk(s5_a_miss_trk),
       .s5_a_recall_trk(s5_a_recall_trk),
       .s5_b_opcode(s5_b_opcode),
@@ -853,6 +900,20 @@ module gha_top #(
       .rsp_sent_trk(rsp_sent_trk),
       .dat_sent_valid(dat_sent_valid),
       .dat_sent_trk(dat_sent_trk),
+      .exec_valid(exec_valid),
+      .exec_trk(exec_trk),
+      .exec_pass(exec_pass),
+      .exec_pass_trk(exec_pass_trk),
+      .exec_opcode(exec_opcode),
+      .exec_atomic_op(exec_atomic_op),
+      .exec_size(exec_size),
+      .exec_offset(exec_offset),
+      .exec_ready(exec_ready),
+      .exec_done_valid(exec_done_valid),
+      .exec_done_trk(exec_done_trk),
+      .exec_done_err(exec_done_err),
+      .exec_done_dirty(exec_done_dirty),
+      .exec_done_failed(exec_done_failed),
       .hf_valid(hf_valid),
       .hf_type(hf_type),
       .hf_trk(hf_trk),
@@ -884,6 +945,8 @@ module gha_top #(
       .egr2_ack_cnt(egr2_ack_cnt),
       .egr2_fwd(egr2_fwd),
       .egr2_err(egr2_err),
+      .egr2_single(egr2_single),
+      .egr2_beat(egr2_beat),
       .egr2_ready(egr2_ready),
       .slot_clear_valid(slot_clear_valid),
       .slot_clear_trk(slot_clear_trk),
@@ -909,7 +972,9 @@ module gha_top #(
       .err_src(trk_err_src),
       .err_line(trk_err_line),
       .evt_append(evt_append),
-      .evt_handoff(evt_handoff)
+      .evt_handoff(evt_handoff),
+      .evt_atomic_exec(evt_atomic_exec),
+      .evt_line_pass(evt_line_pass)
   );
 
   // coherence decision at S5
@@ -954,6 +1019,7 @@ module gha_top #(
       .s5_a_pass_dirty(s5_a_pass_dirty),
       .s5_a_rd_issued(s5_a_rd_issued),
       .s5_a_wildcard_done(s5_a_wildcard_done),
+      .s5_a_malformed(s5_a_malformed),
       .s5_a_miss_trk(s5_a_miss_trk),
       .s5_a_recall_trk(s5_a_recall_trk),
       .s5_b_opcode(s5_b_opcode),
@@ -1166,15 +1232,9 @@ module gha_top #(
       .exit_done(exit_done)
   );
 
-  // verilator lint_off UNUSEDSIGNAL
-  // atomic execute results, read by no unit until atomics are served
-  wire dbuf_ex_ready;
-  wire dbuf_ex_done_valid;
-  wire [TRK_W-1:0] dbuf_ex_done_trk;
-  wire dbuf_ex_done_err;
-  wire dbuf_ex_done_dirty;
-  wire dbuf_ex_done_failed;
-  // verilator lint_on UNUSEDSIGNAL
+  // A malformed atomic takes no data, so it is allocated as a plain request.
+  wire alloc_atomic = (s2_opcode >= `GHA_REQ_ATOMIC_STORE) &&
+      (s2_opcode <= `GHA_REQ_ATOMIC_COMPARE) && !s2_malformed;
 
   // data buffer and partial-write merge
   gha_dbuf #(
@@ -1202,7 +1262,7 @@ module gha_top #(
       .alloc_valid(s2_valid && (s2_type == `GHA_OP_NEW)),
       .alloc_trk(s2_alloc_trk),
       .alloc_partial(s2_opcode == `GHA_REQ_WRITE_UNIQUE_PTL),
-      .alloc_atomic(1'b0),
+      .alloc_atomic(alloc_atomic),
       .slot_clear_valid(slot_clear_valid),
       .slot_clear_trk(slot_clear_trk),
       .expect_wrdata(expect_wrdata),
@@ -1226,21 +1286,21 @@ module gha_top #(
       .rdb_data(rdb_data),
       .rdb_strb(rdb_strb),
       .rdb_data_valid(rdb_data_valid),
-      .ex_valid(1'b0),
-      .ex_ready(dbuf_ex_ready),
-      .ex_trk({TRK_W{1'b0}}),
-      .ex_opcode({`GHA_REQ_OP_W{1'b0}}),
-      .ex_atomic_op({`GHA_ATOP_W{1'b0}}),
-      .ex_size({`GHA_ATSIZE_W{1'b0}}),
-      .ex_offset(6'd0),
+      .ex_valid(exec_valid),
+      .ex_ready(exec_ready),
+      .ex_trk(exec_trk),
+      .ex_opcode(exec_opcode),
+      .ex_atomic_op(exec_atomic_op),
+      .ex_size(exec_size),
+      .ex_offset(exec_offset),
       .ex_keep(1'b0),
-      .ex_pass(1'b0),
-      .ex_pass_trk({TRK_W{1'b0}}),
-      .ex_done_valid(dbuf_ex_done_valid),
-      .ex_done_trk(dbuf_ex_done_trk),
-      .ex_done_err(dbuf_ex_done_err),
-      .ex_done_dirty(dbuf_ex_done_dirty),
-      .ex_done_failed(dbuf_ex_done_failed),
+      .ex_pass(exec_pass),
+      .ex_pass_trk(exec_pass_trk),
+      .ex_done_valid(exec_done_valid),
+      .ex_done_trk(exec_done_trk),
+      .ex_done_err(exec_done_err),
+      .ex_done_dirty(exec_done_dirty),
+      .ex_done_failed(exec_done_failed),
       .err_valid(dbuf_err_valid),
       .err_class(dbuf_err_class),
       .err_src(dbuf_err_src),
@@ -1365,6 +1425,8 @@ module gha_top #(
       .egr2_ack_cnt(egr2_ack_cnt),
       .egr2_fwd(egr2_fwd),
       .egr2_err(egr2_err),
+      .egr2_single(egr2_single),
+      .egr2_beat(egr2_beat),
       .egr2_ready(egr2_ready),
       .m_rsp_valid(m_rsp_valid),
       .m_rsp_opcode(m_rsp_opcode),

@@ -42,6 +42,7 @@ module tb_trk;
   localparam F_RECALL = 8;
   localparam F_RETRY = 9;
   localparam F_WILD = 10;
+  localparam F_ATOMIC = 11;
 
   logic clk;
   logic rst_n;
@@ -200,6 +201,28 @@ module tb_trk;
   wire [LINE_W-1:0] err_line;
   wire evt_append;
   wire evt_handoff;
+  wire evt_atomic_exec;
+  logic [`GHA_ATOP_W-1:0] s2_atomic_op;
+  logic [`GHA_ATSIZE_W-1:0] s2_atomic_size;
+  logic [`GHA_OFFSET_W-1:0] s2_atomic_offset;
+  logic exec_ready;
+  logic exec_done_valid;
+  logic [TRK_W-1:0] exec_done_trk;
+  logic exec_done_err;
+  logic exec_done_dirty;
+  logic exec_done_failed;
+  wire s5_a_malformed;
+  wire egr2_single;
+  wire egr2_beat;
+  wire exec_valid;
+  wire [TRK_W-1:0] exec_trk;
+  wire [`GHA_REQ_OP_W-1:0] exec_opcode;
+  wire [`GHA_ATOP_W-1:0] exec_atomic_op;
+  wire [`GHA_ATSIZE_W-1:0] exec_size;
+  wire [`GHA_OFFSET_W-1:0] exec_offset;
+  wire exec_pass;
+  wire [TRK_W-1:0] exec_pass_trk;
+  wire evt_line_pass;
 
   gha_trk #(
       .N_REQ(N_REQ),
@@ -220,6 +243,10 @@ module tb_trk;
       .s2_src(s2_src),
       .s2_txn_id(s2_txn_id),
       .s2_qos(s2_qos),
+      .s2_atomic_op(s2_atomic_op),
+      .s2_atomic_size(s2_atomic_size),
+      .s2_atomic_offset(s2_atomic_offset),
+      .s2_malformed(1'b0),
       .s2_alloc_trk(s2_alloc_trk),
       .trk_can_alloc(trk_can_alloc),
       .s3_chained(s3_chained),
@@ -240,6 +267,7 @@ module tb_trk;
       .s5_a_pass_dirty(s5_a_pass_dirty),
       .s5_a_rd_issued(s5_a_rd_issued),
       .s5_a_wildcard_done(s5_a_wildcard_done),
+      .s5_a_malformed(s5_a_malformed),
       .s5_a_miss_trk(s5_a_miss_trk),
       .s5_a_recall_trk(s5_a_recall_trk),
       .s5_b_kind_recall(s5_b_kind_recall),
@@ -320,6 +348,20 @@ module tb_trk;
       .rsp_sent_trk(rsp_sent_trk),
       .dat_sent_valid(dat_sent_valid),
       .dat_sent_trk(dat_sent_trk),
+      .exec_valid(exec_valid),
+      .exec_trk(exec_trk),
+      .exec_opcode(exec_opcode),
+      .exec_atomic_op(exec_atomic_op),
+      .exec_size(exec_size),
+      .exec_offset(exec_offset),
+      .exec_pass(exec_pass),
+      .exec_pass_trk(exec_pass_trk),
+      .exec_ready(exec_ready),
+      .exec_done_valid(exec_done_valid),
+      .exec_done_trk(exec_done_trk),
+      .exec_done_err(exec_done_err),
+      .exec_done_dirty(exec_done_dirty),
+      .exec_done_failed(exec_done_failed),
       .egr2_valid(egr2_valid),
       .egr2_kind(egr2_kind),
       .egr2_trk(egr2_trk),
@@ -329,6 +371,8 @@ module tb_trk;
       .egr2_ack_cnt(egr2_ack_cnt),
       .egr2_fwd(egr2_fwd),
       .egr2_err(egr2_err),
+      .egr2_single(egr2_single),
+      .egr2_beat(egr2_beat),
       .egr2_ready(egr2_ready),
       .hf_valid(hf_valid),
       .hf_type(hf_type),
@@ -367,7 +411,9 @@ module tb_trk;
       .err_src(err_src),
       .err_line(err_line),
       .evt_append(evt_append),
-      .evt_handoff(evt_handoff)
+      .evt_handoff(evt_handoff),
+      .evt_atomic_exec(evt_atomic_exec),
+      .evt_line_pass(evt_line_pass)
   );
 
   initial clk = 1'b0;
@@ -377,6 +423,7 @@ module tb_trk;
   // test settings
   int seed;
   int n_requests;
+  int n_atomics;
   int p_block;  // percent of cycles with S1 blocked
   int p_arrive;  // percent of cycles with a new arrival
   int p_recall;  // percent of memory reads that recall a victim
@@ -497,6 +544,32 @@ module tb_trk;
   int m_ack_cnt[N_TRK];
   int m_err[N_TRK];
 
+  // atomics: fields by request, execution state by tracker
+  int req_atop[int];
+  int req_size[int];
+  int req_offset[int];
+  bit m_atomic[N_TRK];
+  bit m_dbid_given[N_TRK];
+  bit m_dbid_owed[N_TRK];
+  bit m_exec_wait[N_TRK];
+  bit m_exec_sent[N_TRK];
+  bit m_exec_done[N_TRK];
+  bit m_rd_failed[N_TRK];
+  longint t_exec[N_TRK];
+  bit m_passed[N_TRK];
+  bit m_pred_open[N_TRK];
+  int m_pred[N_TRK];
+  longint m_append_cycle[N_TRK];
+  longint m_cmd_cycle[N_TRK];
+  int n_atomic_pass;
+  int n_atomic_no_pass_late;
+  int n_atomic_exec;
+  int n_atomic_dbid_append;
+  int n_atomic_single;
+  int n_atomic_write;
+  int n_atomic_no_write;
+  int n_atomic_wake;
+
   // event due cycles, 0 when none
   longint t_snp[N_TRK];
   longint t_ack[N_TRK];
@@ -574,7 +647,11 @@ module tb_trk;
         !m_hf_wait[t] && !m_wrdata_pend[t] && !m_rd_pend[t] && !m_snpdata_pend[t] && !m_mw_need[t] &&
         !m_wr_pend[t] && !m_comp_def[t] && !m_compdata[t] && !m_fill_pend[t] && (m_rsp_owed[t] == 0) &&
         (m_dat_owed[t] == 0) && !m_rc_done_due[t] && !m_retry_due[t] && !m_retry_wait[t] &&
-        !(m_wild[t] && !m_wild_done[t]);
+        !(m_wild[t] && !m_wild_done[t]) && !m_dbid_owed[t] && !m_exec_wait[t];
+  endfunction
+
+  function automatic bit atomic_opcode(int op);
+    return op >= `GHA_REQ_ATOMIC_STORE && op <= `GHA_REQ_ATOMIC_COMPARE;
   endfunction
 
   // position of t in its chain, -1 if absent
@@ -677,6 +754,10 @@ module tb_trk;
     int v = miss_lid ^ 1;
     int f = first_live(v);
     if (recall_on_line(v)) return -1;
+    // An atomic that has no final entry write to make has left its line without an entry, so
+    // no miss can take the line as a victim.
+    if (f >= 0 && m_atomic[chain_q[v][f]] && m_decided[chain_q[v][f]] && !m_final_pend[chain_q[v][f]])
+      return -1;
     if (!busy_line && chain_q[v].size() == 0) return v;
     if (busy_line && f >= 0 && !m_fill_pend[chain_q[v][f]]) return v;
     return -1;
@@ -702,12 +783,15 @@ module tb_trk;
         `GHA_REQ_WRITE_UNIQUE_FULL: flow = F_WUF;
         `GHA_REQ_WRITE_UNIQUE_PTL: flow = F_PTL;
         `GHA_REQ_CLEAN_SHARED: flow = F_CLEAN;
+        `GHA_REQ_ATOMIC_STORE, `GHA_REQ_ATOMIC_LOAD, `GHA_REQ_ATOMIC_SWAP, `GHA_REQ_ATOMIC_COMPARE:
+        flow = F_ATOMIC;
         default: flow = F_EVICT;
       endcase
     end
     m_flow[t] = flow;
     m_decided[t] = 1'b1;
-    m_err[t] = `GHA_ERR_OK;
+    // an appended atomic keeps the error of an operand that came before its decision
+    if (flow != F_ATOMIC) m_err[t] = `GHA_ERR_OK;
     upd_valid = 1'b1;
     upd_trk = t[TRK_W-1:0];
     upd_way_valid = 1'b1;
@@ -876,6 +960,43 @@ module tb_trk;
         t_snp[t] = cycle + rnd(4, max_delay);
         if (m_with_data[t]) t_snpdata[t] = cycle + rnd(4, max_delay);
       end
+      F_ATOMIC: begin
+        // An appended atomic had its DBIDResp from the tracker at S3.
+        if (!m_dbid_given[t]) begin
+          upd_wrdata_pend = 1'b1;
+          upd_rsp_now = 1'b1;
+          m_wrdata_pend[t] = 1'b1;
+          m_dbid_given[t] = 1'b1;
+          m_rsp_owed[t]++;
+          t_rsp[t] = cycle + rnd(1, 6);
+        end else begin
+          n_atomic_wake++;
+        end
+        upd_rd_issued = 1'b1;
+        m_rd_pend[t] = 1'b1;
+        t_rd[t] = cycle + rnd(3, max_delay);
+        if (chance(50)) begin
+          upd_snp_pend = 1'b1;
+          upd_final_pend = 1'b1;
+          m_snp_pend[t] = 1'b1;
+          m_final_pend[t] = 1'b1;
+          m_with_data[t] = chance(50);
+          m_snpdata_pend[t] = m_with_data[t];
+          t_snp[t] = cycle + rnd(4, max_delay);
+          if (m_with_data[t]) t_snpdata[t] = cycle + rnd(4, max_delay);
+        end
+        if (m_opcode[t] == `GHA_REQ_ATOMIC_STORE) begin
+          upd_comp_deferred = 1'b1;
+          m_comp_def[t] = 1'b1;
+        end else begin
+          upd_compdata = 1'b1;
+          m_compdata[t] = 1'b1;
+        end
+        upd_dat_state = `GHA_ST_I;
+        m_state[t] = `GHA_ST_I;
+        m_ack_cnt[t] = 0;
+        m_exec_wait[t] = 1'b1;
+      end
       F_RECALL: begin
         upd_snp_pend = 1'b1;
         m_snp_pend[t] = 1'b1;
@@ -992,6 +1113,36 @@ module tb_trk;
     snp_this = -1;
     resp_this = -1;
     resp_valid = 1'b0;
+    exec_done_valid = 1'b0;
+    exec_done_trk = '0;
+    exec_done_err = 1'b0;
+    exec_done_dirty = 1'b0;
+    exec_done_failed = 1'b0;
+
+    // result of an atomic written; its line goes to memory unless it came from a failed read
+    t = due(t_exec);
+    if (t >= 0) begin
+      t_exec[t] = 0;
+      exec_done_valid = 1'b1;
+      exec_done_trk = t[TRK_W-1:0];
+      exec_done_dirty = m_with_data[t];
+      exec_done_failed = m_rd_failed[t];
+      // an error the data buffer finds by itself, such as a poisoned line, and a failed read
+      // inherited along a run
+      if (chance(p_err) || m_rd_failed[t]) begin
+        exec_done_err = 1'b1;
+        m_err[t] = `GHA_ERR_DATA;
+      end
+      m_exec_wait[t] = 1'b0;
+      m_exec_done[t] = 1'b1;
+      if (m_passed[t]) begin
+        // the successor took the line
+      end else if (m_with_data[t] || !m_rd_failed[t]) begin
+        m_mw_need[t] = 1'b1;
+      end else begin
+        n_atomic_no_write++;
+      end
+    end
 
     // A snoop round is done in the cycle after its last SnpResp.
     if (snp_done_next >= 0) begin
@@ -1098,6 +1249,7 @@ module tb_trk;
       if (chance(p_err)) begin
         rd_done_err = 1'b1;
         m_err[t] = `GHA_ERR_DATA;
+        m_rd_failed[t] = 1'b1;
         err_trks.push_back(t);
       end
     end
@@ -1111,7 +1263,7 @@ module tb_trk;
       m_wr_pend[t] = 1'b0;
       if (chance(p_err)) begin
         wr_done_err = 1'b1;
-        m_err[t] = `GHA_ERR_DATA;
+        if (!m_atomic[t]) m_err[t] = `GHA_ERR_DATA;
         err_trks.push_back(t);
       end
     end
@@ -1153,6 +1305,53 @@ module tb_trk;
   // jobs leaving the tracker
   task automatic observe_jobs();
     int t;
+    if (exec_valid && m_cmd_cycle[exec_trk] == 0) m_cmd_cycle[exec_trk] = cycle;
+    if (exec_valid && exec_ready) begin
+      t = exec_trk;
+      if (!m_busy[t] || !m_exec_wait[t] || m_exec_sent[t])
+        fail($sformatf("execute command for tracker %0d not expected", t));
+      else begin
+        int p;
+        int nxt;
+        if (m_wrdata_pend[t] || m_rd_pend[t] || m_snp_pend[t] || m_snpdata_pend[t] || m_final_pend[t])
+          fail($sformatf("atomic %0d executes before its operand, read, snoop answers and final write", t));
+        p = chain_pos(t);
+        nxt = (p >= 0 && p + 1 < chain_q[m_lid[t]].size()) ? chain_q[m_lid[t]][p+1] : -1;
+        if (exec_pass) begin
+          if (nxt < 0 || exec_pass_trk != nxt[TRK_W-1:0] || !m_atomic[nxt] || m_recall[nxt] || m_started[nxt]) begin
+            fail($sformatf("atomic %0d passes its line to %0d, its successor is %0d", t, exec_pass_trk, nxt));
+          end else begin
+            m_released[t] = 1'b1;
+            m_passed[t] = 1'b1;
+            model_start(nxt, "pass");
+            m_decided[nxt] = 1'b1;
+            m_flow[nxt] = F_ATOMIC;
+            m_exec_wait[nxt] = 1'b1;
+            m_state[nxt] = `GHA_ST_I;
+            m_ack_cnt[nxt] = 0;
+            if (m_opcode[nxt] == `GHA_REQ_ATOMIC_STORE) m_comp_def[nxt] = 1'b1;
+            else m_compdata[nxt] = 1'b1;
+            m_with_data[nxt] = m_with_data[t];
+            m_rd_failed[nxt] = m_rd_failed[t];
+            m_pred_open[nxt] = 1'b1;
+            m_pred[nxt] = t;
+            n_atomic_pass++;
+          end
+        end else if (nxt >= 0 && m_atomic[nxt] && !m_recall[nxt] && !m_started[nxt]) begin
+          // a successor appended after the head chose to write memory waits for its B
+          if (m_append_cycle[nxt] < m_cmd_cycle[t] - 2)
+            fail($sformatf("atomic %0d writes memory although its successor %0d is an atomic", t, nxt));
+          else n_atomic_no_pass_late++;
+        end
+        if (exec_opcode != m_opcode[t][`GHA_REQ_OP_W-1:0] || exec_atomic_op != req_atop[m_req[t]][`GHA_ATOP_W-1:0] ||
+            exec_size != req_size[m_req[t]][`GHA_ATSIZE_W-1:0] ||
+            exec_offset != req_offset[m_req[t]][`GHA_OFFSET_W-1:0])
+          fail($sformatf("execute command of %0d carries the wrong fields", t));
+        m_exec_sent[t] = 1'b1;
+        n_atomic_exec++;
+        t_exec[t] = cycle + rnd(3, 8);
+      end
+    end
     if (mw_valid && mw_ready) begin
       t = mw_trk;
       if (!m_busy[t] || !m_mw_need[t]) fail($sformatf("memory write for tracker %0d not expected", t));
@@ -1161,6 +1360,10 @@ module tb_trk;
         if ((m_flow[t] == F_PTL) && m_snp_pend[t]) fail($sformatf("partial write for %0d before the snoops", t));
         if (mw_masked != m_mw_masked[t]) fail($sformatf("memory write mask of %0d wrong", t));
         if (mw_line != line_of[m_lid[t]]) fail($sformatf("memory write line of %0d wrong", t));
+        if (m_atomic[t]) begin
+          n_atomic_write++;
+          if (!m_exec_done[t]) fail($sformatf("memory write of atomic %0d before its result", t));
+        end
         m_mw_need[t] = 1'b0;
         m_wr_pend[t] = 1'b1;
         t_wr[t] = cycle + ((!m_recall[t] && m_req[t] == written_req) ? 300 : rnd(2, max_delay));
@@ -1168,7 +1371,33 @@ module tb_trk;
     end
     if (egr2_valid && egr2_ready) begin
       t = egr2_trk;
-      if (egr2_kind == `GHA_EGR_COMP_DATA) begin
+      if (egr2_kind == `GHA_EGR_DBID) begin
+        if (!m_dbid_owed[t]) fail($sformatf("DBIDResp for tracker %0d not owed", t));
+        m_dbid_owed[t] = 1'b0;
+        m_rsp_owed[t]++;
+        t_rsp2[t] = cycle + rnd(1, max_delay);
+      end else if (m_atomic[t]) begin
+        if (!m_exec_done[t]) fail($sformatf("completion of atomic %0d before its result", t));
+        if (m_wrdata_pend[t] || m_snp_pend[t] || m_snpdata_pend[t])
+          fail($sformatf("completion of atomic %0d before its operand and snoop answers", t));
+        if (m_opcode[t] == `GHA_REQ_ATOMIC_STORE) begin
+          if (egr2_kind != `GHA_EGR_COMP || !m_comp_def[t]) fail($sformatf("AtomicStore %0d without its Comp", t));
+          m_comp_def[t] = 1'b0;
+          m_rsp_owed[t]++;
+          t_rsp2[t] = cycle + rnd(1, max_delay);
+        end else begin
+          if (egr2_kind != `GHA_EGR_COMP_DATA || !m_compdata[t])
+            fail($sformatf("atomic %0d without its CompData", t));
+          if (!egr2_single || egr2_beat != req_offset[m_req[t]][`GHA_OFFSET_W-1])
+            fail($sformatf("CompData of atomic %0d is not the single beat of its operand", t));
+          if (egr2_state != `GHA_ST_I || egr2_ack_cnt != 0) fail($sformatf("CompData fields of %0d wrong", t));
+          n_atomic_single++;
+          m_compdata[t] = 1'b0;
+          m_dat_owed[t]++;
+          t_dat[t] = cycle + rnd(1, max_delay);
+        end
+      end else if (egr2_kind == `GHA_EGR_COMP_DATA) begin
+        if (egr2_single) fail($sformatf("CompData of %0d marked single", t));
         if (!m_compdata[t]) fail($sformatf("CompData for tracker %0d not owed", t));
         if (m_rd_pend[t] || m_fill_pend[t]) fail($sformatf("CompData for %0d before its read or fill", t));
         if (egr2_state != m_state[t] || egr2_ack_cnt != m_ack_cnt[t])
@@ -1237,6 +1466,8 @@ module tb_trk;
       return;
     end
     if (!model_ready(t)) fail($sformatf("tracker %0d freed before it was done", t));
+    if (m_pred_open[t]) fail($sformatf("tracker %0d took a passed line and is freed before %0d", t, m_pred[t]));
+    for (int k = 0; k < N_TRK; k++) if (m_pred_open[k] && m_pred[k] == t) m_pred_open[k] = 1'b0;
     s = successor(t);
     if (s >= 0 && !m_released[t]) begin
       wake_q.push_back(s);
@@ -1254,10 +1485,11 @@ module tb_trk;
   // every done tracker must be freed in bounded time
   task automatic check_liveness();
     for (int t = 0; t < N_TRK; t++) begin
-      if (model_ready(t)) begin
+      if (model_ready(t) && !m_pred_open[t]) begin
         if (m_ready_cycle[t] == 0) m_ready_cycle[t] = cycle;
         else if (cycle - m_ready_cycle[t] > FREE_LIMIT) begin
           fail($sformatf("tracker %0d done but not freed", t));
+          $display("  dut: ready %b pass_wait %b closing %b busy %b handed %b flow %0d passed %0d pred_open %0d pred %0d decided %b", dut.ready[t], dut.pass_wait[t], dut.closing[t], dut.busy[t], dut.u_chain.handed_off[t], m_flow[t], m_passed[t], m_pred_open[t], m_pred[t], dut.decided[t]);
           m_ready_cycle[t] = cycle;
         end
       end else begin
@@ -1466,6 +1698,9 @@ module tb_trk;
     s2_src = p2.src[REQ_W-1:0];
     s2_txn_id = p2.txn[`GHA_TXN_W-1:0];
     s2_qos = 2'd0;
+    s2_atomic_op = req_atop.exists(p2.req) ? req_atop[p2.req][`GHA_ATOP_W-1:0] : '0;
+    s2_atomic_size = req_size.exists(p2.req) ? req_size[p2.req][`GHA_ATSIZE_W-1:0] : '0;
+    s2_atomic_offset = req_offset.exists(p2.req) ? req_offset[p2.req][`GHA_OFFSET_W-1:0] : '0;
     pipe_set_valid = {p5.valid, p4.valid, p3.valid, p2.valid};
     s4_valid = p4.valid;
     s4_type = p4.typ[`GHA_OP_TYPE_W-1:0];
@@ -1507,6 +1742,18 @@ module tb_trk;
     m_ack_manual[a] = 1'b0;
     m_wild[a] = 1'b0;
     m_wild_done[a] = 1'b0;
+    m_err[a] = `GHA_ERR_OK;
+    m_atomic[a] = atomic_opcode(p2.opcode);
+    m_dbid_given[a] = 1'b0;
+    m_dbid_owed[a] = 1'b0;
+    m_exec_wait[a] = 1'b0;
+    m_exec_sent[a] = 1'b0;
+    m_exec_done[a] = 1'b0;
+    m_rd_failed[a] = 1'b0;
+    m_passed[a] = 1'b0;
+    m_pred_open[a] = 1'b0;
+    m_append_cycle[a] = 0;
+    m_cmd_cycle[a] = 0;
     req_trk[p2.req] = a;
     p2.trk = a;
   endtask
@@ -1535,6 +1782,13 @@ module tb_trk;
     if (s3_chained) begin
       n_append++;
       if (holding == 0) n_append_closing++;
+      if (m_atomic[p3.trk]) begin
+        m_dbid_given[p3.trk] = 1'b1;
+        m_dbid_owed[p3.trk] = 1'b1;
+        m_wrdata_pend[p3.trk] = 1'b1;
+        m_append_cycle[p3.trk] = cycle;
+        n_atomic_dbid_append++;
+      end
     end
     chain_q[l].push_back(p3.trk);
     if (!s3_chained) model_start(p3.trk, "new head");
@@ -1604,6 +1858,17 @@ module tb_trk;
       m_dat_owed[t] = 0;
       m_ack_manual[t] = 0;
       m_err[t] = `GHA_ERR_OK;
+      m_atomic[t] = 0;
+      m_dbid_given[t] = 0;
+      m_dbid_owed[t] = 0;
+      m_exec_wait[t] = 0;
+      m_exec_sent[t] = 0;
+      m_exec_done[t] = 0;
+      m_rd_failed[t] = 0;
+      m_passed[t] = 0;
+      m_pred_open[t] = 0;
+      m_cmd_cycle[t] = 0;
+      t_exec[t] = 0;
       t_snp[t] = 0;
       t_ack[t] = 0;
       t_rd[t] = 0;
@@ -1694,6 +1959,7 @@ module tb_trk;
     count_errors();
     mw_ready = chance(p_ready);
     egr2_ready = chance(p_ready);
+    exec_ready = chance(p_ready);
     #1;
     stage2_alloc();
     if (dut.u_chain.append && |(dut.u_chain.rc_sel & dut.u_chain.tail_hit)) n_race++;
@@ -1726,6 +1992,8 @@ module tb_trk;
     wake_grant = 1'b0;
     mw_ready = 1'b0;
     egr2_ready = 1'b0;
+    exec_ready = 1'b0;
+    exec_done_valid = 1'b0;
     issue_bank_ok = 4'hf;
     snp_done_valid = 1'b0;
     ack_valid = 1'b0;
@@ -1795,6 +2063,36 @@ module tb_trk;
       $display("  hf_q %p wake_q %p fill_q %p arrivals %0d", hf_q, wake_q, fill_q, arrivals.size());
       $finish;
     end
+  endtask
+
+  // Atomics mixed with other requests over four lines, so that many are appended behind a head
+  // and get their DBIDResp at S3. The fields are random, since the tracker only carries them.
+  task automatic atomic_test(int count);
+    int req = 5000;
+    int opcodes[11] = '{`GHA_REQ_ATOMIC_STORE, `GHA_REQ_ATOMIC_LOAD, `GHA_REQ_ATOMIC_SWAP,
+                        `GHA_REQ_ATOMIC_COMPARE, `GHA_REQ_ATOMIC_LOAD, `GHA_REQ_ATOMIC_SWAP,
+                        `GHA_REQ_READ_SHARED, `GHA_REQ_READ_UNIQUE, `GHA_REQ_WRITE_UNIQUE_FULL,
+                        `GHA_REQ_CLEAN_SHARED, `GHA_REQ_EVICT};
+    sweep_mode = 1'b0;
+    do_reset();
+    while (req < 5000 + count) begin
+      if (arrivals.size() < 24 && chance(p_arrive)) begin
+        req_atop[req] = rnd(0, 7);
+        req_size[req] = rnd(0, 4);
+        req_offset[req] = rnd(0, 63);
+        add_request(req, rnd(0, 3), opcodes[rnd(0, 10)], cycle);
+        req++;
+      end
+      one_cycle();
+    end
+    drain(DONE_LIMIT * 4);
+    $display("atomics: %0d executed, %0d DBIDResp at append, %0d woken, %0d single-beat CompData, %0d line writes, %0d without a write after a failed read",
+             n_atomic_exec, n_atomic_dbid_append, n_atomic_wake, n_atomic_single, n_atomic_write, n_atomic_no_write);
+    $display("atomics: %0d lines passed, %0d successors appended after their head chose its write",
+             n_atomic_pass, n_atomic_no_pass_late);
+    if (n_atomic_exec == 0 || n_atomic_dbid_append == 0 || n_atomic_wake == 0 || n_atomic_single == 0 ||
+        n_atomic_write == 0 || n_atomic_no_write == 0 || n_atomic_pass == 0)
+      fail("atomic run left a case unexercised");
   endtask
 
   // random traffic over a few hot lines
@@ -1944,6 +2242,14 @@ module tb_trk;
     reqs_finished = 0;
     progress_cycle = 0;
     progress_finished = 0;
+    n_atomic_exec = 0;
+    n_atomic_dbid_append = 0;
+    n_atomic_single = 0;
+    n_atomic_write = 0;
+    n_atomic_no_write = 0;
+    n_atomic_wake = 0;
+    n_atomic_pass = 0;
+    n_atomic_no_pass_late = 0;
     if (!$value$plusargs("requests=%d", n_requests)) n_requests = 3000;
     if (!$value$plusargs("block=%d", p_block)) p_block = 15;
     if (!$value$plusargs("arrive=%d", p_arrive)) p_arrive = 40;
@@ -1978,6 +2284,8 @@ module tb_trk;
     race_case();
     written_case(F_CLEAN, 4000);
     written_case(F_WILD, 4002);
+    if (!$value$plusargs("atomics=%d", n_atomics)) n_atomics = 1500;
+    atomic_test(n_atomics);
 
     // CompAck to an idle tracker and to one that waits for no CompAck
     sweep_mode = 1'b1;
