@@ -17,7 +17,7 @@ FORMAL_PROOFS = gha_fifo.depth3 gha_fifo.depth4 gha_ingress.order gha_ingress.cr
 FORMAL_UNDECIDED =
 
 # cover traces of the harnesses, run by hand
-FORMAL_REACH = gha_trk_chain.reach gha_dbuf.reach
+FORMAL_REACH = gha_trk_chain.reach gha_trk_chain.link gha_dbuf.reach gha_trk_close.reach gha_trk_close.stop
 
 formal_unit = $(word 1,$(subst ., ,$(1)))
 formal_task = $(word 2,$(subst ., ,$(1)))

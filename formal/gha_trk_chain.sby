@@ -3,6 +3,7 @@ order
 once
 progress
 reach
+link
 
 [options]
 mode prove
@@ -11,18 +12,23 @@ once: depth 3
 progress: depth 5
 reach: mode cover
 reach: depth 24
-~reach: timeout 600
+link: mode cover
+link: depth 14
+order: timeout 600
+once: timeout 600
+progress: timeout 600
 reach: timeout 1800
+link: timeout 1800
 
 [engines]
-~reach: smtbmc yices
-reach: smtbmc yices
+smtbmc yices
 
 [script]
 order: read_slang -I . --top gha_trk_chain_formal -G N_TRK=4 -G SF_SETS=16 -G GROUP=0 gha_trk_chain_formal.sv gha_trk_chain.v gha_trk_match.v gha_trk_pick.v gha_trk_queue.v
 once: read_slang -I . --top gha_trk_chain_formal -G N_TRK=4 -G SF_SETS=16 -G GROUP=1 gha_trk_chain_formal.sv gha_trk_chain.v gha_trk_match.v gha_trk_pick.v gha_trk_queue.v
 progress: read_slang -I . --top gha_trk_chain_formal -G N_TRK=4 -G SF_SETS=16 -G GROUP=2 -G RECALL=0 gha_trk_chain_formal.sv gha_trk_chain.v gha_trk_match.v gha_trk_pick.v gha_trk_queue.v
 reach: read_slang -I . --top gha_trk_chain_formal -G N_TRK=4 -G SF_SETS=16 -G GROUP=3 gha_trk_chain_formal.sv gha_trk_chain.v gha_trk_match.v gha_trk_pick.v gha_trk_queue.v
+link: read_slang -I . --top gha_trk_chain_formal -G N_TRK=4 -G SF_SETS=16 -G GROUP=4 gha_trk_chain_formal.sv gha_trk_chain.v gha_trk_match.v gha_trk_pick.v gha_trk_queue.v
 prep -top gha_trk_chain_formal
 
 [files]

@@ -75,6 +75,7 @@ module gha_trk_chain_formal #(
   localparam ONCE = 1;
   localparam PROGRESS = 2;
   localparam REACH = 3;
+  localparam REACH_LINK = 4;
 
   // pipeline S2 to S6, one op a stage
   reg [6:2] stage_valid;
@@ -183,12 +184,16 @@ module gha_trk_chain_formal #(
   wire [LINE_BITS-1:0] wake_line_short = wake_line[LINE_BITS-1:0];
   wire pick_any = pick_new || hf_grant || wake_grant || pick_walk;
   wire [LINE_BITS-1:0] pick_op_line = hf_grant ? hf_line_short : wake_grant ? wake_line_short : pick_line;
+  // A new request may pass the op of the other line in S3, so that it appends at S3 while that
+  // op links a recall at S5, possibly behind the same member. This is more than the set interlock
+  // allows, and it keeps the case of a request saved as the recall's successor in the proofs.
   reg pick_blocked;
   integer stage;
   always @(*) begin
     pick_blocked = 1'b0;
     for (stage = 2; stage <= 5; stage = stage + 1) begin
-      if (stage_valid[stage] && !stage_bubble[stage] && (share_set || stage_line[stage] == pick_op_line))
+      if (stage_valid[stage] && !stage_bubble[stage] && (share_set || stage_line[stage] == pick_op_line) &&
+          !(stage == 3 && pick_new && stage_line[stage] != pick_op_line))
         pick_blocked = 1'b1;
     end
   end
@@ -242,6 +247,10 @@ module gha_trk_chain_formal #(
       assume (s5_walk || rc_want_line != stage_line[5]);
       assume (rc_chain || !rc_line_busy);
     end
+
+    // A request that passed the op in S3 must append if that op makes a recall, and the recall
+    // must link.
+    if (rc_alloc && stage_valid[3] && stage_kind[3] == KIND_NEW) assume (s3_chained && dut.rc_sel_any);
   end
 
   always @(posedge clk) begin
@@ -385,6 +394,11 @@ module gha_trk_chain_formal #(
             before_reg[rc_want_trk*N_TRK+t] <= 1'b0;
           end
         end
+      end
+      // A request appended as the recall links is saved as the recall's successor.
+      if (s3_new && rc_linked) begin
+        before_reg[rc_want_trk*N_TRK+s3_trk] <= 1'b1;
+        before_reg[s3_trk*N_TRK+rc_want_trk] <= 1'b0;
       end
       if (start_recall) began_reg[rc_want_trk] <= 1'b1;
       if (inherit_valid) began_reg[inherit_trk] <= 1'b1;
@@ -678,7 +692,8 @@ module gha_trk_chain_formal #(
     end
 
     // recall link stages
-    if (rc_alloc && stage_valid[3] && stage_kind[3] == KIND_NEW) link_fail[47] = 1'b1;
+    if (rc_alloc && stage_valid[3] && stage_kind[3] == KIND_NEW && !(s3_chained && dut.rc_sel_any))
+      link_fail[47] = 1'b1;
     if (dut.link_valid_reg && (dut.link_wake_reg || !member_reg[link_recall] || began_reg[link_recall] ||
         !member_reg[link_member] || handed_reg[link_member] || dut.link_sel_reg == 0 || (dut.link_sel_reg & (dut.link_sel_reg - 1'b1)) != 0 ||
         line_reg[link_member] != line_reg[link_recall] || eff_next[link_member] != link_recall ||
@@ -732,7 +747,8 @@ module gha_trk_chain_formal #(
     for (int younger = 2; younger <= 6; younger = younger + 1) begin
       for (int older = younger + 1; older <= 6; older = older + 1) begin
         if (stage_valid[younger] && stage_valid[older] && !stage_bubble[older] &&
-            (share_set || stage_line[younger] == stage_line[older]))
+            (share_set || stage_line[younger] == stage_line[older]) &&
+            !(older == younger + 2 && stage_kind[younger] == KIND_NEW && stage_line[younger] != stage_line[older]))
           link_fail[32] = 1'b1;
       end
     end
@@ -759,7 +775,7 @@ module gha_trk_chain_formal #(
   end
 
   a_link :
-  assert property (@(posedge clk) !rst_n || !started || GROUP == REACH || link_fail == 0);
+  assert property (@(posedge clk) !rst_n || !started || GROUP >= REACH || link_fail == 0);
 
 
   // same-line order by arrival
@@ -768,6 +784,19 @@ module gha_trk_chain_formal #(
 
   a_one_head :
   assert property (@(posedge clk) !rst_n || GROUP != ORDER || !two_heads);
+
+  // An append and a recall link on the same member in one cycle: the request becomes the
+  // recall's successor.
+  reg append_link_last;
+  reg [TRK_W-1:0] append_trk_last;
+  always @(posedge clk) begin
+    append_link_last <= rst_n && rc_alloc && rc_chain && s3_chained && (dut.rc_sel & dut.tail_hit) != 0;
+    append_trk_last <= s3_trk;
+  end
+
+  a_append_link_next :
+  assert property (@(posedge clk) !rst_n || GROUP != ORDER || !append_link_last ||
+      (dut.link_valid_reg && dut.link_has_next && dut.link_next == append_trk_last));
 
   // every member starts exactly once and is freed only after it started
   a_start_once :
@@ -794,58 +823,68 @@ module gha_trk_chain_formal #(
     end
   end
 
-  // reachability of the starts, run by hand with the reach task
-  c_append :
-  cover property (@(posedge clk) rst_n && GROUP == REACH && s3_chained);
+  generate
+    if (GROUP == REACH) begin : g_reach
+      // reachability of the starts, run by hand with the reach task
+      c_append :
+      cover property (@(posedge clk) rst_n && s3_chained);
 
-  c_wake_start :
-  cover property (@(posedge clk) rst_n && GROUP == REACH && inherit_valid && member_reg[inherit_trk]);
+      c_wake_start :
+      cover property (@(posedge clk) rst_n && inherit_valid && member_reg[inherit_trk]);
 
-  c_handoff_start :
-  cover property (@(posedge clk) rst_n && GROUP == REACH && start_handoff && member_reg[hf_trk2]);
+      c_handoff_start :
+      cover property (@(posedge clk) rst_n && start_handoff && member_reg[hf_trk2]);
 
-  c_recall_link :
-  cover property (@(posedge clk) rst_n && GROUP == REACH && dut.link_valid_reg && dut.link_has_next);
+      c_recall_link :
+      cover property (@(posedge clk) rst_n && dut.link_valid_reg && dut.link_has_next);
 
-  c_recall_wake :
-  cover property (@(posedge clk) rst_n && GROUP == REACH && dut.link_wake_reg);
+      c_recall_wake :
+      cover property (@(posedge clk) rst_n && dut.link_wake_reg);
 
-  c_recall_handoff :
-  cover property (@(posedge clk) rst_n && GROUP == REACH && start_handoff && recall_reg[hf_trk2]);
+      c_recall_handoff :
+      cover property (@(posedge clk) rst_n && start_handoff && recall_reg[hf_trk2]);
 
-  c_recall_woken :
-  cover property (@(posedge clk) rst_n && GROUP == REACH && inherit_valid && recall_reg[inherit_trk]);
+      c_recall_woken :
+      cover property (@(posedge clk) rst_n && inherit_valid && recall_reg[inherit_trk]);
 
-  // the two cases of a stale predecessor link
-  c_link_handoff :
-  cover property (@(posedge clk) rst_n && GROUP == REACH && dut.link_valid_reg && hf_grant &&
-      hf_trk == dut.link_index && hf_type == `GHA_OP_HANDOFF);
+      // the two cases of a stale predecessor link
+      c_link_handoff :
+      cover property (@(posedge clk) rst_n && dut.link_valid_reg && hf_grant && hf_trk == dut.link_index &&
+          hf_type == `GHA_OP_HANDOFF);
 
-  c_link_close :
-  cover property (@(posedge clk) rst_n && GROUP == REACH && rc_alloc && dut.rc_sel_any && dut.close_pick_valid &&
-      (dut.close_pick_onehot & dut.rc_sel & dut.has_next) != 0);
+      c_link_close :
+      cover property (@(posedge clk) rst_n && rc_alloc && dut.rc_sel_any && dut.close_pick_valid &&
+          (dut.close_pick_onehot & dut.rc_sel & dut.has_next) != 0);
 
-  // a member that waits behind a live member but shows as first live
-  reg [N_TRK-1:0] stale_first;
-  always @(*) begin
-    for (t = 0; t < N_TRK; t = t + 1) begin
-      stale_first[t] = 1'b0;
-      for (other = 0; other < N_TRK; other = other + 1) begin
-        if (dut.first_live[t] && member_reg[other] && other != t && line_reg[other] == line_reg[t] &&
-            before_reg[other*N_TRK+t] && !closing[other] && !handed_reg[other])
-          stale_first[t] = 1'b1;
+      // a member that waits behind a live member but shows as first live
+      reg [N_TRK-1:0] stale_first;
+      always @(*) begin
+        for (t = 0; t < N_TRK; t = t + 1) begin
+          stale_first[t] = 1'b0;
+          for (other = 0; other < N_TRK; other = other + 1) begin
+            if (dut.first_live[t] && member_reg[other] && other != t && line_reg[other] == line_reg[t] &&
+                before_reg[other*N_TRK+t] && !closing[other] && !handed_reg[other])
+              stale_first[t] = 1'b1;
+          end
+        end
       end
+
+      c_stale_first :
+      cover property (@(posedge clk) rst_n && stale_first != 0);
+
+      wire first_three_same = (line_flat[0+:LINE_BITS] == line_flat[LINE_W+:LINE_BITS]) &&
+          (line_flat[LINE_W+:LINE_BITS] == line_flat[2*LINE_W+:LINE_BITS]);
+
+      c_third_member :
+      cover property (@(posedge clk) rst_n && member_reg[0] && member_reg[1] && member_reg[2] &&
+          first_three_same && !began_reg[2]);
     end
-  end
 
-  c_stale_first :
-  cover property (@(posedge clk) rst_n && GROUP == REACH && stale_first != 0);
-
-  wire first_three_same = (line_flat[0+:LINE_BITS] == line_flat[LINE_W+:LINE_BITS]) &&
-      (line_flat[LINE_W+:LINE_BITS] == line_flat[2*LINE_W+:LINE_BITS]);
-
-  c_third_member :
-  cover property (@(posedge clk) rst_n && GROUP == REACH && member_reg[0] && member_reg[1] && member_reg[2] &&
-      first_three_same && !began_reg[2]);
+    // a request appended behind the member that a recall links behind in the same cycle
+    if (GROUP == REACH_LINK) begin : g_reach_link
+      c_append_link :
+      cover property (@(posedge clk) rst_n && rc_alloc && s3_chained && (dut.rc_sel & dut.tail_hit) != 0);
+    end
+  endgenerate
 
 endmodule
