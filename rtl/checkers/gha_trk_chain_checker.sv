@@ -37,7 +37,10 @@ module gha_trk_chain_checker #(
     input wire [$clog2(N_TRK+1)-1:0] hf_count,
     input wire [$clog2(N_TRK+1)-1:0] wake_count,
     input wire [$clog2(N_TRK)-1:0] hf_sel,
-    input wire [N_TRK-1:0] ready
+    input wire [N_TRK-1:0] ready,
+    input wire link_held_any,
+    input wire link_has_next,
+    input wire [$clog2(N_TRK)-1:0] link_next
 );
 
   localparam LINE_W = `GHA_LINE_W;
@@ -248,8 +251,8 @@ module gha_trk_chain_checker #(
   a_nothing_lost :
   assert property (!lost);
 
-  // A ready tracker is closing within N_TRK cycles, proved at 32 and 128 trackers for runs
-  // without held recall wakes.
+  // A ready tracker is closing within N_TRK cycles. The proof of this plain bound covers runs
+  // without held recall wakes only, and the bound that counts the held cycles out is below.
   genvar trk_index;
   generate
     for (trk_index = 0; trk_index < N_TRK; trk_index++) begin : g_close_bound
@@ -257,6 +260,32 @@ module gha_trk_chain_checker #(
       assert property (ready[trk_index] |-> ##[0:N_TRK] closing[trk_index]);
     end
   endgenerate
+
+  // close and recall link proofs, simulation twins
+
+  // A held recall wake stops the close pick, so those cycles are not counted against the bound.
+  localparam CLOSE_WAIT_W = $clog2(N_TRK + 2);
+  reg [CLOSE_WAIT_W-1:0] close_wait[N_TRK];
+  always @(posedge clk) begin
+    for (int trk = 0; trk < N_TRK; trk++) begin
+      if (!rst_n || !ready[trk] || closing[trk]) close_wait[trk] <= '0;
+      else if (!link_held_any && close_wait[trk] != '1) close_wait[trk] <= close_wait[trk] + 1'b1;
+    end
+  end
+
+  generate
+    for (trk_index = 0; trk_index < N_TRK; trk_index++) begin : g_close_run
+      a_close_bound_run :
+      assert property (close_wait[trk_index] <= N_TRK[CLOSE_WAIT_W-1:0]);
+    end
+  endgenerate
+
+  // An append and a recall link on the same member in one cycle: the request becomes the recall's successor.
+  a_append_link_next :
+  assert property (append && rc_alloc && rc_chain && |(rc_sel & s3_match & tail) |=>
+      link_valid_reg && link_has_next && link_next == $past(s3_trk));
+
+  // end of close and recall link proofs
 
 endmodule
 
@@ -295,5 +324,8 @@ bind gha_trk_chain gha_trk_chain_checker #(
     .hf_count(hf_count),
     .wake_count(wake_count),
     .hf_sel(hf_sel),
-    .ready(ready)
+    .ready(ready),
+    .link_held_any(link_held_any),
+    .link_has_next(link_has_next),
+    .link_next(link_next)
 );
