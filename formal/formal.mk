@@ -14,15 +14,18 @@ FORMAL_PROOFS = gha_fifo.depth3 gha_fifo.depth4 gha_ingress.order gha_ingress.cr
 	gha_trk_close.n128
 
 # written but undecided within their limit so far, so left out of the formal target
-FORMAL_UNDECIDED =
+FORMAL_UNDECIDED = gha_handoff.prove
 
 # cover traces of the harnesses, run by hand
-FORMAL_REACH = gha_trk_chain.reach gha_trk_chain.link gha_dbuf.reach gha_trk_close.reach gha_trk_close.stop
+FORMAL_REACH = gha_trk_chain.reach gha_trk_chain.link gha_dbuf.reach gha_trk_close.reach gha_handoff.reach
+
+# bounded checks of the plain close bound with held recall wakes, run by hand; plain fails
+FORMAL_BOUNDED = gha_trk_close.plain gha_trk_close.delay
 
 formal_unit = $(word 1,$(subst ., ,$(1)))
 formal_task = $(word 2,$(subst ., ,$(1)))
 
-.PHONY: formal formal-proofs $(addprefix formal-,$(FORMAL_PROOFS) $(FORMAL_UNDECIDED) $(FORMAL_REACH))
+.PHONY: formal formal-proofs $(addprefix formal-,$(FORMAL_PROOFS) $(FORMAL_UNDECIDED) $(FORMAL_REACH) $(FORMAL_BOUNDED))
 
 formal:
 	@rm -f $(FORMAL_DIR)/*.result
@@ -34,7 +37,7 @@ formal:
 
 formal-proofs: $(addprefix formal-,$(FORMAL_PROOFS))
 
-$(addprefix formal-,$(FORMAL_PROOFS) $(FORMAL_UNDECIDED) $(FORMAL_REACH)): formal-%:
+$(addprefix formal-,$(FORMAL_PROOFS) $(FORMAL_UNDECIDED) $(FORMAL_REACH) $(FORMAL_BOUNDED)): formal-%:
 	@mkdir -p $(FORMAL_DIR)
 	@unit=$(call formal_unit,$*); task=$(call formal_task,$*); start=$$(date +%s); \
 	sby -f -d $(FORMAL_DIR)/$* formal/$$unit.sby $$task > $(FORMAL_DIR)/$*.log 2>&1; rc=$$?; \

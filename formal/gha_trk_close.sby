@@ -2,7 +2,8 @@
 n32
 n128
 reach
-stop
+plain
+delay
 
 [options]
 n32: mode prove
@@ -11,8 +12,10 @@ n128: mode prove
 n128: depth 2
 reach: mode cover
 reach: depth 12
-stop: mode bmc
-stop: depth 30
+plain: mode bmc
+plain: depth 14
+delay: mode bmc
+delay: depth 30
 timeout 600
 
 [engines]
@@ -21,8 +24,9 @@ smtbmc yices
 [script]
 n32: read_slang -I . --top gha_trk_close_formal -G N_TRK=32 gha_trk_close_formal.sv gha_trk_chain.v gha_trk_match.v gha_trk_pick.v gha_trk_queue.v
 n128: read_slang -I . --top gha_trk_close_formal -G N_TRK=128 gha_trk_close_formal.sv gha_trk_chain.v gha_trk_match.v gha_trk_pick.v gha_trk_queue.v
-reach: read_slang -I . --top gha_trk_close_formal -G N_TRK=32 -G REACH=1 gha_trk_close_formal.sv gha_trk_chain.v gha_trk_match.v gha_trk_pick.v gha_trk_queue.v
-stop: read_slang -I . --top gha_trk_close_formal -G N_TRK=4 -G REACH=2 -G READY_DELAY=6 gha_trk_close_formal.sv gha_trk_chain.v gha_trk_match.v gha_trk_pick.v gha_trk_queue.v
+reach: read_slang -I . --top gha_trk_close_formal -G N_TRK=32 -G CHECK=1 gha_trk_close_formal.sv gha_trk_chain.v gha_trk_match.v gha_trk_pick.v gha_trk_queue.v
+plain: read_slang -I . --top gha_trk_close_formal -G N_TRK=4 -G CHECK=2 gha_trk_close_formal.sv gha_trk_chain.v gha_trk_match.v gha_trk_pick.v gha_trk_queue.v
+delay: read_slang -I . --top gha_trk_close_formal -G N_TRK=4 -G CHECK=2 -G READY_DELAY=6 gha_trk_close_formal.sv gha_trk_chain.v gha_trk_match.v gha_trk_pick.v gha_trk_queue.v
 prep -top gha_trk_close_formal
 
 [files]

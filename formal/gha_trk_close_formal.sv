@@ -5,7 +5,7 @@
 module gha_trk_close_formal #(
     parameter N_TRK   = 32,
     parameter SF_SETS = 16,
-    parameter REACH   = 0,
+    parameter CHECK   = 0,
     parameter READY_DELAY = 0
 ) (
     input wire clk,
@@ -23,6 +23,11 @@ module gha_trk_close_formal #(
   localparam SET_W = $clog2(SF_SETS);
   localparam LINE_W = `GHA_LINE_W;
   localparam WAIT_W = $clog2(N_TRK + 2);
+
+  // what the run checks
+  localparam PROOF = 0;
+  localparam COVER = 1;
+  localparam PLAIN = 2;
 
   wire [N_TRK-1:0] closing;
   wire free_valid;
@@ -213,20 +218,20 @@ module gha_trk_close_formal #(
   end
 
   a_link :
-  assert property (@(posedge clk) !rst_n || !started || REACH != 0 || !link_fail);
+  assert property (@(posedge clk) !rst_n || !started || CHECK != PROOF || !link_fail);
 
   // a ready tracker is closing within N_TRK cycles without a held recall wake
   a_close_bound :
-  assert property (@(posedge clk) !rst_n || !started || REACH != 0 || !close_late);
+  assert property (@(posedge clk) !rst_n || !started || CHECK != PROOF || !close_late);
 
   // held recall wake, and a ready tracker kept from closing by it
   c_held :
-  cover property (@(posedge clk) rst_n && REACH == 1 && dut.link_held_reg != 0);
+  cover property (@(posedge clk) rst_n && CHECK == COVER && dut.link_held_reg != 0);
   c_held_stop :
-  cover property (@(posedge clk) rst_n && REACH == 1 && close_stop && dut.lowest_valid);
+  cover property (@(posedge clk) rst_n && CHECK == COVER && close_stop && dut.lowest_valid);
 
   // every cycle counted, stops included
   a_close_bound_all :
-  assert property (@(posedge clk) !rst_n || !started || REACH != 2 || !close_late_all);
+  assert property (@(posedge clk) !rst_n || !started || CHECK != PLAIN || !close_late_all);
 
 endmodule
