@@ -1,0 +1,298 @@
+// Formal harness for the handoff budget at the top level
+`default_nettype none
+`include "gha_defs.vh"
+
+module gha_handoff_formal #(
+    parameter N_REQ   = 2,
+    parameter SF_WAYS = 2,
+    parameter SF_SETS = 16,
+    parameter N_TRK   = 8,
+    parameter N_RD    = 2,
+    parameter REACH   = 0
+) (
+    input wire clk,
+    input wire rst_n,
+    input wire s_req_valid,
+    input wire [`GHA_REQ_OP_W-1:0] s_req_opcode,
+    input wire [`GHA_NODE_W-1:0] s_req_src,
+    input wire [`GHA_TXN_W-1:0] s_req_txn_id,
+    input wire [`GHA_QOS_W-1:0] s_req_qos,
+    input wire [`GHA_ADDR_W-1:0] s_req_addr,
+    input wire [`GHA_ATOP_W-1:0] s_req_atomic_op,
+    input wire [`GHA_ATSIZE_W-1:0] s_req_size,
+    input wire m_snp_crd_rtn,
+    input wire s_rsp_valid,
+    input wire [`GHA_RSP_OP_W-1:0] s_rsp_opcode,
+    input wire [`GHA_NODE_W-1:0] s_rsp_src,
+    input wire [`GHA_HTID_W-1:0] s_rsp_htid,
+    input wire [`GHA_STATE_W-1:0] s_rsp_state,
+    input wire s_rsp_with_data,
+    input wire s_rsp_pass_dirty,
+    input wire s_rsp_from_buf,
+    input wire m_rsp_crd_rtn,
+    input wire s_dat_valid,
+    input wire [`GHA_DAT_OP_W-1:0] s_dat_opcode,
+    input wire [`GHA_NODE_W-1:0] s_dat_src,
+    input wire [`GHA_HTID_W-1:0] s_dat_htid,
+    input wire s_dat_beat,
+    input wire [`GHA_DATA_W-1:0] s_dat_data,
+    input wire [`GHA_BE_W-1:0] s_dat_be,
+    input wire s_dat_poison,
+    input wire m_dat_crd_rtn,
+    input wire m_axi_awready,
+    input wire m_axi_wready,
+    input wire m_axi_bvalid,
+    input wire [`GHA_HTID_W-1:0] m_axi_bid,
+    input wire [1:0] m_axi_bresp,
+    input wire m_axi_arready,
+    input wire m_axi_rvalid,
+    input wire [`GHA_HTID_W-1:0] m_axi_rid,
+    input wire [`GHA_DATA_W-1:0] m_axi_rdata,
+    input wire [1:0] m_axi_rresp,
+    input wire m_axi_rlast,
+    input wire [N_REQ-1:0] dom_req
+);
+
+  localparam TRK_W = $clog2(N_TRK);
+
+  wire [N_REQ-1:0] s_req_crd_rtn;
+  wire m_snp_valid;
+  wire [`GHA_SNP_OP_W-1:0] m_snp_opcode;
+  wire [`GHA_NODE_W-1:0] m_snp_tgt;
+  wire [`GHA_HTID_W-1:0] m_snp_htid;
+  wire [`GHA_ADDR_W-1:0] m_snp_addr;
+  wire [`GHA_NODE_W-1:0] m_snp_fwd_id;
+  wire [`GHA_TXN_W-1:0] m_snp_fwd_txn_id;
+  wire m_snp_ack_to_req;
+  wire s_rsp_crd_rtn;
+  wire m_rsp_valid;
+  wire [`GHA_RSP_OP_W-1:0] m_rsp_opcode;
+  wire [`GHA_NODE_W-1:0] m_rsp_tgt;
+  wire [`GHA_TXN_W-1:0] m_rsp_txn_id;
+  wire [`GHA_HTID_W-1:0] m_rsp_htid;
+  wire [`GHA_STATE_W-1:0] m_rsp_state;
+  wire [`GHA_ACKCNT_W-1:0] m_rsp_ack_cnt;
+  wire m_rsp_fwd;
+  wire [`GHA_ERR_W-1:0] m_rsp_err;
+  wire s_dat_crd_rtn;
+  wire m_dat_valid;
+  wire [`GHA_DAT_OP_W-1:0] m_dat_opcode;
+  wire [`GHA_NODE_W-1:0] m_dat_tgt;
+  wire [`GHA_TXN_W-1:0] m_dat_txn_id;
+  wire [`GHA_HTID_W-1:0] m_dat_htid;
+  wire m_dat_beat;
+  wire [`GHA_DATA_W-1:0] m_dat_data;
+  wire m_dat_poison;
+  wire [`GHA_STATE_W-1:0] m_dat_state;
+  wire [`GHA_ACKCNT_W-1:0] m_dat_ack_cnt;
+  wire [`GHA_ERR_W-1:0] m_dat_err;
+  wire m_axi_awvalid;
+  wire [`GHA_HTID_W-1:0] m_axi_awid;
+  wire [`GHA_ADDR_W-1:0] m_axi_awaddr;
+  wire [7:0] m_axi_awlen;
+  wire [2:0] m_axi_awsize;
+  wire [1:0] m_axi_awburst;
+  wire m_axi_awlock;
+  wire [3:0] m_axi_awcache;
+  wire [2:0] m_axi_awprot;
+  wire [3:0] m_axi_awqos;
+  wire m_axi_wvalid;
+  wire [`GHA_DATA_W-1:0] m_axi_wdata;
+  wire [`GHA_BE_W-1:0] m_axi_wstrb;
+  wire m_axi_wlast;
+  wire m_axi_bready;
+  wire m_axi_arvalid;
+  wire [`GHA_HTID_W-1:0] m_axi_arid;
+  wire [`GHA_ADDR_W-1:0] m_axi_araddr;
+  wire [7:0] m_axi_arlen;
+  wire [2:0] m_axi_arsize;
+  wire [1:0] m_axi_arburst;
+  wire m_axi_arlock;
+  wire [3:0] m_axi_arcache;
+  wire [2:0] m_axi_arprot;
+  wire [3:0] m_axi_arqos;
+  wire m_axi_rready;
+  wire [31:0] s_apb_prdata;
+  wire s_apb_pready;
+  wire s_apb_pslverr;
+  wire [N_REQ-1:0] dom_ack;
+  wire irq;
+
+  // The register window is left idle, so every register keeps its reset value.
+  gha_top #(
+      .N_REQ  (N_REQ),
+      .SF_WAYS(SF_WAYS),
+      .SF_SETS(SF_SETS),
+      .N_TRK  (N_TRK),
+      .N_RD   (N_RD)
+  ) dut (
+      .clk(clk),
+      .rst_n(rst_n),
+      .s_req_valid(s_req_valid),
+      .s_req_opcode(s_req_opcode),
+      .s_req_src(s_req_src),
+      .s_req_txn_id(s_req_txn_id),
+      .s_req_qos(s_req_qos),
+      .s_req_addr(s_req_addr),
+      .s_req_atomic_op(s_req_atomic_op),
+      .s_req_size(s_req_size),
+      .s_req_crd_rtn(s_req_crd_rtn),
+      .m_snp_valid(m_snp_valid),
+      .m_snp_opcode(m_snp_opcode),
+      .m_snp_tgt(m_snp_tgt),
+      .m_snp_htid(m_snp_htid),
+      .m_snp_addr(m_snp_addr),
+      .m_snp_fwd_id(m_snp_fwd_id),
+      .m_snp_fwd_txn_id(m_snp_fwd_txn_id),
+      .m_snp_ack_to_req(m_snp_ack_to_req),
+      .m_snp_crd_rtn(m_snp_crd_rtn),
+      .s_rsp_valid(s_rsp_valid),
+      .s_rsp_opcode(s_rsp_opcode),
+      .s_rsp_src(s_rsp_src),
+      .s_rsp_htid(s_rsp_htid),
+      .s_rsp_state(s_rsp_state),
+      .s_rsp_with_data(s_rsp_with_data),
+      .s_rsp_pass_dirty(s_rsp_pass_dirty),
+      .s_rsp_from_buf(s_rsp_from_buf),
+      .s_rsp_crd_rtn(s_rsp_crd_rtn),
+      .m_rsp_valid(m_rsp_valid),
+      .m_rsp_opcode(m_rsp_opcode),
+      .m_rsp_tgt(m_rsp_tgt),
+      .m_rsp_txn_id(m_rsp_txn_id),
+      .m_rsp_htid(m_rsp_htid),
+      .m_rsp_state(m_rsp_state),
+      .m_rsp_ack_cnt(m_rsp_ack_cnt),
+      .m_rsp_fwd(m_rsp_fwd),
+      .m_rsp_err(m_rsp_err),
+      .m_rsp_crd_rtn(m_rsp_crd_rtn),
+      .s_dat_valid(s_dat_valid),
+      .s_dat_opcode(s_dat_opcode),
+      .s_dat_src(s_dat_src),
+      .s_dat_htid(s_dat_htid),
+      .s_dat_beat(s_dat_beat),
+      .s_dat_data(s_dat_data),
+      .s_dat_be(s_dat_be),
+      .s_dat_poison(s_dat_poison),
+      .s_dat_crd_rtn(s_dat_crd_rtn),
+      .m_dat_valid(m_dat_valid),
+      .m_dat_opcode(m_dat_opcode),
+      .m_dat_tgt(m_dat_tgt),
+      .m_dat_txn_id(m_dat_txn_id),
+      .m_dat_htid(m_dat_htid),
+      .m_dat_beat(m_dat_beat),
+      .m_dat_data(m_dat_data),
+      .m_dat_poison(m_dat_poison),
+      .m_dat_state(m_dat_state),
+      .m_dat_ack_cnt(m_dat_ack_cnt),
+      .m_dat_err(m_dat_err),
+      .m_dat_crd_rtn(m_dat_crd_rtn),
+      .m_axi_awvalid(m_axi_awvalid),
+      .m_axi_awready(m_axi_awready),
+      .m_axi_awid(m_axi_awid),
+      .m_axi_awaddr(m_axi_awaddr),
+      .m_axi_awlen(m_axi_awlen),
+      .m_axi_awsize(m_axi_awsize),
+      .m_axi_awburst(m_axi_awburst),
+      .m_axi_awlock(m_axi_awlock),
+      .m_axi_awcache(m_axi_awcache),
+      .m_axi_awprot(m_axi_awprot),
+      .m_axi_awqos(m_axi_awqos),
+      .m_axi_wvalid(m_axi_wvalid),
+      .m_axi_wready(m_axi_wready),
+      .m_axi_wdata(m_axi_wdata),
+      .m_axi_wstrb(m_axi_wstrb),
+      .m_axi_wlast(m_axi_wlast),
+      .m_axi_bvalid(m_axi_bvalid),
+      .m_axi_bready(m_axi_bready),
+      .m_axi_bid(m_axi_bid),
+      .m_axi_bresp(m_axi_bresp),
+      .m_axi_arvalid(m_axi_arvalid),
+      .m_axi_arready(m_axi_arready),
+      .m_axi_arid(m_axi_arid),
+      .m_axi_araddr(m_axi_araddr),
+      .m_axi_arlen(m_axi_arlen),
+      .m_axi_arsize(m_axi_arsize),
+      .m_axi_arburst(m_axi_arburst),
+      .m_axi_arlock(m_axi_arlock),
+      .m_axi_arcache(m_axi_arcache),
+      .m_axi_arprot(m_axi_arprot),
+      .m_axi_arqos(m_axi_arqos),
+      .m_axi_rvalid(m_axi_rvalid),
+      .m_axi_rready(m_axi_rready),
+      .m_axi_rid(m_axi_rid),
+      .m_axi_rdata(m_axi_rdata),
+      .m_axi_rresp(m_axi_rresp),
+      .m_axi_rlast(m_axi_rlast),
+      .s_apb_psel(1'b0),
+      .s_apb_penable(1'b0),
+      .s_apb_pwrite(1'b0),
+      .s_apb_paddr({`GHA_APB_ADDR_W{1'b0}}),
+      .s_apb_pwdata({32{1'b0}}),
+      .s_apb_pstrb(4'h0),
+      .s_apb_pprot(3'h0),
+      .s_apb_prdata(s_apb_prdata),
+      .s_apb_pready(s_apb_pready),
+      .s_apb_pslverr(s_apb_pslverr),
+      .dom_req(dom_req),
+      .dom_ack(dom_ack),
+      .irq(irq)
+  );
+
+  // reset in the first cycle
+  reg started = 1'b0;
+  always @(posedge clk) started <= 1'b1;
+  always @(*) begin
+    if (!started) assume (!rst_n);
+  end
+
+  // A CompAck that raises a handoff in its port cycle starts the watch. The successor is the
+  // tracker that the handoff starts.
+  wire ack_handoff = s_rsp_valid && s_rsp_opcode == `GHA_RSP_COMP_ACK && dut.u_trk.u_chain.ack_trigger &&
+      !dut.u_trk.u_chain.hf_head_valid_reg && dut.u_trk.u_chain.hf_is_handoff;
+  wire [TRK_W-1:0] ack_successor = dut.u_trk.u_chain.hf_trk2;
+
+  // no contention: no other op in the pipeline, the snoop engine idle with its queue empty, and a
+  // snoop credit
+  wire pipe_empty = !dut.u_sf.s2_valid_reg && !dut.u_sf.s3_valid_reg && !dut.u_sf.s4_valid_reg &&
+      !dut.u_sf.s5_valid_reg;
+  wire snoop_free = dut.u_snp.queue_empty && !dut.u_snp.cur_valid_reg && !dut.u_snp.rd_pending_reg &&
+      dut.u_snp.credit_reg != 0;
+
+  // watch of one handoff, from the cycle after the CompAck
+  reg watch_reg;
+  reg [2:0] age_reg;
+  reg [TRK_W-1:0] successor_reg;
+  wire successor_snoop = m_snp_valid && m_snp_htid[TRK_W-1:0] == successor_reg;
+  wire successor_read = m_axi_arvalid && m_axi_arid[TRK_W-1:0] == successor_reg;
+  wire successor_free = dut.u_trk.u_chain.free_valid && dut.u_trk.u_chain.free_trk == successor_reg;
+  wire contention = age_reg <= 3 && (!snoop_free || dut.u_sf.issue_valid);
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      watch_reg <= 1'b0;
+      age_reg <= 0;
+      successor_reg <= 0;
+    end else if (!watch_reg) begin
+      watch_reg <= ack_handoff && pipe_empty && snoop_free;
+      age_reg <= 0;
+      successor_reg <= ack_successor;
+    end else begin
+      if (age_reg < 5) age_reg <= age_reg + 1'b1;
+      if (successor_read || successor_free) watch_reg <= 1'b0;
+      if (age_reg <= 4 && (successor_snoop || contention)) watch_reg <= 1'b0;
+    end
+  end
+
+  // The successor's snoop leaves by the fifth cycle after the CompAck. After that the watch stays
+  // on until the successor sends an AR or is freed, and a snoop in that time is late. A successor
+  // whose first message is an AR is not held to it here.
+  a_handoff_budget :
+  assert property (@(posedge clk) !rst_n || !started || REACH != 0 || !(watch_reg && age_reg == 5 && successor_snoop));
+
+  c_handoff :
+  cover property (@(posedge clk) rst_n && REACH == 1 && watch_reg && successor_snoop);
+
+  c_ack_handoff :
+  cover property (@(posedge clk) rst_n && REACH == 1 && ack_handoff);
+
+endmodule
