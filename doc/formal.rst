@@ -5,7 +5,7 @@ We prove with SymbiYosys the properties that random simulation reaches least eas
 
 ``make formal`` runs every proof as a make job of its own, ``FORMAL_JOBS`` at a time, prints one line a proof and closes with the count of passed and failed proofs. It fails on any failed, undecided or timed-out proof. Every proof has a limit of 600 s.
 
-The same properties run in simulation as concurrent assertions in bound checkers (``gha_fifo_checker``, ``gha_ingress_checker``, ``gha_ingress_offer_checker``, ``gha_sf_stage_checker``, ``gha_dbuf_merge_checker`` and ``gha_trk_chain_checker``), next to the units' own checkers. The link invariants of the k-induction proofs (see below) are proof aids and have no simulation twin. One property differs: the simulation twin of the chain order leaves recall links out of the arrival order (see below).
+The same properties run in simulation as concurrent assertions in bound checkers (``gha_fifo_checker``, ``gha_ingress_checker``, ``gha_ingress_offer_checker``, ``gha_sf_stage_checker``, ``gha_dbuf_merge_checker`` and ``gha_trk_chain_checker``), next to the units' own checkers. The link invariants of the k-induction proofs (see below) are proof aids and have no simulation twin. One property differs: the simulation twin of the chain order leaves recall links out of the arrival order (see below). The handoff budget has no simulation twin yet (see below).
 
 Proofs
 ------
@@ -40,22 +40,26 @@ beat1)                requester's bytes under its strobe and    2 byte lanes    
                       the owner's elsewhere, with the full
                       strobe, and a beat with WrData alone
                       gives the requester's strobe and bytes
-gha_trk_chain         members of a line, recalls included,      N_TRK 4,           k-induction,  163 s
-(order)               start in arrival order, and a line has    2 lines            depth 3
-                      at most one live head
-gha_trk_chain (once)  every member starts exactly once, is      as above           k-induction,  203 s
+gha_trk_chain         members of a line, recalls included,      N_TRK 4,           k-induction,  323 s
+(order)               start in arrival order, a line has at     2 lines            depth 3
+                      most one live head, and a request
+                      appended as a recall links behind the
+                      same member becomes the recall's
+                      successor
+gha_trk_chain (once)  every member starts exactly once, is      as above           k-induction,  321 s
                       freed only after it started, and while                       depth 3
                       it waits has an older member of its line
                       that has not handed off
-gha_trk_chain         a ready tracker is picked to close        N_TRK 4, 2 lines,  k-induction,  181 s
+gha_trk_chain         a ready tracker is picked to close        N_TRK 4, 2 lines,  k-induction,  365 s
 (progress)            within 4 cycles                           no recalls         depth 5
-gha_trk_close (n32,   a ready tracker is picked to close        N_TRK 32 and 128   k-induction,  7 s, 269 s
-n128)                 within N_TRK cycles                                          depth 2
+gha_trk_close (n32,   a ready tracker is picked to close        N_TRK 32 and 128,  k-induction,  25 s, 580 s
+n128)                 within N_TRK cycles in which no recall    with recalls       depth 2
+                      wake is held
 ====================  ========================================  =================  ============  ==========
 
-The times are those of one ``make formal`` run with ``FORMAL_JOBS=2`` on 8 cores shared with other work, at a one-minute load average between 30 and 47. The whole run took 11 min 47 s (985 s of CPU time by the proof tool's count). The slowest proof, the close bound at 128 trackers, used 269 s of its 600 s limit, and an earlier run of the chain once proof at a load average of 46 used 374 s. After the tracker's timing restructure was merged, ``make formal`` ran again with ``FORMAL_JOBS=2``, at a load average between 23 and 49, and all 14 proofs passed in 23 min 35 s. The slowest were the chain once proof (452 s), the chain order proof (422 s), the ingress order proof (401 s) and the close bound at 128 trackers (333 s), so on a machine this heavily loaded the chain proofs come within 150 s of their limit. The depth of a k-induction proof is the number of cycles over which the induction step assumes the properties, and the base case checks every trace of that length from reset.
+The times are those of one ``make formal`` run with ``FORMAL_JOBS=2`` on 8 cores shared with other work, at a one-minute load average between 30 and 47. The whole run took 11 min 47 s (985 s of CPU time by the proof tool's count). The slowest proof, the close bound at 128 trackers, used 269 s of its 600 s limit, and an earlier run of the chain once proof at a load average of 46 used 374 s. After the tracker's timing restructure was merged, ``make formal`` ran again with ``FORMAL_JOBS=2``, at a load average between 23 and 49, and all 14 proofs passed in 23 min 35 s. The slowest were the chain once proof (452 s), the chain order proof (422 s), the ingress order proof (401 s) and the close bound at 128 trackers (333 s), so on a machine this heavily loaded the chain proofs come within 150 s of their limit. The chain and close rows of the table were measured again after recalls were added to the close harness and appends beside recall links to the chain harness, each proof started alone with ``make formal-<proof>`` and at most three running at a time, at a one-minute load average between 56 and 78. The close bound at 128 trackers then used 580 s of its 600 s limit, so on a machine loaded like this it can time out, and a run with boolector in place of yices did not finish within the limit. The depth of a k-induction proof is the number of cycles over which the induction step assumes the properties, and the base case checks every trace of that length from reset.
 
-The cover tasks show that the harnesses are not vacuous. ``make formal-gha_dbuf.reach`` reaches a read of a beat with WrData alone in 10 cycles and a read of a merged beat in 12 (owner's byte) and 13 (requester's byte). ``make formal-gha_trk_chain.reach`` reaches a recall woken at once in 7 cycles, an S3 append in 9, and a start by handoff and a start by the free of a predecessor in 10. Its covers of a recall linked ahead of a waiting member, a recall started by handoff or by a free, three members of one line and the stale predecessor cases lie at 11 cycles or more, and they were not reached in 20 minutes at a load average above 40. Neither task is part of ``make formal``.
+The cover tasks show that the harnesses are not vacuous. ``make formal-gha_dbuf.reach`` reaches a read of a beat with WrData alone in 10 cycles and a read of a merged beat in 12 (owner's byte) and 13 (requester's byte). ``make formal-gha_trk_chain.reach`` reaches a recall woken at once in 7 cycles, an S3 append in 9, and a start by handoff and a start by the free of a predecessor in 10. Its covers of a recall linked ahead of a waiting member, a recall started by handoff or by a free, three members of one line and the stale predecessor cases lie at 11 cycles or more, and they were not reached in 20 minutes at a load average above 40. ``make formal-gha_trk_chain.link`` reaches a request appended behind the same member that a recall links behind, in the same cycle, in 11 cycles (34 s). ``make formal-gha_trk_close.reach`` reaches a held recall wake at 32 trackers in 6 cycles, and in the same cycle a ready tracker whose close is stopped by it (7 s). None of the cover tasks is part of ``make formal``.
 
 How the models work
 -------------------
@@ -78,9 +82,13 @@ The tracker chain harness drives ``gha_trk_chain`` through its own model of the 
 
 Recalls are allocated at S5 of a deciding op or a walk op, in a free tracker, for the other line of the set. A recall from a miss is linked or not at will, while a walk recall is always linked. An unlinked recall is decided at once and is only made when no tracker holds its line, because its victim way is then not busy. The model places a recall that is linked behind a live member right after that member in the arrival order, so it is younger than the member and older than every request that waits behind it. A recall that finds no live member starts at once, as the youngest member of its line. From then on a recall is a member like any other, and the order, once and lost checks apply to it. For a recall the set matters, so the harness has a free input, held from reset, that puts both lines in one set. With it, ops of both lines keep to one interlock, and recalls and walk ops are allowed. Without it, each line is its own set and no recall is made.
 
+The harness lets a new request pass a non-bubble op of the other line in S3, which the set interlock of the design does not allow. The request then reaches S3 as that op reaches S5, so an S3 append and a recall link can land on the same member in one cycle. If the op makes a recall in that cycle, the request must append and the recall must link, because a new head or a recall that starts at once beside it would be two starts of a line in one cycle, which the interlock keeps out. The unit saves the appended request as the recall's successor, and the model places the recall ahead of the request in the arrival order. For example, with member M at the tail of line A, a miss of line B at S5 links a recall of A behind M while a request of A appends behind M at S3. The chain afterwards runs M, the recall, then the request. The order task also checks that the recall's completed link in the next cycle names the request as its successor (``a_append_link_next``).
+
 The chain proofs use the same approach as ingress, with link invariants on the unit's successor and predecessor links, tail flags, close and free registers, the recall link registers and both index queues, and close at depth 3. A member's predecessor link is set exactly while a member of its line that has neither closed nor handed off points to it. In the cycle after a recall link, the recall's own links are still being copied from the saved successor of the member it follows, and the invariants take them as already done. The progress proof runs without recalls. It also keeps the last four close picks and holds them to the waiting trackers, because a tracker picked to close cannot be ready again within four cycles. The close pick is round robin, so the proof also holds the pick's mask to a pointer and bounds the wait of every ready tracker by its distance from that pointer, which falls by at least one in every cycle that it waits. It closes at depth 5.
 
-The close pick harness proves the same bound at the small build's 32 trackers. The close pick and the closing flags of ``gha_trk_chain`` depend on ``ready``, reset and the recall wakes that are held back from the wake queue, which stop the closes while any is held. The harness makes no recall, so no wake is held, and it ties every other input of the unit off and leaves ``ready`` free, with two assumptions: a closing tracker is not ready, and a ready tracker stays ready until it closes. The bound is therefore proved for runs without held recall wakes. It does not need the chain model, because the round robin pick bounds the wait whatever the trackers do between their closes. The induction closes at depth 2 with four link invariants: no recall wake is pending or held, the pick's mask holds the entries from a pointer up, a tracker is closing for exactly the two cycles from its pick to its free, and the wait of every ready tracker plus its distance from the pointer is at most N_TRK - 1. The harness keeps the wait counts in one flat vector rather than an array, because with an array the solver had not finished after 300 s at 16 trackers, where the flat vector takes seconds. The n32 task proves the bound for the small build's 32 trackers and n128 for the large build's 128.
+The close pick harness proves the same bound at the builds' 32 and 128 trackers. The close pick and the closing flags of ``gha_trk_chain`` depend on ``ready``, reset and the recall wakes that are held back from the wake queue. A recall wake that meets the wake of a free is held a cycle as a bit of its tracker, and while any is held no tracker is picked to close. The harness therefore makes recalls, which are its only members. A recall takes a tracker that holds nothing and is neither ready nor closing, for one of two lines, and keeps it until it is freed. It is linked or not at will, and an unlinked one is made only when no tracker holds its line. A recall linked behind a recall of its line is woken by that recall's free, and a recall that finds no live member wants its wake pushed at once, so the two can meet. A linked recall starts when its wake is pushed, and a recall may be ready only once it has started. Any other tracker stands for a request, which the harness does not model, and may be ready at will as before. Requests, handoffs and wake grants are tied off at the unit. For example, recall R1 is linked behind R0, R0 closes, and its free wakes R1 in the cycle in which recall R2 of the other line, which found no live member, wants its wake pushed. R2's wake is held for a cycle, and in that cycle no tracker is picked to close.
+
+A held wake does not move the pick's pointer, so the harness counts only the cycles in which no recall wake is held, and the bound is on that count. The induction closes at depth 2 with three link invariants: the pick's mask holds the entries from a pointer up, a tracker is closing for exactly the two cycles from its pick to its free, and the counted wait of every ready tracker plus its distance from the pointer is at most N_TRK - 1. Other assumptions are as before: a closing tracker is not ready, and a ready tracker stays ready until it closes. The harness keeps the wait counts in one flat vector rather than an array, because with an array the solver had not finished after 300 s at 16 trackers, where the flat vector takes seconds. The plain bound of N_TRK cycles, with the held cycles counted, does not hold in this harness (see Findings).
 
 The snoop filter proof reads the stage occupancy from the ports. S3 is S2 a cycle later and S6 is S5 a cycle later, and every op at S5 is taken to write its row at S6, which is stricter than the design needs.
 
@@ -91,7 +99,8 @@ Assumptions
 * FIFO: no push while full. A pop of an empty FIFO is allowed and ignored.
 * Ingress: line addresses stay below 4 (below 2 for the offer proof), so a line's set is the line itself. Transaction ids use one bit, opcodes are limited to ReadShared, ReadUnique, CleanInvalid and DomainExit, and QOS_AGE stays below 8. ``new_grant`` comes only with ``new_valid``. The throttle inputs are free in every cycle.
 * Snoop filter: none beyond reset. The op sources (the exit walk included), the tracker's chain flag and the decision's write command are free.
-* Tracker chains: the pipeline and tracker model above. Lines take one bit. DomainExit requests are not modelled, and ``hf_grant`` and ``wake_grant`` come only with their valid.
+* Tracker chains: the pipeline and tracker model above. Lines take one bit. DomainExit requests are not modelled, and ``hf_grant`` and ``wake_grant`` come only with their valid. A new request may pass an op of the other line in S3, and then appends if that op makes a recall, which links.
+* Close pick: the recall and tracker model above. Lines take one bit, every tracker has set 0, and no request, handoff or wake grant is made.
 * Data buffer merge: senders use only the data credits that the buffer returned, and ``sweep_done`` stays set once set. The watched slot is allocated once as a WriteUniquePtl, takes no data before that, expects both WrData and SnpRespData, is never cleared and receives no AXI R beat.
 
 Findings
@@ -110,11 +119,29 @@ The chain proofs found no other fault in the unit. Two planted faults were run a
 
 The throttle proof failed on two planted faults in copies of ``gha_ingress``: with the withdrawal of a pulse that a lowered limit no longer allows taken out (``a_throttle_limit``), and with returns held back one credit below the limit (``a_throttle_return``). The data buffer proof failed with the byte overlay inverted, and a bounded check of the same copy gave a trace from reset that fails in cycle 9. With the close pick changed back to lowest first, a bounded check of the close pick harness at 32 trackers failed from reset in cycle 4.
 
+Held recall wakes lengthen the wait for a close beyond N_TRK cycles in the close harness. ``make formal-gha_trk_close.plain`` checks the plain bound, with every cycle counted, at 4 trackers and fails in 10 cycles from reset:
+
+#. Cycle 1: recall R0 (tracker 0, line 1) is made unlinked and starts at once. Tracker 1, which stands for a request, is ready.
+#. Cycle 2: tracker 1 is picked to close. Recall R3 (tracker 3, line 1) is linked behind R0, which is ready.
+#. Cycle 3: R0 is picked to close. Recall R2 (tracker 2, line 1) finds no live member, because R0 is closing and R3's link is not done yet, so it wants its wake pushed at once.
+#. Cycle 4: R0's free wakes R3, and R2's wake meets it and is held. Recall R1 of line 0 takes tracker 1, freed in cycle 3, and finds no live member either.
+#. Cycles 5 and 6: R2's and then R1's wake are pushed, and no tracker is picked to close in either cycle. R3 is ready from cycle 5.
+#. Cycles 7 to 9: R1, R2 and R3 are picked in turn, so R3 is closing only in cycle 10, five cycles after it became ready.
+
+The trace relies on a recall being ready in the cycle after its wake is pushed. In the design a woken recall still has its wake op, its decision and its own messages ahead of it. ``make formal-gha_trk_close.delay`` requires six cycles from a tracker's start to its ready and finds no failure of the plain bound within 30 cycles at 4 trackers (377 s). A run of the same check at 8 trackers did not finish within 600 s. Neither check says whether the design can exceed the plain bound at 32 or 128 trackers, where a ready tracker may wait for up to N_TRK - 1 other closes and every held cycle comes on top. The bound checker still asserts the plain bound (``a_close_bound``) next to the counted one (``a_close_bound_run``), and neither fired in the runs listed under Simulation below.
+
+A planted fault confirms the new check of an append beside a recall link. With the recall's saved successor taken from the member's old successor even when a request appends in the same cycle (``next_save_reg <= next_reg``), ``a_append_link_next`` fires in the tracker unit test (small build, seed 1) at simulation time 204925, before ``a_nothing_lost`` and the drain check fail.
+
+Simulation
+----------
+
+The bound checker's new assertions (``a_close_bound_run`` and ``a_append_link_next``) passed in ``make test-unit-trk-small``, ``make test-unit-trk-large``, ``make test-unit-trk-recall`` and the top-level tests ``busy_victim_chains`` (small and large), ``random_recall`` and ``recall_behind_head`` (small), run in the simulator. The small unit run includes appends beside recall links on the same member.
+
 Not proved yet
 --------------
 
-The close bound is proved on the close pick alone at 32 and 128 trackers, and inside the full chain model at four trackers only. The simulation checker asserts the same bound of N_TRK cycles on both builds.
+The close bound is proved on the close pick alone at 32 and 128 trackers with held recall wakes counted out, and inside the full chain model at four trackers without recalls. The plain bound of N_TRK cycles with held recall wakes is not proved (see Findings).
 
-The chain harness keeps the set interlock, so it never appends a request and links a recall behind the same member in one cycle. The unit handles that case (the request is saved as the recall's successor), and the tracker unit test reaches it.
+The simulation twin of the order proof with recall links places a linked recall right after the member it follows. Under Verilator, whose random streams differ from the simulator's, that model fired ``a_start_order_handoff`` and ``a_start_order_wake`` in ``busy_victim_chains``, ``random_recall``, ``recall_behind_head``, ``dom_exit_late_activity``, ``mem_order_random`` and the tracker unit runs, and in ``busy_victim_chains`` it fired with the recall link fix taken out as well, while every run in the simulator passed. Whether the checker's model or the unit is wrong is not known yet. Until it is, ``gha_trk_chain_checker`` keeps the earlier model, which leaves recalls out of the arrival order and counts a waiting recall of the line as an older member, and it checks that an unlinked recall starts only when no member of its line waits. DomainExit requests and walk recalls of a requester's lines in the real exit walk are not modelled beyond a free walk op. The time from a wake to its wake op is not bounded, because it depends on the issue pick.
 
-The simulation twin of the order proof with recall links places a linked recall right after the member it follows. Under Verilator, whose random streams differ from the simulator's, that model fired ``a_start_order_handoff`` and ``a_start_order_wake`` in ``busy_victim_chains``, ``random_recall``, ``recall_behind_head``, ``dom_exit_late_activity``, ``mem_order_random`` and the tracker unit runs, and in ``busy_victim_chains`` it fired with the recall link fix taken out as well, while every run in the simulator passed. Whether the checker's model or the unit is wrong is not known yet. Until it is, ``gha_trk_chain_checker`` keeps the earlier model, which leaves recalls out of the arrival order and counts a waiting recall of the line as an older member, and it checks that an unlinked recall starts only when no member of its line waits. DomainExit requests and walk recalls of a requester's lines in the real exit walk are not modelled beyond a free walk op. The handoff budget of five cycles and the time from a wake to its wake op are not bounded, because they depend on the issue pick.
+HANDOFF_PLACEHOLDER

@@ -6,7 +6,7 @@ reach
 prove: mode bmc
 prove: depth 40
 reach: mode cover
-reach: depth 40
+reach: depth 36
 timeout 600
 
 [engines]

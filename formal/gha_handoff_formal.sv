@@ -8,7 +8,8 @@ module gha_handoff_formal #(
     parameter SF_SETS = 16,
     parameter N_TRK   = 8,
     parameter N_RD    = 2,
-    parameter REACH   = 0
+    parameter REACH   = 0,
+    parameter NARROW  = 1
 ) (
     input wire clk,
     input wire rst_n,
@@ -243,6 +244,19 @@ module gha_handoff_formal #(
   always @(posedge clk) started <= 1'b1;
   always @(*) begin
     if (!started) assume (!rst_n);
+  end
+
+  // Narrow stimulus, so that a handoff is reached within the bound: ReadUnique requests of one
+  // line from two requesters, no data from the requesters, and memory ready for every write.
+  always @(*) begin
+    if (NARROW) begin
+      assume (s_req_opcode == `GHA_REQ_READ_UNIQUE);
+      assume (s_req_addr == 0);
+      assume (s_req_src < 2);
+      assume (!s_dat_valid);
+      assume (m_axi_awready && m_axi_wready && !m_axi_bvalid);
+      assume (m_axi_arready);
+    end
   end
 
   // A CompAck that raises a handoff in its port cycle starts the watch. The successor is the

@@ -3,9 +3,9 @@
 `include "gha_defs.vh"
 
 module gha_trk_close_formal #(
-    parameter N_TRK   = 32,
+    parameter N_TRK = 32,
     parameter SF_SETS = 16,
-    parameter CHECK   = 0,
+    parameter CHECK = 0,
     parameter READY_DELAY = 0
 ) (
     input wire clk,
@@ -112,8 +112,9 @@ module gha_trk_close_formal #(
   always @(posedge clk) started <= 1'b1;
 
   // tracker model
-  // A recall takes a free tracker and keeps it to its free. A linked recall starts when its
-  // wake is pushed, and only a started tracker can be ready.
+  // A recall takes a tracker that holds nothing and keeps it to its free. A linked recall starts
+  // when its wake is pushed, and only a started recall can be ready. Any other tracker stands for
+  // a request, which is not modelled here, and may be ready at will.
   // READY_DELAY sets the cycles a tracker needs from its start to ready, which stand for the
   // wake op and the recall's own messages.
   localparam AGE_W = $clog2(READY_DELAY + 2);
@@ -122,11 +123,10 @@ module gha_trk_close_formal #(
   always @(posedge clk) begin
     for (t = 0; t < N_TRK; t = t + 1) begin
       if (!begun_reg[t]) begun_age[t*AGE_W+:AGE_W] <= 0;
-      else if (begun_age[t*AGE_W+:AGE_W] < READY_DELAY)
-        begun_age[t*AGE_W+:AGE_W] <= begun_age[t*AGE_W+:AGE_W] + 1'b1;
+      else if (begun_age[t*AGE_W+:AGE_W] < READY_DELAY) begun_age[t*AGE_W+:AGE_W] <= begun_age[t*AGE_W+:AGE_W] + 1'b1;
 
       if (!rst_n || (free_valid && free_trk == t)) begin
-        busy_reg[t] <= 1'b0;
+        busy_reg[t]  <= 1'b0;
         begun_reg[t] <= 1'b0;
       end else begin
         if (rc_alloc && rc_trk == t) begin
@@ -156,9 +156,10 @@ module gha_trk_close_formal #(
 
   always @(*) begin
     if (!started) assume (!rst_n);
-    if (rc_alloc) assume (!busy_reg[rc_trk] && (rc_chain || !rc_line_busy));
+    if (rc_alloc) assume (!busy_reg[rc_trk] && !ready[rc_trk] && !closing[rc_trk] && (rc_chain || !rc_line_busy));
     for (t = 0; t < N_TRK; t = t + 1) begin
-      assume (!ready[t] || (!closing[t] && busy_reg[t] && begun_reg[t] && begun_age[t*AGE_W+:AGE_W] >= READY_DELAY));
+      assume (!ready[t] || !closing[t]);
+      assume (!ready[t] || !busy_reg[t] || (begun_reg[t] && begun_age[t*AGE_W+:AGE_W] >= READY_DELAY));
       if (started && rst_n) assume (!ready_last[t] || ready[t] || closing[t]);
     end
   end
@@ -172,7 +173,7 @@ module gha_trk_close_formal #(
     for (t = 0; t < N_TRK; t = t + 1) begin
       if (!rst_n || !ready[t] || closing[t]) begin
         wait_count[t*WAIT_W+:WAIT_W] <= 0;
-        wait_all[t*WAIT_W+:WAIT_W] <= 0;
+        wait_all[t*WAIT_W+:WAIT_W]   <= 0;
       end else begin
         if (!close_stop && wait_count[t*WAIT_W+:WAIT_W] != {WAIT_W{1'b1}})
           wait_count[t*WAIT_W+:WAIT_W] <= wait_count[t*WAIT_W+:WAIT_W] + 1'b1;
