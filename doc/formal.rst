@@ -52,14 +52,14 @@ gha_trk_chain (once)  every member starts exactly once, is      as above        
                       that has not handed off
 gha_trk_chain         a ready tracker is picked to close        N_TRK 4, 2 lines,  k-induction,  365 s
 (progress)            within 4 cycles                           no recalls         depth 5
-gha_trk_close (n32,   a ready tracker is picked to close        N_TRK 32 and 128,  k-induction,  25 s, 580 s
+gha_trk_close (n32,   a ready tracker is picked to close        N_TRK 32 and 128,  k-induction,  13 s, 593 s
 n128)                 within N_TRK cycles in which no recall    with recalls       depth 2
                       wake is held
 ====================  ========================================  =================  ============  ==========
 
-The times are those of one ``make formal`` run with ``FORMAL_JOBS=2`` on 8 cores shared with other work, at a one-minute load average between 30 and 47. The whole run took 11 min 47 s (985 s of CPU time by the proof tool's count). The slowest proof, the close bound at 128 trackers, used 269 s of its 600 s limit, and an earlier run of the chain once proof at a load average of 46 used 374 s. After the tracker's timing restructure was merged, ``make formal`` ran again with ``FORMAL_JOBS=2``, at a load average between 23 and 49, and all 14 proofs passed in 23 min 35 s. The slowest were the chain once proof (452 s), the chain order proof (422 s), the ingress order proof (401 s) and the close bound at 128 trackers (333 s), so on a machine this heavily loaded the chain proofs come within 150 s of their limit. The chain and close rows of the table were measured again after recalls were added to the close harness and appends beside recall links to the chain harness, each proof started alone with ``make formal-<proof>`` and at most three running at a time, at a one-minute load average between 56 and 78. The close bound at 128 trackers then used 580 s of its 600 s limit, so on a machine loaded like this it can time out, and a run with boolector in place of yices did not finish within the limit. The depth of a k-induction proof is the number of cycles over which the induction step assumes the properties, and the base case checks every trace of that length from reset.
+The times are those of one ``make formal`` run with ``FORMAL_JOBS=2`` on 8 cores shared with other work, at a one-minute load average between 30 and 47. The whole run took 11 min 47 s (985 s of CPU time by the proof tool's count). The slowest proof, the close bound at 128 trackers, used 269 s of its 600 s limit, and an earlier run of the chain once proof at a load average of 46 used 374 s. After the tracker's timing restructure was merged, ``make formal`` ran again with ``FORMAL_JOBS=2``, at a load average between 23 and 49, and all 14 proofs passed in 23 min 35 s. The slowest were the chain once proof (452 s), the chain order proof (422 s), the ingress order proof (401 s) and the close bound at 128 trackers (333 s), so on a machine this heavily loaded the chain proofs come within 150 s of their limit. The chain and close rows of the table were measured again after recalls were added to the close harness and appends beside recall links to the chain harness, each proof started alone with ``make formal-<proof>`` and at most three running at a time, at a one-minute load average between 56 and 78. The close bound at 128 trackers then used 593 s of its 600 s limit, so on a machine loaded like this it can time out. A run with boolector in place of yices did not finish within the limit, PDR did not finish within 300 s at 32 trackers, and at an induction depth of 1 the link invariants are not inductive. The depth of a k-induction proof is the number of cycles over which the induction step assumes the properties, and the base case checks every trace of that length from reset.
 
-The cover tasks show that the harnesses are not vacuous. ``make formal-gha_dbuf.reach`` reaches a read of a beat with WrData alone in 10 cycles and a read of a merged beat in 12 (owner's byte) and 13 (requester's byte). ``make formal-gha_trk_chain.reach`` reaches a recall woken at once in 7 cycles, an S3 append in 9, and a start by handoff and a start by the free of a predecessor in 10. Its covers of a recall linked ahead of a waiting member, a recall started by handoff or by a free, three members of one line and the stale predecessor cases lie at 11 cycles or more, and they were not reached in 20 minutes at a load average above 40. ``make formal-gha_trk_chain.link`` reaches a request appended behind the same member that a recall links behind, in the same cycle, in 11 cycles (34 s). ``make formal-gha_trk_close.reach`` reaches a held recall wake at 32 trackers in 6 cycles, and in the same cycle a ready tracker whose close is stopped by it (7 s). None of the cover tasks is part of ``make formal``.
+The cover tasks show that the harnesses are not vacuous. ``make formal-gha_dbuf.reach`` reaches a read of a beat with WrData alone in 10 cycles and a read of a merged beat in 12 (owner's byte) and 13 (requester's byte). ``make formal-gha_trk_chain.reach`` reaches a recall woken at once in 7 cycles, an S3 append in 9, and a start by handoff and a start by the free of a predecessor in 10. Its covers of a recall linked ahead of a waiting member, a recall started by handoff or by a free, three members of one line and the stale predecessor cases lie at 11 cycles or more, and they were not reached in 20 minutes at a load average above 40. ``make formal-gha_trk_chain.link`` reaches a request appended behind the same member that a recall links behind, in the same cycle, in 11 cycles (20 s). ``make formal-gha_trk_close.reach`` reaches a held recall wake at 32 trackers in 6 cycles, and in the same cycle a ready tracker whose close is stopped by it (10 s). None of the cover tasks is part of ``make formal``.
 
 How the models work
 -------------------
@@ -128,9 +128,9 @@ Held recall wakes lengthen the wait for a close beyond N_TRK cycles in the close
 #. Cycles 5 and 6: R2's and then R1's wake are pushed, and no tracker is picked to close in either cycle. R3 is ready from cycle 5.
 #. Cycles 7 to 9: R1, R2 and R3 are picked in turn, so R3 is closing only in cycle 10, five cycles after it became ready.
 
-The trace relies on a recall being ready in the cycle after its wake is pushed. In the design a woken recall still has its wake op, its decision and its own messages ahead of it. ``make formal-gha_trk_close.delay`` requires six cycles from a tracker's start to its ready and finds no failure of the plain bound within 30 cycles at 4 trackers (377 s). A run of the same check at 8 trackers did not finish within 600 s. Neither check says whether the design can exceed the plain bound at 32 or 128 trackers, where a ready tracker may wait for up to N_TRK - 1 other closes and every held cycle comes on top. The bound checker still asserts the plain bound (``a_close_bound``) next to the counted one (``a_close_bound_run``), and neither fired in the runs listed under Simulation below.
+The trace relies on a recall being ready in the cycle after its wake is pushed. In the design a woken recall still has its wake op, its decision and its own messages ahead of it. ``make formal-gha_trk_close.delay`` requires six cycles from a tracker's start to its ready and finds no failure of the plain bound within 25 cycles at 4 trackers (170 s), and step 25 did not finish within 600 s. Neither check says whether the design can exceed the plain bound at 32 or 128 trackers, where a ready tracker may wait for up to N_TRK - 1 other closes and every held cycle comes on top. The bound checker still asserts the plain bound (``a_close_bound``) next to the counted one (``a_close_bound_run``), and neither fired in the runs listed under Simulation below.
 
-A planted fault confirms the new check of an append beside a recall link. With the recall's saved successor taken from the member's old successor even when a request appends in the same cycle (``next_save_reg <= next_reg``), ``a_append_link_next`` fires in the tracker unit test (small build, seed 1) at simulation time 204925, before ``a_nothing_lost`` and the drain check fail.
+A planted fault confirms the new check of an append beside a recall link. With the recall's saved successor taken from the member's old successor even when a request appends in the same cycle (``next_save_reg <= next_reg``), ``a_append_link_next`` fires in the tracker unit test (small build, seed 1) at simulation time 204925, before ``a_nothing_lost`` and the drain check fail. A bounded check of the order task on the same copy fails ``a_append_link_next`` 12 cycles from reset. It needed 800 s, so it ran by hand with a longer limit than the proofs have.
 
 Simulation
 ----------
@@ -144,4 +144,6 @@ The close bound is proved on the close pick alone at 32 and 128 trackers with he
 
 The simulation twin of the order proof with recall links places a linked recall right after the member it follows. Under Verilator, whose random streams differ from the simulator's, that model fired ``a_start_order_handoff`` and ``a_start_order_wake`` in ``busy_victim_chains``, ``random_recall``, ``recall_behind_head``, ``dom_exit_late_activity``, ``mem_order_random`` and the tracker unit runs, and in ``busy_victim_chains`` it fired with the recall link fix taken out as well, while every run in the simulator passed. Whether the checker's model or the unit is wrong is not known yet. Until it is, ``gha_trk_chain_checker`` keeps the earlier model, which leaves recalls out of the arrival order and counts a waiting recall of the line as an older member, and it checks that an unlinked recall starts only when no member of its line waits. DomainExit requests and walk recalls of a requester's lines in the real exit walk are not modelled beyond a free walk op. The time from a wake to its wake op is not bounded, because it depends on the issue pick.
 
-HANDOFF_PLACEHOLDER
+The handoff budget of the interface specification (section Latency) has a harness, ``formal/gha_handoff_formal.sv``, but no result. The path runs from the response port through the snoop unit, the tracker's handoff request, the issue pick, the pipeline and the decision back to the snoop queue, so the harness wraps the whole top, with N_REQ 2, SF_WAYS 2, SF_SETS 16, N_TRK 8 and N_RD 2. A CompAck that raises a handoff in its port cycle, with no handoff or finalize op queued ahead of it and the pipeline empty, starts a watch of the successor that the handoff starts. The watch is dropped when another op issues in the four cycles after the CompAck, when in those cycles the snoop engine is busy, its queue holds a job or no snoop credit is left, and when the successor sends an AR first. Otherwise the successor's snoop must leave by the fifth cycle after the CompAck, and a later snoop fails ``a_handoff_budget``. The register window is left idle, a requester sends a CompAck only after a Comp or CompData for that HTID, and to reach a handoff sooner the harness sends only ReadUnique requests of one line from two requesters, no data from the requesters, and keeps the memory ready.
+
+``make formal-gha_handoff.prove`` checks every trace from reset up to a bound of 40 cycles. HANDOFF_PROVE_FIGURE Before the CompAck assumption was added, ``make formal-gha_handoff.reach`` reached a CompAck that raises a handoff in 18 cycles (563 s) and no snoop under a watch within its 600 s limit. A bound that covers the first handoff and the five cycles after it therefore lies beyond what the solver reaches within the limit, and the check is listed in ``FORMAL_UNDECIDED``, outside ``make formal``. An unbounded proof at the top level would need link invariants across the snoop unit, the tracker, the filter and the decision, which we have not written. The path could instead be split at its registers: the handoff request and its issue grant in the CompAck's cycle (tracker and issue pick), the fixed four cycles from S1 to S5, and the snoop job of the S5 decision leaving through an idle snoop engine in the next cycle. The budget has no simulation twin yet, because it needs a checker at the top level.

@@ -246,6 +246,23 @@ module gha_handoff_formal #(
     if (!started) assume (!rst_n);
   end
 
+  // A requester sends its CompAck only after the home agent's Comp or CompData for that HTID.
+  reg [N_TRK-1:0] comp_sent_reg;
+  integer entry;
+  always @(posedge clk) begin
+    for (entry = 0; entry < N_TRK; entry = entry + 1) begin
+      if (!rst_n) comp_sent_reg[entry] <= 1'b0;
+      else if (s_rsp_valid && s_rsp_opcode == `GHA_RSP_COMP_ACK && s_rsp_htid == entry) comp_sent_reg[entry] <= 1'b0;
+      else if ((m_dat_valid && m_dat_opcode == `GHA_DAT_COMP_DATA && m_dat_htid == entry) ||
+               (m_rsp_valid && m_rsp_opcode == `GHA_RSP_COMP && m_rsp_htid == entry))
+        comp_sent_reg[entry] <= 1'b1;
+    end
+  end
+
+  always @(*) begin
+    if (s_rsp_valid && s_rsp_opcode == `GHA_RSP_COMP_ACK) assume (s_rsp_htid < N_TRK && comp_sent_reg[s_rsp_htid[TRK_W-1:0]]);
+  end
+
   // Narrow stimulus, so that a handoff is reached within the bound: ReadUnique requests of one
   // line from two requesters, no data from the requesters, and memory ready for every write.
   always @(*) begin

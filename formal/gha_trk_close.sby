@@ -15,7 +15,7 @@ reach: depth 12
 plain: mode bmc
 plain: depth 14
 delay: mode bmc
-delay: depth 30
+delay: depth 25
 timeout 600
 
 [engines]
