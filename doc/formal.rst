@@ -146,4 +146,4 @@ The simulation twin of the order proof with recall links places a linked recall 
 
 The handoff budget of the interface specification (section Latency) has a harness, ``formal/gha_handoff_formal.sv``, but no result. The path runs from the response port through the snoop unit, the tracker's handoff request, the issue pick, the pipeline and the decision back to the snoop queue, so the harness wraps the whole top, with N_REQ 2, SF_WAYS 2, SF_SETS 16, N_TRK 8 and N_RD 2. A CompAck that raises a handoff in its port cycle, with no handoff or finalize op queued ahead of it and the pipeline empty, starts a watch of the successor that the handoff starts. The watch is dropped when another op issues in the four cycles after the CompAck, when in those cycles the snoop engine is busy, its queue holds a job or no snoop credit is left, and when the successor sends an AR first. Otherwise the successor's snoop must leave by the fifth cycle after the CompAck, and a later snoop fails ``a_handoff_budget``. The register window is left idle, a requester sends a CompAck only after a Comp or CompData for that HTID, and to reach a handoff sooner the harness sends only ReadUnique requests of one line from two requesters, no data from the requesters, and keeps the memory ready.
 
-``make formal-gha_handoff.prove`` checks every trace from reset up to a bound of 40 cycles. It checked the traces of up to 26 cycles without a failure and ran out of its 600 s limit on the next cycle. ``make formal-gha_handoff.reach`` reaches a CompAck that raises a handoff, with the pipeline empty and the snoop engine free, in 18 cycles (295 s), but it found no successor's snoop under a watch within 23 cycles before its 600 s limit. In the trace it found, the first request ended with a Comp and no data, so its successor most likely needs an AR rather than a snoop. A first request that ends with CompData needs a memory read as well and comes later. The bounded check therefore shows no case of the budget being met, and it is listed in ``FORMAL_UNDECIDED``, outside ``make formal``. An unbounded proof at the top level would need link invariants across the snoop unit, the tracker, the filter and the decision, which we have not written. The path could instead be split at its registers: the handoff request and its issue grant in the CompAck's cycle (tracker and issue pick), the four cycles from S1 to S5, and the snoop job of the S5 decision leaving through an idle snoop engine in the next cycle. The budget has no simulation twin yet, because it needs a checker at the top level.
+``make formal-gha_handoff.prove`` checks every trace from reset up to a bound of 40 cycles. It checked the traces of up to 26 cycles without a failure and ran out of its 600 s limit on the next cycle. ``make formal-gha_handoff.reach`` reaches a CompAck that raises a handoff, with the pipeline empty and the snoop engine free, in 18 cycles (295 s), but it found no successor's snoop under a watch within 23 cycles before its 600 s limit. In the trace it found, the first request ended with a Comp and no data. A first request that ends with CompData needs a memory read as well and comes later. The bounded check therefore shows no case of the budget being met, and it is listed in ``FORMAL_UNDECIDED``, outside ``make formal``. An unbounded proof at the top level would need link invariants across the snoop unit, the tracker, the filter and the decision, which we have not written. The path could instead be split at its registers: the handoff request and its issue grant in the CompAck's cycle (tracker and issue pick), the four cycles from S1 to S5, and the snoop job of the S5 decision leaving through an idle snoop engine in the next cycle. The budget has no simulation twin yet, because it needs a checker at the top level.
