@@ -150,26 +150,36 @@ module gha_trk_chain_checker #(
   assert property (!two_heads);
 
   // Arrival order of the members of each line, taken at S3. A member starts as a new head, by
-  // the free of its predecessor or by a handoff, and recalls, which are linked behind the first
-  // live member rather than at the tail, are left out of the order.
+  // the free of its predecessor or by a handoff. A recall linked behind the first live member of
+  // its line takes the place right after it, ahead of the members that wait, and one that finds
+  // no live member starts at once.
   reg [N_TRK-1:0] member_reg;
-  reg [N_TRK-1:0] recall_reg;
   reg [N_TRK-1:0] began_reg;
   reg [N_TRK-1:0] handed_reg;
   reg [N_TRK-1:0] before_reg[N_TRK];
   wire start_new = s3_new && !append;
+  reg [TRK_W-1:0] rc_link_member;
+  wire [N_TRK-1:0] rc_onehot = rc_alloc ? ({{(N_TRK - 1) {1'b0}}, 1'b1} << rc_trk) : {N_TRK{1'b0}};
+  wire [N_TRK-1:0] new_onehot = s3_new ? ({{(N_TRK - 1) {1'b0}}, 1'b1} << s3_trk) : {N_TRK{1'b0}};
+  always @(*) begin
+    rc_link_member = '0;
+    for (int trk = 0; trk < N_TRK; trk++) begin
+      if (rc_sel[trk]) rc_link_member = rc_link_member | trk[TRK_W-1:0];
+    end
+  end
   always @(posedge clk) begin
     if (!rst_n) begin
       member_reg <= '0;
-      recall_reg <= '0;
       began_reg <= '0;
       handed_reg <= '0;
     end else begin
-      // A reused index is younger than every member, so its old column goes.
+      // A reused index is younger than every member, so its old column goes. A request appended
+      // in the cycle of a recall link to the same member ends up behind the recall, and it is
+      // younger than the recall in any case.
       if (s3_new) begin
         member_reg[s3_trk] <= 1'b1;
         for (int trk = 0; trk < N_TRK; trk++) before_reg[trk][s3_trk] <= 1'b0;
-        before_reg[s3_trk] <= member_reg;
+        before_reg[s3_trk] <= member_reg | rc_onehot;
       end
       if (start_new) began_reg[s3_trk] <= 1'b1;
       if (free_wake) began_reg[free_next] <= 1'b1;
@@ -178,66 +188,81 @@ module gha_trk_chain_checker #(
         handed_reg[hf_sel] <= 1'b1;
       end
       if (rc_alloc) begin
-        member_reg[rc_trk] <= 1'b0;
-        recall_reg[rc_trk] <= 1'b1;
+        member_reg[rc_trk] <= 1'b1;
+        if (|rc_sel) begin
+          // The member's row can still hold the recall's index from an earlier use of it, so
+          // the recall's own bit is cleared.
+          before_reg[rc_trk] <= (before_reg[rc_link_member] | rc_sel) & ~new_onehot & ~rc_onehot;
+          for (int trk = 0; trk < N_TRK; trk++) begin
+            if (trk != rc_trk && !(s3_new && trk == s3_trk)) before_reg[trk][rc_trk] <= before_reg[trk][rc_link_member];
+          end
+        end else begin
+          before_reg[rc_trk] <= member_reg & ~new_onehot;
+          for (int trk = 0; trk < N_TRK; trk++) begin
+            if (!(s3_new && trk == s3_trk)) before_reg[trk][rc_trk] <= 1'b0;
+          end
+          began_reg[rc_trk] <= 1'b1;
+        end
       end
       if (free_valid) begin
         member_reg[free_trk] <= 1'b0;
-        recall_reg[free_trk] <= 1'b0;
         began_reg[free_trk] <= 1'b0;
         handed_reg[free_trk] <= 1'b0;
       end
     end
   end
 
-  function automatic logic same_line(input int a, input int b);
-    return line_flat[a*LINE_W+:LINE_W] == line_flat[b*LINE_W+:LINE_W];
-  endfunction
-
-  // an older member of the line that has not started yet
-  function automatic logic older_waiting(input int trk);
+  // Order faults of this cycle. The assertions read these flags only, because the registers
+  // above are not sampled inside a function called from an assertion, and one simulator read
+  // them after the edge's own updates, where the starting member already shows as begun.
+  reg new_order_fault;
+  reg recall_order_fault;
+  reg wake_order_fault;
+  reg handoff_order_fault;
+  always_comb begin
+    logic [LINE_W-1:0] other_line;
+    new_order_fault = 1'b0;
+    recall_order_fault = 1'b0;
+    wake_order_fault = free_wake && member_reg[free_next] &&
+        (line_flat[free_next*LINE_W+:LINE_W] != line_flat[free_trk*LINE_W+:LINE_W]);
+    handoff_order_fault = handoff_go && member_reg[hf_trk2] &&
+        (line_flat[hf_trk2*LINE_W+:LINE_W] != line_flat[hf_sel*LINE_W+:LINE_W]);
     for (int other = 0; other < N_TRK; other++) begin
-      if (member_reg[other] && before_reg[trk][other] && !began_reg[other] && same_line(other, trk)) return 1'b1;
+      other_line = line_flat[other*LINE_W+:LINE_W];
+      if (member_reg[other] && !began_reg[other]) begin
+        if (start_new && other_line == line_flat[s3_trk*LINE_W+:LINE_W]) new_order_fault = 1'b1;
+        if (rc_alloc && !(|rc_sel) && other_line == rc_line) recall_order_fault = 1'b1;
+        if (free_wake && member_reg[free_next] && before_reg[free_next][other] &&
+            other_line == line_flat[free_next*LINE_W+:LINE_W])
+          wake_order_fault = 1'b1;
+        if (handoff_go && member_reg[hf_trk2] && before_reg[hf_trk2][other] &&
+            other_line == line_flat[hf_trk2*LINE_W+:LINE_W])
+          handoff_order_fault = 1'b1;
+      end
     end
-    return 1'b0;
-  endfunction
-
-  // A new head is younger than every member, and its own row is written in this cycle.
-  function automatic logic any_waiting(input int trk);
-    for (int other = 0; other < N_TRK; other++) begin
-      if (member_reg[other] && !began_reg[other] && same_line(other, trk)) return 1'b1;
-    end
-    return 1'b0;
-  endfunction
-
-  function automatic logic line_waiting(input logic [LINE_W-1:0] line);
-    for (int other = 0; other < N_TRK; other++) begin
-      if (member_reg[other] && !began_reg[other] && line_flat[other*LINE_W+:LINE_W] == line) return 1'b1;
-    end
-    return 1'b0;
-  endfunction
+  end
 
   a_start_order_new :
-  assert property (start_new |-> !any_waiting(s3_trk));
+  assert property (!new_order_fault);
   a_start_order_recall :
-  assert property (rc_alloc && !(|rc_sel) |-> !line_waiting(rc_line));
+  assert property (!recall_order_fault);
   a_start_order_wake :
-  assert property (free_wake && member_reg[free_next] |-> !older_waiting(free_next) && same_line(free_next, free_trk));
+  assert property (!wake_order_fault);
   a_start_order_handoff :
-  assert property (handoff_go && member_reg[hf_trk2] |-> !older_waiting(hf_trk2) && same_line(hf_trk2, hf_sel));
+  assert property (!handoff_order_fault);
 
-  // Every member that has not started has an older member of its line, or a recall of its line,
-  // that has not handed off. The scan is kept to the small build, as for the head check above.
+  // Every member that has not started has an older member of its line that has not handed off.
+  // The scan is kept to the small build, as for the head check above.
   reg lost;
-  always @(*) begin
+  always_comb begin
     lost = 1'b0;
     if (N_TRK <= 32) begin
       for (int trk = 0; trk < N_TRK; trk++) begin
         if (member_reg[trk] && !began_reg[trk]) begin
           lost = 1'b1;
           for (int other = 0; other < N_TRK; other++) begin
-            if ((recall_reg[other] || (member_reg[other] && before_reg[trk][other])) && !handed_reg[other] &&
-                same_line(other, trk))
+            if (member_reg[other] && before_reg[trk][other] && !handed_reg[other] &&
+                line_flat[other*LINE_W+:LINE_W] == line_flat[trk*LINE_W+:LINE_W])
               lost = 1'b0;
           end
         end
