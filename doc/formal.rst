@@ -5,7 +5,7 @@ We prove with SymbiYosys the properties that random simulation reaches least eas
 
 ``make formal`` runs every proof as a make job of its own, ``FORMAL_JOBS`` at a time, prints one line a proof and closes with the count of passed and failed proofs. It fails on any failed, undecided or timed-out proof. Every proof has a limit of 600 s.
 
-The same properties run in simulation as concurrent assertions in bound checkers (``gha_fifo_checker``, ``gha_ingress_checker``, ``gha_ingress_offer_checker``, ``gha_sf_stage_checker``, ``gha_dbuf_merge_checker`` and ``gha_trk_chain_checker``), next to the units' own checkers. The link invariants of the k-induction proofs (see below) are proof aids and have no simulation twin. One property differs: the simulation twin of the chain order leaves recall links out of the arrival order (see below).
+The same properties run in simulation as concurrent assertions in bound checkers (``gha_fifo_checker``, ``gha_ingress_checker``, ``gha_ingress_offer_checker``, ``gha_sf_stage_checker``, ``gha_dbuf_merge_checker`` and ``gha_trk_chain_checker``), next to the units' own checkers. The link invariants of the k-induction proofs (see below) are proof aids and have no simulation twin.
 
 Proofs
 ------
@@ -108,13 +108,16 @@ In both cases the first-live flags of the line are wrong until M closes or is fr
 
 The chain proofs found no other fault in the unit. Two planted faults were run against copies of the unit. With the wake on free changed to ignore the handoff flag, so that a member that has handed off wakes its successor a second time when it is freed, the once proof no longer passes, because its induction step fails on ``a_start_once``. In simulation (the tracker unit test, small build), the wake on free taken out fires ``a_nothing_lost``, and appends taken out fire the existing ``a_one_head`` and ``a_one_tail``.
 
+The simulation twin of the order proof places a linked recall right after the member it follows, as the proof does. Before this fix, it fired ``a_start_order_handoff`` and ``a_start_order_wake`` under Verilator in ``busy_victim_chains``, ``random_recall``, ``recall_behind_head``, ``dom_exit_late_activity``, ``mem_order_random`` and the tracker unit runs, and never in the simulator. The fault was in the checker and not in the unit. A linked recall's row of older members is copied from the row of the member it follows, and that row could still hold the recall's own tracker index from an earlier use, when the member had arrived while the same tracker served another recall. The recall then counted itself as an older member that waits, and its start fired. For example, in ``busy_victim_chains`` on the small build, recall tracker 4 served the first victim while tracker 18 joined the chain of another line. Tracker 4 was freed, taken by the next recall and linked behind 18, and the handoff from 18 to 4 fired. The row copy now clears the recall's own bit.
+
+The simulator hid the firing because the order assertions called functions that read the model's registers. Those reads are not sampled, and the simulator made them after the clock edge, where the member that starts already shows as begun, while Verilator made them before it. The assertions now read flags that the checker computes on the values of the cycle. With the row fault alone put back into a copy of the checker, the simulator fires the same two assertions in every case of the list above, so the one fault explains all of the firings. The case ``recall_tracker_reuse`` counts recalls started by a member that arrived during the earlier use of their tracker and fails without one, and on that copy it fires ``a_start_order_handoff`` on both builds. With the fixed checker, both simulators pass the cases of the list and the tracker unit runs.
+
 The throttle proof failed on two planted faults in copies of ``gha_ingress``: with the withdrawal of a pulse that a lowered limit no longer allows taken out (``a_throttle_limit``), and with returns held back one credit below the limit (``a_throttle_return``). The data buffer proof failed with the byte overlay inverted, and a bounded check of the same copy gave a trace from reset that fails in cycle 9. With the close pick changed back to lowest first, a bounded check of the close pick harness at 32 trackers failed from reset in cycle 4.
 
 Not proved yet
 --------------
 
-The close bound is proved on the close pick alone at 32 and 128 trackers, and inside the full chain model at four trackers only. The simulation checker asserts the same bound of N_TRK cycles on both builds.
+The close bound is proved on the close pick alone at 32 and 128 trackers, and inside the full chain model at four trackers only. The simulation checker asserts the same bound of N_TRK cycles on both builds. The top-level case ``recall_wake_held`` holds recall wakes behind free wakes on both builds, and it checks that no close is picked while a wake is held and that every held wake is pushed in a later cycle.
 
-The chain harness keeps the set interlock, so it never appends a request and links a recall behind the same member in one cycle. The unit handles that case (the request is saved as the recall's successor), and the tracker unit test reaches it.
+The chain harness keeps the set interlock, so it never appends a request and links a recall behind the same member in one cycle. The unit handles that case (the request is saved as the recall's successor), and the tracker unit test reaches it, where ``gha_trk_chain_checker`` holds arrival order and exactly-once start through it. DomainExit requests and walk recalls of a requester's lines in the real exit walk are not modelled beyond a free walk op. The handoff budget of five cycles and the time from a wake to its wake op are not bounded, because they depend on the issue pick.
 
-The simulation twin of the order proof with recall links places a linked recall right after the member it follows. Under Verilator, whose random streams differ from the simulator's, that model fired ``a_start_order_handoff`` and ``a_start_order_wake`` in ``busy_victim_chains``, ``random_recall``, ``recall_behind_head``, ``dom_exit_late_activity``, ``mem_order_random`` and the tracker unit runs, and in ``busy_victim_chains`` it fired with the recall link fix taken out as well, while every run in the simulator passed. Whether the checker's model or the unit is wrong is not known yet. Until it is, ``gha_trk_chain_checker`` keeps the earlier model, which leaves recalls out of the arrival order and counts a waiting recall of the line as an older member, and it checks that an unlinked recall starts only when no member of its line waits. DomainExit requests and walk recalls of a requester's lines in the real exit walk are not modelled beyond a free walk op. The handoff budget of five cycles and the time from a wake to its wake op are not bounded, because they depend on the issue pick.

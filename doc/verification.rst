@@ -10,6 +10,8 @@ The simulator counts no line or branch coverage, so ``make coverage`` runs the t
 
 Every unit testbench is built and run once, with the first seed of ``make test-unit`` and in the same variants (the register unit in its small, large and narrow-counter builds, the tracker in its small, large and recall runs). The recall run uses the binary of the small tracker run, since both are built from the same sources. The case ``random_init`` runs with every variable of the model started from a random value, because Verilator cannot limit this to the design as the simulator does. The data files are merged with ``verilator_coverage`` by build and over all runs, and ``dv/coverage/report.py`` prints a table of lines and branches for every module, the totals and the cover points.
 
+The bound checkers of ``rtl/checkers`` are built into every coverage binary, so every assertion runs under both simulators. An assertion should read only signals, and not registers that a function called from it reads, because those reads are not sampled and the two simulators make them on different sides of the clock edge. The order checks of ``gha_trk_chain_checker`` once did so, and a false firing of its recall model showed under Verilator alone (see the Formal proofs page). They now read flags that the checker computes for the cycle.
+
 Only ``rtl/core`` and ``rtl/lib`` are measured. A point of a module that has several instances or parameter sets counts once and is covered when any of them reaches it. Verilator counts a line point for every block of statements, which includes each arm of an ``if`` or ``case``, and a branch point for each outcome of a ``?:`` and of an ``if`` that has no ``else``. Continuous assignments without a condition have no point.
 
 A top-level run passes when the binary exits with status 0 after ``TEST PASSED`` and has printed no error. A unit run passes when it exits with status 0, prints its own pass line (``1 passed, 0 failed`` or ``TEST PASSED``) and prints no error. Only passing runs count towards the figures. The report fails in any of these cases:
