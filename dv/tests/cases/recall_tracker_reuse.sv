@@ -33,7 +33,7 @@ module gha_tb_test;
       end
       if (gha_tb.u_dut.u_trk.u_chain.link_valid_reg) begin
         links.push_back('{when: cycle, trk: int'(gha_tb.u_dut.u_trk.u_chain.link_rc_reg),
-                          member: int'(gha_tb.u_dut.u_trk.u_chain.link_index)});
+                        member: int'(gha_tb.u_dut.u_trk.u_chain.link_index)});
       end
       if (gha_tb.u_dut.u_trk.u_chain.s3_new) begin
         arrivals.push_back('{when: cycle, trk: int'(gha_tb.u_dut.u_trk.u_chain.s3_trk), member: -1});
@@ -43,11 +43,11 @@ module gha_tb_test;
       end
       if (gha_tb.u_dut.u_trk.u_chain.handoff_go) begin
         starts.push_back('{when: cycle, trk: int'(gha_tb.u_dut.u_trk.u_chain.hf_trk2),
-                           member: int'(gha_tb.u_dut.u_trk.u_chain.hf_sel)});
+                         member: int'(gha_tb.u_dut.u_trk.u_chain.hf_sel)});
       end
       if (gha_tb.u_dut.u_trk.u_chain.free_wake) begin
         starts.push_back('{when: cycle, trk: int'(gha_tb.u_dut.u_trk.u_chain.free_next),
-                           member: int'(gha_tb.u_dut.u_trk.u_chain.free_trk)});
+                         member: int'(gha_tb.u_dut.u_trk.u_chain.free_trk)});
       end
     end
   end
@@ -69,16 +69,18 @@ module gha_tb_test;
       bit found;
       found = 0;
       foreach (links[l]) begin
-        if (links[l].trk != starts[s].trk || links[l].member != starts[s].member || links[l].when > starts[s].when) continue;
+        if (links[l].trk != starts[s].trk || links[l].member != starts[s].member || links[l].when > starts[s].when)
+          continue;
         foreach (recalls[r]) begin
           longint last_free;
           if (recalls[r].trk != links[l].trk || recalls[r].when >= links[l].when - 1) continue;
           last_free = free_after(recalls[r].trk, recalls[r].when);
           if (last_free < 0 || last_free >= links[l].when) continue;
           foreach (arrivals[a]) begin
-            if (arrivals[a].trk == links[l].member && arrivals[a].when > recalls[r].when && arrivals[a].when < last_free &&
-                free_after(links[l].member, arrivals[a].when) > links[l].when)
-              found = 1;
+            bit during;
+            during = arrivals[a].trk == links[l].member && arrivals[a].when > recalls[r].when &&
+                arrivals[a].when < last_free;
+            if (during && free_after(links[l].member, arrivals[a].when) > links[l].when) found = 1;
           end
         end
       end
@@ -158,12 +160,12 @@ module gha_tb_test;
   task automatic run();
     int reused;
     quiet_mesh(4);
-    cfg.capacity = 1000;
+    cfg.capacity   = 1000;
     cfg.miss_queue = 64;
     wait_ready();
     for (int offset = -6; offset <= 4; offset += 2) run_case(42'h5_2000 + line_t'(offset + 8) * 42'h100, offset);
     reused = reuse_starts();
-    note($sformatf("%0d recalls, %0d links, %0d starts of a reused recall tracker", recalls.size(), links.size(), reused));
+    note($sformatf("%0d recalls, %0d links, %0d reused trackers started", recalls.size(), links.size(), reused));
     if (reused == 0) tb_error("no linked recall started by a member that arrived during the last use of its tracker");
     finish_test();
   endtask

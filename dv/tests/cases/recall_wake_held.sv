@@ -65,6 +65,7 @@ module gha_tb_test;
     int readers[2];
     int writes;
     int waited;
+    int snoops;
     writers = '{0, 2};
     readers = '{2, 3 % cfg.n_req};
     holds_before = holds.size();
@@ -79,14 +80,14 @@ module gha_tb_test;
     // reads linked behind full-line writes whose B is held
     clear_logs();
     mem_write_hold = 1;
-    for (int k = 0; k < CHAINS; k++) do_write_unique(writers[k % 2], chain_line(k), 1);
+    for (int k = 0; k < CHAINS; k++) do_write_unique(writers[k%2], chain_line(k), 1);
     waited = 0;
     while (mem_writes_open.num() < CHAINS && waited < 5000) begin
       wait_cycles(1);
       waited++;
     end
     expect_equal("held writes", mem_writes_open.num(), CHAINS);
-    for (int k = 0; k < CHAINS; k++) do_load(readers[k % 2], chain_line(k));
+    for (int k = 0; k < CHAINS; k++) do_load(readers[k%2], chain_line(k));
     wait_requests_taken();
     wait_cycles(20);
 
@@ -113,12 +114,13 @@ module gha_tb_test;
 
     // one walk snoop a line, and every read got the written line
     for (int k = 0; k < LINES; k++) begin
-      expect_equal($sformatf("delay %0d: walk snoops of line %0d", delay, k), snoops_seen(walk_line(k), -1, leaving), 1);
+      snoops = snoops_seen(walk_line(k), -1, leaving);
+      expect_equal($sformatf("delay %0d: walk snoops of line %0d", delay, k), snoops, 1);
       expect_state(leaving, walk_line(k), `GHA_ST_I);
     end
     for (int k = 0; k < CHAINS; k++) begin
       expect_equal($sformatf("delay %0d: memory writes of chain line %0d", delay, k), writes_of(chain_line(k)), 1);
-      if (caches[readers[k % 2]].get_state(chain_line(k)) == `GHA_ST_I) begin
+      if (caches[readers[k%2]].get_state(chain_line(k)) == `GHA_ST_I) begin
         tb_error($sformatf("delay %0d: read of chain line %0d holds no copy", delay, k));
       end
     end
@@ -141,7 +143,7 @@ module gha_tb_test;
     int total;
     leaving = 1;
     quiet_mesh(4);
-    cfg.capacity = 64;
+    cfg.capacity   = 64;
     cfg.miss_queue = 64;
     wait_ready();
 
@@ -157,7 +159,7 @@ module gha_tb_test;
       int found;
       found = 0;
       foreach (pushes[p]) if (pushes[p].trk == holds[h].trk && pushes[p].when > holds[h].when) found = 1;
-      if (!found) tb_error($sformatf("recall wake of tracker %0d held in cycle %0d was never pushed", holds[h].trk, holds[h].when));
+      if (!found) tb_error($sformatf("held recall wake of tracker %0d was never pushed", holds[h].trk));
     end
     expect_equal("held wakes pushed", pushes.size(), holds.size());
     expect_equal("held wakes not kept", held_not_kept, 0);
