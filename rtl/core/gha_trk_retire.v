@@ -518,9 +518,10 @@ module gha_trk_retire #(
             comp_deferred_reg <= 1'b0;
             compdata_reg <= 1'b0;
           end
-          // An appended atomic may see its poisoned operand before its decision.
+          // A data error can come before a later decision: the poisoned operand of an appended
+          // atomic, or the failed read of a miss that waits for a retry. That decision keeps it.
           if (upd_hit) begin
-            err_reg <= data_bad ? data_err : (is_atomic ? err_reg : upd_err);
+            err_reg <= data_bad ? data_err : ((is_atomic || err_reg != `GHA_ERR_OK) ? err_reg : upd_err);
           end else if (data_bad) begin
             err_reg <= data_err;
           end

@@ -790,8 +790,8 @@ module tb_trk;
     end
     m_flow[t] = flow;
     m_decided[t] = 1'b1;
-    // an appended atomic keeps the error of an operand that came before its decision
-    if (flow != F_ATOMIC) m_err[t] = `GHA_ERR_OK;
+    // A later decision keeps a data error that came before it (an appended atomic's operand, or
+    // the read of a miss that waits for a retry); every decision here carries err OK.
     upd_valid = 1'b1;
     upd_trk = t[TRK_W-1:0];
     upd_way_valid = 1'b1;
