@@ -196,6 +196,15 @@ def main():
 
     number = len(draws) + 1
     seed = args.seed if args.seed is not None else 1 + max([int(s) for _, s, _, _ in draws] or [0])
+
+    # Files of instances and declarations alone are recorded as drawn, so that the next draw
+    # does not take them up again.
+    if not wanted and not any(candidates(f) for f in pool_files):
+        with open(os.path.join(run.REPO, run.TABLE), "a") as handle:
+            handle.write("# draw %d seed %d files: %s\n# draw %d: no rows, no condition or assignment "
+                         "in these files\n" % (number, seed, " ".join(pool_files), number))
+        print("draw %d: no condition or assignment in %s, no rows added" % (number, " ".join(pool_files)))
+        return 0
     folder = os.path.join(os.path.abspath(args.build_dir), "mutants", "draw%d" % number)
     os.makedirs(folder, exist_ok=True)
     rows = run.read_table()
