@@ -1,7 +1,9 @@
 #!/usr/bin/env python3
-"""Prove a row of the mutant table equivalent to the original RTL from reset, in both builds."""
+"""Prove rows of the mutant table equivalent to the original RTL from reset, and record what each proof read."""
 
+import fcntl
 import glob
+import hashlib
 import os
 import re
 import signal
@@ -13,6 +15,10 @@ import run
 
 BUILDS = {"large": "rtl/gha_large_params.f", "small": "rtl/gha_small_params.f"}
 TIMEOUT = 3600
+RECORD = "dv/mutants/proofs.tsv"
+RECORD_HEADER = ["id\toutcome\tfile\tsha256",
+                 "# Written by make mutants-equiv after a passing proof: every file that the proof read, with its"
+                 " hash. make mutants fails when one of them has changed since."]
 
 # Each waived row is proved on a module that holds every reader of what it changes. Both copies share
 # every input, a clocked top is reset in its first cycle, and PDR proves the outputs equal in every
@@ -112,19 +118,81 @@ def prove(row, number, build_dir, build):
     return code == 0, "%s %s in %.0f s" % (build, verdict, time.time() - start)
 
 
+def inputs(row):
+    """Every file that the proof of a row reads, the row's own file first."""
+    spec, found = PROOFS[row["id"]], [row["file"]]
+    patterns = [spec["files"], spec.get("top_file", "rtl/core/%s.v" % spec["top"]), "dv/mutants/equiv/*.v",
+                "rtl/lib/*.v", "rtl/include/*.vh"] + [BUILDS[b] for b in spec.get("builds", BUILDS)]
+    for pattern in patterns:
+        found += sorted(os.path.relpath(f, run.REPO) for f in glob.glob(os.path.join(run.REPO, pattern)))
+    return list(dict.fromkeys(found))
+
+
+def digest(path):
+    with open(os.path.join(run.REPO, path), "rb") as handle:
+        return hashlib.sha256(handle.read()).hexdigest()
+
+
+def read_record():
+    """{id: (outcome, {file: sha256})} of the recorded proofs."""
+    record = {}
+    if os.path.exists(os.path.join(run.REPO, RECORD)):
+        for ident, outcome, path, value in run.read_tsv(RECORD, 4):
+            record.setdefault(ident, (outcome, {}))[1][path] = value
+    return record
+
+
+def write_record(record):
+    lines = RECORD_HEADER + ["%s\t%s\t%s\t%s" % (i, outcome, f, value)
+                             for i, (outcome, files) in sorted(record.items()) for f, value in files.items()]
+    write(os.path.join(run.REPO, RECORD), "\n".join(lines) + "\n")
+
+
+def recorded(row):
+    """Whether the recorded proof of a row still stands, and why."""
+    entry = read_record().get(row["id"])
+    if entry is None:
+        return False, "no recorded proof, run make mutants-equiv ID=%s" % row["id"]
+    outcome, files = entry
+    changed = [f for f in inputs(row) if f not in files or not os.path.exists(os.path.join(run.REPO, f))
+               or digest(f) != files[f]]
+    changed += [f for f in files if f not in inputs(row)]
+    if changed:
+        return False, "%s changed since its proof, run make mutants-equiv ID=%s" % (", ".join(changed), row["id"])
+    return True, "%s, its files unchanged since" % outcome
+
+
 def main():
     rows = {r["id"]: r for r in run.read_table()}
-    if len(sys.argv) != 3 or sys.argv[2] not in PROOFS:
-        print("usage: equiv.py BUILD_DIR ID, ID a row with a proof: %s" % " ".join(PROOFS))
+    idents = sys.argv[2:]
+    if len(sys.argv) < 3 or any(i not in PROOFS for i in idents):
+        print("usage: equiv.py BUILD_DIR ID..., each ID a row with a proof: %s" % " ".join(PROOFS))
         return 1
-    row = rows[sys.argv[2]]
-    number = run.locate(row, run.read_lines(row["file"]))
-    if number is None:
-        print("equiv: the old text of %s is gone" % row["id"])
-        return 1
-    outcome = [prove(row, number, sys.argv[1], build) for build in PROOFS[row["id"]].get("builds", BUILDS)]
-    print("equiv: %s %s" % (row["id"], ", ".join(detail for _, detail in outcome)))
-    return 0 if all(proved for proved, _ in outcome) else 1
+    failed = 0
+    for ident in idents:
+        row = rows[ident]
+        number = run.locate(row, run.read_lines(row["file"]))
+        if number is None:
+            print("equiv: the old text of %s is gone" % ident)
+            failed += 1
+            continue
+        read = {f: digest(f) for f in inputs(row)}
+        outcome = [prove(row, number, sys.argv[1], build) for build in PROOFS[ident].get("builds", BUILDS)]
+        detail = ", ".join(d for _, d in outcome)
+        print("equiv: %s %s" % (ident, detail))
+
+        # A failed proof takes the row's record away, so that make mutants fails until it passes again.
+        # The lock keeps proofs of other rows that end at the same time from losing each other's rows.
+        with open(os.path.join(run.REPO, RECORD), "a") as lock:
+            fcntl.flock(lock, fcntl.LOCK_EX)
+            record = read_record()
+            record.pop(ident, None)
+            if all(proved for proved, _ in outcome):
+                record[ident] = (detail, read)
+            else:
+                failed += 1
+            write_record(record)
+    return 1 if failed else 0
 
 
 if __name__ == "__main__":

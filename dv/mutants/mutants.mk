@@ -23,6 +23,10 @@ mutants-draw:
 mutants-doc:
 	$(MUTANT_PYTHON) $(MUTANT_DIR)/run.py --build-dir $(BUILD_DIR) --doc doc/mutants.rst
 
-# equivalence proof of one row in both builds, for example make mutants-equiv ID=M05
+# Equivalence proofs of waived rows, for example make mutants-equiv ID=M05, or of every waiver
+# without ID. A passing proof records the hashes of the files it read in dv/mutants/proofs.tsv, which
+# is committed, and make mutants fails once one of those files changes.
+MUTANT_WAIVERS = $(shell tail -n +2 $(MUTANT_DIR)/waivers.tsv | cut -f 1)
+
 mutants-equiv:
-	$(MUTANT_PYTHON) $(MUTANT_DIR)/equiv.py $(BUILD_DIR) $(ID)
+	$(MUTANT_PYTHON) $(MUTANT_DIR)/equiv.py $(BUILD_DIR) $(or $(ID),$(MUTANT_WAIVERS))

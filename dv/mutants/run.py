@@ -1,5 +1,5 @@
 #!/usr/bin/env python3
-"""Run the mutant table against its tests, rerun the waivers' proofs and write the results page."""
+"""Run the mutant table against its tests, check that the waivers' proofs stand and write the results page."""
 
 import argparse
 import os
@@ -8,6 +8,7 @@ import shutil
 import signal
 import subprocess
 import sys
+import threading
 import time
 from concurrent.futures import ThreadPoolExecutor
 
@@ -18,6 +19,8 @@ MAX_WAIVERS = 4
 MIN_ROWS = 2
 # lines that a row's text may have moved
 NEAR = 400
+# bytes kept of each end of a killed row's log
+LOG_KEEP = 1 << 20
 
 # a check that failed at run time ($error, $fatal, an assertion, a failed count or the watchdog)
 RUNTIME_FAILURE = re.compile(r"^(ERROR|FATAL): |\b[1-9]\d* failed\b|TEST FAILED", re.M)
@@ -107,6 +110,49 @@ def scan(path, patterns):
                 break
             carry = text[cut:] if cut < len(text) else "" if text.endswith("\n") else "\0" + text[-200:]
     return found
+
+
+class Slots:
+    """Job slots of the make that started us, so that the rows share its job pool. Without a jobserver
+    every worker of the pool runs at once."""
+
+    def __init__(self):
+        match = re.search(r"--jobserver-auth=fifo:(\S+)", os.environ.get("MAKEFLAGS", ""))
+        self.fifo = os.open(match.group(1), os.O_RDWR) if match else None
+        self.lock = threading.Lock()
+        self.own_free = True
+
+    def take(self):
+        with self.lock:
+            if self.own_free or self.fifo is None:
+                self.own_free = False
+                return None
+        return os.read(self.fifo, 1)
+
+    def give(self, token):
+        if token is None:
+            with self.lock:
+                self.own_free = True
+        else:
+            os.write(self.fifo, token)
+
+
+def trim(folder):
+    """Cut every log of a row's run down to its first and last megabyte."""
+    for parent, folders, names in os.walk(folder):
+        folders[:] = [f for f in folders if f != "tree"]
+        for name in names:
+            path = os.path.join(parent, name)
+            size = os.path.getsize(path)
+            if not name.endswith(".log") or size <= 2 * LOG_KEEP:
+                continue
+            with open(path, "rb") as handle:
+                head = handle.read(LOG_KEEP)
+                handle.seek(size - LOG_KEEP)
+                tail = handle.read()
+            head, tail = head[:head.rfind(b"\n") + 1], tail[tail.find(b"\n") + 1:]
+            with open(path, "wb") as handle:
+                handle.write(head + b"[%d bytes left out]\n" % (size - len(head) - len(tail)) + tail)
 
 
 def judge(code, folder):
@@ -203,14 +249,29 @@ def main():
         if sum(r["unit"] == unit for r in live) < MIN_ROWS:
             problems.append("%s has fewer than %d rows" % (unit, MIN_ROWS))
 
+    # waiver proofs as recorded by make mutants-equiv
+    proofs = {}
+    for row in read_table():
+        if row["id"] in waivers and row["id"] in equiv.PROOFS and locate(row, read_lines(row["file"])):
+            proofs[row["id"]] = equiv.recorded(row)
+            print("mutants: proof of %s: %s" % (row["id"], proofs[row["id"]][1]), flush=True)
+            if not proofs[row["id"]][0]:
+                problems.append("the proof of waiver %s does not stand" % row["id"])
+
+    slots = Slots()
+
+    def slotted(function, *arguments):
+        token = slots.take()
+        try:
+            return function(*arguments)
+        finally:
+            slots.give(token)
+
     with ThreadPoolExecutor(max_workers=args.jobs) as pool:
-        # the proofs take longest, so they start first
-        proofs = {r["id"]: [pool.submit(equiv.prove, r, places[r["id"]], build_dir, b)
-                            for b in equiv.PROOFS[r["id"]].get("builds", equiv.BUILDS)]
-                  for r in reversed(live) if r["id"] in waivers and r["id"] in equiv.PROOFS}
         targets = sorted({r["test"] for r in live})
         folders = {t: os.path.join(work, "reference", re.sub(r"\W", "_", t)) for t in targets}
-        reference = dict(zip(targets, pool.map(lambda t: run_copy(folders[t], build_dir, t, None), targets)))
+        reference = dict(zip(targets, pool.map(lambda t: slotted(run_copy, folders[t], build_dir, t, None),
+                                               targets)))
         for target, (code, seconds) in sorted(reference.items()):
             print("mutants: unchanged %s %s in %.0f s" % (target, "FAILS" if code else "passes", seconds),
                   flush=True)
@@ -220,22 +281,21 @@ def main():
             if code != 0:
                 return "test fails unmutated", "see " + folders[row["test"]]
             number, folder = places[row["id"]], os.path.join(work, row["id"])
-            code, _ = run_copy(folder, build_dir, row["test"], 10 * seconds + 60, row, number)
+            code, _ = slotted(run_copy, folder, build_dir, row["test"], 10 * seconds + 60, row, number)
             result, detail = judge(code, folder)
+            if result == "killed":
+                trim(folder)
             detail = ("line %d. " % number if number != row["line"] else "") + detail
             print("%-4s %-14s %-8s %-24s %-10s %s" % (
                 row["id"], row["unit"], row["class"], row["test"], result, detail[:100]), flush=True)
             return result, detail
 
+        # longest tests first
+        live.sort(key=lambda r: -reference[r["test"]][1])
         results.update(zip([r["id"] for r in live], pool.map(one, live)))
-        for ident, futures in sorted(proofs.items()):
-            outcome = [f.result() for f in futures]
-            detail = ", ".join(d for _, d in outcome)
-            print("mutants: proof of %s: %s" % (ident, detail), flush=True)
-            if not all(proved for proved, _ in outcome):
-                problems.append("the proof of waiver %s no longer holds" % ident)
-            elif results[ident][0] == "survived":
-                results[ident] = ("waived", detail)
+    for ident, (standing, detail) in proofs.items():
+        if standing and results.get(ident, ("",))[0] == "survived":
+            results[ident] = ("waived", detail)
 
     seconds = time.time() - start
     with open(saved, "w") as handle:
