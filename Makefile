@@ -10,7 +10,7 @@ RTL_MODELS = $(sort $(wildcard rtl/lib/models/*.v))
 
 export BUILD_DIR
 
-.PHONY: all ci lint test elab model clean $(addprefix lint-verilator-,$(BUILDS)) \
+.PHONY: all ci ci-checks lint test elab model clean $(addprefix lint-verilator-,$(BUILDS)) \
 	$(addprefix lint-slang-,$(BUILDS)) $(addprefix elab-,$(BUILDS))
 
 all: ci
@@ -19,11 +19,15 @@ include tools/synth.mk
 include tools/pnr.mk
 include tools/eq.mk
 
+# Every check shares one job pool of a job a core. The coverage runs and the mutant rows take their
+# slots from it, and the stages that take longest come first. With -k every stage runs to its end
+# and CI fails if any of them failed.
+CI_JOBS ?= $(shell nproc)
+
 ci:
-	$(MAKE) -j4 lint elab test
-	$(MAKE) mutants
-	$(MAKE) formal
-	$(MAKE) coverage
+	$(MAKE) -k -j $(CI_JOBS) --output-sync=target ci-checks
+
+ci-checks: coverage mutants formal test lint elab
 
 # lint: Verilator and slang on each shipped build, waivers in rtl/lint/waivers.vlt
 lint: $(addprefix lint-verilator-,$(BUILDS)) $(addprefix lint-slang-,$(BUILDS))

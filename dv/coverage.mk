@@ -4,6 +4,8 @@ COV_OUT = $(BUILD_DIR)/coverage
 COV_EXCLUSIONS = dv/coverage/exclusions.vlt
 COV_MIN = 90
 COV_JOBS ?= $(shell nproc)
+# under a make that has a job pool the runs share it, else they get COV_JOBS of their own
+cov_pool = $(if $(findstring --jobserver-auth,$(MAKEFLAGS)),,-j $(COV_JOBS))
 
 COV_SOURCES = $(wildcard rtl/*.f rtl/core/*.v rtl/lib/*.v rtl/lib/models/*.v rtl/checkers/*.sv \
 	rtl/include/*.vh $(DV_TB_DIR)/*)
@@ -65,7 +67,7 @@ COV_TOP_BINARIES = $(foreach b,$(DV_BUILDS),$(COV_OUT)/$(b)/obj/gha_tb \
 # The runs go in parallel in a make of their own, so that a plain "make coverage" uses every core.
 coverage:
 	@rm -f $(COV_OUT)/*/*.dat $(COV_OUT)/*/*.result
-	@$(MAKE) --no-print-directory -k -j $(COV_JOBS) coverage-runs; runs=$$?; \
+	@$(MAKE) --no-print-directory -k $(cov_pool) coverage-runs; runs=$$?; \
 	$(MAKE) --no-print-directory coverage-report; report=$$?; \
 	[ $$runs -eq 0 ] && [ $$report -eq 0 ]
 

@@ -80,11 +80,14 @@ def run_copy(folder, build_dir, target, timeout, row=None, number=0):
         with open(os.path.join(tree, row["file"]), "w") as handle:
             handle.write("\n".join(mutated(row, read_lines(row["file"]), number)))
     goal = ["test-top-one", "TEST=" + target[4:]] if target.startswith("top:") else [target]
+    # The copy's make runs one job in the slot of its row and takes no flag from the make that called
+    # us. Slots of the pool that a timed-out make held would be lost with it.
+    environment = {k: v for k, v in os.environ.items() if k not in ("MAKEFLAGS", "MFLAGS", "MAKELEVEL")}
     start = time.time()
     with open(os.path.join(folder, "make.log"), "w") as log:
         process = subprocess.Popen(["make", "-C", tree, "BUILD_DIR=" + os.path.join(folder, "build")] + goal,
                                    stdout=log, stderr=subprocess.STDOUT, stdin=subprocess.DEVNULL,
-                                   start_new_session=True)
+                                   start_new_session=True, env=environment)
         try:
             return process.wait(timeout=timeout), time.time() - start
         except subprocess.TimeoutExpired:
