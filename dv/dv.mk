@@ -57,7 +57,12 @@ dv_sim = $(SIM) $(SIM_INCDIR) rtl/include $(SIM_INCDIR) $(DV_TB_DIR) \
 	$(SIM_TOP) gha_tb $(SIM_SEED) $(3)
 
 dv_results = $(if $(DV_SEEDS_$(2)),$(foreach s,$(DV_SEEDS_$(2)),$(DV_OUT)/$(1)/$(2).seed$(s).result),$(DV_OUT)/$(1)/$(2).result)
-DV_RESULTS = $(foreach b,$(DV_BUILDS),$(foreach t,$(DV_TESTS),$(call dv_results,$(b),$(t))))
+
+# The longest runs are listed first so that a parallel make starts them first and they do not
+# finish last. Every test still runs once a build and seed.
+DV_LONG_TESTS = $(filter dom_exit_traffic dom_exit_two dbg_trace random_recall random_traffic,$(DV_TESTS))
+DV_ORDER = $(DV_LONG_TESTS) $(filter-out $(DV_LONG_TESTS),$(DV_TESTS))
+DV_RESULTS = $(foreach t,$(DV_ORDER),$(foreach b,$(DV_BUILDS),$(call dv_results,$(b),$(t))))
 
 # build, test and seed of a result stem such as large/random_recall.seed37
 dv_stem_build = $(word 1,$(subst /, ,$(1)))
