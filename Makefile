@@ -25,7 +25,7 @@ include tools/eq.mk
 CI_JOBS ?= $(shell nproc)
 
 ci:
-	$(MAKE) -k -j $(CI_JOBS) --output-sync=target ci-checks
+	$(MAKE) --no-print-directory -k -j $(CI_JOBS) --output-sync=target ci-checks
 
 ci-checks: coverage mutants formal test lint elab
 
