@@ -19,15 +19,18 @@ include tools/synth.mk
 include tools/pnr.mk
 include tools/eq.mk
 
-# Every check shares one job pool of a job a core. The coverage runs and the mutant rows take their
-# slots from it, and the stages that take longest come first. With -k every stage runs to its end
-# and CI fails if any of them failed.
+# The proofs run first and alone, because their time limit is wall-clock and a proof that shares
+# its core with other jobs can run past it. Every other check then shares one job pool of a job a
+# core, which the coverage runs and the mutant rows take their slots from, and the stages that take
+# longest come first. Every stage runs to its end, and CI fails if any of them failed.
 CI_JOBS ?= $(shell nproc)
 
 ci:
-	$(MAKE) --no-print-directory -k -j $(CI_JOBS) --output-sync=target ci-checks
+	@$(MAKE) --no-print-directory formal; formal=$$?; \
+	$(MAKE) --no-print-directory -k -j $(CI_JOBS) --output-sync=target ci-checks; checks=$$?; \
+	[ $$formal -eq 0 ] && [ $$checks -eq 0 ]
 
-ci-checks: coverage mutants formal test lint elab
+ci-checks: coverage mutants test lint elab
 
 # lint: Verilator and slang on each shipped build, waivers in rtl/lint/waivers.vlt
 lint: $(addprefix lint-verilator-,$(BUILDS)) $(addprefix lint-slang-,$(BUILDS))
