@@ -97,11 +97,12 @@ def run_copy(folder, build_dir, target, timeout, row=None, number=0):
 
 
 def scan(path, patterns):
-    """First line that each pattern matches in a log. A mutant can leave logs of several GB, so they are
+    """First line that each pattern matches in a log, up to the first match of the first one. A mutant can leave logs of several GB, so they are
     read a megabyte at a time, and the end of a piece is carried into the next one."""
     found, carry = [None] * len(patterns), ""
     with open(path, errors="replace") as handle:
-        while None in found:
+        # a match of the first pattern decides, so the rest of the log is not read
+        while None in found and found[0] is None:
             piece = handle.read(1 << 20)
             text = carry + piece
             # whole lines only, unless a line runs over two pieces
