@@ -10,7 +10,7 @@ RTL_MODELS = $(sort $(wildcard rtl/lib/models/*.v))
 
 export BUILD_DIR
 
-.PHONY: all ci lint test elab model clean $(addprefix lint-verilator-,$(BUILDS)) \
+.PHONY: all ci ci-checks lint test elab model clean $(addprefix lint-verilator-,$(BUILDS)) \
 	$(addprefix lint-slang-,$(BUILDS)) $(addprefix elab-,$(BUILDS))
 
 all: ci
@@ -19,11 +19,18 @@ include tools/synth.mk
 include tools/pnr.mk
 include tools/eq.mk
 
+# The proofs run first and alone, because their time limit is wall-clock and a proof that shares
+# its core with other jobs can run past it. Every other check then shares one job pool of a job a
+# core, which the coverage runs and the mutant rows take their slots from, and the stages that take
+# longest come first. Every stage runs to its end, and CI fails if any of them failed.
+CI_JOBS ?= $(shell nproc)
+
 ci:
-	$(MAKE) -j4 lint elab test
-	$(MAKE) mutants
-	$(MAKE) formal
-	$(MAKE) coverage
+	@$(MAKE) --no-print-directory formal; formal=$$?; \
+	$(MAKE) --no-print-directory -k -j $(CI_JOBS) --output-sync=target ci-checks; checks=$$?; \
+	[ $$formal -eq 0 ] && [ $$checks -eq 0 ]
+
+ci-checks: coverage mutants test lint elab
 
 # lint: Verilator and slang on each shipped build, waivers in rtl/lint/waivers.vlt
 lint: $(addprefix lint-verilator-,$(BUILDS)) $(addprefix lint-slang-,$(BUILDS))
