@@ -40,6 +40,10 @@ export PLACE_DENSITY ?= 0.60
 LAYOUT_HALO_large = 5 5
 export MACRO_PLACE_HALO = $(or $(LAYOUT_HALO_$(LAYOUT_NAME)),2 2)
 
+# The register files are nudged along x after placement so that their pin
+# columns sit between M5 tracks.
+export POST_MACRO_PLACE_TCL = $(LAYOUT_DIR)/macro_align.tcl
+
 # The reset is left untimed until placement has buffered it, and gets its
 # budget at the start of clock tree synthesis.
 export PRE_CTS_TCL = $(LAYOUT_DIR)/reset_budget.tcl
