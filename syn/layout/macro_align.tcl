@@ -7,6 +7,7 @@
 # and the router then reaches them on M4 from outside the macro.
 set block [ord::get_db_block]
 set track_layer [[ord::get_db_tech] findLayer M5]
+set cut_layer [[ord::get_db_tech] findLayer V4]
 set tracks [lsort -integer [[$block findTrackGrid $track_layer] getGridX]]
 set track_origin [lindex $tracks 0]
 set track_step [expr {[lindex $tracks 1] - $track_origin}]
@@ -22,21 +23,7 @@ proc pin_column_center {inst} {
   return ""
 }
 
-foreach inst [$block getInsts] {
-  if {![[$inst getMaster] isBlock]} {
-    continue
-  }
-  set center [pin_column_center $inst]
-  if {$center eq ""} {
-    continue
-  }
-
-  # shift to the nearest midpoint between tracks
-  set phase [expr {($center - $track_origin) % $track_step}]
-  set shift [expr {$track_step / 2 - $phase}]
-  if {$shift == 0} {
-    continue
-  }
+proc move_macro {block inst shift} {
   lassign [$inst getLocation] x y
   set status [$inst getPlacementStatus]
   $inst setPlacementStatus PLACED
@@ -58,4 +45,38 @@ foreach inst [$block getInsts] {
     odb::dbBlockage_destroy $blockage
   }
   puts "macro [$inst getName] moved [expr {$shift / double([$block getDbUnitsPerMicron])}] um to set its pins between M5 tracks"
+}
+
+foreach inst [$block getInsts] {
+  if {![[$inst getMaster] isBlock]} {
+    continue
+  }
+  set center [pin_column_center $inst]
+  if {$center eq ""} {
+    continue
+  }
+
+  # shift to the nearest midpoint between tracks
+  set phase [expr {($center - $track_origin) % $track_step}]
+  set shift [expr {$track_step / 2 - $phase}]
+  if {$shift != 0} {
+    move_macro $block $inst $shift
+  }
+
+  # The register files leave M4 open between their pins and their obstruction,
+  # where the power rails begin. A via dropped there from the inner M5 track
+  # gets an M4 patch that shorts to a rail, so V4 is blocked along that strip.
+  # It keeps 36 nm from the pins, more than the V4 spacing, so that vias on
+  # the outer track stay legal.
+  set box [$inst getBBox]
+  set near [ord::microns_to_dbu 0.036]
+  set far [ord::microns_to_dbu 0.1]
+  if {$center < ([$box xMin] + [$box xMax]) / 2} {
+    set left [expr {[$box xMin] + $near}]
+    set right [expr {[$box xMin] + $far}]
+  } else {
+    set left [expr {[$box xMax] - $far}]
+    set right [expr {[$box xMax] - $near}]
+  }
+  odb::dbObstruction_create $block $cut_layer $left [$box yMin] $right [$box yMax]
 }
