@@ -241,6 +241,7 @@ placement density           0.60                                  the platform's
 macro halo                  2 um                                  keeps the rows off the macro edges without wide channels
 RAM macros                  the masters found in the netlist      the PDK has no GDS of them, so the merge keeps them as empty cells
 reset                       untimed until clock tree synthesis    see below
+macro pin columns           midway between M5 tracks              see below
 ==========================  ====================================  ======================================================================================
 
 The reset reaches every register from one port, and until placement buffers it, it is a single net with some 30,000 loads in the small build. Timed at that point, it would steer the floorplan's and placement's repair toward a net that they are not meant to build yet. The layout constraints therefore leave its input delay out, and a hook (``syn/layout/reset_budget.tcl``) reads the synthesis constraints again at the start of clock tree synthesis. From there on the reset has its synthesis budget, and the clock tree step's repair, global route and the final report time it like any other input.
@@ -269,5 +270,21 @@ peak memory of a step          2.7 GB                2.7 GB                7.1 G
 =============================  ====================  ====================  ==============================================
 
 The large build with a 2 um halo did not close. Detailed route stopped with 1,116 violations (613 metal spacing, 181 end-of-line spacing, 154 end-of-line keep-out, 86 corner spacing, 76 shorts and 6 cut spacing), almost all on M4 at the pin edges of two groups of 128 x 64 register files, the data buffer's beside the right edge of the die and the AXI line stores in the middle. The shorts stop extraction, so the final timing report was not written. The config now gives the large build a 5 um halo. A run with it reached global route, where the repair ended at +74.3 ps of setup slack and +0.2 ps of hold slack by the global-route estimate, but it was stopped before detailed route, so it has no routed figures, and the large build has not been laid out on the RTL after the timing changes.
+
+Every RAM macro of the PDK has its signal pins in one column of M4 at one edge, 24 nm wide on a 144 nm pitch. In the register files the M4 between that column and the macro's own M4 obstruction, which starts 100 nm in, is left open, and the power rails start in it at 48 nm. The macro placer sets a macro's x to any nanometre, so the pin column lands wherever it does against the M5 tracks (48 nm pitch). When a track runs within a few nanometres of the column's centre, the router reaches the pins by V4 vias and short M5 stubs on that one track, and the stubs of neighbouring pins short and crowd each other. This is where the violations of the data buffer and of the large build were. In the data buffer's run on the RTL before the atomic path (``make pnr-unit UNIT=gha_dbuf``), 722 of its 731 violations sat at the two register files (of eight) whose pin column was 3 and 4 nm from a track. In the large build's run with the 5 um halo (``make pnr-large``), 717 of its 718 were at three register files 4, 7 and 14 nm from a track, and none at the ten others.
+
+A hook run after macro placement (``syn/layout/macro_align.tcl``) therefore moves every macro along x by less than half a track, so that its pin column sits midway between two M5 tracks and the router reaches the pins on M4 from outside the macro. It also blocks V4 over the open strip from 36 nm to 100 nm inside the pin edge. In a run with the move alone, one via dropped there from the inner M5 track left an M4 patch on a VSS rail. The blockage keeps 36 nm from the pins, more than the V4 spacing, so that vias on the outer track stay legal. The figures below were measured by ``make pnr-unit UNIT=gha_dbuf`` with three threads, on the RTL with the atomic path (twelve register files of 128 x 64).
+
+==========================  ======================================  ======================================================
+Figure                      Pins moved between tracks               Pins moved, V4 blocked inside the pin edge
+==========================  ======================================  ======================================================
+DRC violations              3 on M4 (1 short to VSS, 1 metal        0
+                            spacing, 1 end-of-line spacing)
+setup worst slack, WC       not extracted, the short stops it       +123.1 ps
+hold worst slack, BC        not extracted                           +16.1 ps
+utilization                 not reported                            56.3%
+cells                       not reported                            97,723
+run time                    7.2 min, up to the failed final report  4.8 min
+==========================  ======================================  ======================================================
 
 The hold repair of the clock tree step inserts many buffers (6,377 and 5,589 in the small build before and after the changes, 35,245 in the large one), mostly on paths from input ports. Their minimum delay of 5% of the period is measured from the ideal clock at the port, while the capturing registers see the full insertion delay of the tree.
