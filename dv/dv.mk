@@ -48,6 +48,8 @@ DV_DEFINES_dbg_non_intrusion_atomics = GHA_TB_TWIN
 DV_SEEDS_random_recall = 37 1 2 3 4 5 6 7 8 9
 DV_SEEDS_dom_exit_traffic = 61 67 71
 DV_SEEDS_random_atomics = 83 89 97 101
+DV_SEEDS_atomic_recall_mix = 103 107 109 113
+DV_SEEDS_atomic_contention = 127 131 137 139
 
 TEST ?= smoke
 BUILD ?= large

@@ -20,9 +20,24 @@ function automatic bit is_counter(atomic_t a);
       && a.offset == COUNTER_OFFSET && beat_field(a.operand, 0, 8) == 1;
 endfunction
 
+// counter values as the home returned them, taken from the data port
+atomic_value_t counter_seen[line_t][$];
+
+always @(posedge gha_tb.clk) begin
+  if (gha_tb.rst_n === 1'b1 && gha_tb.m_dat_valid === 1'b1 && gha_tb.m_dat_opcode == `GHA_DAT_COMP_DATA
+      && int'(gha_tb.m_dat_tgt) < cfg.n_req && caches[gha_tb.m_dat_tgt].atomics.exists(int'(gha_tb.m_dat_txn_id))) begin
+    atomic_t a;
+    a = caches[gha_tb.m_dat_tgt].atomics[int'(gha_tb.m_dat_txn_id)];
+    if (is_counter(a) && gha_tb.m_dat_beat == 1'b0 && gha_tb.m_dat_poison !== 1'b1 && gha_tb.m_dat_err == `GHA_ERR_OK) begin
+      counter_seen[a.line].push_back(atomic_value_t'(gha_tb.m_dat_data[63:0]));
+    end
+  end
+end
+
 // One atomic on a hot line: the counter at counter_pct, otherwise any kind,
-// size and position past the counter. Half the compares carry the value the
-// image holds now, so they hit unless another atomic gets there first.
+// size and position, past the counter when there is one. Half the compares
+// carry the value the image holds now, so they hit unless another request
+// gets there first.
 function automatic bit send_mixed_atomic(int cache, line_t line, int counter_pct);
   logic [3:0] op;
   logic [2:0] atop;
@@ -37,12 +52,37 @@ function automatic bit send_mixed_atomic(int cache, line_t line, int counter_pct
   atop = (op == `GHA_REQ_ATOMIC_STORE || op == `GHA_REQ_ATOMIC_LOAD) ? 3'($urandom % 8) : 3'h0;
   size = 3'($urandom % ((op == `GHA_REQ_ATOMIC_COMPARE) ? 5 : 4));
   bytes = atomic_bytes(size);
-  do offset = 6'(($urandom % (64 / bytes)) * bytes); while (offset < 8);
+  do offset = 6'(($urandom % (64 / bytes)) * bytes); while (counter_pct > 0 && offset < 8);
   value = caches[cache].random_atomic_value(size);
   if (op == `GHA_REQ_ATOMIC_COMPARE && chance(50) && !unchecked.exists(line)) begin
     value = line_field(image_get(line), int'(offset), bytes);
   end
   return caches[cache].send_atomic(op, line, offset, atop, size, value, caches[cache].random_atomic_value(size));
+endfunction
+
+// the cache model's own rule for a random atomic: the line in I or S, no
+// buffer of it, and no request of it but a read
+function automatic bit atomic_allowed(int cache, line_t line);
+  logic [2:0] current;
+  current = caches[cache].get_state(line);
+  if (caches[cache].phase != PHASE_ONLINE || caches[cache].buffers.exists(line)) return 0;
+  if (current != `GHA_ST_I && current != `GHA_ST_S) return 0;
+  if (caches[cache].pending.exists(line)
+      && !(caches[cache].pending[line].op inside {`GHA_REQ_READ_SHARED, `GHA_REQ_READ_UNIQUE, `GHA_REQ_UPGRADE})) return 0;
+  return caches[cache].pending.num() + caches[cache].atomics.num() < cfg.miss_queue;
+endfunction
+
+// compares of the log that hit and that missed
+function automatic void compare_outcomes(output int hits, output int misses);
+  hits = 0;
+  misses = 0;
+  foreach (atomic_log[i]) begin
+    atomic_t a;
+    a = atomic_log[i];
+    if (a.op != `GHA_REQ_ATOMIC_COMPARE || a.malformed || a.unknown || a.poisoned) continue;
+    if (a.old_value == beat_field(a.operand, int'(a.offset[4:0]), atomic_bytes(a.size))) hits++;
+    else misses++;
+  end
 endfunction
 
 function automatic int atomics_of(int cache, line_t line);
@@ -52,15 +92,15 @@ function automatic int atomics_of(int cache, line_t line);
   return count;
 endfunction
 
-// The counter's old values must be a gapless sequence, each value exactly
-// once, whatever order the completions left in.
+// The counter values returned must be a gapless sequence, each value
+// exactly once, whatever order the completions left in.
 function automatic void check_counter(line_t line, string what);
   atomic_value_t seen[$];
-  foreach (atomic_log[i]) begin
-    if (atomic_log[i].line == line && is_counter(atomic_log[i]) && !atomic_log[i].unknown) begin
-      seen.push_back(atomic_log[i].old_value);
-    end
-  end
+  int applied;
+  if (counter_seen.exists(line)) seen = counter_seen[line];
+  applied = 0;
+  foreach (atomic_log[i]) if (atomic_log[i].line == line && is_counter(atomic_log[i]) && atomic_log[i].applied) applied++;
+  expect_equal($sformatf("%s: counter values returned on line %h", what, line), seen.size(), applied);
   seen.sort();
   for (int i = 1; i < seen.size(); i++) begin
     if (seen[i] != seen[i-1] + 1) begin
@@ -68,7 +108,7 @@ function automatic void check_counter(line_t line, string what);
       return;
     end
   end
-  note($sformatf("%s: %0d counter atomics on line %h, old values gapless", what, seen.size(), line));
+  note($sformatf("%s: %0d counter values returned on line %h, gapless", what, seen.size(), line));
 endfunction
 
 // A snoop belongs to an atomic when it carries the atomic's tracker while
