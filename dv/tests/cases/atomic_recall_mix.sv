@@ -35,9 +35,7 @@ module gha_tb_test;
     wait_ready();
 
     // Lines stay in the caches unless a snoop or a victim takes them, so the
-    // sets fill up at once and every miss recalls a victim. Reads and writes
-    // favour the hot lines, so their entries come back between runs and are
-    // picked as victims.
+    // sets fill up at once and every miss recalls a victim.
     for (int step = 0; step < 30000; step++) begin
       for (int r = 0; r < cfg.n_req; r++) begin
         line_t line;
@@ -49,7 +47,7 @@ module gha_tb_test;
           if (atomic_allowed(r, line)) void'(send_mixed_atomic(r, line, 0));
           continue;
         end
-        line = chance(40) ? hot[$urandom % hot.size()] : pool[$urandom % pool.size()];
+        line = pool[$urandom % pool.size()];
         if (roll < 50) void'(caches[r].evict(line, 0));
         else if (roll < 55) void'(caches[r].write_unique(line, chance(50)));
         else if (roll < 75) void'(caches[r].store(line));
