@@ -8,7 +8,6 @@ module gha_tb_test;
   localparam int SLOW_SNOOP = 150;
 
   bit streaming;
-  line_t hot_lines[$];
 
   // Every requester but the leaving one keeps two atomics in flight on the
   // rebuilt line and one on the shared line, so runs are nearly always open.
@@ -82,9 +81,10 @@ module gha_tb_test;
       from = cycle;
 
       // The first atomic of the shared line waits on the leaving cache's slow
-      // SnpInv while the walk looks at the set. From the second round on,
-      // streaming starts behind it so that the leaving cache still holds the
-      // line when it sends DomainExit.
+      // SnpInv while the walk looks at the set. In the first round streaming
+      // starts ahead of it, so the leaving cache usually loses the line before
+      // its exit. Later rounds start streaming behind it, so the cache still
+      // holds the line when it sends DomainExit.
       streaming = 1;
       if (round == 0) begin
         fork
@@ -123,8 +123,8 @@ module gha_tb_test;
                      round, atomics_on(rebuilt), atomics_on(shared), broadcasts));
       enter_domain(leaving);
     end
-    note($sformatf("%0d recall snoops met open runs", met));
-    if (met == 0) tb_error("no recall snoop fell while atomics of its line were completing");
+    note($sformatf("%0d recall snoops met waiting atomics", met));
+    if (met == 0) tb_error("no recall snoop fell while an atomic of its line was waiting");
     finish_test();
   endtask
 endmodule
