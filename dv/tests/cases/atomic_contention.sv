@@ -53,6 +53,38 @@ module gha_tb_test;
     end
     wait_idle();
 
+    // Every requester races a compare of one field from the same old value,
+    // so exactly one of them swaps on each line, at every compare size.
+    for (int size = 0; size <= 4; size++) begin
+      int bytes;
+      int first;
+      logic [5:0] offset;
+      bytes = atomic_bytes(3'(size));
+      offset = 6'(($urandom % (64 / bytes)) * bytes);
+      for (int r = 0; r < cfg.n_req; r++) begin
+        for (int l = 0; l < 2; l++) if (caches[r].get_state(lines[l]) != `GHA_ST_I) evict_line(r, lines[l]);
+      end
+      first = atomic_log.size();
+      for (int l = 0; l < 2; l++) begin
+        atomic_value_t current;
+        current = line_field(image_get(lines[l]), int'(offset), bytes);
+        for (int r = 0; r < cfg.n_req; r++) begin
+          do_atomic(r, `GHA_REQ_ATOMIC_COMPARE, lines[l], offset, 0, 3'(size), current,
+                    (current + atomic_value_t'(r + 1)) & atomic_mask(3'(size)));
+        end
+      end
+      for (int r = 0; r < cfg.n_req; r++) wait_atomics(r);
+      for (int l = 0; l < 2; l++) begin
+        int swapped;
+        swapped = 0;
+        for (int i = first; i < atomic_log.size(); i++) begin
+          if (atomic_log[i].line == lines[l]
+              && atomic_log[i].old_value == beat_field(atomic_log[i].operand, int'(offset[4:0]), bytes)) swapped++;
+        end
+        expect_equal($sformatf("compares of size %0d on line %h that swapped", bytes, lines[l]), swapped, 1);
+      end
+    end
+
     // every kind, size and compare outcome took part
     foreach (atomic_log[i]) begin
       kinds[atomic_name(atomic_log[i].op, atomic_log[i].atop)]++;
