@@ -24,10 +24,10 @@ header for software is `sw/gha_regs.h`.
 ## Running the checks
 
 ```
-make -j4 lint elab test && make mutants && make formal && make coverage
-                              # the CI command: lint, design read-in check, unit and top-level
+make ci                       # the CI command: lint, design read-in check, unit and top-level
                               # tests, one-line RTL faults against their tests, the proofs, and
                               # line and branch coverage with every case run again under Verilator
+make mutants-equiv            # the equivalence proofs of the waived mutants (ID=M05 for one), outside CI
 make figures                  # the performance figures
 make model                    # the Murphi protocol models (rumur), outside CI
 make model-full               # the pipeline model on both sets, outside CI
@@ -38,9 +38,36 @@ make equiv                    # netlists against the RTL: large build unit by un
 make gls                      # gate-level runs of the small build's netlist from an all-X start
 ```
 
-`.ci/run` installs what it needs and runs the CI command. The layout, equivalence and gate-level
-targets take longer than CI allows and run outside it. The tools that run each step and their
-versions are listed in `tools/README.rst`.
+`.ci/run` installs what it needs and runs the CI command. `make ci` runs the proofs first, on their
+own, because each has a wall-clock limit of 600 s that a proof sharing its core could run past. It
+then runs `coverage`, `mutants`, `test`, `lint` and `elab` side by side in one job pool of a job a
+core (`CI_JOBS`, `nproc` by default), so that a machine with fewer cores takes longer but runs the
+same checks. Every stage runs to its end, and CI fails if any of them failed.
+
+The proofs of the waived mutants run outside CI. `make mutants-equiv` records the SHA-256 of every
+file that a proof read in `dv/mutants/proofs.tsv`, and `make mutants` fails when one of those files
+has changed since. An RTL change under a waiver must therefore come with a new run of its proof and
+the updated record. M43 is proved in the small build only, because its large-build proof was still
+undecided after 30 minutes. Its small-build proof took 371 s of CPU time in the last
+`make mutants-equiv ID=M43`, and the other three proofs took 45 s together.
+
+CI must finish within 45 minutes on eight cores and within two hours on two. The CPU time (user and
+system) of each stage was measured on the eight-core machine while other work loaded it:
+
+| Stage | Target that measured it | CPU time |
+|---|---|---|
+| lint, read-in check, unit and top-level tests | `make -j4 lint elab test` | 2,769 s |
+| mutant rows, with the waivers' proofs checked by hash | `make mutants` | 644 s |
+| line and branch coverage | `make coverage`, stopped after 161 of its 207 runs | 5,036 s so far |
+| proofs | `make formal`, as the formal page gives it | 985 s |
+
+Without the coverage runs that were not reached, that is 9,434 s (157 CPU minutes), so two cores need
+at least 79 minutes. The runs not reached were of the large build, whose runs took longest, so the
+whole figure is higher, and coverage is the stage to shorten next. The whole `make ci` has not been
+timed to its end.
+
+The layout, equivalence and gate-level targets take longer than CI allows and run outside it. The
+tools that run each step and their versions are listed in `tools/README.rst`.
 
 ## Features of release 1.0
 
