@@ -58,7 +58,7 @@ system) of each stage was measured on the eight-core machine while other work lo
 |---|---|---|
 | lint, read-in check, unit and top-level tests | `make -j4 lint elab test` | 2,769 s |
 | mutant rows, with the waivers' proofs checked by hash | `make mutants` | 644 s |
-| line and branch coverage | `make coverage`, stopped after 161 of its 207 runs | 5,036 s so far |
+| line and branch coverage | `make coverage`, stopped after 146 of its 207 runs | 5,036 s so far |
 | proofs | `make formal`, as the formal page gives it | 985 s |
 
 Without the coverage runs that were not reached, that is 9,434 s (157 CPU minutes), so two cores need
