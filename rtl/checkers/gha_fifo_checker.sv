@@ -35,9 +35,10 @@ module gha_fifo_checker #(
     end
   end
 
-  // every entry leaves once, in order, with its data
+  // Every entry leaves once, in order, with its data. We compare with === because an entry may hold
+  // bits that were never defined and that its reader ignores, such as W bytes under a low strobe.
   a_fifo_order :
-  assert property (@(posedge clk) disable iff (!rst_n) pop_taken |-> pop_data == model_front);
+  assert property (@(posedge clk) disable iff (!rst_n) pop_taken |-> pop_data === model_front);
 
   a_fifo_level :
   assert property (@(posedge clk) disable iff (!rst_n)
