@@ -189,7 +189,7 @@ irq                                      out  1      level interrupt, OR of the 
 Reset
 -----
 
-The block has one clock domain and one reset, so a reset always covers the whole block. ``rst_n`` must be low for at least two rising edges of ``clk``. Reset clears every piece of control state: the trackers and their chains, the request buffers, every queue, the credit counters of every class, the AXI read and write state, the domain state (``dom_ack`` low), the registers (to the reset values of the register map), the error log, the event counters and the high-water marks. It does not clear RAM contents. The snoop filter rows are rewritten by the reset sweep, and the data buffer and trace buffer are never read before they are written.
+The block has one clock domain and one reset, so a reset always covers the whole block. ``rst_n`` must be low for at least two rising edges of ``clk``. Reset clears every piece of control state: the trackers and their chains, the request buffers, every queue, the credit counters of every class, the AXI read and write state, the domain state (``dom_ack`` low), the registers (to the reset values of the register map), the error log, the event counters and the high-water marks. It does not clear RAM contents. The snoop filter rows are rewritten by the reset sweep, and the trace buffer is never read before it is written. The data buffer's bytes reach a port only where they were written for the transaction, with one exception: the bytes of a W beat whose strobe is low can be stale, or unknown in simulation, and the memory must ignore them as AXI4 requires.
 
 We count cycles from cycle 0, the first rising edge at which ``rst_n`` is sampled high. In cycles 0 to 1,023 (large build) or 0 to 255 (small build) the reset sweep writes every snoop filter row as empty with valid check bits. During reset and the sweep no port accepts a transfer. The home returns no credit of any class, holds ``dom_ack`` low and ``s_apb_pready`` low, and drives every valid output low. A transfer that the mesh or the APB master starts in that time waits for its credit or for PREADY. After the sweep the home pulses ``s_rsp_crd_rtn`` and ``s_dat_crd_rtn`` eight times each, one pulse a cycle, starting within 8 cycles of the end of the sweep, and grants request credits to each requester whose ``dom_req`` is high (see the domain section). An APB access that waited for the sweep completes in its first cycle allowed.
 
