@@ -525,6 +525,7 @@ module tb_trk;
   bit m_hf_wait[N_TRK];
   bit m_wrdata_pend[N_TRK];
   bit m_rd_pend[N_TRK];
+  bit m_rd_issued[N_TRK];
   bit m_with_data[N_TRK];
   bit m_snpdata_pend[N_TRK];
   bit m_mw_need[N_TRK];
@@ -807,6 +808,7 @@ module tb_trk;
         upd_dat_state = `GHA_ST_E;
         upd_ack_cnt = rnd(0, 3);
         m_rd_pend[t] = 1'b1;
+        m_rd_issued[t] = 1'b1;
         m_compdata[t] = 1'b1;
         m_ack_pend[t] = 1'b1;
         m_state[t] = `GHA_ST_E;
@@ -974,6 +976,7 @@ module tb_trk;
         end
         upd_rd_issued = 1'b1;
         m_rd_pend[t] = 1'b1;
+        m_rd_issued[t] = 1'b1;
         t_rd[t] = cycle + rnd(3, max_delay);
         if (chance(50)) begin
           upd_snp_pend = 1'b1;
@@ -1026,6 +1029,8 @@ module tb_trk;
       `GHA_OP_RETRY: begin
         if (s5_a_wildcard_done != m_wild_done[p5.trk])
           fail($sformatf("wildcard done of %0d not shown at S5", p5.trk));
+        if (s5_a_rd_issued != m_rd_issued[p5.trk])
+          fail($sformatf("read issued of %0d not shown at S5", p5.trk));
         m_retry_wait[p5.trk] = 1'b0;
         decide(p5.trk, F_NONE);
       end
@@ -1035,6 +1040,8 @@ module tb_trk;
           fail($sformatf("S5 read port of tracker %0d does not hold its request", p5.trk));
         if (s5_a_kind_recall != m_recall[p5.trk])
           fail($sformatf("S5 kind of tracker %0d wrong", p5.trk));
+        if (s5_a_rd_issued != m_rd_issued[p5.trk])
+          fail($sformatf("read issued of %0d not shown at S5", p5.trk));
         decide(p5.trk, F_NONE);
       end
       `GHA_OP_HANDOFF, `GHA_OP_FINAL: begin
@@ -1044,6 +1051,8 @@ module tb_trk;
         m_hf_wait[p5.trk] = 1'b0;
         if (p5.typ == `GHA_OP_HANDOFF) begin
           if (s5_b_kind_recall != m_recall[p5.trk2]) fail($sformatf("S5 b kind of %0d wrong", p5.trk2));
+          if (s5_b_rd_issued != m_rd_issued[p5.trk2])
+            fail($sformatf("read issued of successor %0d not shown at S5", p5.trk2));
           if (!m_recall[p5.trk2] && (s5_b_opcode != m_opcode[p5.trk2][`GHA_REQ_OP_W-1:0] ||
                                      s5_b_txn_id != m_txn[p5.trk2][`GHA_TXN_W-1:0]))
             fail($sformatf("S5 b port of successor %0d does not hold its request", p5.trk2));
@@ -1742,6 +1751,7 @@ module tb_trk;
     m_ack_manual[a] = 1'b0;
     m_wild[a] = 1'b0;
     m_wild_done[a] = 1'b0;
+    m_rd_issued[a] = 1'b0;
     m_err[a] = `GHA_ERR_OK;
     m_atomic[a] = atomic_opcode(p2.opcode);
     m_dbid_given[a] = 1'b0;
@@ -1841,6 +1851,7 @@ module tb_trk;
       m_hf_wait[t] = 0;
       m_wrdata_pend[t] = 0;
       m_rd_pend[t] = 0;
+      m_rd_issued[t] = 0;
       m_with_data[t] = 0;
       m_snpdata_pend[t] = 0;
       m_mw_need[t] = 0;
