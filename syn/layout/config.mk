@@ -40,8 +40,8 @@ export PLACE_DENSITY ?= 0.60
 LAYOUT_HALO_large = 5 5
 export MACRO_PLACE_HALO = $(or $(LAYOUT_HALO_$(LAYOUT_NAME)),2 2)
 
-# The register files are nudged along x after placement so that their pin
-# columns sit between M5 tracks.
+# Every macro is nudged along x after macro placement so that its pin column
+# sits between M5 tracks, and V4 is blocked just inside the pin edge.
 export POST_MACRO_PLACE_TCL = $(LAYOUT_DIR)/macro_align.tcl
 
 # The reset is left untimed until placement has buffered it, and gets its
