@@ -269,22 +269,26 @@ run time                       15.6 min              31.8 min              90.8 
 peak memory of a step          2.7 GB                2.7 GB                7.1 GB
 =============================  ====================  ====================  ==============================================
 
-The large build with a 2 um halo did not close. Detailed route stopped with 1,116 violations (613 metal spacing, 181 end-of-line spacing, 154 end-of-line keep-out, 86 corner spacing, 76 shorts and 6 cut spacing), almost all on M4 at the pin edges of two groups of 128 x 64 register files, the data buffer's beside the right edge of the die and the AXI line stores in the middle. The shorts stop extraction, so the final timing report was not written. The config now gives the large build a 5 um halo. A run with it reached global route, where the repair ended at +74.3 ps of setup slack and +0.2 ps of hold slack by the global-route estimate, but it was stopped before detailed route, so it has no routed figures, and the large build has not been laid out on the RTL after the timing changes.
+The large build with a 2 um halo did not close. Detailed route stopped with 1,116 violations (613 metal spacing, 181 end-of-line spacing, 154 end-of-line keep-out, 86 corner spacing, 76 shorts and 6 cut spacing), almost all on M4 at the pin edges of two groups of 128 x 64 register files, the data buffer's beside the right edge of the die and the AXI line stores in the middle. The shorts stop extraction, so the final timing report was not written. The config now gives the large build a 5 um halo. A run with it reached global route, where the repair ended at +74.3 ps of setup slack and +0.2 ps of hold slack by the global-route estimate. A later run with it to the end still left 718 violations at the same pin edges, which the macro hook below removes.
 
 Every RAM macro of the PDK has its signal pins in one column of M4 at one edge, 24 nm wide on a 144 nm pitch. In the register files the M4 between that column and the macro's own M4 obstruction, which starts 100 nm in, is left open, and the power rails start in it at 48 nm. The macro placer sets a macro's x to any nanometre, so the pin column lands wherever it does against the M5 tracks (48 nm pitch). When a track runs within a few nanometres of the column's centre, the router reaches the pins by V4 vias and short M5 stubs on that one track, and the stubs of neighbouring pins short and crowd each other. This is where the violations of the data buffer and of the large build were. In the data buffer's run on the RTL before the atomic path (``make pnr-unit UNIT=gha_dbuf``), 722 of its 731 violations sat at the two register files (of eight) whose pin column was 3 and 4 nm from a track. In the large build's run with the 5 um halo (``make pnr-large``), 717 of its 718 were at three register files 4, 7 and 14 nm from a track, and none at the ten others.
 
-A hook run after macro placement (``syn/layout/macro_align.tcl``) therefore moves every macro along x by less than half a track, so that its pin column sits midway between two M5 tracks and the router reaches the pins on M4 from outside the macro. It also blocks V4 over the open strip from 36 nm to 100 nm inside the pin edge. In a run with the move alone, one via dropped there from the inner M5 track left an M4 patch on a VSS rail. The blockage keeps 36 nm from the pins, more than the V4 spacing, so that vias on the outer track stay legal. The figures below were measured by ``make pnr-unit UNIT=gha_dbuf`` with three threads, on the RTL with the atomic path (twelve register files of 128 x 64).
+A hook run after macro placement (``syn/layout/macro_align.tcl``) therefore moves every macro along x by less than half a track, so that its pin column sits midway between two M5 tracks and the router reaches the pins on M4 from outside the macro. It also blocks V4 over the open strip from 36 nm to 100 nm inside the pin edge. In a run with the move alone, one via dropped there from the inner M5 track left an M4 patch on a VSS rail. The blockage keeps 36 nm from the pins, more than the V4 spacing, so that vias on the outer track stay legal. The data buffer's figures below were measured by ``make pnr-unit UNIT=gha_dbuf`` with three threads and the large build's by ``make pnr-large`` with four and its 5 um halo, both on the RTL with the atomic path (twelve register files of 128 x 64 in the data buffer).
 
-==========================  ======================================  ======================================================
-Figure                      Pins moved between tracks               Pins moved, V4 blocked inside the pin edge
-==========================  ======================================  ======================================================
-DRC violations              3 on M4 (1 short to VSS, 1 metal        0
-                            spacing, 1 end-of-line spacing)
-setup worst slack, WC       not extracted, the short stops it       +123.1 ps
-hold worst slack, BC        not extracted                           +16.1 ps
-utilization                 not reported                            56.3%
-cells                       not reported                            97,723
-run time                    7.2 min, up to the failed final report  4.8 min
-==========================  ======================================  ======================================================
+=====================  ===================================  ====================================  ====================================
+Figure                 Data buffer, pins moved              Data buffer, pins moved, V4 blocked   Large build, pins moved, V4 blocked
+=====================  ===================================  ====================================  ====================================
+DRC violations         3 on M4 (1 short to VSS, 1 metal     0                                     0
+                       spacing, 1 end-of-line spacing)
+antenna violations     0                                    0                                     0
+unrouted nets          0                                    0                                     0
+setup worst slack, WC  not extracted, the short stops it    +123.1 ps                             +55.9 ps
+setup total negative   not extracted                        0                                     0
+hold worst slack, BC   not extracted                        +16.1 ps                              +15.8 ps
+utilization            not reported                         56.3%                                 62.0%
+cells, macros          not reported                         97,723, 12                            467,076, 85
+run time               7.2 min, up to the failed report     4.8 min                               46.0 min
+peak memory of a step  1.7 GB                               1.6 GB                                7.0 GB
+=====================  ===================================  ====================================  ====================================
 
 The hold repair of the clock tree step inserts many buffers (6,377 and 5,589 in the small build before and after the changes, 35,245 in the large one), mostly on paths from input ports. Their minimum delay of 5% of the period is measured from the ideal clock at the port, while the capturing registers see the full insertion delay of the tree.
