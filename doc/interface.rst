@@ -458,7 +458,7 @@ For example, requesters 1, 2 and 3 send AtomicLoad ADD with operands 1, 2 and 3,
 
 An atomic that arrives after a member has chosen case 2 waits for that member's B, reads memory and starts a new run. This is slower but returns the same values. A testbench cannot see from the ports when a member makes its choice, so it must accept either case whenever an atomic arrives while a run executes.
 
-A recall of the line (for a victim or for the exit walk) can be ordered behind the first member only while that member still has the line's entry. The recall then becomes the member's successor, and the member takes case 2. A member gives up the entry before it passes the line, and a recall is never ordered between two members that pass the line.
+A recall of the line (for a victim or for the exit walk) can be ordered behind the first member only while that member still has the line's entry. The recall then becomes the member's successor, and the member takes case 2. A member gives up the entry before it passes the line, and a recall is never ordered between two members that pass the line. A recall that comes after the first member has given up the entry is ordered behind the line's last request instead, ahead of any request that arrives later, and that request takes case 2 when it is an atomic.
 
 Victim recall
 ~~~~~~~~~~~~~

@@ -57,7 +57,7 @@ Ending takes two steps. The entry first closes, which takes it out of the addres
 
 The close pick takes the lowest ready entry above the one closed last and sets only that entry's closing flag. Its successor drops the link to it one cycle later, from the registered close, which is still a cycle before the free, so the index cannot have been reused. In that cycle the successor already counts as first live through the same compare. Everything the free will do is worked out in the close cycle from registers: whether it wakes a successor, which one, and the line and set of the wake. The only late change there is an S3 append to the closing tail in that cycle, which is taken in, and a closing entry never hands off, which the bound checker asserts.
 
-Each entry keeps the way it holds under the busy-way rule of the interface specification (section Victim recall). The decision at S5 writes the way, a recall gets its victim's way when it is allocated, and a successor woken by a free takes over its predecessor's way when it has none. At S3 the tracker ORs the ways of every busy entry of the op's set into a busy mask, except those of misses waiting for a fill, which go into the reserved mask, and S4 picks the victim from both. Between the masks and the decision a way can stop being busy but never become busy, because a new holder appears only at an S5 decision in the same set, which the set interlock keeps out, or takes over a way that was already held. A miss whose victim way is busy links its recall at S5 behind the first live member of the victim's chain. When the way is busy only because of an entry that has handed off, closed or written another line, the compare finds no live member and the recall is queued as a wake op at once.
+Each entry keeps the way it holds under the busy-way rule of the interface specification (section Victim recall). The decision at S5 writes the way, a recall gets its victim's way when it is allocated, and a successor woken by a free takes over its predecessor's way when it has none. At S3 the tracker ORs the ways of every busy entry of the op's set into a busy mask, except those of misses waiting for a fill, which go into the reserved mask, and S4 picks the victim from both. Between the masks and the decision a way can stop being busy but never become busy, because a new holder appears only at an S5 decision in the same set, which the set interlock keeps out, or takes over a way that was already held. A miss whose victim way is busy links its recall at S5 behind the first live member of the victim's chain. When the way is busy only because of an entry that has handed off, closed or written another line, the compare finds no live member and the recall is queued as a wake op at once. A run of atomics that is under way is the exception (section Passing the line).
 
 The wake queue takes one push a cycle. A free's wake goes first. A recall wake that meets one is held as a bit of its tracker and pushed, lowest tracker first, in a later cycle with no free wake. While a recall wake is held no entry closes, so the frees already on their way leave the push port to it within two cycles. The bound checker's close bound (a ready tracker closes within N_TRK cycles) still held with this pause in ``make test-unit-trk`` and in the top-level tests of both builds. The unit test counts the recall wakes held this way, one in its small-build run.
 
@@ -148,7 +148,7 @@ When the successor of the executing atomic is a well-formed atomic, the command 
 
 Three rules keep the run in order.
 
-1. A head is picked for execution only after its final entry write. From then on it is no first live member of its chain, so no recall can be linked behind it, and its line has no entry that a miss could take as a victim. A recall linked earlier becomes its successor, and the head writes memory instead.
+1. A head is picked for execution only after its final entry write. From then on it is no first live member of its chain, and its line has no entry that a miss could take as a victim. A recall linked earlier becomes its successor, and the head writes memory instead. A recall that comes later (a walk recall of a wildcard way, for example) finds no first live member while the run waits, so it is linked behind the chain's tail. A place nearer the head could fall between two members that pass the line, because the head's successor lookup may already be under way. The last member then sees the recall as its successor and writes memory.
 2. The head that passed its line counts as handed off, so its free wakes nobody, and the successor is never started twice.
 3. The successor keeps its link to the head and does not close until the head has closed, so the members of a run close in chain order. An appended atomic that arrives after the head has chosen to write memory waits for B and reads memory, which is slower but correct.
 

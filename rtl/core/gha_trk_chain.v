@@ -3,7 +3,8 @@
 // A new request that matches a live tracker at S2 is linked behind the
 // chain's tail at S3. A recall of a busy victim is linked at the miss's own
 // S5 behind the first live member of the victim's chain, the member whose
-// predecessor has closed or handed off. Trackers close one a cycle (out of the compare from
+// predecessor has closed or handed off, or behind the tail when a started
+// atomic leaves the line no such member. Trackers close one a cycle (out of the compare from
 // the next cycle) and are freed a cycle later, when the successor linked
 // by then is woken. Handoff and finalize requests come from CompAck and the
 // last SnpResp, and either can issue in its own port cycle. We work out
@@ -239,9 +240,18 @@ module gha_trk_chain #(
   // late recall grant only gates their results.
   wire [N_TRK-1:0] rc_live_match = rc_line_match & first_live;
   wire rc_live_any = |rc_live_match;
+
+  // A line whose first member is an atomic that has started has no first
+  // live member while the rest of its run waits. The recall then goes behind
+  // the chain's tail, because an earlier place could fall between two
+  // members that pass the line.
+  wire [N_TRK-1:0] rc_tail_match = rc_line_match & busy & linked & tail & ~closing & ~handed_off;
+  wire rc_tail_any = |rc_tail_match;
+  wire [N_TRK-1:0] rc_place = rc_live_any ? rc_live_match : rc_tail_match;
+
   wire rc_link = rc_alloc && rc_chain;
-  wire [N_TRK-1:0] rc_sel = rc_live_match & {N_TRK{rc_link}};
-  wire rc_sel_any = rc_link && rc_live_any;
+  wire [N_TRK-1:0] rc_sel = rc_place & {N_TRK{rc_link}};
+  wire rc_sel_any = rc_link && (rc_live_any || rc_tail_any);
 
   reg link_valid_reg;
   reg link_wake_reg;
@@ -260,7 +270,7 @@ module gha_trk_chain #(
       link_set_reg <= {SET_W{1'b0}};
     end else begin
       link_valid_reg <= rc_sel_any;
-      link_wake_reg <= rc_link && !rc_live_any;
+      link_wake_reg <= rc_link && !rc_live_any && !rc_tail_any;
       link_sel_reg <= rc_sel;
       link_rc_reg <= rc_trk;
       link_line_reg <= rc_line;
