@@ -4,6 +4,8 @@ once
 progress
 reach
 link
+run
+pass_append
 
 [options]
 mode prove
@@ -14,11 +16,17 @@ reach: mode cover
 reach: depth 24
 link: mode cover
 link: depth 14
+run: mode cover
+run: depth 16
+pass_append: mode cover
+pass_append: depth 16
 order: timeout 600
 once: timeout 600
 progress: timeout 600
 reach: timeout 1800
 link: timeout 1800
+run: timeout 1800
+pass_append: timeout 1800
 
 [engines]
 smtbmc yices
@@ -29,6 +37,8 @@ once: read_slang -I . --top gha_trk_chain_formal -G N_TRK=4 -G SF_SETS=16 -G GRO
 progress: read_slang -I . --top gha_trk_chain_formal -G N_TRK=4 -G SF_SETS=16 -G GROUP=2 -G RECALL=0 gha_trk_chain_formal.sv gha_trk_chain.v gha_trk_match.v gha_trk_pick.v gha_trk_queue.v
 reach: read_slang -I . --top gha_trk_chain_formal -G N_TRK=4 -G SF_SETS=16 -G GROUP=3 gha_trk_chain_formal.sv gha_trk_chain.v gha_trk_match.v gha_trk_pick.v gha_trk_queue.v
 link: read_slang -I . --top gha_trk_chain_formal -G N_TRK=4 -G SF_SETS=16 -G GROUP=4 gha_trk_chain_formal.sv gha_trk_chain.v gha_trk_match.v gha_trk_pick.v gha_trk_queue.v
+run: read_slang -I . --top gha_trk_chain_formal -G N_TRK=4 -G SF_SETS=16 -G GROUP=5 -G RECALL=0 gha_trk_chain_formal.sv gha_trk_chain.v gha_trk_match.v gha_trk_pick.v gha_trk_queue.v
+pass_append: read_slang -I . --top gha_trk_chain_formal -G N_TRK=4 -G SF_SETS=16 -G GROUP=6 -G RECALL=0 gha_trk_chain_formal.sv gha_trk_chain.v gha_trk_match.v gha_trk_pick.v gha_trk_queue.v
 prep -top gha_trk_chain_formal
 
 [files]

@@ -36,7 +36,14 @@ module gha_trk_chain_formal #(
     input wire snp_done_valid,
     input wire [$clog2(N_TRK)-1:0] snp_done_trk,
     input wire ack_valid,
-    input wire [$clog2(N_TRK)-1:0] ack_trk
+    input wire [$clog2(N_TRK)-1:0] ack_trk,
+
+    // atomics: kind at allocation, execute pick, line passed
+    input wire new_atomic,
+    input wire [N_TRK-1:0] exec_take,
+    input wire pass_go,
+    input wire [$clog2(N_TRK)-1:0] pass_from,
+    input wire [$clog2(N_TRK)-1:0] pass_to
 );
 
   localparam TRK_W = $clog2(N_TRK);
@@ -76,6 +83,8 @@ module gha_trk_chain_formal #(
   localparam PROGRESS = 2;
   localparam REACH = 3;
   localparam REACH_LINK = 4;
+  localparam REACH_RUN = 5;
+  localparam REACH_PASS_APPEND = 6;
 
   // pipeline S2 to S6, one op a stage
   reg [6:2] stage_valid;
@@ -115,6 +124,13 @@ module gha_trk_chain_formal #(
   wire [N_TRK-1:0] first_live;
   wire evt_append;
   wire evt_handoff;
+  wire [N_TRK-1:0] pass_wait;
+  wire [N_TRK-1:0] has_next;
+  wire [N_TRK*TRK_W-1:0] next_flat;
+
+  // atomics and their execute picks, kept by the harness
+  reg [N_TRK-1:0] atomic_reg;
+  reg [N_TRK-1:0] exec_started_reg;
 
   wire [`GHA_OP_TYPE_W-1:0] s2_type = stage_kind[2] == KIND_NEW ? `GHA_OP_NEW :
       stage_kind[2] == KIND_WAKE ? `GHA_OP_WAKE : stage_handoff[2] ? `GHA_OP_HANDOFF : `GHA_OP_FINAL;
@@ -148,13 +164,13 @@ module gha_trk_chain_formal #(
       .snp_done_trk(snp_done_trk),
       .ack_valid(ack_valid),
       .ack_trk(ack_trk),
-      .pass_go(1'b0),
-      .pass_from({TRK_W{1'b0}}),
-      .pass_to({TRK_W{1'b0}}),
-      .exec_started({N_TRK{1'b0}}),
-      .pass_wait(),
-      .has_next(),
-      .next_flat(),
+      .pass_go(pass_go),
+      .pass_from(pass_from),
+      .pass_to(pass_to),
+      .exec_started(exec_started_reg),
+      .pass_wait(pass_wait),
+      .has_next(has_next),
+      .next_flat(next_flat),
       .closing(closing),
       .free_valid(free_valid),
       .free_trk(free_trk),
@@ -222,7 +238,7 @@ module gha_trk_chain_formal #(
     assume (!stage_valid[2] || stage_kind[2] != KIND_NEW || !busy_reg[new_trk]);
     for (t = 0; t < N_TRK; t = t + 1) begin
       assume (!ready[t] || (busy_reg[t] && !closing[t] && decided_reg[t] && !ack_pend_reg[t] &&
-          !snp_pend_reg[t] && !final_pend_reg[t] && !hf_wait_reg[t]));
+          !snp_pend_reg[t] && !final_pend_reg[t] && !hf_wait_reg[t] && !pass_wait[t]));
       if (started && rst_n) assume (!ready_last[t] || ready[t] || closing[t]);
     end
   end
@@ -271,6 +287,8 @@ module gha_trk_chain_formal #(
       snp_pend_reg <= 0;
       final_pend_reg <= 0;
       hf_wait_reg <= 0;
+      atomic_reg <= 0;
+      exec_started_reg <= 0;
     end else begin
       // stages
       stage_valid[2] <= pick_any;
@@ -296,6 +314,7 @@ module gha_trk_chain_formal #(
       if (s2_alloc) begin
         busy_reg[new_trk] <= 1'b1;
         line_reg[new_trk] <= stage_line[2];
+        atomic_reg[new_trk] <= new_atomic;
       end
 
       // decision at S5
@@ -315,6 +334,7 @@ module gha_trk_chain_formal #(
       if (rc_alloc) begin
         busy_reg[rc_want_trk] <= 1'b1;
         line_reg[rc_want_trk] <= rc_want_line;
+        atomic_reg[rc_want_trk] <= 1'b0;
         if (!rc_chain) begin
           decided_reg[rc_want_trk] <= 1'b1;
           ack_exp_reg[rc_want_trk] <= 1'b0;
@@ -330,7 +350,13 @@ module gha_trk_chain_formal #(
       if (hf_req_a) hf_wait_reg[hf_req_a_trk] <= 1'b1;
       if (hf_req_b) hf_wait_reg[hf_req_b_trk] <= 1'b1;
 
+      // execute pick, and a member that takes a passed line is decided without an op
+      exec_started_reg <= exec_started_reg | exec_take;
+      if (pass_go) decided_reg[pass_to] <= 1'b1;
+
       if (free_valid) begin
+        atomic_reg[free_trk] <= 1'b0;
+        exec_started_reg[free_trk] <= 1'b0;
         busy_reg[free_trk] <= 1'b0;
         decided_reg[free_trk] <= 1'b0;
         ack_exp_reg[free_trk] <= 1'b0;
@@ -347,6 +373,10 @@ module gha_trk_chain_formal #(
   reg [N_TRK-1:0] member_reg;
   reg [N_TRK-1:0] began_reg;
   reg [N_TRK-1:0] handed_reg;
+  reg [N_TRK-1:0] passed_out_reg;
+  reg [N_TRK-1:0] passed_in_reg;
+  reg [N_TRK-1:0] pass_open_reg;
+  reg [TRK_W-1:0] pass_pred_reg[0:N_TRK-1];
   reg [N_TRK*N_TRK-1:0] before_reg;
   // wide enough to count past the bound before it saturates
   localparam WAIT_W = $clog2(CLOSE_BOUND + 2);
@@ -376,6 +406,9 @@ module gha_trk_chain_formal #(
       member_reg <= 0;
       began_reg <= 0;
       handed_reg <= 0;
+      passed_out_reg <= 0;
+      passed_in_reg <= 0;
+      pass_open_reg <= 0;
       before_reg <= 0;
       pick_seen <= 0;
       for (t = 0; t < N_TRK; t = t + 1) wait_count[t] <= 0;
@@ -413,10 +446,27 @@ module gha_trk_chain_formal #(
         began_reg[hf_trk2] <= 1'b1;
         handed_reg[hf_trk] <= 1'b1;
       end
+
+      // passed line: the head counts as handed off, and its successor stays open behind it
+      for (t = 0; t < N_TRK; t = t + 1) begin
+        if (dut.close_valid_reg && pass_open_reg[t] && pass_pred_reg[t] == dut.close_trk_reg) pass_open_reg[t] <= 1'b0;
+      end
+      if (pass_go) begin
+        began_reg[pass_to] <= 1'b1;
+        handed_reg[pass_from] <= 1'b1;
+        passed_out_reg[pass_from] <= 1'b1;
+        passed_in_reg[pass_to] <= 1'b1;
+        pass_open_reg[pass_to] <= 1'b1;
+        pass_pred_reg[pass_to] <= pass_from;
+      end
+
       if (free_valid) begin
         member_reg[free_trk] <= 1'b0;
         began_reg[free_trk] <= 1'b0;
         handed_reg[free_trk] <= 1'b0;
+        passed_out_reg[free_trk] <= 1'b0;
+        passed_in_reg[free_trk] <= 1'b0;
+        pass_open_reg[free_trk] <= 1'b0;
       end
 
       // the last N_TRK close picks, newest first
@@ -473,6 +523,14 @@ module gha_trk_chain_formal #(
     end
     if (start_new && inherit_valid && s3_trk == inherit_trk) start_twice = 1'b1;
     if (start_new && start_handoff && s3_trk == hf_trk2) start_twice = 1'b1;
+    if (pass_go) begin
+      check_start(pass_to);
+      if (line_reg[pass_to] != line_reg[pass_from]) start_bad = 1'b1;
+      if (start_new && s3_trk == pass_to) start_twice = 1'b1;
+      if (start_recall && rc_want_trk == pass_to) start_twice = 1'b1;
+      if (inherit_valid && inherit_trk == pass_to) start_twice = 1'b1;
+      if (start_handoff && hf_trk2 == pass_to) start_twice = 1'b1;
+    end
     if (inherit_valid && start_handoff && inherit_trk == hf_trk2) start_twice = 1'b1;
   end
 
@@ -499,6 +557,31 @@ module gha_trk_chain_formal #(
   end
 
   wire free_unstarted = free_valid && member_reg[free_trk] && !began_reg[free_trk];
+
+  // Atomics expect no CompAck. The execute pick takes a decided atomic after its final entry write,
+  // and the pass goes from a picked member that has not passed yet to its current successor, when
+  // that one is an atomic that has not been picked. The result of the head comes after the pass,
+  // so the head is not closing then. From the head's final entry write the line has no entry, so
+  // no recall of it is made while a member of a run is picked or holds a passed line.
+  reg run_line_busy;
+  always @(*) begin
+    run_line_busy = 1'b0;
+    for (t = 0; t < N_TRK; t = t + 1) begin
+      if (busy_reg[t] && line_reg[t] == rc_want_line && (exec_started_reg[t] || passed_in_reg[t])) run_line_busy = 1'b1;
+    end
+
+    assume (!decide_valid || !atomic_reg[decide_trk] || !decide_ack);
+    for (t = 0; t < N_TRK; t = t + 1) begin
+      if (exec_take[t]) assume (busy_reg[t] && atomic_reg[t] && decided_reg[t] && !final_pend_reg[t]);
+    end
+    if (pass_go) begin
+      assume (rst_n);
+      assume (exec_started_reg[pass_from] && !dut.handed_off[pass_from] && !closing[pass_from]);
+      assume (has_next[pass_from] && next_flat[pass_from*TRK_W+:TRK_W] == pass_to);
+      assume (busy_reg[pass_to] && atomic_reg[pass_to] && !exec_started_reg[pass_to]);
+    end
+    if (rc_want) assume (!run_line_busy);
+  end
 
   reg close_late;
   integer close_ptr;
@@ -552,14 +635,16 @@ module gha_trk_chain_formal #(
   // predecessor links of the entries
   wire [N_TRK-1:0] prev_valid;
   wire [N_TRK*TRK_W-1:0] prev_flat;
+  wire [N_TRK-1:0] pass_in;
   generate
     for (word = 0; word < N_TRK; word = word + 1) begin : g_prev
       assign prev_valid[word] = dut.g_entry[word].prev_valid_reg;
       assign prev_flat[word*TRK_W+:TRK_W] = dut.g_entry[word].prev_reg;
+      assign pass_in[word] = dut.g_entry[word].pass_in_reg;
     end
   endgenerate
 
-  reg [47:0] link_fail;
+  reg [50:0] link_fail;
   reg [3*N_TRK-1:0] place_counts;
   reg [QUEUE_W+1:0] queued_wakes;
   reg [2:0] place_count;
@@ -622,13 +707,14 @@ module gha_trk_chain_formal #(
         end
       end
 
-      // A member's predecessor link is set exactly while a member that has not handed off points
-      // to it, and was not picked to close before the last cycle. A member that the recall link moves behind the recall still
+      // A member's predecessor link is set exactly while a member that has not handed off, or has
+      // passed its line, points to it, and was not picked to close before the last cycle. A member that the recall link moves behind the recall still
       // names the member it followed until the link is done.
       pred_live = 1'b0;
       pred_index = 0;
       for (int other = 0; other < N_TRK; other = other + 1) begin
-        if (member_reg[other] && eff_has_next[other] && eff_next[other] == t && !handed_reg[other] &&
+        if (member_reg[other] && eff_has_next[other] && eff_next[other] == t &&
+            (!handed_reg[other] || passed_out_reg[other]) &&
             (!closing[other] || (dut.close_valid_reg && dut.close_trk_reg == other))) begin
           pred_live = 1'b1;
           pred_index = other[TRK_W-1:0];
@@ -715,6 +801,25 @@ module gha_trk_chain_formal #(
         dut.link_set_reg != {SET_HIGH, line_reg[link_recall]}))
       link_fail[47] = 1'b1;
 
+    // atomics, execute picks and passed lines
+    for (int t = 0; t < N_TRK; t = t + 1) begin
+      if (pass_in[t] != passed_in_reg[t]) link_fail[48] = 1'b1;
+      if (atomic_reg[t] && (ack_exp_reg[t] || ack_pend_reg[t] || (hf_wait_reg[t] && !final_pend_reg[t]) || !busy_reg[t]))
+        link_fail[48] = 1'b1;
+      if (passed_in_reg[t] && !(member_reg[t] && began_reg[t] && decided_reg[t] && atomic_reg[t]))
+        link_fail[49] = 1'b1;
+      if (passed_out_reg[t] && !(member_reg[t] && handed_reg[t] && exec_started_reg[t])) link_fail[49] = 1'b1;
+      if (exec_started_reg[t] && !(atomic_reg[t] && decided_reg[t] && !final_pend_reg[t])) link_fail[49] = 1'b1;
+      if (pass_open_reg[t] != pass_wait[t] || (pass_open_reg[t] && closing[t])) link_fail[50] = 1'b1;
+      if (passed_out_reg[t] && !closing[t] && !(eff_has_next[t] && member_reg[eff_next[t]] &&
+          pass_open_reg[eff_next[t]] && pass_pred_reg[eff_next[t]] == t && line_reg[eff_next[t]] == line_reg[t] &&
+          before_reg[t*N_TRK+eff_next[t]]))
+        link_fail[50] = 1'b1;
+      if (pass_open_reg[t] && (!passed_in_reg[t] || prev_flat[t*TRK_W+:TRK_W] != pass_pred_reg[t] ||
+          !passed_out_reg[pass_pred_reg[t]]))
+        link_fail[50] = 1'b1;
+    end
+
     // S3 and later stages of new requests
     if (stage_valid[3] && stage_kind[3] == KIND_NEW && !busy_reg[stage_trk[3]]) link_fail[28] = 1'b1;
     if (dut.u_match.s3_new != (stage_valid[3] && stage_kind[3] == KIND_NEW)) link_fail[29] = 1'b1;
@@ -763,7 +868,8 @@ module gha_trk_chain_formal #(
     if (stage_valid[3] && stage_kind[3] == KIND_NEW && member_reg[stage_trk[3]]) link_fail[40] = 1'b1;
     for (int younger = 4; younger <= 5; younger = younger + 1) begin
       if (stage_valid[younger] && stage_kind[younger] == KIND_NEW && (!member_reg[stage_trk[younger]] ||
-          decided_reg[stage_trk[younger]] || (!stage_bubble[younger] && !began_reg[stage_trk[younger]])))
+          (decided_reg[stage_trk[younger]] && !passed_in_reg[stage_trk[younger]]) ||
+          (!stage_bubble[younger] && !began_reg[stage_trk[younger]])))
         link_fail[41] = 1'b1;
     end
     for (int younger = 3; younger <= 5; younger = younger + 1) begin
@@ -804,6 +910,10 @@ module gha_trk_chain_formal #(
   a_append_link_next :
   assert property (@(posedge clk) !rst_n || GROUP != ORDER || !append_link_last ||
       (dut.link_valid_reg && dut.link_has_next && dut.link_next == append_trk_last));
+
+  // the member that takes a passed line closes after the one that passed it
+  a_pass_close_order :
+  assert property (@(posedge clk) !rst_n || GROUP != ORDER || !dut.close_valid_reg || !pass_open_reg[dut.close_trk_reg]);
 
   // every member starts exactly once and is freed only after it started
   a_start_once :
@@ -891,6 +1001,18 @@ module gha_trk_chain_formal #(
     if (GROUP == REACH_LINK) begin : g_reach_link
       c_append_link :
       cover property (@(posedge clk) rst_n && rc_alloc && s3_chained && (dut.rc_sel & dut.tail_hit) != 0);
+    end
+
+    // a run of three, the second member passing the line it took
+    if (GROUP == REACH_RUN) begin : g_reach_run
+      c_run_three :
+      cover property (@(posedge clk) rst_n && pass_go && passed_in_reg[pass_from]);
+    end
+
+    // a pass while a new request is appended behind the member that takes the line
+    if (GROUP == REACH_PASS_APPEND) begin : g_reach_pass_append
+      c_pass_append :
+      cover property (@(posedge clk) rst_n && pass_go && s3_chained && dut.tail_hit[pass_to]);
     end
   endgenerate
 
