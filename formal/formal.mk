@@ -18,8 +18,8 @@ FORMAL_PROOFS = gha_fifo.depth3 gha_fifo.depth4 gha_ingress.order gha_ingress.cr
 FORMAL_UNDECIDED = gha_handoff.prove
 
 # cover traces of the harnesses, run by hand
-FORMAL_REACH = gha_trk_chain.reach gha_trk_chain.link gha_trk_chain.run gha_trk_chain.pass_append gha_dbuf.reach gha_dbuf_alu.reach \
-	gha_trk_close.reach gha_handoff.reach
+FORMAL_REACH = gha_trk_chain.reach gha_trk_chain.link gha_trk_chain.run gha_trk_chain.pass_append \
+	gha_dbuf.reach gha_dbuf_alu.reach gha_trk_close.reach gha_handoff.reach
 
 # bounded checks of the plain close bound with held recall wakes, run by hand; plain fails
 FORMAL_BOUNDED = gha_trk_close.plain gha_trk_close.delay

@@ -720,7 +720,7 @@ module gha_trk_chain_formal #(
           pred_index = other[TRK_W-1:0];
         end
       end
-      if (RECALL && member_reg[t] && !(dut.link_valid_reg && link_recall == t)) begin
+      if (member_reg[t] && !(dut.link_valid_reg && link_recall == t)) begin
         if (prev_valid[t] != pred_live) link_fail[45] = 1'b1;
         if (pred_live && prev_flat[t*TRK_W+:TRK_W] != pred_index &&
             !(dut.link_valid_reg && pred_index == link_recall && prev_flat[t*TRK_W+:TRK_W] == link_member))
@@ -810,13 +810,13 @@ module gha_trk_chain_formal #(
         link_fail[49] = 1'b1;
       if (passed_out_reg[t] && !(member_reg[t] && handed_reg[t] && exec_started_reg[t])) link_fail[49] = 1'b1;
       if (exec_started_reg[t] && !(atomic_reg[t] && decided_reg[t] && !final_pend_reg[t])) link_fail[49] = 1'b1;
-      if (pass_open_reg[t] != pass_wait[t] || (pass_open_reg[t] && closing[t])) link_fail[50] = 1'b1;
       if (passed_out_reg[t] && !closing[t] && !(eff_has_next[t] && member_reg[eff_next[t]] &&
           pass_open_reg[eff_next[t]] && pass_pred_reg[eff_next[t]] == t && line_reg[eff_next[t]] == line_reg[t] &&
           before_reg[t*N_TRK+eff_next[t]]))
         link_fail[50] = 1'b1;
-      if (pass_open_reg[t] && (!passed_in_reg[t] || prev_flat[t*TRK_W+:TRK_W] != pass_pred_reg[t] ||
-          !passed_out_reg[pass_pred_reg[t]]))
+      if (pass_open_reg[t] && (!passed_in_reg[t] || !passed_out_reg[pass_pred_reg[t]])) link_fail[50] = 1'b1;
+      if (pass_open_reg[t] != pass_wait[t] || (pass_open_reg[t] && (closing[t] ||
+          prev_flat[t*TRK_W+:TRK_W] != pass_pred_reg[t])))
         link_fail[50] = 1'b1;
     end
 
