@@ -40,26 +40,29 @@ beat1)                requester's bytes under its strobe and    2 byte lanes    
                       the owner's elsewhere, with the full
                       strobe, and a beat with WrData alone
                       gives the requester's strobe and bytes
-gha_trk_chain         members of a line, recalls included,      N_TRK 4,           k-induction,  323 s
-(order)               start in arrival order, a line has at     2 lines            depth 3
-                      most one live head, and a request
-                      appended as a recall links behind the
-                      same member becomes the recall's
-                      successor
-gha_trk_chain (once)  every member starts exactly once, is      as above           k-induction,  321 s
-                      freed only after it started, and while                       depth 3
+gha_trk_chain         members of a line, recalls and passed     N_TRK 4,           k-induction,  499 s
+(order)               lines included, start in arrival order,   2 lines            depth 3
+                      a line has at most one live head, a
+                      request appended as a recall links
+                      behind the same member becomes the
+                      recall's successor, and a member that
+                      takes a passed line closes after the
+                      member that passed it
+gha_trk_chain (once)  every member starts exactly once (never   as above           k-induction,  448 s
+                      both passed and woken or handed off), is                     depth 3
+                      freed only after it started, and while
                       it waits has an older member of its line
                       that has not handed off
-gha_trk_chain         a ready tracker is picked to close        N_TRK 4, 2 lines,  k-induction,  365 s
+gha_trk_chain         a ready tracker is picked to close        N_TRK 4, 2 lines,  k-induction,  544 s
 (progress)            within 4 cycles                           no recalls         depth 5
 gha_trk_close (n32,   a ready tracker is picked to close        N_TRK 32 and 128,  k-induction,  13 s, 593 s
 n128)                 within N_TRK cycles in which no recall    with recalls       depth 2
                       wake is held
 ====================  ========================================  =================  ============  ==========
 
-The times are those of one ``make formal`` run with ``FORMAL_JOBS=2`` on 8 cores shared with other work, at a one-minute load average between 30 and 47. The whole run took 11 min 47 s (985 s of CPU time by the proof tool's count). The slowest proof, the close bound at 128 trackers, used 269 s of its 600 s limit, and an earlier run of the chain once proof at a load average of 46 used 374 s. After the tracker's timing restructure was merged, ``make formal`` ran again with ``FORMAL_JOBS=2``, at a load average between 23 and 49, and all 14 proofs passed in 23 min 35 s. The slowest were the chain once proof (452 s), the chain order proof (422 s), the ingress order proof (401 s) and the close bound at 128 trackers (333 s), so on a machine this heavily loaded the chain proofs come within 150 s of their limit. The chain and close rows of the table were measured again after recalls were added to the close harness and appends beside recall links to the chain harness, each proof started alone with ``make formal-<proof>`` and at most three running at a time, at a one-minute load average between 56 and 78. The close bound at 128 trackers then used 593 s of its 600 s limit, so on a machine loaded like this it can time out, and a second run at a load average between 39 and 63 took 249 s. A run with boolector in place of yices did not finish within the limit, PDR did not finish within 300 s at 32 trackers, and at an induction depth of 1 the link invariants are not inductive. The depth of a k-induction proof is the number of cycles over which the induction step assumes the properties, and the base case checks every trace of that length from reset.
+The times are those of one ``make formal`` run with ``FORMAL_JOBS=2`` on 8 cores shared with other work, at a one-minute load average between 30 and 47. The whole run took 11 min 47 s (985 s of CPU time by the proof tool's count). The slowest proof, the close bound at 128 trackers, used 269 s of its 600 s limit, and an earlier run of the chain once proof at a load average of 46 used 374 s. After the tracker's timing restructure was merged, ``make formal`` ran again with ``FORMAL_JOBS=2``, at a load average between 23 and 49, and all 14 proofs passed in 23 min 35 s. The slowest were the chain once proof (452 s), the chain order proof (422 s), the ingress order proof (401 s) and the close bound at 128 trackers (333 s), so on a machine this heavily loaded the chain proofs come within 150 s of their limit. The chain and close rows of the table were measured again after recalls were added to the close harness and appends beside recall links to the chain harness, each proof started alone with ``make formal-<proof>`` and at most three running at a time, at a one-minute load average between 56 and 78. The close bound at 128 trackers then used 593 s of its 600 s limit, so on a machine loaded like this it can time out, and a second run at a load average between 39 and 63 took 249 s. With the pass in the chain harness, the three chain rows were measured again in the same way, at most two proofs at a time, at a one-minute load average between 35 and 71. The progress proof then used 544 s of its 600 s limit, so under such a load it can time out as well, and the order and once proofs took 499 s and 448 s. An earlier version of the harness with the same properties took 383 s and 376 s at a load average between 42 and 62. A run with boolector in place of yices did not finish within the limit, PDR did not finish within 300 s at 32 trackers, and at an induction depth of 1 the link invariants are not inductive. The depth of a k-induction proof is the number of cycles over which the induction step assumes the properties, and the base case checks every trace of that length from reset.
 
-The cover tasks show that the harnesses are not vacuous. ``make formal-gha_dbuf.reach`` reaches a read of a beat with WrData alone in 10 cycles and a read of a merged beat in 12 (owner's byte) and 13 (requester's byte). ``make formal-gha_trk_chain.reach`` reaches a recall woken at once in 7 cycles, an S3 append in 9, and a start by handoff and a start by the free of a predecessor in 10. Its covers of a recall linked ahead of a waiting member, a recall started by handoff or by a free, three members of one line and the stale predecessor cases lie at 11 cycles or more, and they were not reached in 20 minutes at a load average above 40. ``make formal-gha_trk_chain.link`` reaches a request appended behind the same member that a recall links behind, in the same cycle, in 11 cycles (20 s). ``make formal-gha_trk_close.reach`` reaches a held recall wake at 32 trackers in 6 cycles, and in the same cycle a ready tracker whose close is stopped by it (10 s). None of the cover tasks is part of ``make formal``.
+The cover tasks show that the harnesses are not vacuous. ``make formal-gha_dbuf.reach`` reaches a read of a beat with WrData alone in 10 cycles and a read of a merged beat in 12 (owner's byte) and 13 (requester's byte). ``make formal-gha_trk_chain.reach`` reaches a recall woken at once in 7 cycles, an S3 append in 9, and a start by handoff and a start by the free of a predecessor in 10. Its covers of a recall linked ahead of a waiting member, a recall started by handoff or by a free, three members of one line and the stale predecessor cases lie at 11 cycles or more, and they were not reached in 20 minutes at a load average above 40. ``make formal-gha_trk_chain.link`` reaches a request appended behind the same member that a recall links behind, in the same cycle, in 11 cycles (20 s). ``make formal-gha_trk_chain.run`` reaches a run of three, in which the member that took the first pass passes the line on, in 13 cycles (65 s), and ``make formal-gha_trk_chain.pass_append`` reaches a pass in the cycle in which a new request is appended behind the member that takes the line, in 12 cycles (54 s). Both run without recalls. ``make formal-gha_trk_close.reach`` reaches a held recall wake at 32 trackers in 6 cycles, and in the same cycle a ready tracker whose close is stopped by it (10 s). None of the cover tasks is part of ``make formal``.
 
 How the models work
 -------------------
@@ -78,13 +81,19 @@ The proof reads the unit with two byte lanes (``formal/gha_dbuf_lanes.sv`` redef
 
 Earlier this proof ran PDR at the full width and was still undecided at 600 s. It now closes by k-induction at depth 2 in a few seconds with link invariants (``a_link``). The data credits the sender holds, the returns owed, the decode register and the merge queue add up to 8 once the sweep has granted them. The queue's pointers match its count, and a merge in progress holds the head's fields. Each message of the watched beat is, from the cycle after the port, in exactly one of the decode register, the direct write stage, the merge queue and the bank, and each copy carries the model's byte and strobe. The bank holds the requester's byte once its WrData is written (where the strobe is set), the owner's byte once the SnpRespData is written, and the merged byte once both are. A merge of the watched beat finds the other message already written, reads the stored row and holds the merged byte until its write, and a done report of the watched slot comes only after its message is written.
 
-The tracker chain harness drives ``gha_trk_chain`` through its own model of the rest of the tracker and of the pipeline. Ops go from an S1 pick (a new request, a granted wake, a granted handoff or finalize op, or a walk op) through S2 to S6, one op a cycle, and the pick keeps to the set interlock, so no op is picked while a non-bubble op of its set is in S2 to S5. A request that S3 appends is a bubble from S4. A new request allocates a free tracker at S2. A new head, a woken member and the successor of a handoff are decided at S5 of their op, and the decision sets any mix of the CompAck, snoop and finalize waits. CompAck and the last snoop answer arrive at any time, and the handoff or finalize op clears its waits at S5. A tracker may be ready only when it is decided and waits for nothing, and a ready tracker stays ready until it closes. Beside this the harness keeps the chains as the specification describes them. It records the members of each line in the order in which they passed S3, which of them have started (as a new head at S3, by the free of their predecessor or by a handoff grant) and which have handed off.
+The tracker chain harness drives ``gha_trk_chain`` through its own model of the rest of the tracker and of the pipeline. Ops go from an S1 pick (a new request, a granted wake, a granted handoff or finalize op, or a walk op) through S2 to S6, one op a cycle, and the pick keeps to the set interlock, so no op is picked while a non-bubble op of its set is in S2 to S5. A request that S3 appends is a bubble from S4. A new request allocates a free tracker at S2. A new head, a woken member and the successor of a handoff are decided at S5 of their op, and the decision sets any mix of the CompAck, snoop and finalize waits. CompAck and the last snoop answer arrive at any time, and the handoff or finalize op clears its waits at S5. A tracker may be ready only when it is decided and waits for nothing, and a ready tracker stays ready until it closes. Beside this the harness keeps the chains as the specification describes them. It records the members of each line in the order in which they passed S3, which of them have started (as a new head at S3, by the free of their predecessor, by a handoff grant or by a passed line) and which have handed off.
 
 Recalls are allocated at S5 of a deciding op or a walk op, in a free tracker, for the other line of the set. A recall from a miss is linked or not at will, while a walk recall is always linked. An unlinked recall is decided at once and is only made when no tracker holds its line, because its victim way is then not busy. The model places a recall that is linked behind a live member right after that member in the arrival order, so it is younger than the member and older than every request that waits behind it. A recall that finds no live member starts at once, as the youngest member of its line. From then on a recall is a member like any other, and the order, once and lost checks apply to it. For a recall the set matters, so the harness has a free input, held from reset, that puts both lines in one set. With it, ops of both lines keep to one interlock, and recalls and walk ops are allowed. Without it, each line is its own set and no recall is made.
 
 The harness lets a new request pass a non-bubble op of the other line in S3, which the set interlock of the design does not allow. The request then reaches S3 as that op reaches S5, so an S3 append and a recall link can land on the same member in one cycle. If the op makes a recall in that cycle, the request must append and the recall must link, because a new head or a recall that starts at once beside it would be two starts of a line in one cycle, which the interlock keeps out. The unit saves the appended request as the recall's successor, and the model places the recall ahead of the request in the arrival order. For example, with member M at the tail of line A, a miss of line B at S5 links a recall of A behind M while a request of A appends behind M at S3. The chain afterwards runs M, the recall, then the request. The order task also checks that the recall's completed link in the next cycle names the request as its successor (``a_append_link_next``).
 
-The chain proofs use the same approach as ingress, with link invariants on the unit's successor and predecessor links, tail flags, close and free registers, the recall link registers and both index queues, and close at depth 3. A member's predecessor link is set exactly while a member of its line that has neither closed nor handed off points to it. In the cycle after a recall link, the recall's own links are still being copied from the saved successor of the member it follows, and the invariants take them as already done. The progress proof runs without recalls. It also keeps the last four close picks and holds them to the waiting trackers, because a tracker picked to close cannot be ready again within four cycles. The close pick is round robin, so the proof also holds the pick's mask to a pointer and bounds the wait of every ready tracker by its distance from that pointer, which falls by at least one in every cycle that it waits. It closes at depth 5.
+Far atomics add a third way for a waiting member to start, the passed line. Every new request gets a free atomic flag at S2, and a recall is never an atomic. An atomic is decided without a CompAck wait, as no CompAck is expected for it. The harness marks a decided atomic whose finalize wait is clear as picked for execution, at any time and several at once if it likes, and the mark drives ``exec_started`` until the tracker is freed. A pass may then come from a picked member that has not passed before and is not closing, to the member that its successor link names in that cycle, when that member is an atomic that has not been picked. The unit's own successor lookup and command register put at least two cycles between an append and a pass to the appended member, but the harness does not wait for them, so a pass may come in the cycle after the append. The model starts and decides the member that takes the line, with no op, counts the head as handed off, and keeps the member open behind the head until the head's close. Nothing in these rules says that the member that takes the line is waiting, or that it is the oldest waiting member of its line. Both are checked at the pass, by the start checks of the once and order tasks. The order task also checks that the member is picked to close only after its head (``a_pass_close_order``).
+
+The head writes its final entry before it is picked, and that write removes the line from the snoop filter, so no victim or walk recall of the line is made until the run has ended. The harness therefore makes no recall of a line while one of its trackers is picked for execution or holds a passed line. A recall that is linked behind the head before its pick is allowed. It then becomes the head's successor, and since a recall is no atomic, no pass follows. For example, atomics A0, A1 and A2 of one line wait in that order, with a ReadShared R behind them. A0 passes its line to A1 and A1 to A2. A0's free wakes nobody, A1 closes after A0 and A2 after A1, and A2's free wakes R. Had a recall been linked behind A0 before its pick, A0 would have passed nothing, and its free would have woken the recall.
+
+The chain proofs use the same approach as ingress, with link invariants on the unit's successor and predecessor links, tail flags, close and free registers, the recall link registers and both index queues, and close at depth 3. A member's predecessor link is set exactly while a member of its line that has not closed points to it and has either not handed off or passed its line to it. In the cycle after a recall link, the recall's own links are still being copied from the saved successor of the member it follows, and the invariants take them as already done. The progress proof runs without recalls, but with passes, so it holds the predecessor links to the model as well. It also keeps the last four close picks and holds them to the waiting trackers, because a tracker picked to close cannot be ready again within four cycles. The close pick is round robin, so the proof also holds the pick's mask to a pointer and bounds the wait of every ready tracker by its distance from that pointer, which falls by at least one in every cycle that it waits. It closes at depth 5.
+
+Four more invariants hold the pass. The unit's pass flag of every entry matches the model, and the unit's ``pass_wait`` is set exactly while the member that took a line waits for its head's close, when it cannot be closing itself. An atomic never waits for a CompAck and has no handoff or finalize op pending without its finalize wait, and a picked member is a decided atomic without a finalize wait. A head that has passed its line and is not closing points to the member that took it, which is an open member of its line and younger than the head.
 
 The close pick harness proves the same bound at the builds' 32 and 128 trackers. The close pick and the closing flags of ``gha_trk_chain`` depend on ``ready``, reset and the recall wakes that are held back from the wake queue. A recall wake that meets the wake of a free is held a cycle as a bit of its tracker, and while any is held no tracker is picked to close. The harness therefore makes recalls, which are its only members. A recall takes a tracker that holds nothing and is neither ready nor closing, for one of two lines, and keeps it until it is freed. It is linked or not at will, and an unlinked one is made only when no tracker holds its line. A recall linked behind a recall of its line is woken by that recall's free, and a recall that finds no live member wants its wake pushed at once, so the two can meet. A linked recall starts when its wake is pushed, and a recall may be ready only once it has started. Any other tracker stands for a request, which the harness does not model, and may be ready at will as before. Requests, handoffs and wake grants are tied off at the unit. For example, recall R1 is linked behind R0, R0 closes, and its free wakes R1 in the cycle in which recall R2 of the other line, which found no live member, wants its wake pushed. R2's wake is held for a cycle, and in that cycle no tracker is picked to close.
 
@@ -99,7 +108,8 @@ Assumptions
 * FIFO: no push while full. A pop of an empty FIFO is allowed and ignored.
 * Ingress: line addresses stay below 4 (below 2 for the offer proof), so a line's set is the line itself. Transaction ids use one bit, opcodes are limited to ReadShared, ReadUnique, CleanInvalid and DomainExit, and QOS_AGE stays below 8. ``new_grant`` comes only with ``new_valid``. The throttle inputs are free in every cycle.
 * Snoop filter: none beyond reset. The op sources (the exit walk included), the tracker's chain flag and the decision's write command are free.
-* Tracker chains: the pipeline and tracker model above. Lines take one bit. DomainExit requests are not modelled, and ``hf_grant`` and ``wake_grant`` come only with their valid. A new request may pass an op of the other line in S3, and then appends if that op makes a recall, which links.
+* Tracker chains: the pipeline and tracker model above. Lines take one bit. DomainExit requests are not modelled, and ``hf_grant`` and ``wake_grant`` come only with their valid. A new request may pass an op of the other line in S3, and then appends if that op makes a recall, which links. A tracker may be ready only while ``pass_wait`` is clear, as in the tracker.
+* Atomics in the chain harness: the atomic flag of a new request is free, an atomic's decision sets no CompAck wait, and the execute pick and the pass keep to the rules above (a pass from a picked member that has not passed and is not closing, to its current successor, an atomic that has not been picked). No recall of a line is made while one of its trackers is picked or holds a passed line.
 * Close pick: the recall and tracker model above. Lines take one bit, every tracker has set 0, and no request, handoff or wake grant is made.
 * Data buffer merge: senders use only the data credits that the buffer returned, and ``sweep_done`` stays set once set. The watched slot is allocated once as a WriteUniquePtl, takes no data before that, expects both WrData and SnpRespData, is never cleared and receives no AXI R beat.
 
@@ -115,7 +125,7 @@ The recall link left a stale predecessor link in two cases, both found by the in
 
 In both cases the first-live flags of the line are wrong until M closes or is freed. A second recall of the same line in that window (a walk recall for a DomainExit, which is linked through the same logic) finds no live member and starts at once beside R, or finds two first-live members and links behind both. A directed run of ``gha_trk_chain`` alone with 4 trackers (written for this check and not kept) showed both. In the first case R was linked behind M in cycle 5, M handed off to R in cycle 6, and from cycle 7 R kept its predecessor flag and no tracker of the line showed as first live. A second recall in cycle 8 was woken at once (``link_wake_reg`` in cycle 9) while R was the head. In the second case M, with W behind it, was picked to close in cycle 7 as R was linked, and from cycle 9 both R and W showed as first live. A second recall in cycle 10 was linked behind both, so in cycle 11 R and W both pointed to it. The covers ``c_link_handoff``, ``c_link_close`` and ``c_stale_first`` of the reach task describe the same cases from reset, but at 11 cycles and more the bounded search did not reach them within 20 minutes. The directed run was repeated on the restructured unit, before the fix. The first case was unchanged, and in the second W now keeps R as its predecessor, so only R shows as first live and the second recall links behind R alone.
 
-The chain proofs found no other fault in the unit. Two planted faults were run against copies of the unit. With the wake on free changed to ignore the handoff flag, so that a member that has handed off wakes its successor a second time when it is freed, the once proof no longer passes, because its induction step fails on ``a_start_once``. In simulation (the tracker unit test, small build), the wake on free taken out fires ``a_nothing_lost``, and appends taken out fire the existing ``a_one_head`` and ``a_one_tail``.
+The chain proofs found no other fault in the unit, and none in the pass. Planted faults were run against copies of the unit. With the wake on free changed to ignore the handoff flag, so that a member that has handed off wakes its successor a second time when it is freed, the once proof no longer passes, because its induction step fails on ``a_start_once``. With the head that passes its line no longer counted as handed off, so that its free wakes the member that took the line a second time, the induction step of the once proof fails within seconds on the link invariant that holds the handed-off flags to the model. A bounded check of that copy from reset was stopped at step 11, after 7 minutes, before it reached the free of a head that had passed its line. In simulation (the tracker unit test, small build), the wake on free taken out fires ``a_nothing_lost``, and appends taken out fire the existing ``a_one_head`` and ``a_one_tail``.
 
 The throttle proof failed on two planted faults in copies of ``gha_ingress``: with the withdrawal of a pulse that a lowered limit no longer allows taken out (``a_throttle_limit``), and with returns held back one credit below the limit (``a_throttle_return``). The data buffer proof failed with the byte overlay inverted, and a bounded check of the same copy gave a trace from reset that fails in cycle 9. With the close pick changed back to lowest first, a bounded check of the close pick harness at 32 trackers failed from reset in cycle 4.
 
@@ -143,6 +153,8 @@ Not proved yet
 The close bound is proved on the close pick alone at 32 and 128 trackers with held recall wakes counted out, and inside the full chain model at four trackers without recalls. The plain bound of N_TRK cycles with held recall wakes is not proved (see Findings).
 
 The simulation twin of the order proof with recall links places a linked recall right after the member it follows. Under Verilator, whose random streams differ from the simulator's, that model fired ``a_start_order_handoff`` and ``a_start_order_wake`` in ``busy_victim_chains``, ``random_recall``, ``recall_behind_head``, ``dom_exit_late_activity``, ``mem_order_random`` and the tracker unit runs, and in ``busy_victim_chains`` it fired with the recall link fix taken out as well, while every run in the simulator passed. Whether the checker's model or the unit is wrong is not known yet. Until it is, ``gha_trk_chain_checker`` keeps the earlier model, which leaves recalls out of the arrival order and counts a waiting recall of the line as an older member, and it checks that an unlinked recall starts only when no member of its line waits. DomainExit requests and walk recalls of a requester's lines in the real exit walk are not modelled beyond a free walk op. The time from a wake to its wake op is not bounded, because it depends on the issue pick.
+
+The pass is proved inside the chain model, not with ``gha_trk_atomic`` itself. The rules the harness keeps for the pick and the pass are read from that unit and from the tracker, and the rule that no recall of a line is made during its run rests on the snoop filter and the decision. None of the three has a simulation check of its own. The chain checker sees no execute pick, so it cannot check the recall rule, and a check of it would have to name ``exec_started`` in the checker's binding. The checker does assert, in simulation, that a pass starts the oldest waiting member of its line and that the run closes in chain order (``a_start_order_pass`` and ``a_pass_close_order``).
 
 The handoff budget of the interface specification (section Latency) has a harness, ``formal/gha_handoff_formal.sv``, but no result. The path runs from the response port through the snoop unit, the tracker's handoff request, the issue pick, the pipeline and the decision back to the snoop queue, so the harness wraps the whole top, with N_REQ 2, SF_WAYS 2, SF_SETS 16, N_TRK 8 and N_RD 2. A CompAck that raises a handoff in its port cycle, with no handoff or finalize op queued ahead of it and the pipeline empty, starts a watch of the successor that the handoff starts. The watch is dropped when another op issues in the four cycles after the CompAck, when in those cycles the snoop engine is busy, its queue holds a job or no snoop credit is left, and when the successor sends an AR first. Otherwise the successor's snoop must leave by the fifth cycle after the CompAck, and a later snoop fails ``a_handoff_budget``. The register window is left idle, a requester sends a CompAck only after a Comp or CompData for that HTID, and to reach a handoff sooner the harness sends only ReadUnique requests of one line from two requesters, no data from the requesters, and keeps the memory ready.
 
