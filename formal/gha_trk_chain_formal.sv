@@ -708,8 +708,9 @@ module gha_trk_chain_formal #(
       end
 
       // A member's predecessor link is set exactly while a member that has not handed off, or has
-      // passed its line, points to it, and was not picked to close before the last cycle. A member that the recall link moves behind the recall still
-      // names the member it followed until the link is done.
+      // passed its line, points to it, and was not picked to close before the last cycle. A member
+      // that the recall link moves behind the recall still names the member it followed until the
+      // link is done.
       pred_live = 1'b0;
       pred_index = 0;
       for (int other = 0; other < N_TRK; other = other + 1) begin
@@ -804,7 +805,8 @@ module gha_trk_chain_formal #(
     // atomics, execute picks and passed lines
     for (int t = 0; t < N_TRK; t = t + 1) begin
       if (pass_in[t] != passed_in_reg[t]) link_fail[48] = 1'b1;
-      if (atomic_reg[t] && (ack_exp_reg[t] || ack_pend_reg[t] || (hf_wait_reg[t] && !final_pend_reg[t]) || !busy_reg[t]))
+      if (atomic_reg[t] && (ack_exp_reg[t] || ack_pend_reg[t] || (hf_wait_reg[t] && !final_pend_reg[t]) ||
+          !busy_reg[t]))
         link_fail[48] = 1'b1;
       if (passed_in_reg[t] && !(member_reg[t] && began_reg[t] && decided_reg[t] && atomic_reg[t]))
         link_fail[49] = 1'b1;
@@ -913,7 +915,8 @@ module gha_trk_chain_formal #(
 
   // the member that takes a passed line closes after the one that passed it
   a_pass_close_order :
-  assert property (@(posedge clk) !rst_n || GROUP != ORDER || !dut.close_valid_reg || !pass_open_reg[dut.close_trk_reg]);
+  assert property (@(posedge clk) !rst_n || GROUP != ORDER || !dut.close_valid_reg ||
+      !pass_open_reg[dut.close_trk_reg]);
 
   // every member starts exactly once and is freed only after it started
   a_start_once :
