@@ -152,7 +152,7 @@ Three rules keep the run in order.
 2. The head that passed its line counts as handed off, so its free wakes nobody, and the successor is never started twice.
 3. The successor keeps its link to the head and does not close until the head has closed, so the members of a run close in chain order. An appended atomic that arrives after the head has chosen to write memory waits for B and reads memory, which is slower but correct.
 
-A head that passes its line still ends only when its completion has left. The chain checker counts the pass as a start and checks its order, and it asserts that the member that takes a line closes after the one that passed it. The chain proofs tie the pass inputs to zero, so they do not cover the pass yet, and the new start is checked only in simulation (``make test-unit-trk`` and the top-level tests).
+A head that passes its line still ends only when its completion has left. The chain checker counts the pass as a start and checks its order, and it asserts that the member that takes a line closes after the one that passed it. The chain proofs drive the pass under the rules of ``gha_trk_atomic`` and prove its order, its exactly-once start and the close order of a run (see the formal page). They assume that no recall of a line is made while a run of that line executes, so the recall that is linked behind the tail of a running run (an exit-walk recall of a wildcard line, see below) is checked in simulation only, by ``atomic_walk_wildcard_run``.
 
 Timing
 ~~~~~~
