@@ -89,7 +89,7 @@ The harness lets a new request pass a non-bubble op of the other line in S3, whi
 
 Far atomics add a third way for a waiting member to start, the passed line. Every new request gets a free atomic flag at S2, and a recall is never an atomic. An atomic is decided without a CompAck wait, as no CompAck is expected for it. The harness marks a decided atomic whose finalize wait is clear as picked for execution, at any time and several at once if it likes, and the mark drives ``exec_started`` until the tracker is freed. A pass may then come from a picked member that has not passed before and is not closing, to the member that its successor link names in that cycle, when that member is an atomic that has not been picked. The unit's own successor lookup and command register put at least two cycles between an append and a pass to the appended member, but the harness does not wait for them, so a pass may come in the cycle after the append. The model starts and decides the member that takes the line, with no op, counts the head as handed off, and keeps the member open behind the head until the head's close. Nothing in these rules says that the member that takes the line is waiting, or that it is the oldest waiting member of its line. Both are checked at the pass, by the start checks of the once and order tasks. The order task also checks that the member is picked to close only after its head (``a_pass_close_order``).
 
-The head writes its final entry before it is picked, and that write removes the line from the snoop filter, so no victim or walk recall of the line is made until the run has ended. The harness therefore makes no recall of a line while one of its trackers is picked for execution or holds a passed line. A recall that is linked behind the head before its pick is allowed. It then becomes the head's successor, and since a recall is no atomic, no pass follows. For example, atomics A0, A1 and A2 of one line wait in that order, with a ReadShared R behind them. A0 passes its line to A1 and A1 to A2. A0's free wakes nobody, A1 closes after A0 and A2 after A1, and A2's free wakes R. Had a recall been linked behind A0 before its pick, A0 would have passed nothing, and its free would have woken the recall.
+The head writes its final entry before it is picked, and that write removes the line from the snoop filter, so no victim recall of the line is made until the run has ended. One recall can still come: the exit walk rebuilds a line from a wildcard way and recalls it while a run of that line executes, and the chain then links that recall behind the line's tail (see the microarchitecture page). The harness leaves that case out and makes no recall of a line while one of its trackers is picked for execution or holds a passed line. A recall that is linked behind the head before its pick is allowed. It then becomes the head's successor, and since a recall is no atomic, no pass follows. For example, atomics A0, A1 and A2 of one line wait in that order, with a ReadShared R behind them. A0 passes its line to A1 and A1 to A2. A0's free wakes nobody, A1 closes after A0 and A2 after A1, and A2's free wakes R. Had a recall been linked behind A0 before its pick, A0 would have passed nothing, and its free would have woken the recall.
 
 The chain proofs use the same approach as ingress, with link invariants on the unit's successor and predecessor links, tail flags, close and free registers, the recall link registers and both index queues, and close at depth 3. A member's predecessor link is set exactly while a member of its line that has not closed points to it and has either not handed off or passed its line to it. In the cycle after a recall link, the recall's own links are still being copied from the saved successor of the member it follows, and the invariants take them as already done. The progress proof runs without recalls, but with passes, so it holds the predecessor links to the model as well. It also keeps the last four close picks and holds them to the waiting trackers, because a tracker picked to close cannot be ready again within four cycles. The close pick is round robin, so the proof also holds the pick's mask to a pointer and bounds the wait of every ready tracker by its distance from that pointer, which falls by at least one in every cycle that it waits. It closes at depth 5.
 
@@ -158,7 +158,7 @@ The close bound is proved on the close pick alone at 32 and 128 trackers with he
 
 The simulation twin of the order proof places a linked recall right after the member it follows, as the proof does, in every case under both simulators, as described above. DomainExit requests and walk recalls of a requester's lines in the real exit walk are not modelled beyond a free walk op. The time from a wake to its wake op is not bounded, because it depends on the issue pick.
 
-The pass is proved inside the chain model, not with ``gha_trk_atomic`` itself. The rules the harness keeps for the pick and the pass are read from that unit and from the tracker, and the rule that no recall of a line is made during its run rests on the snoop filter and the decision. None of the three has a simulation check of its own. The chain checker sees no execute pick, so it cannot check the recall rule, and a check of it would have to name ``exec_started`` in the checker's binding. The checker does assert, in simulation, that a pass starts the oldest waiting member of its line and that the run closes in chain order (``a_start_order_pass`` and ``a_pass_close_order``).
+The pass is proved inside the chain model, not with ``gha_trk_atomic`` itself. The rules the harness keeps for the pick and the pass are read from that unit and from the tracker, and the rule that no recall of a line is made during its run rests on the snoop filter and the decision and does not hold for the exit walk's recall of a wildcard line, which only the top-level case ``atomic_walk_wildcard_run`` checks. None of the three has a simulation check of its own. The chain checker sees no execute pick, so it cannot check the recall rule, and a check of it would have to name ``exec_started`` in the checker's binding. The checker does assert, in simulation, that a pass starts the oldest waiting member of its line and that the run closes in chain order (``a_start_order_pass`` and ``a_pass_close_order``).
 
 The handoff budget of the interface specification (section Latency) has a harness, ``formal/gha_handoff_formal.sv``, but no result. The path runs from the response port through the snoop unit, the tracker's handoff request, the issue pick, the pipeline and the decision back to the snoop queue, so the harness wraps the whole top, with N_REQ 2, SF_WAYS 2, SF_SETS 16, N_TRK 8 and N_RD 2. A CompAck that raises a handoff in its port cycle, with no handoff or finalize op queued ahead of it and the pipeline empty, starts a watch of the successor that the handoff starts. The watch is dropped when another op issues in the four cycles after the CompAck, when in those cycles the snoop engine is busy, its queue holds a job or no snoop credit is left, and when the successor sends an AR first. Otherwise the successor's snoop must leave by the fifth cycle after the CompAck, and a later snoop fails ``a_handoff_budget``. The register window is left idle, a requester sends a CompAck only after a Comp or CompData for that HTID, and to reach a handoff sooner the harness sends only ReadUnique requests of one line from two requesters, no data from the requesters, and keeps the memory ready.
 
