@@ -226,15 +226,13 @@ module gha_cover (
   c_atomic_poisoned_old_value :
   cover property (@(posedge clk) rst_n && m_dat_valid && m_dat_state == `GHA_ST_I && m_dat_poison);
 
-  // executed atomics and passed lines, once the event list has them
-  if (`GHA_EVT_NUM > `GHA_EVT_LINE_PASS) begin : g_atomic_events
-    c_atomic_exec :
-    cover property (@(posedge clk) rst_n && events[`GHA_EVT_ATOMIC_EXEC]);
-    c_line_pass :
-    cover property (@(posedge clk) rst_n && events[`GHA_EVT_LINE_PASS]);
-    c_line_pass_back_to_back :
-    cover property (@(posedge clk) rst_n && events[`GHA_EVT_LINE_PASS] ##[1:8] events[`GHA_EVT_LINE_PASS]);
-  end
+  // executed atomics and passed lines
+  c_atomic_exec :
+  cover property (@(posedge clk) rst_n && events[`GHA_EVT_ATOMIC_EXEC]);
+  c_line_pass :
+  cover property (@(posedge clk) rst_n && events[`GHA_EVT_LINE_PASS]);
+  c_line_pass_back_to_back :
+  cover property (@(posedge clk) rst_n && events[`GHA_EVT_LINE_PASS] ##[1:8] events[`GHA_EVT_LINE_PASS]);
 
 endmodule
 
