@@ -1,10 +1,14 @@
-# Galago-HA 1.0
+# Galago-HA
 
 Galago-HA is the directory home agent of one address slice of a 16-requester coherent mesh. It keeps an
 inclusive snoop filter with SECDED, orders same-line requests in chains linked through its trackers, runs
-MOESI with owner-to-requester forwarding and acknowledgement counting, and reads and writes memory over
-AXI4. One RTL gives a large build (16 requesters, 16 x 4,096 filter, 128 trackers, 96 reads in flight) and
-a small one (4, 8 x 1,024, 32, 24).
+MOESI with owner-to-requester forwarding and acknowledgement counting, executes far atomics at the home,
+and reads and writes memory over AXI4. One RTL gives a large build (16 requesters, 16 x 4,096 filter,
+128 trackers, 96 reads in flight) and a small one (4, 8 x 1,024, 32, 24).
+
+Release 1.0 is the last release. The main branch also holds far atomics, the first feature after it.
+They pass every test, but the checks listed under known issues are still open, so the main branch is
+not a release.
 
 ```
  requests ──► ingress ──► issue S1 ─► filter RAM S2..S4 ─► decision S5 ─┬─► snoop fan-out ──► snoops
@@ -12,7 +16,7 @@ a small one (4, 8 x 1,024, 32, 24).
               same-line    set lock     victim, PLRU         table       └─► egress ──────────► Comp, CompData
                  order         ▲                                 │
  snoop answers ──► gather ─────┴──── trackers, chains ◄──────────┘
- data ───────────► data buffer (one line slot a tracker, partial-write merge)
+ data ───────────► data buffer (one line slot and one operand a tracker, partial-write merge, atomic ALU)
  APB4 ───────────► registers, error log, what-if overrides, event counters
 ```
 
@@ -34,6 +38,7 @@ make model-full               # the pipeline model on both sets, outside CI
 make synth                    # synthesis and timing of the large build (make synth-large)
 make synth-unit UNIT=gha_sf   # synthesis and timing of one unit
 make pnr                      # layout of the small and then the large build (pnr-small, pnr-large)
+make pnr-unit UNIT=gha_trk    # layout of one unit with the large build's parameters
 make equiv                    # netlists against the RTL: large build unit by unit, small build whole
 make gls                      # gate-level runs of the small build's netlist from an all-X start
 ```
@@ -48,23 +53,15 @@ The proofs of the waived mutants run outside CI. `make mutants-equiv` records th
 file that a proof read in `dv/mutants/proofs.tsv`, and `make mutants` fails when one of those files
 has changed since. An RTL change under a waiver must therefore come with a new run of its proof and
 the updated record. M43 is proved in the small build only, because its large-build proof was still
-undecided after 30 minutes. Its small-build proof took 371 s of CPU time in the last
-`make mutants-equiv ID=M43`, and the other three proofs took 45 s together.
+undecided after 30 minutes. In the last `make mutants-equiv` its small-build proof took 561 s and
+the other three took 35 s together.
 
-CI must finish within 45 minutes on eight cores and within two hours on two. The CPU time (user and
-system) of each stage was measured on the eight-core machine while other work loaded it:
-
-| Stage | Target that measured it | CPU time |
-|---|---|---|
-| lint, read-in check, unit and top-level tests | `make -j4 lint elab test` | 2,769 s |
-| mutant rows, with the waivers' proofs checked by hash | `make mutants` | 644 s |
-| line and branch coverage | `make coverage`, stopped after 146 of its 207 runs | 5,036 s so far |
-| proofs | `make formal`, as the formal page gives it | 985 s |
-
-Without the coverage runs that were not reached, that is 9,434 s (157 CPU minutes), so two cores need
-at least 79 minutes. The runs not reached were of the large build, whose runs took longest, so the
-whole figure is higher, and coverage is the stage to shorten next. The whole `make ci` has not been
-timed to its end.
+CI must finish within 45 minutes on eight cores and within two hours on two. Neither is met yet.
+A whole `.ci/run` on a fresh clone with an empty HOME took 48.7 minutes on the eight-core machine,
+with a layout and an equivalence run sharing the machine for its first 25 minutes. It used 15,495 s
+of CPU time (user and system), so two cores need at least 129 minutes, and a run held to two cores
+(`taskset`) had finished the proofs and 23 coverage runs of some 250 when it was stopped after 44
+minutes. Line and branch coverage, which runs every case again under Verilator, takes most of it.
 
 The layout, equivalence and gate-level targets take longer than CI allows and run outside it. The
 tools that run each step and their versions are listed in `tools/README.rst`.
@@ -90,10 +87,30 @@ tools that run each step and their versions are listed in `tools/README.rst`.
   its lines (SnpCleanInv to it alone, dirty data to memory) alongside traffic, repeating passes until
   one is clean. Exits run one at a time, and dom_ack falls once no transaction names the requester.
 
+## Far atomics, after release 1.0
+
+- AtomicStore, AtomicLoad, AtomicSwap and AtomicCompare (request opcodes 0xA to 0xD) with ADD, CLR,
+  EOR, SET, SMAX, SMIN, UMAX and UMIN on 1 to 8 bytes, swap on 1 to 8 bytes and compare on 1 to 16
+  bytes, naturally aligned within one beat. The operand comes as one WrData beat after DBIDResp, and
+  the old value returns in a one-beat CompData (Comp for AtomicStore), with no CompAck.
+- The home snoops every holder (the requester too), reads memory, and executes only once the operand,
+  both read beats and every snoop answer are in, so no sharer and no late dirty owner can see or
+  overwrite a stale result. An atomic never allocates a snoop filter entry.
+- A three-stage ALU in the data buffer (align, operate with the 64-bit add in its own stage, insert)
+  whose result feeds the next atomic of the line straight from its insert register. A run of atomics
+  on one line passes the new line from member to member with one memory read and one memory write,
+  and members close in chain order.
+- Malformed atomics (size, alignment, operation) are answered with err PROTOCOL and logged as
+  ATOMIC_MALFORMED (0xB). Poison follows the spec: a poisoned operand fails that atomic alone, a
+  poisoned or failed line fails every atomic of the run. Events 24 (ATOMIC_EXEC) and 25 (LINE_PASS).
+- The specification first, then a Murphi model of atomics with the passed line and the races of the
+  review (`make model`, and `make model-faults`, which requires rumur to catch six faulty copies).
+
 ## Measured results
 
 Figures come from the tests of `make figures` (top-level testbench in the simulator, fixed seeds), read
-from their logs in the last CI run, which runs them within `make test`.
+from their logs in the last whole CI run, which runs them within `make test`. Every release 1.0 figure
+is unchanged with far atomics in the RTL.
 
 | Figure | Requirement | Large build | Small build |
 |---|---|---|---|
@@ -106,25 +123,29 @@ from their logs in the last CI run, which runs them within `make test`.
 | the same with the line Modified in one cache, the others asking at once, default memory | at most 16 | 13.76 (single handoff 21 cycles) | 2.81 |
 | trace trigger-to-stop latency, measured from the trigger sample's cycle | fixed and documented (6 cycles) | 6 cycles | 6 cycles |
 | DomainExit to the fall of dom_ack, no traffic, no line held | reported | 5,133 cycles | 1,293 cycles |
+| uncontended atomic, request port to AR or first snoop | at most 6 cycles | 6 cycles | 6 cycles |
+| 16 AtomicLoad ADD to one line at once (4 in the small build): memory reads and writes of the run | one each | 1 and 1 | 1 and 1 |
+| the same: worst cycles between atomics once the first has executed | at most 8 | 3 | 3 |
 
-The test `dbg_non_intrusion` runs random traffic into two homes, one with the trigger engine armed and
-a capture running and one whose debug unit is never accessed, and finds every functional port
-identical in every cycle (21,942 cycles in the large build, 20,946 in the small one). The small build's R-channel figures are bounded by its 24 reads in flight
-against a 150-cycle memory. The hot-line test with a 4-cycle memory makes the first miss cost about
-one handoff, and the Modified case measures the same chain behind a forward at the default memory
-latency.
+`atomic_hot_counter` also checks that the old values are distinct, follow the arrival order and that the
+line ends with the sum. The test `dbg_non_intrusion` runs random traffic into two homes, one with the
+trigger engine armed and a capture running and one whose debug unit is never accessed, and finds every
+functional port identical in every cycle (21,942 cycles in the large build, 20,946 in the small one);
+`dbg_non_intrusion_atomics` does the same with atomics in the traffic (21,970 and 20,868 cycles). The
+small build's R-channel figures are bounded by its 24 reads in flight against a 150-cycle memory.
 
 ## Verification
 
 | Check | Make target | Result |
 |---|---|---|
-| unit and top-level tests, both builds, with assertions on | `make test` | every unit testbench and 214 top-level results (96 cases on both builds, some on several seeds) passed, 0 failed, 0 known issues |
-| line and branch coverage, every case of both builds and every unit testbench under Verilator | `make coverage` | at least 90% of lines and branches and every cover point of the test plan, or the target fails; the last measured figures, from before this release's changes, are on the verification page |
-| proofs, all unbounded (k-induction or PDR) | `make formal` | 14 of 14 proved: FIFO at two depths, ingress order, credits, offers and throttle, the filter's issue rules, the data buffer merge (two byte lanes, see the formal page), the tracker chains' arrival order and exactly-once start with recall links, the close bound at 4, 32 and 128 trackers |
-| one-line RTL faults | `make mutants` | 59 rows in every unit, 55 killed, 4 waived, each waiver proved equivalent from reset on every run |
+| unit and top-level tests, both builds, with assertions on | `make test` | every unit testbench and 284 top-level results (122 cases on both builds, some on several seeds) passed, 0 failed, 0 known issues |
+| line and branch coverage, every case of both builds and every unit testbench under Verilator | `make coverage` | lines 99.8% and branches 99.8% over all runs (large cases 99.8% and 99.4%, small 99.8% and 99.3%, unit testbenches 99.6% and 98.9%); 115 cover points hit, 3 not found by name in that run (see known issues) |
+| proofs, all unbounded (k-induction or PDR) | `make formal` | 19 of 19 proved: FIFO at two depths, ingress order, credits, offers and throttle, the filter's issue rules, the data buffer merge (two byte lanes), the atomic ALU against its reference for every operation and size (five proofs), the tracker chains' arrival order, exactly-once start and progress with recall links and the line pass, the close bound at 32 and 128 trackers with held recall wakes counted out |
+| one-line RTL faults | `make mutants` | 70 rows in every unit, 66 killed, 4 waived, each waiver's proof recorded by file hash |
 
 The proofs, the mutants and the coverage figures are described in the formal, mutation and
-verification pages of `doc/`.
+verification pages of `doc/`. The Murphi models (`make model`, outside CI) and what they found are on
+the protocol models page.
 
 ## Timing and layout
 
@@ -136,7 +157,11 @@ fan-out nets, and it moves by a hundred picoseconds or more between runs of near
 
 | Run | Worst setup slack, estimate | Ideal clock: worst, failing endpoints | Cells | Registers | Macros |
 |---|---|---|---|---|---|
-| `make synth-large`, whole large build | +7.5 ps | -230.8 ps, 933 | 375,363 | 71,636 | 64 SRAM 256 x 256, 8 SRAM 256 x 128, 13 register files 128 x 64 |
+| `make synth-large`, release 1.0 | +7.5 ps | -230.8 ps, 933 | 375,363 | 71,636 | 64 SRAM 256 x 256, 8 SRAM 256 x 128, 13 register files 128 x 64 |
+| `make synth-large`, with far atomics | +2.1 ps | -348.6 ps, 1,601 | 419,163 | 78,158 | the same, and 4 more register files for the operands |
+
+With far atomics the worst path by both figures is the ALU's 64-bit add, which synthesis builds as a
+ripple chain some 36 cells deep.
 
 `make synth-unit UNIT=gha_<unit>` synthesizes one unit with the large build's parameters and the mesh
 budget on every port (30% of the period outside the unit on each side), so a path from an input port
@@ -144,39 +169,51 @@ straight to an output port has only 40% of the period. The figures below come fr
 `make equiv-large` on the final RTL, which is the same synthesis with the stage record that the
 equivalence checker reads.
 
-| Unit | Estimate | Ideal clock: worst, failing endpoints |
-|---|---|---|
-| gha_ingress | +11.5 ps | -38 ps, 40 |
-| gha_sf | +65 ps | -142 ps, 35 |
-| gha_trk | +17.5 ps | -52 ps, 13 |
-| gha_dec | +11.1 ps | +8.3 ps, 0 |
-| gha_snp | +207 ps | +175 ps, 0 |
-| gha_bie | +85 ps | +224 ps, 0 |
-| gha_bie_walk | +725 ps | +652 ps, 0 |
-| gha_dbuf | +4.2 ps | +38 ps, 0 |
-| gha_axi | +48 ps | +53 ps, 0 |
-| gha_egr | +627 ps | +665 ps, 0 |
-| gha_evc | +226 ps | +258 ps, 0 |
-| gha_regs | +11.7 ps | +67 ps, 0 |
-| gha_dbg | +13.5 ps | -26 ps, 2 |
+| Unit | Estimate | Ideal clock: worst, failing endpoints | Cells |
+|---|---|---|---|
+| gha_ingress | +13.1 ps | -35.2 ps, 53 | 52,728 |
+| gha_sf | +50.6 ps | -73.7 ps, 36 | 24,527 |
+| gha_trk | +16.2 ps | -0.8 ps, 1 | 179,047 |
+| gha_dec | +7.2 ps | +32.0 ps, 0 | 1,423 |
+| gha_snp | +207 ps | +175 ps, 0 | 10,661 |
+| gha_bie | +85 ps | +224 ps, 0 | 11,052 |
+| gha_bie_walk | +725 ps | +652 ps, 0 | 1,875 |
+| gha_dbuf | +16.9 ps | -52.3 ps, 3 | 78,052 |
+| gha_axi | +48 ps | +53 ps, 0 | 15,109 |
+| gha_egr | +584 ps | +651 ps, 0 | 15,955 |
+| gha_evc | +239 ps | +287 ps, 0 | 7,225 |
+| gha_regs | +28.4 ps | +89.6 ps, 0 | 2,095 |
+| gha_dbg | +10.1 ps | +74.3 ps, 0 | 18,591 |
 
-`make pnr` lays each build out whole with the OpenROAD flow scripts on ASAP7, from the synthesis
-netlist, at 2,083 ps with WC (slow) and BC (fast) corners; the microarchitecture page gives the
-settings. Timing is read after extraction of the routed wires.
+`make pnr-small` and `make pnr-large` lay each build out whole with the OpenROAD flow scripts on ASAP7,
+from the synthesis netlist, at 2,083 ps with WC (slow) and BC (fast) corners; `make pnr-unit UNIT=...`
+lays out one unit from the same config and SDC. The microarchitecture page gives the settings. A hook
+after macro placement moves every RAM macro by less than half a track, so that its M4 pin column sits
+between two M5 tracks, and blocks V4 just inside its pin edge. Without it the router left several
+hundred spacing violations and shorts at the pins of the register files, which is what kept the large
+build from closing before. Timing is read after extraction of the routed wires.
 
 | Figure | Small build (`make pnr-small`) | Large build (`make pnr-large`) |
 |---|---|---|
-| setup worst slack, WC | +370.9 ps | not closed (see known issues) |
-| setup total negative slack, WC | 0 | |
-| hold worst slack, BC | +13.6 ps | |
-| core area, utilization | 97,976 um2, 52.0% | 408,919 um2, 63% |
-| cells, macros | 158,299, 32 | 475,660, 85 |
-| DRC violations after detailed route | 0 | 1,116 (2 um macro halo) |
+| setup worst slack, WC | +216.4 ps | +99.6 ps |
+| setup total negative slack, WC | 0 | 0 |
+| hold worst slack, BC | +16.6 ps | +14.9 ps |
+| core area, utilization | 104,731 um2, 52.1% | 420,429 um2, 62.1% |
+| cells, macros | 180,741, 38 | 516,986, 89 |
+| DRC violations after detailed route | 0 | 0 |
 | antenna violations, unrouted nets | 0, 0 | 0, 0 |
-| run time, peak memory of a step | 31.8 min (two threads), 2.7 GB | 90.8 min, 7.1 GB |
+| run time, peak memory of a step | 6.8 min (two threads), 3.0 GB | 23.9 min (three threads), 7.7 GB |
 
-The small build's figures are from its layout on the RTL before the last two RTL changes (the
-SF_VICTIM event gate and the recall link fix in the tracker chain), which were not laid out again.
+Both builds are laid out whole on the final RTL, and the large build is closed whole, not by units.
+Before the hook, the large build's whole layout ended with 1,116 violations with a 2 um macro halo and
+718 with a 5 um halo, and `make pnr-unit` of the data buffer with 731. The three units past 40,000
+cells were also laid out alone:
+
+| Unit of the large build (`make pnr-unit`) | RTL | Setup WC | Hold BC | DRC | Cells |
+|---|---|---|---|---|---|
+| gha_trk | final RTL before the last tracker chain fix | +47.1 ps | +30.7 ps | 0 | 208,752 |
+| gha_ingress | final RTL before the last tracker chain fix | +44.0 ps | +35.9 ps | 0 | 58,097 |
+| gha_dbuf | final data buffer RTL | +123.1 ps | +16.1 ps | 0 | 97,723 |
 
 `make equiv` proves the synthesized large build unit by unit and the glue of its top with the units
 as black boxes, and the small build's netlist whole, each against its RTL with the RAM macros
@@ -186,46 +223,42 @@ cycle after reset.
 
 | Check | Netlist | Result |
 |---|---|---|
-| each of the 13 units of the large build, and the top's glue | synthesized, final RTL | all 14 proved (`make equiv-large`), gha_trk in 804 s and the others in 1 to 107 s |
-| the small build whole | synthesized, final RTL | proved in 121 s (`make equiv-small`) |
-| the small build whole | routed by `make pnr-small`, RTL before the last two changes | proved in 176 s |
-| the large build whole, in one job | synthesized, RTL before this release's timing changes | proved in 2,432 s (`make equiv-large-flat`), not rerun since |
-| `smoke` and `random_traffic` (seed 11, 20,774 cycles) from all X | synthesized, final RTL | both pass, every control output known after reset (`make gls`) |
-| the same | routed, RTL before the last two changes | both pass |
+| each of the 13 units of the large build, and the top's glue | synthesized, final RTL | all 14 proved (`make equiv-large`), gha_trk in 142 s and the others in 2 to 76 s |
+| the small build whole | routed by `make pnr-small`, final RTL | proved in 153 s (`make equiv-small`) |
+| the large build whole, in one job | synthesized, RTL before release 1.0's timing changes | proved in 2,432 s (`make equiv-large-flat`), not rerun since |
+| `smoke` and `random_traffic` (seed 11, 20,774 cycles) from all X | routed small build, final RTL | both pass, every control output known after reset (`make gls`) |
 
 ## Known issues
 
+- CI time: `.ci/run` took 48.7 minutes on eight cores (target 45) and needs at least 129 minutes on two
+  (target 120), as measured above. Coverage reruns every case under Verilator at -O0 and is the stage
+  to shorten.
+- The last whole CI run found the three atomic event cover points under a generate block's name, so
+  `make coverage` failed on them by name alone (each was hit over 14,000 times). The block is gone, and
+  one case under Verilator was run to check the names; the whole coverage target has not run since.
 - Timing by the ideal-clock figure is not met. `make synth-large` meets 2,083 ps by the estimate
-  (+7.5 ps) but fails by the ideal-clock figure (-230.8 ps, 933 endpoints), and `make synth-unit`
-  fails it in gha_ingress, gha_sf, gha_trk and gha_dbg (table above). Two rounds of RTL changes went into the
-  tracker, and one each into the filter, the smaller units and the ingress-to-issue path. They
-  removed every path named before them (recall flag to the predecessor links, allocator busy flags
-  to the recall pick, handoff queue through the issue pick, free index to the wake queue head,
-  S3 set register to the S4 uncorrectable-way flags), but new ones fail in their place, mostly from
-  the response port's HTID and from the filter's S5 op type into tracker fields. A second tracker
-  round and an ingress offer rework were measured and not taken, because each raised the failing
-  endpoint count of the whole build (to 2,463 and 3,739). The figure also moves by a hundred
-  picoseconds or more between runs of nearly the same RTL.
-- The large build's layout is not closed. Laid out whole with a 2 um macro halo, detailed route
-  left 1,116 DRC violations (mostly M4 spacing at the pin edges of the 128 x 64 register files), so
-  no post-route timing or GDS came of it (setup +42.2 ps after global route). A second run with a
-  5 um halo reached global route with setup +74.3 ps and hold +0.2 ps and was stopped before
-  detailed route for lack of time. The config now holds the 5 um halo. The unit-by-unit layout has
-  not been run.
-- The small build was laid out and its routed netlist proved equivalent on the RTL before its last
-  two changes (the SF_VICTIM gate and the recall link fix); `make equiv` and `make gls` on the final
-  RTL ran on its synthesized netlist (see above).
+  (+2.1 ps) but fails by the ideal-clock figure (-348.6 ps, 1,601 endpoints, against -230.8 ps and 933
+  at release 1.0). The worst path is the atomic ALU's 64-bit add, which synthesis builds as a ripple
+  chain; `make synth-unit` also fails the ideal-clock figure in gha_ingress, gha_sf, gha_trk and
+  gha_dbuf (table above). Earlier rounds of RTL changes removed every path named before them, but new
+  ones took their place.
+- The chain proofs assume that no recall of a line is made while a run of atomics of that line
+  executes. The exit walk's recall of a line rebuilt from a wildcard way does come then, and it is
+  linked behind the line's tail. That path is checked only by `atomic_walk_wildcard_run` in simulation.
+  On the large build with seed 2, which the suite does not run, that test's recall order check fails on
+  a correct order, because it allows the run's memory write only 8 cycles ahead of the last completion
+  and 13 were seen.
+- The close bound at 32 and 128 trackers is proved with the cycles of held recall wakes counted out. In
+  the close harness the plain bound of N_TRK cycles fails at 4 trackers when a woken recall is ready in
+  the next cycle (`make formal-gha_trk_close.plain`), which the design's recalls are not. With six cycles
+  from start to ready it holds to depth 25 (`make formal-gha_trk_close.delay`). Whether the design can
+  exceed the plain bound is open.
+- The five-cycle handoff budget is not proved. `make formal-gha_handoff.prove` checked the traces of up
+  to 26 cycles from reset, which hold no successor snoop, before its 600 s limit, and it has no
+  simulation twin.
+- The data buffer's own proofs run with atomics off, and `gha_trk_atomic.v` has no mutant row yet (the
+  draw of new files gave it none).
 - The waiver of mutant M43 is proved in the small build only, the build its debug test runs. Its
-  large-build proof was undecided after 30 minutes. The proof takes about 20 minutes of each
-  `make mutants` run.
-- The chain order proof covers recall links, but its simulation twin with recall links fired under
-  Verilator (in busy_victim_chains, random_recall, recall_behind_head, dom_exit_late_activity, mem_order_random and the
-  tracker unit runs) and never in the simulator. busy_victim_chains fired with the recall link fix taken out as well. The cause, the
-  checker's model or the tracker, is not found, so a recall order fault in the RTL is not ruled out.
-  The chain checker keeps its earlier model, which leaves recalls out of the arrival order.
-- The close bound proof at 32 and 128 trackers makes no recalls, so it does not cover the cycles in
-  which the close pick waits for a held recall wake. The chain harness never appends a request and
-  links a recall behind the same member in one cycle (the tracker unit test does). The five-cycle
-  handoff budget is not proved.
-- CI takes longer than the half hour it aims at on this 8-core machine. The mutant run alone takes
-  about 21 minutes, most of it in the M43 proof.
+  large-build proof was undecided after 30 minutes.
+- The protocol model of atomics leaves out recalls, the exit walk, the close order of a run, operations
+  other than AtomicLoad ADD and poisoned snoop data (see the protocol models page).
