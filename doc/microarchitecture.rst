@@ -391,4 +391,6 @@ run time               7.2 min, up to the failed report     4.8 min             
 peak memory of a step  1.7 GB                               1.6 GB                                7.0 GB
 =====================  ===================================  ====================================  ====================================
 
+The large build in that table was laid out on the RTL before the tracker, decision and ingress parts of far atomics. On the final RTL, with the same settings, ``make pnr-large`` routed with 0 DRC violations, +99.6 ps of setup slack at WC and +14.9 ps of hold slack at BC (516,986 cells, 89 macros, 62.1% utilization, 23.9 min), and ``make pnr-small`` with 0 violations, +216.4 ps and +16.6 ps (180,741 cells, 38 macros, 52.1%, 6.8 min).
+
 The hold repair of the clock tree step inserts many buffers (6,377 and 5,589 in the small build before and after the changes, 35,245 in the large one), mostly on paths from input ports. Their minimum delay of 5% of the period is measured from the ideal clock at the port, while the capturing registers see the full insertion delay of the tree.

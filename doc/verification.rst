@@ -66,18 +66,18 @@ events             filter hit, miss and victim, recall, chain append, handoff, f
 Results
 ~~~~~~~
 
-The figures below are from one full run of ``make coverage`` (eight jobs) on a fresh build folder, before the timing changes of the tracker and the snoop filter, the new specification tests and the gate-level testbench mode, and they were not measured again since. Every case of both builds and every unit run passed, and the report passed with all 48 cover points hit. The cover points of the second home in the ``dbg_non_intrusion`` binary count together with those of the first, as for any module with several instances.
+The figures below are from the coverage stage of the last whole CI run (``.ci/run`` on a fresh clone, eight jobs), on the RTL with far atomics. Every case of both builds and every unit run passed, and 115 cover points were hit. The report still failed, because it looks up each cover point of the test plan by name, and the three atomic event points (``c_atomic_exec``, ``c_line_pass`` and ``c_line_pass_back_to_back``) sat in a generate block, whose name the data carried in front of theirs. All three were hit (23,844, 16,123 and 14,849 times). They have left the generate block since, and one case under Verilator was run to check their names in the data, but the whole target has not run again. The cover points of the second home in the ``dbg_non_intrusion`` binaries count together with those of the first, as for any module with several instances.
 
 ======================  ====================  ====================
 Runs                    Lines                 Branches
 ======================  ====================  ====================
-large build, top level  424 of 428 (99.1%)    929 of 938 (99.0%)
-small build, top level  427 of 430 (99.3%)    934 of 942 (99.2%)
-unit testbenches        265 of 269 (98.5%)    649 of 656 (98.9%)
-all runs                427 of 430 (99.3%)    939 of 942 (99.7%)
+large build, top level  479 of 480 (99.8%)    1,099 of 1,106 (99.4%)
+small build, top level  481 of 482 (99.8%)    1,102 of 1,110 (99.3%)
+unit testbenches        251 of 252 (99.6%)    619 of 626 (98.9%)
+all runs                481 of 482 (99.8%)    1,108 of 1,110 (99.8%)
 ======================  ====================  ====================
 
-Over all runs, every module but one is at 90% or more of lines and of branches. ``gha_trk_queue`` had 9 of 11 lines, because no instance pushed on both of its ports in one cycle. The queue now has one push port. The other points that no run reaches are the recovery arm of the data buffer's merge state machine (encoding 3 is never entered), a trigger branch that clears a counter while it saturates, and one branch each in ``gha_bie_walk`` and ``gha_trk_retire``.
+The points that no run reaches are listed by the report in ``uncovered.txt`` in the coverage build folder.
 
 Run time
 --------
