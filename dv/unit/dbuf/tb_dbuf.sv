@@ -927,9 +927,14 @@ module tb_dbuf;
     wait_alloc();
   endtask
 
-  task automatic wait_for(input string what, input int limit, ref bit done);
+  // Set by the process that an atomic run forks to watch its inputs. It lives here rather than
+  // as a ref argument, because Verilator keeps a task with a ref argument out of line and then
+  // refuses its use of the module's variables.
+  bit atomic_ready;
+
+  task automatic wait_for(input string what, input int limit);
     int start = cycle;
-    while (!done) begin
+    while (!atomic_ready) begin
       @(posedge clk);
       if (cycle - start > limit) begin
         $error("%s: timeout", what);
@@ -951,12 +956,15 @@ module tb_dbuf;
     ex_keep <= op.keep;
     ex_pass <= op.pass;
     ex_pass_trk <= TRK_W'(op.pass_slot);
-    @(posedge clk);
+    // Ready and the cycle count are read in the middle of the cycle, so that no simulator's order
+    // of the clock edge's updates changes what we see.
+    @(negedge clk);
     while (!ex_ready) begin
       stalls++;
-      @(posedge clk);
+      @(negedge clk);
     end
     accepted = cycle;
+    @(posedge clk);
     ex_valid <= 1'b0;
   endtask
 
@@ -974,7 +982,6 @@ module tb_dbuf;
     bit dirty;
     bit failed_read;
     bit poisoned;
-    bit ready;
 
     // open every member's slot and send the operands
     foreach (ops[index]) begin
@@ -1005,14 +1012,14 @@ module tb_dbuf;
       for (int beat = 1; beat >= 0; beat--) begin
         mesh_queue.push_back(message_beat(head, 1'b1, beat, 0));
       end
-      ready = 1'b0;
+      atomic_ready = 1'b0;
       fork
         begin
           while (!snp_reported[head]) @(posedge clk);
-          ready = 1'b1;
+          atomic_ready = 1'b1;
         end
       join_none
-      wait_for("owner data ahead of memory", 2000, ready);
+      wait_for("owner data ahead of memory", 2000);
     end
     for (int beat = 0; beat < 2; beat++) begin
       r_queue.push_back('{slot: head, beat: beat[0], data: memory_line[beat],
@@ -1026,7 +1033,7 @@ module tb_dbuf;
     end
 
     // wait for every operand, both memory beats and the owner's answer
-    ready = 1'b0;
+    atomic_ready = 1'b0;
     fork
       begin
         bit all_in;
@@ -1035,10 +1042,10 @@ module tb_dbuf;
           all_in = (r_written[head] == 2) && (!with_owner || snp_reported[head]);
           foreach (ops[index]) all_in &= operand_reported[ops[index].slot];
         end while (!all_in);
-        ready = 1'b1;
+        atomic_ready = 1'b1;
       end
     join_none
-    wait_for("atomic inputs", 4000, ready);
+    wait_for("atomic inputs", 4000);
     ->atomic_inputs_in;
     if (hold_for_round) @(round_sent);
 
@@ -1087,14 +1094,14 @@ module tb_dbuf;
     b_queue.push_back('{slot: last, beat: 1'b0});
     b_queue.push_back('{slot: last, beat: 1'b1});
     line_reads_left += 2;
-    ready = 1'b0;
+    atomic_ready = 1'b0;
     fork
       begin
         while (old_reads_left > 0 || line_reads_left > 0) @(posedge clk);
-        ready = 1'b1;
+        atomic_ready = 1'b1;
       end
     join_none
-    wait_for("atomic read back", 4000, ready);
+    wait_for("atomic read back", 4000);
 
     foreach (ops[index]) begin
       kind[ops[index].slot] = SLOT_IDLE;
