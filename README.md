@@ -236,8 +236,8 @@ cycle after reset.
 - The data buffer's unit testbench fails one check under Verilator only: a member of a forwarded
   atomic run is accepted 1 cycle after its predecessor where 3 are expected. It passes in the
   simulator (`make test-unit-dbuf`), and the cause, testbench or RTL, is not found. Its two Verilator
-  runs are listed as known issues, for which the coverage report now accepts unit runs too; this needs
-  the customer's agreement. The last whole `make coverage` (lines 99.8%, branches 99.8%, 115 cover
+  runs are listed as known issues, for which the coverage report now accepts unit runs too. The last
+  whole `make coverage` (lines 99.8%, branches 99.8%, 115 cover
   points hit) ran before that and before the fix that lets this testbench build under Verilator, and
   the report was then checked again on that data with the two runs added.
 - Timing by the ideal-clock figure is not met. `make synth-large` meets 2,083 ps by the estimate
