@@ -57,7 +57,9 @@ undecided after 30 minutes. In the last `make mutants-equiv` its small-build pro
 the other three took 35 s together.
 
 CI must finish within 45 minutes on eight cores and within two hours on two. Neither is met yet.
-A whole `.ci/run` on a fresh clone with an empty HOME took 48.7 minutes on the eight-core machine,
+A whole `.ci/run` on a fresh clone with an empty HOME ran to its end in 48.7 minutes on the eight-core
+machine (it failed in the coverage report, which found three cover points under a generate block's
+name, since fixed),
 with a layout and an equivalence run sharing the machine for its first 25 minutes. It used 15,495 s
 of CPU time (user and system), so two cores need at least 129 minutes, and a run held to two cores
 (`taskset`) had finished the proofs and 23 coverage runs of some 250 when it was stopped after 44
