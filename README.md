@@ -7,8 +7,8 @@ and reads and writes memory over AXI4. One RTL gives a large build (16 requester
 128 trackers, 96 reads in flight) and a small one (4, 8 x 1,024, 32, 24).
 
 Release 1.0 is the last release. The main branch also holds far atomics, the first feature after it.
-They pass every test, but the checks listed under known issues are still open, so the main branch is
-not a release.
+They pass every test of `make test`, but the items listed under known issues are still open, so the
+main branch is not a release.
 
 ```
  requests ──► ingress ──► issue S1 ─► filter RAM S2..S4 ─► decision S5 ─┬─► snoop fan-out ──► snoops
