@@ -66,7 +66,7 @@ events             filter hit, miss and victim, recall, chain append, handoff, f
 Results
 ~~~~~~~
 
-The figures below are from the last whole run of ``make coverage`` (eight jobs, on a fresh clone of the RTL with far atomics). Every case of both builds and every other unit run passed, and all 115 cover points of the test plan were hit, the atomic ones included. The data buffer's unit testbench did not build under Verilator in that run, because a task with a ``ref`` argument used the module's variables. It builds now, but under Verilator its two runs fail the check that a forwarded member of an atomic run is accepted three cycles after its predecessor (they see one), while the same testbench passes in the simulator. The two runs are listed as known issues, and the report, run again on the data of that run with the two failed runs added, passes. The cover points of the second home in the ``dbg_non_intrusion`` binaries count together with those of the first, as for any module with several instances.
+The figures below are from the coverage stage of the last CI run (``.ci/run`` on a fresh clone, eight jobs, on the RTL with far atomics). Every case of both builds and every unit run but two passed, and all 115 cover points of the test plan were hit, the atomic ones included. The two are the data buffer's unit runs, which under Verilator fail the check that a forwarded member of an atomic run is accepted three cycles after its predecessor (they see one), while the same testbench passes in the simulator. They are listed as known issues. The cover points of the second home in the ``dbg_non_intrusion`` binaries count together with those of the first, as for any module with several instances.
 
 ======================  ====================  ====================
 Runs                    Lines                 Branches

@@ -56,14 +56,12 @@ the updated record. M43 is proved in the small build only, because its large-bui
 undecided after 30 minutes. In the last `make mutants-equiv` its small-build proof took 561 s and
 the other three took 35 s together.
 
-CI must finish within 45 minutes on eight cores and within two hours on two. Neither is met yet.
-A whole `.ci/run` on a fresh clone with an empty HOME ran to its end in 48.7 minutes on the eight-core
-machine (it failed in the coverage report, which found three cover points under a generate block's
-name, since fixed),
-with a layout and an equivalence run sharing the machine for its first 25 minutes. It used 15,495 s
-of CPU time (user and system), so two cores need at least 129 minutes, and a run held to two cores
-(`taskset`) had finished the proofs and 23 coverage runs of some 250 when it was stopped after 44
-minutes. Line and branch coverage, which runs every case again under Verilator, takes most of it.
+CI must finish within 45 minutes on eight cores and within two hours on two. The last `.ci/run` on
+a fresh clone with an empty HOME passed in 39.8 minutes on the eight-core machine with nothing else
+running. The run before it, on nearly the same tree, used 15,495 s of CPU time (user and system), so
+two cores need at least 129 minutes, and a run held to two cores (`taskset`) had finished the proofs
+and 23 coverage runs of some 250 when it was stopped after 44 minutes. Line and branch coverage, which
+runs every case again under Verilator, takes most of it.
 
 The layout, equivalence and gate-level targets take longer than CI allows and run outside it. The
 tools that run each step and their versions are listed in `tools/README.rst`.
@@ -232,16 +230,13 @@ cycle after reset.
 
 ## Known issues
 
-- CI time: `.ci/run` took 48.7 minutes on eight cores (target 45) and needs at least 129 minutes on two
-  (target 120), as measured above. Coverage reruns every case under Verilator at -O0 and is the stage
-  to shorten.
+- CI time on two cores: at least 129 minutes by the CPU time of a whole run (target 120), as measured
+  above. Coverage reruns every case under Verilator at -O0 and is the stage to shorten.
 - The data buffer's unit testbench fails one check under Verilator only: a member of a forwarded
   atomic run is accepted 1 cycle after its predecessor where 3 are expected. It passes in the
   simulator (`make test-unit-dbuf`), and the cause, testbench or RTL, is not found. Its two Verilator
-  runs are listed as known issues, for which the coverage report now accepts unit runs too. The last
-  whole `make coverage` (lines 99.8%, branches 99.8%, 115 cover
-  points hit) ran before that and before the fix that lets this testbench build under Verilator, and
-  the report was then checked again on that data with the two runs added.
+  runs are listed as known issues, for which the coverage report now accepts unit runs too. They were
+  run as such in the last CI run.
 - Timing by the ideal-clock figure is not met. `make synth-large` meets 2,083 ps by the estimate
   (+2.1 ps) but fails by the ideal-clock figure (-348.6 ps, 1,601 endpoints, against -230.8 ps and 933
   at release 1.0). The worst path is the atomic ALU's 64-bit add, which synthesis builds as a ripple
