@@ -7,12 +7,12 @@ BUILD_DIR ?= build
 FORMAL_DIR = $(BUILD_DIR)/formal
 FORMAL_JOBS ?= $(shell nproc)
 
-# unit.task, or the unit alone for a file without tasks
-FORMAL_PROOFS = gha_fifo.depth3 gha_fifo.depth4 gha_ingress.order gha_ingress.credit \
-	gha_ingress.offer gha_ingress.throttle gha_sf gha_dbuf.beat0 gha_dbuf.beat1 gha_trk_chain.order \
-	gha_trk_chain.once gha_trk_chain.progress gha_trk_close.n32 \
-	gha_trk_close.n128 gha_dbuf_alu.add gha_dbuf_alu.logic gha_dbuf_alu.minmax gha_dbuf_alu.swap \
-	gha_dbuf_alu.compare
+# unit.task, or the unit alone for a file without tasks; the longest first, so that on few cores
+# the last proof to start is a short one
+FORMAL_PROOFS = gha_trk_close.n128 gha_trk_chain.progress gha_trk_chain.order gha_trk_chain.once \
+	gha_ingress.order gha_dbuf_alu.minmax gha_ingress.offer gha_ingress.throttle gha_ingress.credit \
+	gha_dbuf_alu.compare gha_fifo.depth4 gha_dbuf_alu.add gha_dbuf_alu.logic gha_dbuf_alu.swap \
+	gha_trk_close.n32 gha_sf gha_dbuf.beat1 gha_dbuf.beat0 gha_fifo.depth3
 
 # written but undecided within their limit so far, so left out of the formal target
 FORMAL_UNDECIDED = gha_handoff.prove
