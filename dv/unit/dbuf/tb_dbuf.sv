@@ -945,8 +945,15 @@ module tb_dbuf;
   endtask
 
   // Offer one execute after its gap and hold it until taken. Returns the accept cycle.
+  // The offer is left up after the accept and dropped only ahead of a gap or by the run at its
+  // end, so that ex_valid is written once in a time step. Verilator 5.052 keeps the first of two
+  // nonblocking writes to a variable in one time step of a suspended process, and would lose a
+  // back-to-back offer.
   task automatic execute(input atomic_t op, output int accepted);
-    repeat (op.gap) @(posedge clk);
+    if (op.gap > 0) begin
+      ex_valid <= 1'b0;
+      repeat (op.gap) @(posedge clk);
+    end
     ex_valid <= 1'b1;
     ex_trk <= TRK_W'(op.slot);
     ex_opcode <= op.opcode;
@@ -963,9 +970,9 @@ module tb_dbuf;
       stalls++;
       @(negedge clk);
     end
+    check(ex_valid, $sformatf("slot %0d taken without an offer on the port", op.slot));
     accepted = cycle;
     @(posedge clk);
-    ex_valid <= 1'b0;
   endtask
 
   // A run of atomics on one line. The head's line comes from memory and, with an owner, from
@@ -1073,6 +1080,7 @@ module tb_dbuf;
       line_poison[ops[index].slot] = poisoned;
       atomics_executed++;
     end
+    ex_valid <= 1'b0;
     repeat (8) @(posedge clk);
 
     // cycles between accepts, three for a forward
