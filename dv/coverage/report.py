@@ -69,7 +69,7 @@ def main():
     for number, line in enumerate(Path(os.environ["KNOWN_ISSUES"]).read_text().splitlines(), 1):
         words = line.split()
         if words and not words[0].startswith("#"):
-            if len(words) < 3 or words[1] not in ("large", "small", "both", "unit"):
+            if len(words) < 3 or words[1] not in ("large", "small", "both"):
                 raise ValueError(f"known issues line {number} is not 'test build reason': {line!r}")
             known.append((words[0], words[1]))
     expected = {"unit": os.environ["COV_UNITS"].split(), "top": os.environ["COV_TESTS"].split()}
@@ -86,8 +86,7 @@ def main():
             print(f"coverage: {group} {name} did not run")
             failed = True
         for name, verdict in sorted(names.items()):
-            # a unit run is listed by its run name with the build word "unit"
-            listed = any(t == name and (b == group or (b == "both" and group != "unit")) for t, b in known)
+            listed = group != "unit" and any(t == name and b in (group, "both") for t, b in known)
             log = folder / (name + ".log")
             if verdict == "PASS" and listed:
                 print(f"coverage: {group} {name} passes but is listed as a known issue")

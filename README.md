@@ -139,7 +139,7 @@ small build's R-channel figures are bounded by its 24 reads in flight against a 
 | Check | Make target | Result |
 |---|---|---|
 | unit and top-level tests, both builds, with assertions on | `make test` | every unit testbench and 284 top-level results (122 cases on both builds, some on several seeds) passed, 0 failed, 0 known issues |
-| line and branch coverage, every case of both builds and every unit testbench under Verilator | `make coverage` | lines 99.8% and branches 99.8% over all runs (large cases 99.8% and 99.4%, small 99.8% and 99.3%, unit testbenches 99.6% and 98.9%), every one of the 115 cover points hit; the data buffer's two unit runs are known issues (see below) |
+| line and branch coverage, every case of both builds and every unit testbench under Verilator | `make coverage` | lines 99.8% and branches 99.8% over all runs (large cases 99.8% and 99.4%, small 99.8% and 99.3%, unit testbenches 99.6% and 98.9%), every one of the 115 cover points hit, in a run where the data buffer's two unit runs still failed; since fixed (see the verification page) |
 | proofs, all unbounded (k-induction or PDR) | `make formal` | 19 of 19 proved: FIFO at two depths, ingress order, credits, offers and throttle, the filter's issue rules, the data buffer merge (two byte lanes), the atomic ALU against its reference for every operation and size (five proofs), the tracker chains' arrival order, exactly-once start and progress with recall links and the line pass, the close bound at 32 and 128 trackers with held recall wakes counted out |
 | one-line RTL faults | `make mutants` | 70 rows in every unit, 66 killed, 4 waived, each waiver's proof recorded by file hash |
 
@@ -232,11 +232,6 @@ cycle after reset.
 
 - CI time on two cores: at least 129 minutes by the CPU time of a whole run (target 120), as measured
   above. Coverage reruns every case under Verilator at -O0 and is the stage to shorten.
-- The data buffer's unit testbench fails one check under Verilator only: a member of a forwarded
-  atomic run is accepted 1 cycle after its predecessor where 3 are expected. It passes in the
-  simulator (`make test-unit-dbuf`), and the cause, testbench or RTL, is not found. Its two Verilator
-  runs are listed as known issues, for which the coverage report now accepts unit runs too. They were
-  run as such in the last CI run.
 - Timing by the ideal-clock figure is not met. `make synth-large` meets 2,083 ps by the estimate
   (+2.1 ps) but fails by the ideal-clock figure (-348.6 ps, 1,601 endpoints, against -230.8 ps and 933
   at release 1.0). The worst path is the atomic ALU's 64-bit add, which synthesis builds as a ripple
