@@ -1,13 +1,27 @@
 // Atomic mixes on hot lines, and the order of recalls against runs
 
-// AW handshakes of the home, which the memory model only counts
-longint aw_when[$];
-line_t aw_line[$];
+// Memory writes of the home with their B, which the memory model only counts
+typedef struct {
+  line_t line;
+  logic [`GHA_HTID_W-1:0] id;
+  longint address;
+  longint response;
+} write_record_t;
+
+write_record_t write_log[$];
 
 always @(posedge gha_tb.clk) begin
+  if (gha_tb.rst_n === 1'b1 && gha_tb.m_axi_bvalid === 1'b1 && gha_tb.m_axi_bready === 1'b1) begin
+    for (int i = write_log.size() - 1; i >= 0; i--) begin
+      if (write_log[i].id == gha_tb.m_axi_bid && write_log[i].response < 0) begin
+        write_log[i].response = cycle;
+        break;
+      end
+    end
+  end
   if (gha_tb.rst_n === 1'b1 && gha_tb.m_axi_awvalid === 1'b1 && gha_tb.m_axi_awready === 1'b1) begin
-    aw_when.push_back(cycle);
-    aw_line.push_back(gha_tb.m_axi_awaddr[`GHA_ADDR_W-1:`GHA_OFFSET_W]);
+    write_log.push_back('{line: gha_tb.m_axi_awaddr[`GHA_ADDR_W-1:`GHA_OFFSET_W], id: gha_tb.m_axi_awid,
+                          address: cycle, response: -1});
   end
 end
 
@@ -131,53 +145,106 @@ function automatic bit snoop_of_atomic(snoop_record_t s);
   return 0;
 endfunction
 
-// The run's memory write can reach AXI a few cycles before the last
-// completion, which may wait in the egress queue.
-localparam int AW_LEAD = 8;
-
-// Every recall snoop of a line used only by atomics must sit between runs.
-// The completion before it is followed by a memory write before the snoop,
-// and the completion after it by a memory read after the snoop, so no two
-// members that passed the line have the snoop between them. Returns the
-// recall snoops sent while an atomic of the line was waiting.
+// A recall of a line that only atomics use is ordered between two runs. The
+// atomic ahead of it ends its run and sends its completion before the recall
+// starts, and the recall's snoops wait for the B of that run's memory write.
+// Completions of a run leave in any order and its write may leave before
+// them, so the atomic ahead is the one that arrived last among those that
+// completed before the snoop. Every later atomic belongs to a run that reads
+// memory after the snoop. Returns the recall snoops sent while an atomic of
+// the line was waiting.
 function automatic int check_recall_order(line_t line, longint from, string what);
   int met;
+  int judged;
+  int closed;
+  int reopened;
   bit dumped;
   met = 0;
+  judged = 0;
+  closed = 0;
+  reopened = 0;
   dumped = 0;
+
+  // a failed memory read ends a run without a write
+  if (mem_read_err.exists(line)) begin
+    tb_error($sformatf("%s: recall order of line %h cannot be judged, its memory reads fail", what, line));
+    return 0;
+  end
+
   foreach (snoop_log[k]) begin
-    longint earlier;
-    longint later;
-    bit written;
-    bit read;
+    longint when;
+    longint ahead_arrival;
+    longint ahead_done;
+    longint read_before;
+    longint read_after;
+    int write;
     bit waiting;
-    if (snoop_log[k].line != line || snoop_log[k].when < from || snoop_of_atomic(snoop_log[k])) continue;
-    earlier = -1;
+    bit behind;
+    bit bad;
+    when = snoop_log[k].when;
+    if (snoop_log[k].line != line || when < from || snoop_of_atomic(snoop_log[k])) continue;
+    judged++;
+
+    // the atomic ahead of the recall
+    ahead_arrival = -1;
+    ahead_done = -1;
     waiting = 0;
-    later = -1;
     foreach (atomic_log[i]) begin
-      if (atomic_log[i].line != line || atomic_log[i].malformed || atomic_log[i].completed < from) continue;
-      if (atomic_log[i].arrival <= snoop_log[k].when && atomic_log[i].completed > snoop_log[k].when) waiting = 1;
-      if (atomic_log[i].completed <= snoop_log[k].when) begin
-        if (atomic_log[i].completed > earlier) earlier = atomic_log[i].completed;
-      end else if (later < 0 || atomic_log[i].completed < later) begin
-        later = atomic_log[i].completed;
+      if (atomic_log[i].line != line || atomic_log[i].malformed) continue;
+      if (atomic_log[i].arrival <= when && atomic_log[i].completed > when) waiting = 1;
+      if (atomic_log[i].completed < when && atomic_log[i].arrival > ahead_arrival) begin
+        ahead_arrival = atomic_log[i].arrival;
+        ahead_done = atomic_log[i].completed;
       end
     end
     if (waiting) met++;
-    if (earlier < 0 || later < 0) continue;
-    written = 0;
-    foreach (aw_when[i]) if (aw_line[i] == line && aw_when[i] > earlier - AW_LEAD && aw_when[i] < snoop_log[k].when) written = 1;
-    read = 0;
-    foreach (ar_log[i]) if (ar_log[i].line == line && ar_log[i].when > snoop_log[k].when && ar_log[i].when < later) read = 1;
-    if (!written || !read) begin
-      tb_error($sformatf("%s: recall snoop (opcode %0d, tracker %0d, to %0d) of line %h in cycle %0d between atomic completions in cycles %0d and %0d, memory write before it %0d, memory read after it %0d",
-                         what, snoop_log[k].opcode, snoop_log[k].htid, snoop_log[k].tgt, line, snoop_log[k].when,
-                         earlier, later, written, read));
-      if (!dumped) dump_line_events(line, earlier - 200, later);
+
+    // memory accesses around the snoop
+    read_before = -1;
+    read_after = -1;
+    foreach (ar_log[i]) begin
+      if (ar_log[i].line != line) continue;
+      if (ar_log[i].when < when && ar_log[i].when > read_before) read_before = ar_log[i].when;
+      if (ar_log[i].when > when && (read_after < 0 || ar_log[i].when < read_after)) read_after = ar_log[i].when;
+    end
+    write = -1;
+    foreach (write_log[i]) if (write_log[i].line == line && write_log[i].address < when) write = i;
+
+    // run ahead closed by its write
+    bad = 0;
+    if (ahead_done >= from) closed++;
+    if (ahead_done >= from && (write < 0 || write_log[write].address < read_before || write_log[write].response < 0
+                               || write_log[write].response >= when)) begin
+      tb_error($sformatf("%s: recall snoop (opcode %0d, tracker %0d, to %0d) of line %h in cycle %0d, behind the atomic that arrived in cycle %0d and completed in cycle %0d, without the B of that run's memory write before it (last AR before it in cycle %0d, last AW in cycle %0d, its B in cycle %0d)",
+                         what, snoop_log[k].opcode, snoop_log[k].htid, snoop_log[k].tgt, line, when, ahead_arrival,
+                         ahead_done, read_before, (write < 0) ? -1 : write_log[write].address,
+                         (write < 0) ? -1 : write_log[write].response));
+      bad = 1;
+    end
+
+    // runs behind it start from memory
+    behind = 0;
+    foreach (atomic_log[i]) begin
+      if (atomic_log[i].line != line || atomic_log[i].malformed || atomic_log[i].arrival <= ahead_arrival) continue;
+      behind = 1;
+      if (read_after < 0 || read_after >= atomic_log[i].completed) begin
+        tb_error($sformatf("%s: %s of cache %0d (arrived in cycle %0d, completed in cycle %0d) is behind the recall snoop (opcode %0d, tracker %0d, to %0d) of line %h in cycle %0d, but no memory read of the line lies between the snoop and its completion (first AR after the snoop in cycle %0d)",
+                           what, atomic_name(atomic_log[i].op, atomic_log[i].atop), atomic_log[i].cache,
+                           atomic_log[i].arrival, atomic_log[i].completed, snoop_log[k].opcode, snoop_log[k].htid,
+                           snoop_log[k].tgt, line, when, read_after));
+        bad = 1;
+        break;
+      end
+    end
+    if (behind) reopened++;
+
+    if (bad && !dumped) begin
+      dump_line_events(line, ((ahead_done >= 0) ? ahead_done : when) - 200, when + 600);
       dumped = 1;
     end
   end
+  note($sformatf("%s: %0d recall snoops of line %h, %0d behind a run of this round, %0d ahead of another run",
+                 what, judged, line, closed, reopened));
   return met;
 endfunction
 
@@ -185,7 +252,11 @@ endfunction
 function automatic void dump_line_events(line_t line, longint from, longint to);
   $display("events of line %h from cycle %0d to %0d:", line, from, to);
   foreach (ar_log[i]) if (ar_log[i].line == line && ar_log[i].when >= from && ar_log[i].when <= to) $display("  %0d AR id %0d", ar_log[i].when, ar_log[i].id);
-  foreach (aw_when[i]) if (aw_line[i] == line && aw_when[i] >= from && aw_when[i] <= to) $display("  %0d AW", aw_when[i]);
+  foreach (write_log[i]) begin
+    if (write_log[i].line == line && write_log[i].address >= from && write_log[i].address <= to) begin
+      $display("  %0d AW id %0d, B in cycle %0d", write_log[i].address, write_log[i].id, write_log[i].response);
+    end
+  end
   foreach (snoop_log[k]) begin
     if (snoop_log[k].line == line && snoop_log[k].when >= from && snoop_log[k].when <= to) begin
       $display("  %0d snoop opcode %0d tracker %0d to %0d%s", snoop_log[k].when, snoop_log[k].opcode, snoop_log[k].htid,
