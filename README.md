@@ -240,10 +240,12 @@ cycle after reset.
   ones took their place.
 - The chain proofs assume that no recall of a line is made while a run of atomics of that line
   executes. The exit walk's recall of a line rebuilt from a wildcard way does come then, and it is
-  linked behind the line's tail. That path is checked only by `atomic_walk_wildcard_run` in simulation.
-  On the large build with seed 2, which the suite does not run, that test's recall order check fails on
-  a correct order, because it allows the run's memory write only 8 cycles ahead of the last completion
-  and 13 were seen.
+  linked behind the line's tail. That path is checked only by `atomic_walk_wildcard_run` in simulation,
+  whose recall order check holds the specification's same-line order: the run ahead ends with the B of
+  its memory write before the recall's snoop, and the atomics behind it read memory again. It passes
+  seeds 1 to 8 on both builds. The check takes a snoop for an atomic's own when an atomic of the line
+  with the same tracker number is waiting, so a recall on a tracker later given to such an atomic
+  would go unchecked.
 - The close bound at 32 and 128 trackers is proved with the cycles of held recall wakes counted out. In
   the close harness the plain bound of N_TRK cycles fails at 4 trackers when a woken recall is ready in
   the next cycle (`make formal-gha_trk_close.plain`), which the design's recalls are not. With six cycles
