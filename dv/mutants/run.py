@@ -25,6 +25,13 @@ LOG_KEEP = 1 << 20
 # a check that failed at run time ($error, $fatal, an assertion, a failed count or the watchdog)
 RUNTIME_FAILURE = re.compile(r"^(ERROR|FATAL): |\b[1-9]\d* failed\b|TEST FAILED", re.M)
 BUILD_FAILURE = re.compile(r"^\S+:\d+: error: |error: cannot read this file", re.M)
+# The simulator's report of an $error or a failed assertion. The simulator then exits non-zero and
+# every test target fails with it, so a run that printed one is stopped there.
+CHECK_FAILED = re.compile(rb"^ERROR: ", re.M)
+# seconds between two looks at a running row's logs
+POLL = 0.5
+# exit code given to a run stopped at its first failed check
+STOPPED = -signal.SIGKILL
 
 
 def read_tsv(path, width):
@@ -84,16 +91,63 @@ def run_copy(folder, build_dir, target, timeout, row=None, number=0):
     # us. Slots of the pool that a timed-out make held would be lost with it.
     environment = {k: v for k, v in os.environ.items() if k not in ("MAKEFLAGS", "MFLAGS", "MAKELEVEL")}
     start = time.time()
+    logs = Logs(folder)
     with open(os.path.join(folder, "make.log"), "w") as log:
         process = subprocess.Popen(["make", "-C", tree, "BUILD_DIR=" + os.path.join(folder, "build")] + goal,
                                    stdout=log, stderr=subprocess.STDOUT, stdin=subprocess.DEVNULL,
                                    start_new_session=True, env=environment)
+        while True:
+            try:
+                return process.wait(timeout=POLL), time.time() - start
+            except subprocess.TimeoutExpired:
+                pass
+            late = timeout is not None and time.time() - start > timeout
+            if late or logs.check_failed():
+                os.killpg(process.pid, signal.SIGKILL)
+                process.wait()
+                return None if late else STOPPED, time.time() - start
+
+
+class Logs:
+    """The logs of a running row, read as they grow for a failed check."""
+
+    def __init__(self, folder):
+        self.folder = folder
+        self.read = {}
+
+    def check_failed(self):
+        for parent, folders, names in os.walk(self.folder):
+            folders[:] = [f for f in folders if f != "tree"]
+            for name in names:
+                if name.endswith(".log") and self.grown(os.path.join(parent, name)):
+                    return True
+        return False
+
+    def grown(self, path):
+        """Whether the whole lines added to a log since the last look hold a failed check."""
+        offset = self.read.get(path, 0)
         try:
-            return process.wait(timeout=timeout), time.time() - start
-        except subprocess.TimeoutExpired:
-            os.killpg(process.pid, signal.SIGKILL)
-            process.wait()
-            return None, time.time() - start
+            size = os.path.getsize(path)
+            # a log written anew by a later step of the target
+            offset = 0 if size < offset else offset
+            with open(path, "rb") as handle:
+                handle.seek(offset)
+                while offset < size:
+                    text = handle.read(min(size - offset, LOG_KEEP))
+                    cut = text.rfind(b"\n") + 1
+                    if not cut and len(text) < LOG_KEEP:
+                        break
+                    # a line longer than a piece is no report of the simulator
+                    cut = cut or len(text)
+                    if CHECK_FAILED.search(text, 0, cut):
+                        return True
+                    offset += cut
+                    handle.seek(offset)
+        except OSError:
+            return False
+        finally:
+            self.read[path] = offset
+        return False
 
 
 def scan(path, patterns):
@@ -285,13 +339,13 @@ def main():
             if code != 0:
                 return "test fails unmutated", "see " + folders[row["test"]]
             number, folder = places[row["id"]], os.path.join(work, row["id"])
-            code, _ = slotted(run_copy, folder, build_dir, row["test"], 10 * seconds + 60, row, number)
+            code, seconds = slotted(run_copy, folder, build_dir, row["test"], 10 * seconds + 60, row, number)
             result, detail = judge(code, folder)
             if result == "killed":
                 trim(folder)
             detail = ("line %d. " % number if number != row["line"] else "") + detail
-            print("%-4s %-14s %-8s %-24s %-10s %s" % (
-                row["id"], row["unit"], row["class"], row["test"], result, detail[:100]), flush=True)
+            print("%-4s %-14s %-8s %-24s %-10s %4.0f s %s" % (
+                row["id"], row["unit"], row["class"], row["test"], result, seconds, detail[:100]), flush=True)
             return result, detail
 
         # longest tests first
