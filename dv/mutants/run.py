@@ -76,7 +76,8 @@ def mutated(row, lines, number):
 
 
 def run_copy(folder, build_dir, target, timeout, row=None, number=0):
-    """Exit code of a test target in a copy of the tree with one row applied, None after a time-out."""
+    """Exit code of a test target in a copy of the tree with one row applied, None after a time-out and
+    STOPPED at a failed check."""
     # logs of an earlier run must not judge this one
     shutil.rmtree(folder, ignore_errors=True)
     tree = os.path.join(folder, "tree")
@@ -125,11 +126,11 @@ class Logs:
 
     def grown(self, path):
         """Whether the whole lines added to a log since the last look hold a failed check."""
-        offset = self.read.get(path, 0)
+        offset, inside = self.read.get(path, (0, False))
         try:
             size = os.path.getsize(path)
             # a log written anew by a later step of the target
-            offset = 0 if size < offset else offset
+            offset, inside = (0, False) if size < offset else (offset, inside)
             with open(path, "rb") as handle:
                 handle.seek(offset)
                 while offset < size:
@@ -137,16 +138,19 @@ class Logs:
                     cut = text.rfind(b"\n") + 1
                     if not cut and len(text) < LOG_KEEP:
                         break
-                    # a line longer than a piece is no report of the simulator
-                    cut = cut or len(text)
-                    if CHECK_FAILED.search(text, 0, cut):
+                    # A line longer than a piece is searched at its start only, so the next piece
+                    # is searched from the end of that line.
+                    begin = text.find(b"\n") + 1 if inside else 0
+                    end = cut or len(text)
+                    if (begin or not inside) and CHECK_FAILED.search(text, begin, end):
                         return True
-                    offset += cut
+                    inside = not cut
+                    offset += end
                     handle.seek(offset)
         except OSError:
             return False
         finally:
-            self.read[path] = offset
+            self.read[path] = offset, inside
         return False
 
 
