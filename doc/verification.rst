@@ -12,6 +12,8 @@ Every unit testbench is built and run once, with the first seed of ``make test-u
 
 The bound checkers of ``rtl/checkers`` are built into every coverage binary, so every assertion runs under both simulators. An assertion should read only signals, and not registers that a function called from it reads, because those reads are not sampled and the two simulators make them on different sides of the clock edge. The order checks of ``gha_trk_chain_checker`` once did so, and a false firing of its recall model showed under Verilator alone (see the Formal proofs page). They now read flags that the checker computes for the cycle.
 
+A testbench variable must get at most one nonblocking write in a time step from the same process. Verilator 5.052 with timing commits such writes in the order of the statements in the source, not in the order they ran, so a write from a statement that comes earlier in the source but runs later is lost. This happens when a loop or a task called in a loop comes round without waiting, and for a bit of a vector written twice with a run-time index. The data buffer testbench once lowered its execute offer at the end of one call and raised it at the start of the next in the same step, and under Verilator the offer was lost. We checked every testbench file for the pattern by reading it, and the register, snoop and data buffer unit runs and the 64 small-build cases that drive the register port with an instrumented Verilator build that reports such a write; none is left. The two register-port access tasks are safe only because each begins with a clock wait.
+
 Only ``rtl/core`` and ``rtl/lib`` are measured. A point of a module that has several instances or parameter sets counts once and is covered when any of them reaches it. Verilator counts a line point for every block of statements, which includes each arm of an ``if`` or ``case``, and a branch point for each outcome of a ``?:`` and of an ``if`` that has no ``else``. Continuous assignments without a condition have no point.
 
 A top-level run passes when the binary exits with status 0 after ``TEST PASSED`` and has printed no error. A unit run passes when it exits with status 0, prints its own pass line (``1 passed, 0 failed`` or ``TEST PASSED``) and prints no error. Only passing runs count towards the figures. The report fails in any of these cases:
