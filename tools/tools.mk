@@ -1,7 +1,11 @@
 # Tool commands of the flow; the rest of the build names only these variables.
 
 # simulator: compile and run in one step; exits non-zero on $error or a failed assertion
-SIM ?= poppy sim
+# We build and simulate on one thread each. make already runs one simulator a core, and the
+# simulator's own threads then only add CPU time (a third less over a mixed set of runs).
+# A later --threads on the same line wins, as in the gate-level runs.
+SIM_OPTIONS = --threads 1 --build-threads 1
+SIM ?= poppy sim $(SIM_OPTIONS)
 SIM_INCDIR = -I
 SIM_DEFINE = +define+
 SIM_TOP = --top
