@@ -2,7 +2,7 @@
 
 # simulator: compile and run in one step; exits non-zero on $error or a failed assertion
 # We build and simulate on one thread each. make already runs one simulator a core, and the
-# simulator's own threads then only add CPU time (a third less over a mixed set of runs).
+# simulator's own threads then only add CPU time.
 # A later --threads on the same line wins, as in the gate-level runs.
 SIM_OPTIONS = --threads 1 --build-threads 1
 SIM ?= poppy sim $(SIM_OPTIONS)
