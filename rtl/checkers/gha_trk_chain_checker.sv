@@ -317,11 +317,32 @@ module gha_trk_chain_checker #(
 
   // A ready tracker is closing within N_TRK cycles. The proof of this plain bound covers runs
   // without held recall wakes only, and the bound that counts the held cycles out is below.
+  // The check is ready |-> ##[0:N_TRK] closing, with its open attempts kept in a shift register:
+  // row age holds the trackers whose attempt started age + 1 cycles ago and has not seen a close.
+  // We do not write the sequence itself, because Verilator builds it into one state for every
+  // cycle of delay of every tracker, and in the large build those took about a quarter of a
+  // coverage run.
+  reg [N_TRK-1:0] close_due[N_TRK];
+  always @(posedge clk) begin
+    logic [N_TRK-1:0] ready_now;
+    logic [N_TRK-1:0] open_now;
+    for (int trk = 0; trk < N_TRK; trk++) begin
+      ready_now[trk] = ready[trk] === 1'b1;
+      open_now[trk]  = closing[trk] !== 1'b1;
+    end
+    if (!rst_n) begin
+      for (int age = 0; age < N_TRK; age++) close_due[age] <= '0;
+    end else begin
+      close_due[0] <= ready_now & open_now;
+      for (int age = 1; age < N_TRK; age++) close_due[age] <= close_due[age-1] & open_now;
+    end
+  end
+
   genvar trk_index;
   generate
     for (trk_index = 0; trk_index < N_TRK; trk_index++) begin : g_close_bound
       a_close_bound :
-      assert property (ready[trk_index] |-> ##[0:N_TRK] closing[trk_index]);
+      assert property (!(close_due[N_TRK-1][trk_index] && closing[trk_index] !== 1'b1));
     end
   endgenerate
 
