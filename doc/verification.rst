@@ -12,6 +12,8 @@ Every unit testbench is built and run once, with the first seed of ``make test-u
 
 The bound checkers of ``rtl/checkers`` are built into every coverage binary, so every assertion runs under both simulators. An assertion should read only signals, and not registers that a function called from it reads, because those reads are not sampled and the two simulators make them on different sides of the clock edge. The order checks of ``gha_trk_chain_checker`` once did so, and a false firing of its recall model showed under Verilator alone (see the Formal proofs page). They now read flags that the checker computes for the cycle.
 
+A bound checker should not put a ranged delay such as ``##[0:N]`` on many instances. Verilator builds such a sequence into one state for every cycle of the range, and the close bound of ``gha_trk_chain_checker`` (128 trackers, a range of 128 cycles) was the largest single cost of a large coverage run that way. That bound now keeps its open attempts in a shift register and fires in the same cycle for the same tracker as the sequence did.
+
 Only ``rtl/core`` and ``rtl/lib`` are measured. A point of a module that has several instances or parameter sets counts once and is covered when any of them reaches it. Verilator counts a line point for every block of statements, which includes each arm of an ``if`` or ``case``, and a branch point for each outcome of a ``?:`` and of an ``if`` that has no ``else``. Continuous assignments without a condition have no point.
 
 A top-level run passes when the binary exits with status 0 after ``TEST PASSED`` and has printed no error. A unit run passes when it exits with status 0, prints its own pass line (``1 passed, 0 failed`` or ``TEST PASSED``) and prints no error. Only passing runs count towards the figures. The report fails in any of these cases:

@@ -320,8 +320,8 @@ module gha_trk_chain_checker #(
   // The check is ready |-> ##[0:N_TRK] closing, with its open attempts kept in a shift register:
   // row age holds the trackers whose attempt started age + 1 cycles ago and has not seen a close.
   // We do not write the sequence itself, because Verilator builds it into one state for every
-  // cycle of delay of every tracker, and in the large build those took about a quarter of a
-  // coverage run.
+  // cycle of delay of every tracker, and in the large build those were the largest single cost
+  // of a coverage run.
   reg [N_TRK-1:0] close_due[N_TRK];
   always @(posedge clk) begin
     logic [N_TRK-1:0] ready_now;
