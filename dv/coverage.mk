@@ -13,14 +13,13 @@ COV_SOURCES = $(wildcard rtl/*.f rtl/core/*.v rtl/lib/*.v rtl/lib/models/*.v rtl
 COV_VERILATOR_FLAGS = --binary --timing --assert --coverage-line --coverage-user \
 	-Wno-fatal -Wno-lint -Wno-style -Irtl/include -I$(DV_TB_DIR) $(COV_EXCLUSIONS)
 
-# C++ optimization of each binary, chosen for the least compile and run time together. The two
-# binaries that hold every case are compiled at -O1, which takes about twice the compile time of
-# -O0 and halves the run time, and the long runs of the large build pay for it many times over.
-# The binaries of a single case and the unit testbenches compile at -O0, because their runs are
-# short beside their compile. Routines that Verilator marks as slow (setup) stay at -O0 in every
-# binary.
-COV_SHARED_CXX_OPT = -MAKEFLAGS OPT_FAST=-O1
-COV_OWN_CXX_OPT = -MAKEFLAGS OPT_FAST=-O0
+# C++ optimization. The top-level binaries are compiled at -Og, which runs a case about two and a
+# half times as fast as -O0 for little more compile time. -O1 runs no faster and takes nearly three
+# times as long to compile, because Verilator inlines the tasks of a case into the process that runs
+# it, and the optimizer spends most of its time on these huge functions. The unit testbenches stay
+# at -O0, where the runs are short beside the compile. Routines that Verilator marks as slow (setup)
+# are compiled without optimization in every binary.
+COV_TOP_CXX_OPT = -MAKEFLAGS OPT_FAST=-Og
 COV_UNIT_CXX_OPT = -MAKEFLAGS OPT_FAST=-O0
 
 # Every case is a module named gha_tb_test. One binary a build holds them all, each renamed, behind
@@ -82,10 +81,10 @@ coverage-runs: $(COV_TOP_BINARIES) $(COV_TOP_DATA) $(COV_UNIT_DATA)
 
 COV_TOP_INPUTS = $(COV_EXCLUSIONS) $(COV_SOURCES) dv/coverage/gha_cover.sv dv/coverage/cases.sh
 
-# $(1) build, $(2) binary folder, $(3) extra Verilator arguments, $(4) C++ optimization
+# $(1) build, $(2) binary folder, $(3) extra Verilator arguments
 cov_top_build = \
 	echo "coverage: building the $(1) testbench in $(2)"; \
-	$(VERILATOR) $(COV_VERILATOR_FLAGS) $(4) -j $(COV_JOBS) --top-module gha_tb -Mdir $(2)/obj -o gha_tb \
+	$(VERILATOR) $(COV_VERILATOR_FLAGS) $(COV_TOP_CXX_OPT) -j $(COV_JOBS) --top-module gha_tb -Mdir $(2)/obj -o gha_tb \
 		-f rtl/gha_$(1).f $(DV_TB_FILES) dv/coverage/gha_cover.sv $(3) > $(2)/build.log 2>&1 || \
 		{ tail -n 20 $(2)/build.log; exit 1; }
 
@@ -94,13 +93,13 @@ cov_top_build = \
 $(COV_OUT)/%/obj/gha_tb: $(COV_TOP_INPUTS) $(addprefix $(DV_CASE_DIR)/,$(addsuffix .sv,$(COV_SHARED_TESTS)))
 	@mkdir -p $(COV_OUT)/$*/obj
 	@sh dv/coverage/cases.sh $(DV_CASE_DIR) $(COV_SHARED_TESTS) > $(COV_OUT)/$*/gha_tb_cases.sv
-	@$(call cov_top_build,$*,$(COV_OUT)/$*,$(COV_OUT)/$*/gha_tb_cases.sv,$(COV_SHARED_CXX_OPT))
+	@$(call cov_top_build,$*,$(COV_OUT)/$*,$(COV_OUT)/$*/gha_tb_cases.sv)
 
 # $(1) build, $(2) test with defines of its own
 define cov_own_rules
 $(COV_OUT)/$(1)/$(2)/obj/gha_tb: $(COV_TOP_INPUTS) $(DV_CASE_DIR)/$(2).sv
 	@mkdir -p $(COV_OUT)/$(1)/$(2)/obj
-	@$$(call cov_top_build,$(1),$(COV_OUT)/$(1)/$(2),$(addprefix +define+,$(DV_DEFINES_$(2))) $(DV_CASE_DIR)/$(2).sv,$$(COV_OWN_CXX_OPT))
+	@$$(call cov_top_build,$(1),$(COV_OUT)/$(1)/$(2),$(addprefix +define+,$(DV_DEFINES_$(2))) $(DV_CASE_DIR)/$(2).sv)
 
 $(COV_OUT)/$(1)/$(2).dat: $(COV_OUT)/$(1)/$(2)/obj/gha_tb
 	@$$(call cov_top_run,$(1),$(2),$(COV_OUT)/$(1)/$(2)/obj/gha_tb)
