@@ -10,12 +10,17 @@ cov_pool = $(if $(findstring --jobserver-auth,$(MAKEFLAGS)),,-j $(COV_JOBS))
 COV_SOURCES = $(wildcard rtl/*.f rtl/core/*.v rtl/lib/*.v rtl/lib/models/*.v rtl/checkers/*.sv \
 	rtl/include/*.vh $(DV_TB_DIR)/*)
 
-# The C++ is compiled without optimization. Verilator inlines every testbench task into the
-# process that calls it, which gives C++ functions of tens of thousands of lines that take the
-# compiler twice as long at -Os, while every run is short.
 COV_VERILATOR_FLAGS = --binary --timing --assert --coverage-line --coverage-user \
-	-Wno-fatal -Wno-lint -Wno-style -Irtl/include -I$(DV_TB_DIR) $(COV_EXCLUSIONS) \
-	-MAKEFLAGS OPT_FAST=-O0
+	-Wno-fatal -Wno-lint -Wno-style -Irtl/include -I$(DV_TB_DIR) $(COV_EXCLUSIONS)
+
+# C++ optimization. The top-level binaries are compiled at -Og, which runs a case about two and a
+# half times as fast as -O0 for little more compile time. -O1 runs no faster and takes nearly three
+# times as long to compile, because Verilator inlines the tasks of a case into the process that runs
+# it, and the optimizer spends most of its time on these huge functions. The unit testbenches stay
+# at -O0, where the runs are short beside the compile. Routines that Verilator marks as slow (setup)
+# are compiled without optimization in every binary.
+COV_TOP_CXX_OPT = -MAKEFLAGS OPT_FAST=-Og
+COV_UNIT_CXX_OPT = -MAKEFLAGS OPT_FAST=-O0
 
 # Every case is a module named gha_tb_test. One binary a build holds them all, each renamed, behind
 # a gha_tb_test that runs the one named by +test. A case that needs testbench defines of its own
@@ -79,7 +84,7 @@ COV_TOP_INPUTS = $(COV_EXCLUSIONS) $(COV_SOURCES) dv/coverage/gha_cover.sv dv/co
 # $(1) build, $(2) binary folder, $(3) extra Verilator arguments
 cov_top_build = \
 	echo "coverage: building the $(1) testbench in $(2)"; \
-	$(VERILATOR) $(COV_VERILATOR_FLAGS) -j $(COV_JOBS) --top-module gha_tb -Mdir $(2)/obj -o gha_tb \
+	$(VERILATOR) $(COV_VERILATOR_FLAGS) $(COV_TOP_CXX_OPT) -j $(COV_JOBS) --top-module gha_tb -Mdir $(2)/obj -o gha_tb \
 		-f rtl/gha_$(1).f $(DV_TB_FILES) dv/coverage/gha_cover.sv $(3) > $(2)/build.log 2>&1 || \
 		{ tail -n 20 $(2)/build.log; exit 1; }
 
@@ -127,7 +132,7 @@ cov_top_run = \
 $(COV_OUT)/unit/%/obj/tb: $(COV_EXCLUSIONS) $(COV_SOURCES) $(wildcard dv/unit/*/*)
 	@mkdir -p $(dir $@)
 	@echo "coverage: building unit run $*"
-	@$(VERILATOR) $(COV_VERILATOR_FLAGS) -j 2 --top-module $(COV_UNIT_TOP_$(call cov_unit_name,$*)) \
+	@$(VERILATOR) $(COV_VERILATOR_FLAGS) $(COV_UNIT_CXX_OPT) -j 2 --top-module $(COV_UNIT_TOP_$(call cov_unit_name,$*)) \
 		$(COV_UNIT_ARGS_$*) -Mdir $(dir $@) -o tb \
 		-f $(or $(COV_UNIT_F_$*),$(call cov_unit_f,$*)) > $(COV_OUT)/unit/$*/build.log 2>&1 || \
 		{ tail -n 20 $(COV_OUT)/unit/$*/build.log; exit 1; }
