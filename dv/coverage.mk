@@ -13,8 +13,8 @@ COV_SOURCES = $(wildcard rtl/*.f rtl/core/*.v rtl/lib/*.v rtl/lib/models/*.v rtl
 COV_VERILATOR_FLAGS = --binary --timing --assert --coverage-line --coverage-user \
 	-Wno-fatal -Wno-lint -Wno-style -Irtl/include -I$(DV_TB_DIR) $(COV_EXCLUSIONS)
 
-# C++ optimization. The top-level binaries are compiled at -Og, which runs a case about two and a
-# half times as fast as -O0 for little more compile time. -O1 runs no faster and takes nearly three
+# C++ optimization. The top-level binaries are compiled at -Og, which runs a case one and a half to
+# three times as fast as -O0 for little more compile time. -O1 runs no faster and takes nearly three
 # times as long to compile, because Verilator inlines the tasks of a case into the process that runs
 # it, and the optimizer spends most of its time on these huge functions. The unit testbenches stay
 # at -O0, where the runs are short beside the compile. Routines that Verilator marks as slow (setup)
