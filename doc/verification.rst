@@ -6,7 +6,7 @@ Every unit is checked at the top level by the testbench in ``dv/tb`` and the cas
 Coverage
 --------
 
-The simulator counts no line or branch coverage, so ``make coverage`` runs the tests again under Verilator with line and user coverage on. It builds the top-level testbench once a build with every case in it, and runs each case with its usual seed. Each case module is renamed, and a small dispatcher starts the case named by ``+test``. Every case is started from an ``initial`` block of its own, because Verilator inlines each task into the process that calls it. A single process that called every case gave one C++ function of 375,000 lines, and the first build of the small testbench took about 80 minutes on a heavily loaded machine. A case that needs testbench defines of its own gets a binary of its own (``dbg_non_intrusion``, which is built with the second home). The C++ of every coverage build is compiled at ``-O0``, which roughly halves the compile time at the cost of slower runs (see Run time).
+The simulator counts no line or branch coverage, so ``make coverage`` runs the tests again under Verilator with line and user coverage on. It builds the top-level testbench once a build with every case in it, and runs each case with its usual seed. Each case module is renamed, and a small dispatcher starts the case named by ``+test``. Every case is started from an ``initial`` block of its own, because Verilator inlines each task into the process that calls it. A single process that called every case gave one C++ function of 375,000 lines, and the first build of the small testbench took about 80 minutes on a heavily loaded machine. A case that needs testbench defines of its own gets a binary of its own (``dbg_non_intrusion``, which is built with the second home). The C++ of the top-level binaries is compiled at ``-Og`` and that of the unit testbenches at ``-O0`` (see Run time). Only the speed changes with the optimization level: every run's coverage data at ``-Og`` matched that of ``-O0`` point for point.
 
 Every unit testbench is built and run once, with the first seed of ``make test-unit`` and in the same variants (the register unit in its small, large and narrow-counter builds, the tracker in its small, large and recall runs). The recall run uses the binary of the small tracker run, since both are built from the same sources. The case ``random_init`` runs with every variable of the model started from a random value, because Verilator cannot limit this to the design as the simulator does. The data files are merged with ``verilator_coverage`` by build and over all runs, and ``dv/coverage/report.py`` prints a table of lines and branches for every module, the totals and the cover points.
 
@@ -86,20 +86,31 @@ The points that no run reaches are listed by the report in ``uncovered.txt`` in 
 Run time
 --------
 
-Building the top-level testbenches takes most of the time. The full run above took 22 minutes (1,348 s) on the 8-core machine, beside one proof run and with the machine otherwise nearly idle at its end. An earlier full run took 36 minutes (2,184 s) with the one-minute load average between 7 and 34 (median 15), and its parts were as follows.
+The runs of the large build take most of the time, and the compile of the top-level binaries most of
+the rest. We compared optimization levels of the generated C++ on the large binary, with the runs of
+some long and some short cases, and every level gave the same coverage data.
 
-==================================  ==========================================================
-Step                                Time
-==================================  ==========================================================
-top-level build, large              902 s (C++ compile 716 s), four builds side by side
-top-level build, small              588 s (C++ compile 474 s)
-``dbg_non_intrusion`` builds        830 s large, 380 s small
-unit builds                         80 to 200 s each, the tracker 515 s and 530 s
-top-level runs                      1,365 s of CPU time for the large build, 249 s for the small
-unit runs                           36 s of CPU time in all
-==================================  ==========================================================
+======  ============================  ==========================================================
+Level   Compile of the large binary   Runs (CPU time)
+======  ============================  ==========================================================
+-O0     about 365 s (from a sample)   ``dom_exit_two`` 370 s, ``all_ways_busy`` 28 s
+-Og     425 s                         ``dom_exit_two`` 128 s, ``all_ways_busy`` 11 s
+-O1     1,135 s                       ``dom_exit_two`` 142 s, ``all_ways_busy`` 12 s
+======  ============================  ==========================================================
 
-The longest runs are ``throughput_full_sf`` (209 s of CPU time) and ``dbg_trace`` (193 s) in the large build. The C++ is compiled at ``-O0``, so these runs are slower than they would be at ``-Os``. In exchange a sample file of the small testbench compiled in 8.5 s of CPU time instead of 16.1 s. The tracker unit testbench also gives one C++ function of 284,000 lines, because its cycle task is inlined at every call.
+Figures are CPU time on a loaded machine. ``-Og`` runs the large cases two and a half to three times
+as fast as ``-O0`` and the small ones about one and a half times, for little more compile time, so the
+top-level binaries use it. ``-O1`` runs no faster and takes nearly three times as long to compile,
+because Verilator inlines the tasks of a case into the process that runs it and the optimizer spends
+its time on these huge functions. The unit testbenches stay at ``-O0``, where the runs are short
+beside the compile. A whole ``make coverage`` at ``-Og`` with three jobs used 6,152 s of CPU time
+(2,144 s wall), against about 10,000 s at ``-O0`` in the CI run before it.
+
+The close bound of ``gha_trk_chain_checker`` took about a fifth of every large run until it was
+rewritten with a shift register (see Coverage). After that, ``axi_error_retry`` of the large build took
+318 s of CPU time instead of 459 s and ``dbg_trace`` 232 s instead of 371 s, both at ``-O0``. What
+remains is nearly all the design itself. The tracker unit testbench gives one C++ function of 284,000
+lines, because its cycle task is inlined at every call.
 
 Equivalence and gate-level simulation
 -------------------------------------

@@ -231,7 +231,7 @@ cycle after reset.
 ## Known issues
 
 - CI time on two cores: at least 129 minutes by the CPU time of a whole run (target 120), as measured
-  above. Coverage reruns every case under Verilator at -O0 and is the stage to shorten.
+  above. Coverage reruns every case under Verilator and is the largest stage.
 - Timing by the ideal-clock figure is not met. `make synth-large` meets 2,083 ps by the estimate
   (+2.1 ps) but fails by the ideal-clock figure (-348.6 ps, 1,601 endpoints, against -230.8 ps and 933
   at release 1.0). The worst path is the atomic ALU's 64-bit add, which synthesis builds as a ripple
