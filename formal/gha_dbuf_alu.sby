@@ -29,3 +29,4 @@ prep -top gha_dbuf_alu_formal
 formal/gha_dbuf_alu_formal.sv
 rtl/core/gha_dbuf_alu.v
 rtl/include/gha_defs.vh
+rtl/checkers/gha_dbuf_alu_ref.vh

@@ -82,38 +82,14 @@ module gha_dbuf_alu_formal #(
     if (s_valid) assume (group_ok && size_ok && aligned);
   end
 
-  // reference: whole-beat shifts and masks, the sign handled by flipping the top bit
+  // reference shared with the checker
+  `include "gha_dbuf_alu_ref.vh"
+
   wire [255:0] old_beat = s_old_forward ? m_new_beat : s_old_beat;
-  wire [8:0] field_bits = {bytes, 3'b000};
-  wire [255:0] field_ones = (256'd1 << field_bits) - 256'd1;
-  wire [255:0] lanes = field_ones << {s_offset, 3'b000};
-  wire [255:0] v = (old_beat >> {s_offset, 3'b000}) & field_ones;
-  wire [255:0] d = (s_operand >> {s_offset, 3'b000}) & field_ones;
-  wire [255:0] w = (s_operand >> {s_offset ^ bytes[4:0], 3'b000}) & field_ones;
-  wire [255:0] top_bit = 256'd1 << (field_bits - 9'd1);
-  wire v_above_d = v > d;
-  wire v_above_d_signed = (v ^ top_bit) > (d ^ top_bit);
-  reg [255:0] r;
-
-  always @(*) begin
-    if (s_opcode == `GHA_REQ_ATOMIC_SWAP) r = d;
-    else if (s_opcode == `GHA_REQ_ATOMIC_COMPARE) r = (v == d) ? w : v;
-    else begin
-      case (s_atomic_op)
-        `GHA_ATOP_ADD: r = (v + d) & field_ones;
-        `GHA_ATOP_CLR: r = v & ~d;
-        `GHA_ATOP_EOR: r = v ^ d;
-        `GHA_ATOP_SET: r = v | d;
-        `GHA_ATOP_SMAX: r = v_above_d_signed ? v : d;
-        `GHA_ATOP_SMIN: r = v_above_d_signed ? d : v;
-        `GHA_ATOP_UMAX: r = v_above_d ? v : d;
-        default: r = v_above_d ? d : v;
-      endcase
-    end
-  end
-
-  wire [255:0] expect_new = s_keep ? old_beat : ((old_beat & ~lanes) | (r << {s_offset, 3'b000}));
-  wire [255:0] expect_old = old_beat & lanes;
+  wire [255:0] expect_new = gha_dbuf_alu_new_beat(
+      s_opcode, s_atomic_op, s_size, s_offset, old_beat, s_operand, s_keep
+  );
+  wire [255:0] expect_old = old_beat & gha_dbuf_alu_lanes(s_size, s_offset);
 
   // three cycles of expectations
   reg [2:0] pipe_valid;

@@ -1,3 +1,4 @@
++incdir+rtl/checkers
 rtl/lib/models/fakeram7_256x256.v
 rtl/lib/models/fakeram_256x128.v
 rtl/lib/models/fakeregfile_32x46.v

@@ -1,3 +1,4 @@
++incdir+rtl/checkers
 rtl/lib/gha_fifo.v
 rtl/lib/gha_ram_1r1w.v
 rtl/lib/models/fakeregfile_128x64.v
