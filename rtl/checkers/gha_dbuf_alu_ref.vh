@@ -26,7 +26,7 @@ function automatic [255:0] gha_dbuf_alu_new_beat;
   input keep;
   reg [5:0] bytes;
   reg [8:0] field_bits;
-  reg [255:0] field_ones;
+  reg [255:0] field_mask;
   reg [255:0] lanes;
   reg [255:0] top_bit;
   reg [255:0] v;
@@ -38,11 +38,11 @@ function automatic [255:0] gha_dbuf_alu_new_beat;
   begin
     bytes = 6'd1 << size;
     field_bits = {bytes, 3'b000};
-    field_ones = (256'd1 << field_bits) - 256'd1;
+    field_mask = (256'd1 << field_bits) - 256'd1;
     top_bit = 256'd1 << (field_bits - 9'd1);
-    v = (old_beat >> {offset, 3'b000}) & field_ones;
-    d = (operand >> {offset, 3'b000}) & field_ones;
-    w = (operand >> {offset ^ bytes[4:0], 3'b000}) & field_ones;
+    v = (old_beat >> {offset, 3'b000}) & field_mask;
+    d = (operand >> {offset, 3'b000}) & field_mask;
+    w = (operand >> {offset ^ bytes[4:0], 3'b000}) & field_mask;
     v_above_d = v > d;
     v_above_d_signed = (v ^ top_bit) > (d ^ top_bit);
 
@@ -50,7 +50,7 @@ function automatic [255:0] gha_dbuf_alu_new_beat;
     else if (opcode == `GHA_REQ_ATOMIC_COMPARE) r = (v == d) ? w : v;
     else begin
       case (atomic_op)
-        `GHA_ATOP_ADD: r = (v + d) & field_ones;
+        `GHA_ATOP_ADD: r = (v + d) & field_mask;
         `GHA_ATOP_CLR: r = v & ~d;
         `GHA_ATOP_EOR: r = v ^ d;
         `GHA_ATOP_SET: r = v | d;
