@@ -7,7 +7,7 @@ COV_JOBS ?= $(shell nproc)
 # under a make that has a job pool the runs share it, else they get COV_JOBS of their own
 cov_pool = $(if $(findstring --jobserver-auth,$(MAKEFLAGS)),,-j $(COV_JOBS))
 
-COV_SOURCES = $(wildcard rtl/*.f rtl/core/*.v rtl/lib/*.v rtl/lib/models/*.v rtl/checkers/*.sv \
+COV_SOURCES = $(wildcard rtl/*.f rtl/core/*.v rtl/lib/*.v rtl/lib/models/*.v rtl/checkers/*.sv rtl/checkers/*.vh \
 	rtl/include/*.vh $(DV_TB_DIR)/*)
 
 COV_VERILATOR_FLAGS = --binary --timing --assert --coverage-line --coverage-user \
