@@ -174,16 +174,28 @@ def main():
     parser = argparse.ArgumentParser(description=__doc__)
     parser.add_argument("--build-dir", default="build")
     parser.add_argument("--units", default="", help="draw two more rows in each of these units")
+    parser.add_argument("--files", default="", help="draw two more rows in each of these unit files")
     parser.add_argument("--seed", type=int, help="seed of this draw (default: the next unused one)")
     args = parser.parse_args()
+    if args.units and args.files:
+        parser.error("--units and --files are separate draws")
     table = "\n".join(run.read_lines(run.TABLE))
-    draws = re.findall(r"^# draw (\d+) seed (\d+) (files|units): (.*)$", table, re.M)
+    draws = re.findall(r"^# draw (\d+) seed (\d+) (files|units|named files): (.*)$", table, re.M)
     files = unit_files()
     seen = {f for _, _, kind, names in draws if kind == "files" for f in names.split()}
-    wanted = args.units.split()
-    if wanted:
+    wanted = list(dict.fromkeys(args.units.split() or args.files.split()))
+    strangers = [f for f in args.files.split() if f not in files]
+    if strangers:
+        print("draw: not a unit file: %s" % " ".join(strangers))
+        return 1
+    if args.files:
+        pool_files = [f for f in files if f in wanted]
+        quota = {path: {"control": 1, "data": 1} for path in wanted}
+        draw_kind = "named files"
+    elif wanted:
         pool_files = [f for f in files if files[f] in wanted]
         quota = {unit: {"control": 1, "data": 1} for unit in wanted}
+        draw_kind = "units"
     else:
         pool_files = [f for f in files if f not in seen]
         if not pool_files:
@@ -193,6 +205,7 @@ def main():
         old = sum(len(candidates(f)) for f in seen if f in files)
         share = max(2, round(30 * sum(len(candidates(f)) for f in pool_files) / old)) if draws else 30
         quota = {None: {"control": (share + 1) // 2, "data": share // 2}}
+        draw_kind = "files"
 
     number = len(draws) + 1
     seed = args.seed if args.seed is not None else 1 + max([int(s) for _, s, _, _ in draws] or [0])
@@ -224,7 +237,7 @@ def main():
     for spare in (False, True):
         for key in order:
             path, line, text, kind, head, expression, klass = pool[key]
-            left = quota[files[path] if wanted else None]
+            left = quota[path if args.files else files[path] if wanted else None]
             if key in picked or not (left[klass] > 0 or (spare and sum(left.values()) > 0)):
                 continue
             for op in sorted(OPERATORS, key=lambda op: (used[op], OPERATORS.index(op))):
@@ -242,8 +255,7 @@ def main():
 
     next_id = 1 + max(int(r["id"][1:]) for r in rows)
     classes = [row[5] for row in picked.values()]
-    lines = ["# draw %d seed %d %s: %s" % (number, seed, "units" if wanted else "files",
-                                           " ".join(wanted or pool_files)),
+    lines = ["# draw %d seed %d %s: %s" % (number, seed, draw_kind, " ".join(wanted or pool_files)),
              "# draw %d: %d control and %d data lines from %d candidates" % (
                  number, classes.count("control"), classes.count("data"), len(pool))]
     lines += ["\t".join(["M%02d" % (next_id + i)] + row) for i, row in enumerate(picked.values())]

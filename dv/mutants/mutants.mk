@@ -11,14 +11,17 @@ MUTANT_PYTHON = PYTHONDONTWRITEBYTECODE=1 python3
 
 .PHONY: mutants mutants-draw mutants-doc mutants-equiv
 
+# IDS="M79,M80" runs only those rows
 mutants:
-	$(MUTANT_PYTHON) $(MUTANT_DIR)/run.py --build-dir $(BUILD_DIR) --units "$(MUTANT_UNITS)" --jobs $(MUTANT_JOBS)
+	$(MUTANT_PYTHON) $(MUTANT_DIR)/run.py --build-dir $(BUILD_DIR) --units "$(MUTANT_UNITS)" --jobs $(MUTANT_JOBS) \
+		$(if $(IDS),--ids "$(IDS)")
 
 # adds rows and never changes one: files that no earlier draw saw, or with UNITS="..." two more rows
-# in each unit named, under a seed of its own (MUTANT_SEED, or the next unused one)
+# in each unit named, or with FILES="..." two more rows in each unit file named, under a seed of its
+# own (MUTANT_SEED, or the next unused one)
 mutants-draw:
 	$(MUTANT_PYTHON) $(MUTANT_DIR)/draw.py --build-dir $(BUILD_DIR) $(if $(UNITS),--units "$(UNITS)") \
-		$(if $(MUTANT_SEED),--seed $(MUTANT_SEED))
+		$(if $(FILES),--files "$(FILES)") $(if $(MUTANT_SEED),--seed $(MUTANT_SEED))
 
 mutants-doc:
 	$(MUTANT_PYTHON) $(MUTANT_DIR)/run.py --build-dir $(BUILD_DIR) --doc doc/mutants.rst
