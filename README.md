@@ -255,7 +255,12 @@ cycle after reset.
   to 26 cycles from reset, which hold no successor snoop, before its 600 s limit, and it has no
   simulation twin.
 - The data buffer's own proofs run with atomics off, and `gha_trk_atomic.v` has no mutant row yet (the
-  draw of new files gave it none).
+  draw of new files gave it none). A draw by named files (`make mutants-draw FILES=...`, seed 9) over
+  `gha_trk_atomic.v`, `gha_dbuf_exec.v` and `gha_dbuf_alu.v` was made and run outside the table: five of
+  its six rows were killed, and the sixth, the reset value of the execute command's tracker field in
+  `gha_trk_atomic.v`, survives and was proved equivalent in both builds, since that field is read only
+  while its valid is set. Its waiver would be the fifth, above the limit of four that `make mutants`
+  enforces, so the draw stays out of the table until the limit is decided.
 - The waiver of mutant M43 is proved in the small build only, the build its debug test runs. Its
   large-build proof was undecided after 30 minutes.
 - The protocol model of atomics leaves out recalls, the exit walk, the close order of a run, operations
