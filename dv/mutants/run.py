@@ -4,6 +4,7 @@
 import argparse
 import os
 import re
+import select
 import shutil
 import signal
 import subprocess
@@ -180,16 +181,24 @@ class Slots:
 
     def __init__(self):
         match = re.search(r"--jobserver-auth=fifo:(\S+)", os.environ.get("MAKEFLAGS", ""))
-        self.fifo = os.open(match.group(1), os.O_RDWR) if match else None
+        self.fifo = os.open(match.group(1), os.O_RDWR | os.O_NONBLOCK) if match else None
         self.lock = threading.Lock()
         self.own_free = True
 
     def take(self):
-        with self.lock:
-            if self.own_free or self.fifo is None:
-                self.own_free = False
-                return None
-        return os.read(self.fifo, 1)
+        # A worker that waits for a token of the pool must still see our own slot come free. With
+        # two jobs the other job holds the only token, and a blocking read would leave a core idle
+        # until that job ends.
+        while True:
+            with self.lock:
+                if self.own_free or self.fifo is None:
+                    self.own_free = False
+                    return None
+            select.select([self.fifo], [], [], POLL)
+            try:
+                return os.read(self.fifo, 1)
+            except BlockingIOError:
+                pass
 
     def give(self, token):
         if token is None:
