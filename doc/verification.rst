@@ -70,14 +70,14 @@ events             filter hit, miss and victim, recall, chain append, handoff, f
 Results
 ~~~~~~~
 
-The figures below are from the coverage stage of the last CI run (``.ci/run`` on a fresh clone, eight jobs, on the RTL with far atomics). Every case of both builds and every unit run but two passed, and all 115 cover points of the test plan were hit, the atomic ones included. The two are the data buffer's unit runs, which under Verilator fail the check that a forwarded member of an atomic run is accepted three cycles after its predecessor (they see one), while the same testbench passes in the simulator. They were listed as known issues. The cause was in the testbench: its execute task lowered the offer and raised the next one in the same time step, and Verilator 5.052 with timing kept the first of the two nonblocking writes, so the next offer never reached the port. The task now writes the offer once a time step and checks that an accepted member was offered, and both runs pass under Verilator and in the simulator. The cover points of the second home in the ``dbg_non_intrusion`` binaries count together with those of the first, as for any module with several instances.
+The figures below are from the coverage stage of the CI run of d4f65de (``.ci/run`` on a fresh clone, held to two cores). Every case of both builds and every unit run passed, and all 115 cover points of the test plan were hit, the atomic ones included. The data buffer's two unit runs failed under Verilator alone until their execute task was mended (see Coverage), and they now count, which is why the unit figures differ from earlier runs. The cover points of the second home in the ``dbg_non_intrusion`` binaries count together with those of the first, as for any module with several instances.
 
 ======================  ====================  ====================
 Runs                    Lines                 Branches
 ======================  ====================  ====================
 large build, top level  479 of 480 (99.8%)    1,099 of 1,106 (99.4%)
 small build, top level  481 of 482 (99.8%)    1,102 of 1,110 (99.3%)
-unit testbenches        251 of 252 (99.6%)    619 of 626 (98.9%)
+unit testbenches        313 of 315 (99.4%)    807 of 814 (99.1%)
 all runs                481 of 482 (99.8%)    1,108 of 1,110 (99.8%)
 ======================  ====================  ====================
 
