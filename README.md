@@ -56,12 +56,17 @@ the updated record. M43 is proved in the small build only, because its large-bui
 undecided after 30 minutes. In the last `make mutants-equiv` its small-build proof took 561 s and
 the other three took 35 s together.
 
-CI must finish within 45 minutes on eight cores and within two hours on two. The last `.ci/run` on
-a fresh clone with an empty HOME passed in 39.8 minutes on the eight-core machine with nothing else
-running. The run before it, on nearly the same tree, used 15,495 s of CPU time (user and system), so
-two cores need at least 129 minutes, and a run held to two cores (`taskset`) had finished the proofs
-and 23 coverage runs of some 250 when it was stopped after 44 minutes. Line and branch coverage, which
-runs every case again under Verilator, takes most of it.
+CI must finish within 45 minutes on eight cores and within two hours on two. A `.ci/run` on a fresh
+clone of d4f65de with an empty HOME, held to two cores (`taskset -c 6,7`, every other process kept off
+them), passed in 73.7 minutes (4,419 s) and used 8,546 s of CPU time: the proofs took 8.5 minutes,
+`make mutants` 273 s of its own wall time, and line and branch coverage most of the rest. The same
+commit on all eight cores passed in 23.1 minutes (1,387 s, target 45) with 9,615 s of CPU time.
+
+Four changes brought the CPU time down from 15,495 s: the coverage binaries are compiled at -Og
+instead of -O0, the tracker checker's close bound is kept in a shift register instead of a ranged
+sequence that Verilator expands per cycle and tracker, the simulator runs on one thread in the job
+pool, and a mutant row stops at its first failed check. The mutant runner also no longer leaves its
+job slot idle while it waits for a second one, which with two jobs kept one core unused.
 
 The layout, equivalence and gate-level targets take longer than CI allows and run outside it. The
 tools that run each step and their versions are listed in `tools/README.rst`.
@@ -139,7 +144,7 @@ small build's R-channel figures are bounded by its 24 reads in flight against a 
 | Check | Make target | Result |
 |---|---|---|
 | unit and top-level tests, both builds, with assertions on | `make test` | every unit testbench and 284 top-level results (122 cases on both builds, some on several seeds) passed, 0 failed, 0 known issues |
-| line and branch coverage, every case of both builds and every unit testbench under Verilator | `make coverage` | lines 99.8% and branches 99.8% over all runs (large cases 99.8% and 99.4%, small 99.8% and 99.3%, unit testbenches 99.6% and 98.9%), every one of the 115 cover points hit, in a run where the data buffer's two unit runs still failed; since fixed (see the verification page) |
+| line and branch coverage, every case of both builds and every unit testbench under Verilator | `make coverage` | lines 99.8% and branches 99.8% over all runs (large cases 99.8% and 99.4%, small 99.8% and 99.3%, unit testbenches 99.4% and 99.1%), every one of the 115 cover points hit (CI run of d4f65de on two cores) |
 | proofs, all unbounded (k-induction or PDR) | `make formal` | 19 of 19 proved: FIFO at two depths, ingress order, credits, offers and throttle, the filter's issue rules, the data buffer merge (two byte lanes), the atomic ALU against its reference for every operation and size (five proofs), the tracker chains' arrival order, exactly-once start and progress with recall links and the line pass, the close bound at 32 and 128 trackers with held recall wakes counted out |
 | one-line RTL faults | `make mutants` | 70 rows in every unit, 66 killed, 4 waived, each waiver's proof recorded by file hash |
 
@@ -230,8 +235,6 @@ cycle after reset.
 
 ## Known issues
 
-- CI time on two cores: at least 129 minutes by the CPU time of a whole run (target 120), as measured
-  above. Coverage reruns every case under Verilator and is the largest stage.
 - Timing by the ideal-clock figure is not met. `make synth-large` meets 2,083 ps by the estimate
   (+2.1 ps) but fails by the ideal-clock figure (-348.6 ps, 1,601 endpoints, against -230.8 ps and 933
   at release 1.0). The worst path is the atomic ALU's 64-bit add, which synthesis builds as a ripple
