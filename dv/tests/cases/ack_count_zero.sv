@@ -1,7 +1,7 @@
 // The only sharer upgrades: no snoop, AckCnt 0, and the home must then
+// record it as owner
 `include "gha_defs.vh"
 
-// record it as owner
 module gha_tb_test;
   import gha_tb_pkg::*;
 

@@ -1,7 +1,7 @@
 // A sharer sends Upgrade and then an atomic on the same line: the atomic
+// finds its own requester as the owner and takes its dirty line
 `include "gha_defs.vh"
 
-// finds its own requester as the owner and takes its dirty line
 module gha_tb_test;
   import gha_tb_pkg::*;
 

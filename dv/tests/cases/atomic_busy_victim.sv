@@ -1,8 +1,8 @@
 // Every way of a set holds a line with a run of atomics in progress when
-`include "gha_defs.vh"
-
 // a miss to the set needs a victim: the recall lands before or after a
 // run, never between two members that pass the line
+`include "gha_defs.vh"
+
 module gha_tb_test;
   import gha_tb_pkg::*;
 

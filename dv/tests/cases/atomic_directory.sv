@@ -1,8 +1,8 @@
 // An atomic to a line with no entry, with sharers (the requester among
-`include "gha_defs.vh"
-
 // them), with an M owner and with an O owner and sharers: the snoops and
 // memory accesses of each, and no copy left behind
+`include "gha_defs.vh"
+
 module gha_tb_test;
   import gha_tb_pkg::*;
 

@@ -1,8 +1,8 @@
 // A requester leaves the domain with atomics in flight behind a slow
-`include "gha_defs.vh"
-
 // owner: the exit ends only after they have completed, and the requester
 // comes back and sends more
+`include "gha_defs.vh"
+
 module gha_tb_test;
   import gha_tb_pkg::*;
 

@@ -1,7 +1,7 @@
 // An E owner writes the line after the atomic's SnpCleanInv has left the
+// home and answers with dirty data late; the run must see that data
 `include "gha_defs.vh"
 
-// home and answers with dirty data late; the run must see that data
 module gha_tb_test;
   import gha_tb_pkg::*;
 

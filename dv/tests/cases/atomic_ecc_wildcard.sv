@@ -1,7 +1,7 @@
 // Atomics to lines of a set whose entry is uncorrectable: SnpCleanInv
+// to every online requester, the dirty line reaches the atomic
 `include "gha_defs.vh"
 
-// to every online requester, the dirty line reaches the atomic
 module gha_tb_test;
   import gha_tb_pkg::*;
 

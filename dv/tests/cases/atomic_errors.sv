@@ -1,8 +1,8 @@
 // Atomics with a poisoned operand, with poisoned owner data and with a
-`include "gha_defs.vh"
-
 // memory read that fails: err DATA to the right members and the line
 // left as it was
+`include "gha_defs.vh"
+
 module gha_tb_test;
   import gha_tb_pkg::*;
 

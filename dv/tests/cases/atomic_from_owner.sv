@@ -1,7 +1,7 @@
 // A requester's ReadShared makes it the owner (E) and its own AtomicLoad
+// waits behind it: the atomic is served by the owner flow, not refused
 `include "gha_defs.vh"
 
-// waits behind it: the atomic is served by the owner flow, not refused
 module gha_tb_test;
   import gha_tb_pkg::*;
 

@@ -1,9 +1,9 @@
 // Every requester sends one AtomicLoad ADD to one line at once: old values
-`include "gha_defs.vh"
-
 // follow the arrival order, the line ends with the sum after one memory
 // read and one write, and the run executes an atomic every 8 cycles or
 // faster; also the request to AR or snoop latency of a lone atomic
+`include "gha_defs.vh"
+
 module gha_tb_test;
   import gha_tb_pkg::*;
 

@@ -1,7 +1,7 @@
 // Malformed atomics of each kind: Comp with err PROTOCOL, no DBIDResp,
+// nothing sent to memory or to a cache, and the class ATOMIC_MALFORMED
 `include "gha_defs.vh"
 
-// nothing sent to memory or to a cache, and the class ATOMIC_MALFORMED
 module gha_tb_test;
   import gha_tb_pkg::*;
 

@@ -1,8 +1,8 @@
 // A run on an M line whose owner's data comes well before the memory
-`include "gha_defs.vh"
-
 // read: nothing executes before the R beats, and the head's tracker
 // serves the next request cleanly afterwards
+`include "gha_defs.vh"
+
 module gha_tb_test;
   import gha_tb_pkg::*;
 

@@ -1,9 +1,9 @@
 // A run of two atomics on an M line, the first with a poisoned operand,
-`include "gha_defs.vh"
-
 // while memory reorders across IDs: the first leaves the line alone and
 // gets err DATA, the second works on the owner's data, and memory ends
 // with the second's result after one write
+`include "gha_defs.vh"
+
 module gha_tb_test;
   import gha_tb_pkg::*;
 

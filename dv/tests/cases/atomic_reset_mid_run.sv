@@ -1,7 +1,7 @@
 // Reset in the middle of a run of atomics, then an atomic and an APB
+// access in the first cycle each is allowed
 `include "gha_defs.vh"
 
-// access in the first cycle each is allowed
 module gha_tb_test;
   import gha_tb_pkg::*;
 

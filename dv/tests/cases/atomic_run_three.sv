@@ -1,8 +1,8 @@
 // A run of three atomics whose head's CompData waits for a data credit:
-`include "gha_defs.vh"
-
 // the two AtomicStores behind it execute once each and in order, and
 // the trackers of the run are reused cleanly by the traffic that follows
+`include "gha_defs.vh"
+
 module gha_tb_test;
   import gha_tb_pkg::*;
 

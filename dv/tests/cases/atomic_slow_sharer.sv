@@ -1,7 +1,7 @@
 // A run of two atomics on a line one sharer is slow to give up; the
+// writer then sets a flag, and the slow sharer reads flag and data
 `include "gha_defs.vh"
 
-// writer then sets a flag, and the slow sharer reads flag and data
 module gha_tb_test;
   import gha_tb_pkg::*;
 

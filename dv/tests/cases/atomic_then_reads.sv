@@ -1,7 +1,7 @@
 // An atomic followed at once by a ReadShared and a ReadUnique of its
+// line: both wait for the atomic and see its result
 `include "gha_defs.vh"
 
-// line: both wait for the atomic and see its result
 module gha_tb_test;
   import gha_tb_pkg::*;
 

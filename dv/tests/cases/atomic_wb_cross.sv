@@ -1,8 +1,8 @@
 // A WriteBack crosses the SnpCleanInv of an atomic: the owner answers from
-`include "gha_defs.vh"
-
 // its buffer with the dirty line, the atomic works on it, and the
 // WriteBack ends with CompStale
+`include "gha_defs.vh"
+
 module gha_tb_test;
   import gha_tb_pkg::*;
 

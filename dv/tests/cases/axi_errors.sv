@@ -1,7 +1,7 @@
 // SLVERR and DECERR on chosen lines: poisoned CompData, Comp with err DATA
+// for a WriteUnique, and the error log
 `include "gha_defs.vh"
 
-// for a WriteUnique, and the error log
 module gha_tb_test;
   import gha_tb_pkg::*;
 

@@ -1,8 +1,8 @@
 // An exit meets an uncorrectable snoop filter entry that holds the leaving
-`include "gha_defs.vh"
-
 // requester's dirty line: rule 6 brings the data home while it is online,
 // and later broadcasts of the set leave it alone
+`include "gha_defs.vh"
+
 module gha_tb_test;
   import gha_tb_pkg::*;
 

@@ -1,7 +1,7 @@
 // DomainExit from an offline requester, a request after DomainExit and a
+// dom_req that falls before dom_ack: each with its outcome and log class
 `include "gha_defs.vh"
 
-// dom_req that falls before dom_ack: each with its outcome and log class
 module gha_tb_test;
   import gha_tb_pkg::*;
 

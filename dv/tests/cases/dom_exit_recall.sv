@@ -1,7 +1,7 @@
 // Victim recalls meet the exit walk on the same lines: the leaving
+// requester gets exactly one snoop a line and loses no data
 `include "gha_defs.vh"
 
-// requester gets exactly one snoop a line and loses no data
 module gha_tb_test;
   import gha_tb_pkg::*;
 

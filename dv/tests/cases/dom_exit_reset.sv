@@ -1,7 +1,7 @@
 // Reset in the middle of an exit under traffic, then a request from the
+// leaving requester and an APB access in the first cycle each is allowed
 `include "gha_defs.vh"
 
-// leaving requester and an APB access in the first cycle each is allowed
 module gha_tb_test;
   import gha_tb_pkg::*;
 

@@ -1,7 +1,7 @@
 // One requester leaves the domain under traffic on the lines it holds,
+// enters again and goes on, three times a run
 `include "gha_defs.vh"
 
-// enters again and goes on, three times a run
 module gha_tb_test;
   import gha_tb_pkg::*;
 

@@ -1,7 +1,7 @@
 // Two requesters leave at once under traffic: the exits run one at a time,
+// in the order in which their DomainExits arrived
 `include "gha_defs.vh"
 
-// in the order in which their DomainExits arrived
 module gha_tb_test;
   import gha_tb_pkg::*;
 

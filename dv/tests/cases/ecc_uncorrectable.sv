@@ -1,7 +1,7 @@
 // An uncorrectable snoop filter entry injected through SF_INJECT: the set
+// broadcasts SnpCleanInv to every online requester and logs the error
 `include "gha_defs.vh"
 
-// broadcasts SnpCleanInv to every online requester and logs the error
 module gha_tb_test;
   import gha_tb_pkg::*;
 

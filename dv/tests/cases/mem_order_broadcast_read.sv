@@ -1,9 +1,9 @@
 // A read behind an uncorrectable entry writes the dirty line and then reads
-`include "gha_defs.vh"
-
 // it while its requester still owes CompAck. With a slow B, same-line
 // requests of other requesters queue behind it and must not touch memory
 // before that B.
+`include "gha_defs.vh"
+
 module gha_tb_test;
   import gha_tb_pkg::*;
 

@@ -1,9 +1,9 @@
 // Random traffic with slow, scattered B responses, so that same-line
-`include "gha_defs.vh"
-
 // requests often wait behind a memory write. The first phase uses a small
 // pool of lines with many WriteUnique and clean requests, the second crowds
 // a few snoop filter sets so that recalls write dirty victims.
+`include "gha_defs.vh"
+
 module gha_tb_test;
   import gha_tb_pkg::*;
 

@@ -1,7 +1,7 @@
 // Requests from an offline requester and answers nobody expects: dropped,
+// logged, and the home carries on
 `include "gha_defs.vh"
 
-// logged, and the home carries on
 module gha_tb_test;
   import gha_tb_pkg::*;
 

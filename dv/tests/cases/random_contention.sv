@@ -1,7 +1,7 @@
 // Random traffic on a handful of lines, so that chains, forwards and
+// crossing evictions are the common case
 `include "gha_defs.vh"
 
-// crossing evictions are the common case
 module gha_tb_test;
   import gha_tb_pkg::*;
 

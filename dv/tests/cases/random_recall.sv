@@ -1,7 +1,7 @@
 // Random traffic on lines that crowd a few snoop filter sets, so that
+// victims are recalled while their lines are in use
 `include "gha_defs.vh"
 
-// victims are recalled while their lines are in use
 module gha_tb_test;
   import gha_tb_pkg::*;
 

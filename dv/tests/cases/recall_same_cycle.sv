@@ -1,7 +1,7 @@
 // A miss that must recall a victim, with requests for every line of the
+// set arriving around it, swept over their timing
 `include "gha_defs.vh"
 
-// set arriving around it, swept over their timing
 module gha_tb_test;
   import gha_tb_pkg::*;
 

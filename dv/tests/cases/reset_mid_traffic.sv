@@ -1,7 +1,7 @@
 // Reset in the middle of random traffic, then a request and an APB access
+// in the first cycle each is allowed
 `include "gha_defs.vh"
 
-// in the first cycle each is allowed
 module gha_tb_test;
   import gha_tb_pkg::*;
 

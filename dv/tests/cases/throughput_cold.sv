@@ -1,7 +1,7 @@
 // Random-address read misses at one request every 2 cycles against a
+// 150-cycle memory, from a cold snoop filter (R channel at least 90% busy)
 `include "gha_defs.vh"
 
-// 150-cycle memory, from a cold snoop filter (R channel at least 90% busy)
 module gha_tb_test;
   import gha_tb_pkg::*;
 

@@ -1,7 +1,7 @@
 // The same read misses with full caches, so that every miss also evicts
+// a line (the steady-state figure, reported without a target)
 `include "gha_defs.vh"
 
-// a line (the steady-state figure, reported without a target)
 module gha_tb_test;
   import gha_tb_pkg::*;
 

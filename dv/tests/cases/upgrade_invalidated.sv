@@ -1,7 +1,7 @@
 // Two sharers upgrade at once: the later Upgrade finds its copy gone and
+// is served as a ReadUnique with data
 `include "gha_defs.vh"
 
-// is served as a ReadUnique with data
 module gha_tb_test;
   import gha_tb_pkg::*;
 
