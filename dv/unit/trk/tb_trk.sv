@@ -439,6 +439,14 @@ module tb_trk;
   int bad_ack_src;
   int race_miss_req;
   int race_late_req;
+  int lone_miss_req;
+  int lone_atomic_trk;
+  int lone_rc_trk;
+  bit lone_rc_linked;
+  bit lone_rc_exec_sent;
+  bit lone_rc_b_pending;
+  longint lone_rc_start_cycle;
+  string lone_rc_start_how;
   int written_req;
   int written_flow;
   longint written_b_cycle;
@@ -689,6 +697,10 @@ module tb_trk;
       written_start_cycle = cycle;
       written_start_how = how;
     end
+    if (m_recall[t] && t == lone_rc_trk) begin
+      lone_rc_start_cycle = cycle;
+      lone_rc_start_how = how;
+    end
     for (int i = 0; i < p; i++) begin
       int a = chain_q[l][i];
       if (!m_started[a]) fail($sformatf("%s: tracker %0d starts ahead of older %0d", how, t, a));
@@ -768,8 +780,9 @@ module tb_trk;
     int flow = force_flow;
     int op = m_opcode[t];
     bit race_miss = sweep_mode && (m_req[t] == race_miss_req);
+    bit lone_miss = sweep_mode && (m_req[t] == lone_miss_req);
     if (m_recall[t]) flow = F_RECALL;
-    else if (race_miss) flow = F_MEM;
+    else if (race_miss || lone_miss) flow = F_MEM;
     else if (m_req[t] == written_req) flow = (written_flow == F_WILD && m_wild_done[t]) ? F_MEM : written_flow;
     else if (sweep_mode && m_req[t] == 1000) begin
       flow = sweep_head_flow;
@@ -815,11 +828,13 @@ module tb_trk;
         m_ack_cnt[t] = upd_ack_cnt;
         t_rd[t] = cycle + rnd(3, max_delay);
         // recall of a victim for this miss
-        if (((!sweep_mode && chance(p_recall)) || race_miss) && rc_avail && rc_wake_cycle < cycle) begin
-          bit chained = race_miss || chance(40);
+        if (((!sweep_mode && chance(p_recall)) || race_miss || lone_miss) && rc_avail && rc_wake_cycle < cycle) begin
+          bit chained = race_miss || lone_miss || chance(40);
           // a victim seen busy whose chain is gone by S5
           bit gone = !chained && chance(20);
-          int v = pick_victim(chained, m_lid[t]);
+          // The lone atomic's line has no entry, so only the exit walk could recall it. The chain
+          // logic cannot tell the two kinds of recall apart, so a victim recall stands in here.
+          int v = lone_miss ? (m_lid[t] ^ 1) : pick_victim(chained, m_lid[t]);
           int r = rc_trk;
           if (v >= 0) begin
             chained = chained || gone;
@@ -858,6 +873,12 @@ module tb_trk;
               int f = first_live(v);
               m_decided[r] = 1'b0;
               m_started[r] = 1'b0;
+              if (lone_miss) begin
+                lone_rc_trk = r;
+                lone_rc_linked = (f >= 0);
+                lone_rc_exec_sent = m_exec_sent[lone_atomic_trk];
+                lone_rc_b_pending = m_wr_pend[lone_atomic_trk];
+              end
               if (f >= 0) begin
                 chain_q[v].insert(f + 1, r);
                 n_rc_linked++;
@@ -2239,11 +2260,66 @@ module tb_trk;
     drain(DONE_LIMIT);
   endtask
 
+  // A lone atomic whose B is held back 300 cycles, and a recall of its line made by a miss of the
+  // same set that arrives wait cycles after the atomic's decision. Depending on wait, the recall
+  // meets the atomic before or after its execute pick, or with its memory write out. It must be
+  // linked behind the atomic and start only after the atomic's B, by the wake of its free. Data
+  // errors are off, because a failed read would end the atomic without a memory write.
+  task automatic lone_atomic_case(int wait_cycles, int req, inout int started, inout int b_pending);
+    longint t0;
+    int err_setting = p_err;
+    sweep_mode = 1'b1;
+    p_err = 0;
+    do_reset();
+    written_req = req;
+    written_flow = F_ATOMIC;
+    written_b_cycle = 0;
+    lone_miss_req = req + 1;
+    lone_rc_trk = -1;
+    lone_rc_start_cycle = 0;
+    repeat (2) one_cycle();
+    req_atop[req] = `GHA_ATOP_ADD;
+    req_size[req] = `GHA_ATSIZE_8;
+    req_offset[req] = 0;
+    add_request(req, 4, `GHA_REQ_ATOMIC_LOAD, cycle);
+    while (!(req_trk.exists(req) && m_decided[req_trk[req]])) one_cycle();
+    lone_atomic_trk = req_trk[req];
+    repeat (wait_cycles) one_cycle();
+    add_request(req + 1, 5, `GHA_REQ_READ_SHARED, cycle);
+    t0 = cycle;
+    while (!(req_done[req] && req_done[req + 1]) && cycle - t0 < 2000) one_cycle();
+    if (lone_rc_trk < 0) begin
+      fail($sformatf("lone atomic, wait %0d: no recall of its line was made", wait_cycles));
+    end else if (!lone_rc_linked) begin
+      fail($sformatf("lone atomic, wait %0d: the model found no member to link the recall behind", wait_cycles));
+    end else if (written_b_cycle == 0 || lone_rc_start_cycle == 0) begin
+      fail($sformatf("lone atomic, wait %0d: B seen %0d, recall started %0d", wait_cycles, written_b_cycle,
+                     lone_rc_start_cycle));
+    end else if (lone_rc_start_cycle <= written_b_cycle || lone_rc_start_how != "wake") begin
+      fail($sformatf("lone atomic, wait %0d: recall started by %s in cycle %0d, the atomic's B came in cycle %0d",
+                     wait_cycles, lone_rc_start_how, lone_rc_start_cycle, written_b_cycle));
+    end else begin
+      if (lone_rc_exec_sent) started++;
+      if (lone_rc_b_pending) b_pending++;
+    end
+    sweep_mode = 1'b0;
+    p_err = err_setting;
+    written_req = -1;
+    lone_miss_req = -1;
+    lone_rc_trk = -1;
+    drain(DONE_LIMIT);
+  endtask
+
   initial begin
+    int lone_cases;
+    int lone_started;
+    int lone_b_pending;
     errors = 0;
     cycle = 0;
     race_miss_req = -1;
     race_late_req = -1;
+    lone_miss_req = -1;
+    lone_rc_trk = -1;
     written_req = -1;
     handoff_same_cycle = 0;
     handoff_issuable = 0;
@@ -2295,6 +2371,17 @@ module tb_trk;
     race_case();
     written_case(F_CLEAN, 4000);
     written_case(F_WILD, 4002);
+    lone_cases = 0;
+    lone_started = 0;
+    lone_b_pending = 0;
+    for (int wait_cycles = 0; wait_cycles <= 80; wait_cycles += 4) begin
+      lone_atomic_case(wait_cycles, 4100 + 2 * wait_cycles, lone_started, lone_b_pending);
+      lone_cases++;
+    end
+    $display("lone atomic: %0d recalls of its line, %0d made after its execute command, %0d with its B outstanding",
+             lone_cases, lone_started, lone_b_pending);
+    if (lone_started == 0 || lone_b_pending == 0)
+      fail("no recall met a lone atomic that had started, or none met its outstanding B");
     if (!$value$plusargs("atomics=%d", n_atomics)) n_atomics = 1500;
     atomic_test(n_atomics);
 
