@@ -558,7 +558,7 @@ completions of one run                                        may leave in any o
 atomic and a recall of its line                               the recall is ordered behind the member that holds the entry, which then writes memory, and never between members that pass the line
 ============================================================  =====================================================================================================================================
 
-Same-line order means that every message the home sends for the later request comes after every message the earlier one waits for has arrived. Requests dropped at the port take no place in the order. An atomic's DBIDResp is the one message that leaves early, so that its operand is at the home by its turn. A requester that has its atomic's completion and then sends another request for the line sees the atomic's result, because that request is later in the line's order than the whole run.
+Same-line order means that every message the home sends for the later request comes after every message the earlier one waits for has arrived. Requests dropped at the port take no place in the order. An atomic's DBIDResp is the one message that leaves early, so that its operand is at the home by its turn. A requester that has its atomic's completion and then sends another request for the line sees the atomic's result, because that request is later in the line's order than the whole run. A recall of a line, for a victim or for the exit walk, is served after every transaction of that line that has started, and that includes a lone atomic that has started to execute. The recall's snoops and memory accesses therefore come only after the atomic has ended, which is after the B of its memory write.
 
 A WriteBack from X that crosses a snoop to X is answered from the WriteBack buffer, and by the time the WriteBack is served the home no longer records X as owner, so it answers CompStale and writes nothing. A SnpFwdShared or SnpFwdUnique passes the dirty line to R (O or M). A SnpCleanInv or SnpCleanShared brings the dirty line to the home, which writes it to memory. A SnpInv reaches an owner only where its data is not needed (an Upgrade from a sharer with the same data, or a full-line WriteUnique). An Evict crossing a snoop is answered clean from the Evict buffer and then completed with Comp. Under rule 3 a buffer that has answered once answers later snoops without data. So a second snoop, such as an uncorrectable-entry broadcast after a forward, never brings stale dirty data to the home.
 

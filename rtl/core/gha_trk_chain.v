@@ -241,10 +241,10 @@ module gha_trk_chain #(
   wire [N_TRK-1:0] rc_live_match = rc_line_match & first_live;
   wire rc_live_any = |rc_live_match;
 
-  // A line whose first member is an atomic that has started has no first
-  // live member while the rest of its run waits. The recall then goes behind
-  // the chain's tail, because an earlier place could fall between two
-  // members that pass the line.
+  // A started atomic is no first live member, and neither is a member that
+  // waits behind it, so such a line has none. The recall then goes behind the
+  // chain's tail, which is the atomic itself when it is alone. A place nearer
+  // the head could fall between two members that pass the line.
   wire [N_TRK-1:0] rc_tail_match = rc_line_match & busy & linked & tail & ~closing & ~handed_off;
   wire rc_tail_any = |rc_tail_match;
   wire [N_TRK-1:0] rc_place = rc_live_any ? rc_live_match : rc_tail_match;
