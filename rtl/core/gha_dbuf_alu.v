@@ -34,6 +34,7 @@ module gha_dbuf_alu #(
   localparam BE_W = DATA_W / 8;
   localparam FIELD_W = 128;
   localparam WORD_W = 64;
+  localparam HALF_W = WORD_W / 2;
   localparam FN_W = 3;
 
   // operations after decode
@@ -153,13 +154,52 @@ module gha_dbuf_alu #(
   // operate
   wire [WORD_W-1:0] value = align_old_field_reg[WORD_W-1:0];
   wire [WORD_W-1:0] operand = align_operand_field_reg[WORD_W-1:0];
-  wire [WORD_W-1:0] sum = value + operand;
-  wire less = $signed(align_old_field_reg[WORD_W:0]) < $signed(align_operand_field_reg[WORD_W:0]);
+  wire [HALF_W-1:0] value_low = value[HALF_W-1:0];
+  wire [HALF_W-1:0] value_high = value[WORD_W-1:HALF_W];
+  wire [HALF_W-1:0] operand_low = operand[HALF_W-1:0];
+  wire [HALF_W-1:0] operand_high = operand[WORD_W-1:HALF_W];
+
+  // The synthesis builds a + as a ripple chain of full adders whenever its
+  // estimate lets it, and 32 of them take most of the cycle. The sum therefore
+  // comes from a Kogge-Stone carry tree written out in gates, six levels deep.
+  localparam LEVELS = 6;
+  wire [(LEVELS+1)*WORD_W-1:0] group_generate;
+  wire [LEVELS*WORD_W-1:0] group_propagate;
+
+  assign group_generate[WORD_W-1:0]  = value & operand;
+  assign group_propagate[WORD_W-1:0] = value ^ operand;
+
+  genvar level;
+  generate
+    for (level = 0; level < LEVELS; level = level + 1) begin : g_carry_tree
+      localparam SPAN = 1 << level;
+      wire [WORD_W-1:0] generate_in = group_generate[level*WORD_W+:WORD_W];
+      wire [WORD_W-1:0] propagate_in = group_propagate[level*WORD_W+:WORD_W];
+      wire [WORD_W-1:0] generate_below = {generate_in[WORD_W-SPAN-1:0], {SPAN{1'b0}}};
+
+      assign group_generate[(level+1)*WORD_W+:WORD_W] = generate_in | (propagate_in & generate_below);
+
+      if (level < LEVELS - 1) begin : g_propagate
+        wire [WORD_W-1:0] propagate_below = {propagate_in[WORD_W-SPAN-1:0], {SPAN{1'b1}}};
+        assign group_propagate[(level+1)*WORD_W+:WORD_W] = propagate_in & propagate_below;
+      end
+    end
+  endgenerate
+
+  wire [WORD_W-1:0] carry_out = group_generate[LEVELS*WORD_W+:WORD_W];
+  wire [WORD_W-1:0] sum = group_propagate[WORD_W-1:0] ^ {carry_out[WORD_W-2:0], 1'b0};
+
+  // The compare is split into 32-bit halves, joined at the start of insert.
+  wire less_low = value_low < operand_low;
+  wire less_high = value_high < operand_high;
+  wire equal_high = value_high == operand_high;
   wire equal = (align_old_field_reg == align_operand_field_reg);
 
-  // The 64-bit add and the 65-bit compare leave no time for a select behind
-  // them, so we register the sum and both compare candidates apart and make the
-  // choice at the start of insert.
+  // Bit 64 holds the sign only for SMAX and SMIN. When the signs differ, the
+  // negative value is the lower one.
+  wire value_negative = align_old_field_reg[WORD_W];
+  wire operand_negative = align_operand_field_reg[WORD_W];
+
   reg [FIELD_W-1:0] result;
   reg [FIELD_W-1:0] other_result;
 
@@ -176,9 +216,6 @@ module gha_dbuf_alu #(
     endcase
   end
 
-  wire take_other = (align_fn_reg == FN_MAX) ? less : (align_fn_reg == FN_MIN) ? !less :
-      (align_fn_reg == FN_COMPARE) && equal;
-
   reg operate_valid_reg;
   reg [TAG_W-1:0] operate_tag_reg;
   reg operate_keep_reg;
@@ -187,9 +224,17 @@ module gha_dbuf_alu #(
   reg [DATA_W-1:0] operate_old_reg;
   reg [FIELD_W-1:0] operate_result_reg;
   reg [FIELD_W-1:0] operate_other_reg;
-  reg operate_take_other_reg;
-  reg [WORD_W-1:0] operate_sum_reg;
   reg operate_take_sum_reg;
+  reg operate_take_max_reg;
+  reg operate_take_min_reg;
+  reg operate_take_equal_reg;
+  reg [WORD_W-1:0] operate_sum_reg;
+  reg operate_less_low_reg;
+  reg operate_less_high_reg;
+  reg operate_equal_high_reg;
+  reg operate_signs_differ_reg;
+  reg operate_value_negative_reg;
+  reg operate_equal_reg;
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -208,16 +253,28 @@ module gha_dbuf_alu #(
       operate_old_reg <= align_old_reg;
       operate_result_reg <= result;
       operate_other_reg <= other_result;
-      operate_take_other_reg <= take_other;
-      operate_sum_reg <= sum;
       operate_take_sum_reg <= (align_fn_reg == FN_ADD);
+      operate_take_max_reg <= (align_fn_reg == FN_MAX);
+      operate_take_min_reg <= (align_fn_reg == FN_MIN);
+      operate_take_equal_reg <= (align_fn_reg == FN_COMPARE);
+      operate_sum_reg <= sum;
+      operate_less_low_reg <= less_low;
+      operate_less_high_reg <= less_high;
+      operate_equal_high_reg <= equal_high;
+      operate_signs_differ_reg <= (value_negative != operand_negative);
+      operate_value_negative_reg <= value_negative;
+      operate_equal_reg <= equal;
     end
   end
 
   // insert
   wire [FIELD_W-1:0] sum_field = {{(FIELD_W - WORD_W) {1'b0}}, operate_sum_reg};
+  wire less = operate_signs_differ_reg ? operate_value_negative_reg :
+      operate_less_high_reg || (operate_equal_high_reg && operate_less_low_reg);
+  wire take_other = (operate_take_max_reg && less) || (operate_take_min_reg && !less) ||
+      (operate_take_equal_reg && operate_equal_reg);
   wire [FIELD_W-1:0] chosen = operate_take_sum_reg ? sum_field :
-      operate_take_other_reg ? operate_other_reg : operate_result_reg;
+      take_other ? operate_other_reg : operate_result_reg;
   wire [DATA_W-1:0] placed = {{(DATA_W - FIELD_W) {1'b0}}, chosen} << {operate_offset_reg, 3'b000};
   reg [DATA_W-1:0] new_beat;
   reg [DATA_W-1:0] old_value;
@@ -255,9 +312,10 @@ module gha_dbuf_alu #(
   end
 
   // verilator lint_off UNUSEDSIGNAL
-  // A field never reaches past 16 bytes, so the top of each shifted beat goes unread.
+  // A field never reaches past 16 bytes, so the top of each shifted beat goes
+  // unread, and the carry out of the top bit has no use.
   wire unused_ok = &{1'b0, old_down[DATA_W-1:FIELD_W], operand_down[DATA_W-1:FIELD_W],
-      swap_down[DATA_W-1:FIELD_W]};
+      swap_down[DATA_W-1:FIELD_W], carry_out[WORD_W-1]};
   // verilator lint_on UNUSEDSIGNAL
 
   assign m_valid = insert_valid_reg;
