@@ -261,11 +261,13 @@ Cycle  Work
 =====  ======================================================================================================
 t      command accepted, target beat of the slot and the operand read (the other beat too, for a pass)
 t + 1  align: old field, operand and swap value shifted down to bit 0, sign-extended for SMAX and SMIN
-t + 2  operate: 64-bit add, 65-bit signed compare (zero-extended values for UMAX and UMIN), 128-bit equality, logic ops
-t + 3  insert: result chosen, shifted to its lanes and merged into the old beat under the lane mask
+t + 2  operate: 64-bit add through a carry tree, 65-bit signed compare in two 32-bit halves (zero-extended values for UMAX and UMIN), 128-bit equality, logic ops
+t + 3  insert: compare halves joined, result chosen, shifted to its lanes and merged into the old beat under the lane mask
 t + 4  new beat written into the slot or the successor's slot, old value written into the operand entry
 t + 5  done report to the tracker with err, dirty and failed
 =====  ======================================================================================================
+
+The synthesis builds a ``+`` as the smallest adder that its estimate lets through, which in the operate stage is a ripple chain of full adders, and 32 of those in a row already take most of the cycle. The sum is therefore written out as a Kogge-Stone carry tree of six levels, which the synthesis optimizes like any other logic but does not turn back into a chain. The compare keeps ``<`` on two 32-bit halves side by side, and insert joins them: when the sign bits (bit 64) differ the negative value is the lower one, otherwise the high halves decide unless they are equal. No carry or compare chain in the ALU is longer than 32 bits, and its latency is unchanged.
 
 The old value is the old field at its byte lanes with every other byte zero (for a compare, the target's own N bytes). A read on client A of an atomic tracker returns it from the operand entry instead of the slot, so egress sends the one-beat CompData the way it reads any beat.
 
@@ -280,7 +282,7 @@ Check                              Result
 =================================  =========================================================================================
 ``make formal``                    ``gha_dbuf_alu.add``, ``.logic``, ``.minmax``, ``.swap`` and ``.compare`` prove the ALU against a reference expression for every operation and size, the forward included, and ``gha_dbuf_alu_checker`` asserts the same in simulation
 ``make test-unit-dbuf``            every operation and size at its edges, runs that pass the line with forwards and held-off executes, poisoned operands and lines, owner data over memory data in both orders, and runs beside random mesh and R traffic
-``make synth-unit UNIT=gha_dbuf``  the clock is met by the estimate with 16.9 ps to spare, and by the ideal clock the ALU's sum misses by 52.3 ps (three endpoints, all in the operate stage), because the synthesis builds the 64-bit add as a ripple adder 40 cells deep while the estimate leaves it room. The unit has 78,052 cells, 16,613 registers and 14,277 um2 of area
+``make synth-unit UNIT=gha_dbuf``  the clock is met by both figures, by the estimate with 16.6 ps to spare (from the execute stages to ``ex_ready``) and by the ideal clock with 150.9 ps and no failing endpoint. The ALU's worst ideal-clock path ends in the operate stage's sum with 290.3 ps to spare. The unit has 78,878 cells, 16,620 registers and 14,306 um2 of area. With a 64-bit ``+`` the sum missed the ideal clock by 52.3 ps (three endpoints, a ripple adder 40 cells deep), and with two 32-bit ``+`` halves side by side, the high half summed for both carries and picked at insert, by 96.9 ps (six endpoints). The low half alone, registered with its carry, missed by 77.4 ps, so registering the halves in two stages would not have closed the ALU either
 =================================  =========================================================================================
 
 Debug unit
@@ -313,7 +315,34 @@ START and STOP each launch a marker into a five-stage shift register that reache
 Budgets
 -------
 
-Cycle time. The target is 480 MHz on ASAP7 at the slow corner (2,083 ps), which holds about 12 logic levels or two 32-bit adds. The widest jobs are split across stages: the address compare against every tracker at S2 with its reduction at S3, the syndromes and correction at S3 on the RAM outputs, and tag match with victim choice at S4. The 48-bit event counters are built as two 24-bit halves with a registered carry. Each counter registers the event it selects and shows its count plus that registered event, and each half keeps its successor in flops beside it, so the shown value is a choice between registers and a read sees every event up to the cycle before its access phase. The events that come from decision logic (RECALL, CHAIN_APPEND, HANDOFF and ERROR) get one flop in ``gha_top`` before the counters, so that the counters take them in the same cycle relation as the port events.
+Cycle time. The target is 480 MHz on ASAP7 at the slow corner (2,083 ps), which holds about 12 logic levels or two fast 32-bit adds. Synthesis builds a written ``+`` as small as its estimate allows, though, and a ripple chain of 32 full adders takes most of the cycle, so a wide add that has to be fast is written out as a carry tree (the ALU's sum, see Atomic execution in the data buffer). The widest jobs are split across stages: the address compare against every tracker at S2 with its reduction at S3, the syndromes and correction at S3 on the RAM outputs, and tag match with victim choice at S4. The 48-bit event counters are built as two 24-bit halves with a registered carry. Each counter registers the event it selects and shows its count plus that registered event, and each half keeps its successor in flops beside it, so the shown value is a choice between registers and a read sees every event up to the cycle before its access phase. The events that come from decision logic (RECALL, CHAIN_APPEND, HANDOFF and ERROR) get one flop in ``gha_top`` before the counters, so that the counters take them in the same cycle relation as the port events.
+
+Ideal-clock paths. The ideal-clock figure of ``make synth-large`` times the netlist as synthesis leaves it, with every wide net unbuffered, so many of its failing paths only need the buffers that layout adds. To tell these from paths whose logic is too deep, we count every stage that drives 16 loads or more at 100 ps (about one cell and one level of buffers) and the stage behind it at no more than 60 ps. A path that still misses the period is logic depth, and the others are limited by wide nets. The table lists the ten worst paths of ``make synth-large`` on the RTL with the ALU's carry tree. A row gathers the failing endpoints in one unit that start from one register group or port, and gives the figures of its worst endpoint.
+
+==  ==============================  ==================================================  =========  =========  =====  ========================  ==========================  ===========
+#   From                            To                                                  Slack      Endpoints  Cells  Nets of 16 loads or more  Slack, wide nets at 100 ps  Cause
+==  ==============================  ==================================================  =========  =========  =====  ========================  ==========================  ===========
+1   ``u_dbuf.m_slot_reg``           ``u_dbuf``: ``beat_poison_reg``, ``full_reg``,      -553.5 ps  587        29     43, 46, 20, 16, 116, 51   +312.3 ps                   wide nets
+                                    ``written_snp_reg``, the bank write enables
+2   ``u_dbuf.m_slot_reg``           ``u_axi``: the R skid buffer, ``r_beat_reg``,       -293.5 ps  268        24     43, 46, 20, 16, 116, 51   +572.3 ps                   wide nets
+                                    ``r_err_reg``, ``rd_done_*``
+3   ``s_apb_psel``                  ``u_evc``: counter halves and their successors      -155.4 ps  1,219      9      47, 95, 36                +359.4 ps                   wide nets
+4   ``u_trk.g_field[].opcode_reg``  ``u_trk.u_chain``: ``close_trk_reg``,               -136.1 ps  207        40     none                      -136.1 ps                   logic depth
+                                    ``close_above_reg``, ``closing_reg``
+5   ``u_ingress.read_ptr_reg``      ``u_ingress``: ``count_reg``, ``entry_valid_reg``,  -128.1 ps  144        32     78, 16                    +115.5 ps                   wide nets
+                                    ``read_ptr_reg``
+6   ``u_ingress.read_ptr_reg``      ``u_walk``: the redo queue, ``flight_reg``,         -101.7 ps  15         34     78, 16, 16                +141.9 ps                   wide nets
+                                    ``set_next_reg``
+7   ``s_apb_psel``                  ``u_dbg.u_regs``: branch and comparator settings    -98.0 ps   992        10     32, 27, 26                +242.6 ps                   wide nets
+8   ``s_rsp_htid``                  ``u_trk.u_chain``: the entries' ``prev_valid_reg``  -91.6 ps   71         24     19, 23, 34                +72.7 ps                    wide nets
+9   ``u_bie.dom_ack_reg``           ``u_snp``: the job queue and ``cur_valid_reg``      -76.8 ps   415        38     16, 29, 38, 59            +28.1 ps                    wide nets
+10  ``u_ingress.read_ptr_reg``      ``u_sf``: ``s2_set_reg``, ``s2_line_reg``,          -52.2 ps   55         31     78, 16, 16, 53            +225.8 ps                   wide nets
+                                    ``s2_txn_id_reg``
+==  ==============================  ==================================================  =========  =========  =====  ========================  ==========================  ===========
+
+Only row 4 is logic depth. The close pick of the tracker chains runs 40 cells from an entry's opcode register through its ready term, the two lowest-entry picks over 128 entries and the index select into ``close_trk_reg``, and no net on it drives more than six loads. Its fix belongs in the chain's close pick and is still open. Of the others, row 9 comes closest, with 38 cells and 28.1 ps to spare once its wide nets are counted. No ALU path fails.
+
+The run before the carry tree failed the ideal clock at 1,601 endpoints, worst -348.6 ps (``s_apb_pstrb`` into the event counters), with the ALU's sum at -73.2 ps (six endpoints). With the carry tree the ALU leaves the list, but synthesis spends the time it frees on area elsewhere. The whole design has 8,446 fewer cells, although the data buffer alone has 826 more in its unit run, and the paths from the slot of the data buffer's merge queue head (``m_slot_reg``), which passed before, now lead the list in rows 1 and 2. Both runs are ``make synth-large``, and both meet the estimate with wires (+2.1 ps before, +3.0 ps after).
 
 Snoop filter stages. Most of S3 goes into choosing the row and checking it. The S2 read leaves a one-hot flag for its bank, and each RAM wrapper keeps the tile row of its last read one-hot, so the row select at S3 starts from registers and has no decode in front of its wide fan-out. A way's corrected and uncorrectable flags are read from its 7-bit syndrome in a table of the syndromes that name a single bit (the data columns and the seven check bits), rather than ORed from every column compare. At S4 the victim choice makes one pseudo-LRU pick for each class of candidate (free, clean, idle and live ways) in parallel, and the class order then only chooses among finished picks. The victim's line, presence and owner are selected by the picks of the three held classes alone, so a free way or an empty pick gives zero fields without a gate behind the select. The issue stage builds the op's fields as an AND-OR of its grants, which exclude each other, and takes the bank of the promised write slot from each source's own set. The decision's write command is registered at S5 as it arrives, and the entry's valid bit clears its other fields at S6, just before the check bits are computed. That gate is the one piece of the write that sits at S6 rather than S5. ``make synth-unit UNIT=gha_sf`` meets the clock by both figures (+13 ps by the estimate, +9 ps by the ideal clock with no failing endpoint), and in ``make synth-large`` no path that fails the ideal-clock figure starts or ends in the filter.
 
