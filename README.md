@@ -101,8 +101,9 @@ tools that run each step and their versions are listed in `tools/README.rst`.
 - The home snoops every holder (the requester too), reads memory, and executes only once the operand,
   both read beats and every snoop answer are in, so no sharer and no late dirty owner can see or
   overwrite a stale result. An atomic never allocates a snoop filter entry.
-- A three-stage ALU in the data buffer (align, operate with the 64-bit add in its own stage, insert)
-  whose result feeds the next atomic of the line straight from its insert register. A run of atomics
+- A three-stage ALU in the data buffer (align, operate with the 64-bit add as a carry tree and the
+  compare in 32-bit halves, insert) whose result feeds the next atomic of the line straight from its
+  insert register. A run of atomics
   on one line passes the new line from member to member with one memory read and one memory write,
   and members close in chain order.
 - Malformed atomics (size, alignment, operation) are answered with err PROTOCOL and logged as
@@ -164,15 +165,21 @@ fan-out nets, and it moves by a hundred picoseconds or more between runs of near
 |---|---|---|---|---|---|
 | `make synth-large`, release 1.0 | +7.5 ps | -230.8 ps, 933 | 375,363 | 71,636 | 64 SRAM 256 x 256, 8 SRAM 256 x 128, 13 register files 128 x 64 |
 | `make synth-large`, with far atomics | +2.1 ps | -348.6 ps, 1,601 | 419,163 | 78,158 | the same, and 4 more register files for the operands |
+| `make synth-large`, ALU sum as a carry tree | +3.0 ps | -553.5 ps, 3,975 | 410,717 | 78,165 | the same |
 
-With far atomics the worst path by both figures is the ALU's 64-bit add, which synthesis builds as a
-ripple chain some 36 cells deep.
+With far atomics the worst path by the estimate was the ALU's 64-bit add, which synthesis built as a
+ripple chain some 36 cells deep, and by the ideal clock it missed by 73.2 ps. The ALU's sum is now a
+carry tree written out in gates, and no ALU path fails either figure. Synthesis spent the time this
+freed on area elsewhere, so the large build lost 8,446 cells and its ideal-clock figure got worse.
+The ten worst ideal-clock paths and their causes are listed on the microarchitecture page (Budgets).
 
 `make synth-unit UNIT=gha_<unit>` synthesizes one unit with the large build's parameters and the mesh
 budget on every port (30% of the period outside the unit on each side), so a path from an input port
 straight to an output port has only 40% of the period. The figures below come from the unit runs of
 `make equiv-large` on the final RTL, which is the same synthesis with the stage record that the
-equivalence checker reads.
+equivalence checker reads. The gha_dbuf row is the exception: it was measured by `make synth-unit
+UNIT=gha_dbuf` with the ALU's carry tree, and before it that run gave +16.9 ps, -52.3 ps with 3
+failing endpoints and 78,052 cells.
 
 | Unit | Estimate | Ideal clock: worst, failing endpoints | Cells |
 |---|---|---|---|
@@ -183,7 +190,7 @@ equivalence checker reads.
 | gha_snp | +207 ps | +175 ps, 0 | 10,661 |
 | gha_bie | +85 ps | +224 ps, 0 | 11,052 |
 | gha_bie_walk | +725 ps | +652 ps, 0 | 1,875 |
-| gha_dbuf | +16.9 ps | -52.3 ps, 3 | 78,052 |
+| gha_dbuf | +16.6 ps | +150.9 ps, 0 | 78,878 |
 | gha_axi | +48 ps | +53 ps, 0 | 15,109 |
 | gha_egr | +584 ps | +651 ps, 0 | 15,955 |
 | gha_evc | +239 ps | +287 ps, 0 | 7,225 |
@@ -236,11 +243,13 @@ cycle after reset.
 ## Known issues
 
 - Timing by the ideal-clock figure is not met. `make synth-large` meets 2,083 ps by the estimate
-  (+2.1 ps) but fails by the ideal-clock figure (-348.6 ps, 1,601 endpoints, against -230.8 ps and 933
-  at release 1.0). The worst path is the atomic ALU's 64-bit add, which synthesis builds as a ripple
-  chain; `make synth-unit` also fails the ideal-clock figure in gha_ingress, gha_sf, gha_trk and
-  gha_dbuf (table above). Earlier rounds of RTL changes removed every path named before them, but new
-  ones took their place.
+  (+3.0 ps) but fails by the ideal-clock figure (-553.5 ps, 3,975 endpoints, against -348.6 ps and
+  1,601 before the ALU's carry tree and -230.8 ps and 933 at release 1.0). Of its ten worst paths only
+  one is too deep in logic alone, the tracker chains' close pick (40 cells, -136.1 ps), and the other
+  nine miss through unbuffered wide nets, the worst from the data buffer's merge queue head
+  (microarchitecture page, Budgets). `make synth-unit` also fails the ideal-clock figure in
+  gha_ingress, gha_sf and gha_trk (table above). Earlier rounds of RTL changes removed every path named
+  before them, but new ones took their place, and the ALU's fix did the same.
 - The chain proofs assume that no recall of a line is made while a run of atomics of that line
   executes. The exit walk's recall of a line rebuilt from a wildcard way does come then, and it is
   linked behind the line's tail. That path is checked only by `atomic_walk_wildcard_run` in simulation,
