@@ -37,8 +37,14 @@ PROOFS = {
     # undecided after 30 minutes
     "M43": {"top": "gha_dbg_core", "files": "rtl/core/gha_dbg_*.v", "rams": ["u_top.u_trace.u_ram"],
             "builds": ["small"]},
+    # The wrapper compares the execute command masked outside exec_valid. Its field selects by
+    # tracker become shifts whose out-of-range bits are x, which the AIGER writer refuses, so peepopt
+    # turns them into selects that stay in range.
+    "M82": {"top": "equiv_m82", "top_file": "dv/mutants/equiv/M82.v",
+            "files": ["rtl/core/gha_trk_atomic.v", "rtl/core/gha_trk_pick.v"], "peepopt": True},
 }
 PORT = r"\b(?:input|output)\s+wire\s+(?:\[[^\]]*\]\s*)?(\w+)"
+STAND_IN = "dv/mutants/equiv/gha_ram_sp.v"
 
 
 def write(path, lines):
@@ -70,23 +76,35 @@ def reset_wrapper(top_text, module):
                connections))
 
 
+def design_files(spec):
+    """RTL files of a proof that the mutant may change, relative to the tree."""
+    patterns = spec["files"] if isinstance(spec["files"], list) else [spec["files"]]
+    return sorted({os.path.relpath(f, run.REPO) for p in patterns for f in glob.glob(os.path.join(run.REPO, p))})
+
+
+def library_files():
+    """The RAM stand-in and the other library modules, relative to the tree."""
+    found = glob.glob(os.path.join(run.REPO, "rtl/lib/*.v"))
+    return [STAND_IN] + sorted(os.path.relpath(f, run.REPO) for f in found if not f.endswith("/gha_ram_sp.v"))
+
+
 def miter(row, number, spec, params_file, work):
     """sby configuration of the miter of the original and the mutant."""
     top_text = "\n".join(run.read_lines(spec.get("top_file", "rtl/core/%s.v" % spec["top"])))
-    files = sorted(os.path.relpath(f, run.REPO) for f in glob.glob(os.path.join(run.REPO, spec["files"])))
+    files = design_files(spec)
     clocked = re.search(r"\binput\s+wire\s+rst_n\b", top_text) and not spec.get("cut")
-    top = [write(os.path.join(work, "equiv_top.v"), reset_wrapper(top_text, spec["top"]))] if clocked else \
-        [os.path.join(run.REPO, spec["top_file"])] if "top_file" in spec else []
-    library = [os.path.join(run.REPO, "dv/mutants/equiv/gha_ram_sp.v")] + sorted(
-        f for f in glob.glob(os.path.join(run.REPO, "rtl", "lib", "*.v")) if not f.endswith("/gha_ram_sp.v"))
+    top = [write(os.path.join(work, "equiv_top.v"), reset_wrapper(top_text, spec["top"]))] if clocked else []
+    top += [os.path.join(run.REPO, spec["top_file"])] if "top_file" in spec else []
+    library = [os.path.join(run.REPO, f) for f in library_files()]
     name = "equiv_top" if clocked else spec["top"]
     script = []
     for side in ("gold", "gate"):
         sources = [write(os.path.join(work, side, os.path.basename(f)),
                          run.mutated(row, run.read_lines(f), number) if side == "gate" and f == row["file"]
                          else run.read_lines(f)) for f in files]
-        script += [reader(name, params_file, top_text, top + sources + library), "hierarchy -top " + name,
-                   "proc", "flatten"]
+        script += [reader(name, params_file, top_text, top + sources + library), "hierarchy -top " + name, "proc"]
+        script += ["opt_expr", "wreduce", "peepopt", "opt_clean"] * bool(spec.get("peepopt"))
+        script += ["flatten"]
         for ram in spec.get("rams", []):
             script += ["expose -input w:%s.shared_rdata" % ram,
                        "expose " + " ".join("w:%s.seen_%s" % (ram, p) for p in ("ce", "we", "addr", "wdata"))]
@@ -120,12 +138,17 @@ def prove(row, number, build_dir, build):
 
 def inputs(row):
     """Every file that the proof of a row reads, the row's own file first."""
-    spec, found = PROOFS[row["id"]], [row["file"]]
-    patterns = [spec["files"], spec.get("top_file", "rtl/core/%s.v" % spec["top"]), "dv/mutants/equiv/*.v",
-                "rtl/lib/*.v", "rtl/include/*.vh"] + [BUILDS[b] for b in spec.get("builds", BUILDS)]
-    for pattern in patterns:
-        found += sorted(os.path.relpath(f, run.REPO) for f in glob.glob(os.path.join(run.REPO, pattern)))
+    spec = PROOFS[row["id"]]
+    found = [row["file"]] + design_files(spec) + [spec.get("top_file", "rtl/core/%s.v" % spec["top"])]
+    found += library_files() + sorted(os.path.relpath(f, run.REPO)
+                                      for f in glob.glob(os.path.join(run.REPO, "rtl/include/*.vh")))
+    found += [BUILDS[b] for b in spec.get("builds", BUILDS)]
     return list(dict.fromkeys(found))
+
+
+def proved_builds(outcome):
+    """Builds that a recorded outcome names as proved."""
+    return set(re.findall(r"\b(%s) proved in\b" % "|".join(BUILDS), outcome))
 
 
 def digest(path):
@@ -149,17 +172,18 @@ def write_record(record):
 
 
 def recorded(row):
-    """Whether the recorded proof of a row still stands, and why."""
+    """Whether the recorded proof of a row still stands, the builds it proved and why."""
     entry = read_record().get(row["id"])
     if entry is None:
-        return False, "no recorded proof, run make mutants-equiv ID=%s" % row["id"]
+        return False, set(), "no recorded proof, run make mutants-equiv ID=%s" % row["id"]
     outcome, files = entry
     changed = [f for f in inputs(row) if f not in files or not os.path.exists(os.path.join(run.REPO, f))
                or digest(f) != files[f]]
     changed += [f for f in files if f not in inputs(row)]
     if changed:
-        return False, "%s changed since its proof, run make mutants-equiv ID=%s" % (", ".join(changed), row["id"])
-    return True, "%s, its files unchanged since" % outcome
+        return False, proved_builds(outcome), "%s changed since its proof, run make mutants-equiv ID=%s" % (
+            ", ".join(changed), row["id"])
+    return True, proved_builds(outcome), "%s, its files unchanged since" % outcome
 
 
 def main():

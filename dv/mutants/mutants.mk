@@ -26,10 +26,10 @@ mutants-draw:
 mutants-doc:
 	$(MUTANT_PYTHON) $(MUTANT_DIR)/run.py --build-dir $(BUILD_DIR) --doc doc/mutants.rst
 
-# Equivalence proofs of waived rows, for example make mutants-equiv ID=M05, or of every waiver
-# without ID. A passing proof records the hashes of the files it read in dv/mutants/proofs.tsv, which
-# is committed, and make mutants fails once one of those files changes.
-MUTANT_WAIVERS = $(shell tail -n +2 $(MUTANT_DIR)/waivers.tsv | cut -f 1)
+# Equivalence proofs of the equivalent and waived rows, for example make mutants-equiv ID=M05, or of all
+# of them without ID. A passing proof records the hashes of the files it read in dv/mutants/proofs.tsv,
+# which is committed, and make mutants fails once one of those files changes.
+MUTANT_PROOF_ROWS = $(shell tail -q -n +2 $(MUTANT_DIR)/equivalent.tsv $(MUTANT_DIR)/waivers.tsv | cut -f 1)
 
 mutants-equiv:
-	$(MUTANT_PYTHON) $(MUTANT_DIR)/equiv.py $(BUILD_DIR) $(or $(ID),$(MUTANT_WAIVERS))
+	$(MUTANT_PYTHON) $(MUTANT_DIR)/equiv.py $(BUILD_DIR) $(or $(ID),$(MUTANT_PROOF_ROWS))

@@ -1,5 +1,5 @@
 #!/usr/bin/env python3
-"""Run the mutant table against its tests, check that the waivers' proofs stand and write the results page."""
+"""Run the mutant table against its tests, check the proofs of equivalent and waived rows and write the results page."""
 
 import argparse
 import os
@@ -16,7 +16,9 @@ from concurrent.futures import ThreadPoolExecutor
 REPO = os.path.abspath(os.path.join(os.path.dirname(__file__), "..", ".."))
 TABLE = "dv/mutants/mutants.tsv"
 COLUMNS = ["id", "file", "line", "old", "new", "operator", "class", "unit", "test"]
-MAX_WAIVERS = 4
+EQUIVALENTS = "dv/mutants/equivalent.tsv"
+WAIVERS = "dv/mutants/waivers.tsv"
+MAX_WAIVERS = 2
 MIN_ROWS = 2
 # lines that a row's text may have moved
 NEAR = 400
@@ -251,9 +253,9 @@ def rst_table(header, body):
     return "\n".join([rule, lines[0], rule] + lines[1:] + [rule])
 
 
-def write_doc(path, results, units, seconds, jobs):
+def write_doc(path, results, units, seconds, jobs, ids, proofs):
     rows = read_table()
-    waivers = dict(read_tsv("dv/mutants/waivers.tsv", 2))
+    equivalents, waivers = read_tsv(EQUIVALENTS, 2), read_tsv(WAIVERS, 2)
     left = re.findall(r"^# (M\d+) left the table: (.*)$", "\n".join(read_lines(TABLE)), re.M)
     left += [(i, "its line is gone (%s)" % d) for i, (r, d) in sorted(results.items()) if r == "gone"]
     result = {r["id"]: results.get(r["id"], ("not run",))[0] for r in rows}
@@ -264,19 +266,56 @@ def write_doc(path, results, units, seconds, jobs):
     for unit in sorted({r["unit"] for r in rows}):
         mine = [result[r["id"]] for r in rows if r["unit"] == unit]
         ran = [m for m in mine if m not in ("not run", "gone")]
-        rates.append((unit, len(mine), len(ran), ran.count("killed"), ran.count("waived"),
+        rates.append((unit, len(mine), len(ran), ran.count("killed"), ran.count("equivalent"), ran.count("waived"),
                       "%d%%" % round(100 * ran.count("killed") / len(ran)) if ran else ""))
+    verdicts = list(result.values())
+    scope = "rows %s" % ", ".join(ids) if ids else "the units %s" % ", ".join(sorted(units))
     with open(os.path.join(os.path.dirname(__file__), "mutants.rst.in")) as handle:
         text = handle.read() % {
-            "near": NEAR, "min_rows": MIN_ROWS, "max_waivers": MAX_WAIVERS, "units": ", ".join(sorted(units)),
-            "seconds": seconds, "jobs": jobs,
+            "near": NEAR, "min_rows": MIN_ROWS, "max_waivers": MAX_WAIVERS, "scope": scope,
+            "seconds": seconds, "jobs": jobs, "rows": len(rows), "killed": verdicts.count("killed"),
+            "equivalent": verdicts.count("equivalent"), "waived": verdicts.count("waived"),
+            "not_run": verdicts.count("not run"),
             "results": rst_table(("Id", "Unit", "Class", "Old text", "New text", "Test", "Result"), body),
-            "waivers": rst_table(("Id", "Reason", "Proof"), [(i, w, results.get(i, ("", "not run"))[1])
-                                                             for i, w in sorted(waivers.items())]),
+            "equivalents": rst_table(("Id", "Reason", "Proof"), [(i, w, proofs.get(i, "not checked"))
+                                                                 for i, w in sorted(equivalents)]),
+            "waivers": rst_table(("Id", "Reason", "Proof"), [(i, w, proofs.get(i, "not checked"))
+                                                             for i, w in sorted(waivers)]),
             "left": rst_table(("Id", "Reason"), left),
-            "rates": rst_table(("Unit", "Rows", "Run", "Killed", "Waived", "Kill rate"), rates)}
+            "rates": rst_table(("Unit", "Rows", "Run", "Killed", "Equivalent", "Waived", "Kill rate"), rates)}
     with open(path, "w") as handle:
         handle.write(text)
+
+
+def check_lists(equiv):
+    """Problems of the equivalent and waived rows, and the recorded proof of each as (standing, builds,
+    detail). The proofs are checked on every run, whichever rows it runs."""
+    table = {r["id"]: r for r in read_table()}
+    equivalents, waivers = dict(read_tsv(EQUIVALENTS, 2)), dict(read_tsv(WAIVERS, 2))
+    problems = ["%d waivers, at most %d" % (len(waivers), MAX_WAIVERS)] * (len(waivers) > MAX_WAIVERS)
+    problems += ["%s is listed both as equivalent and as waived" % i for i in equivalents if i in waivers]
+    proofs = {}
+    for kind, listed in (("equivalent row", equivalents), ("waiver", waivers)):
+        for ident, reason in sorted(listed.items()):
+            if not reason.strip():
+                problems.append("%s %s gives no reason" % (kind, ident))
+            if ident not in table:
+                problems.append("%s %s names no row" % (kind, ident))
+                continue
+            if ident not in equiv.PROOFS:
+                problems.append("%s %s has no proof" % (kind, ident))
+                continue
+            row = table[ident]
+            if not locate(row, read_lines(row["file"])):
+                continue
+            standing, builds, detail = proofs[ident] = equiv.recorded(row)
+            print("mutants: proof of %s: %s" % (ident, detail), flush=True)
+            if not standing:
+                problems.append("the proof of %s %s does not stand" % (kind, ident))
+            elif kind == "equivalent row" and builds != set(equiv.BUILDS):
+                problems.append("equivalent row %s is proved in the %s build only, which makes it a waiver" % (
+                    ident, " and ".join(sorted(builds))))
+    return equivalents, waivers, proofs, problems
 
 
 def main():
@@ -290,23 +329,23 @@ def main():
     build_dir = os.path.abspath(args.build_dir)
     work = os.path.join(build_dir, "mutants")
     saved = os.path.join(work, "results.tsv")
+    checked = os.path.join(work, "proof-checks.tsv")
     if args.doc:
         with open(saved) as handle:
-            units, seconds, jobs = handle.readline().rstrip("\n").split("\t")
+            units, seconds, jobs, ids = handle.readline().rstrip("\n").split("\t")
         results = {i: (r, d) for i, r, d in read_tsv(saved, 3)}
-        write_doc(args.doc, results, units.split(), float(seconds), int(jobs))
+        proofs = dict(read_tsv(checked, 2))
+        write_doc(args.doc, results, units.split(), float(seconds), int(jobs), [i for i in ids.split(",") if i],
+                  proofs)
         return 0
 
     import equiv
     start = time.time()
     os.makedirs(work, exist_ok=True)
     units = args.units.split()
-    waivers = dict(read_tsv("dv/mutants/waivers.tsv", 2))
-    rows = [r for r in read_table()
-            if r["unit"] in units and (not args.ids or r["id"] in args.ids.split(","))]
-    problems = ["%d waivers, at most %d" % (len(waivers), MAX_WAIVERS)] * (len(waivers) > MAX_WAIVERS)
-    problems += ["waiver %s has no proof" % i for i in waivers if i not in equiv.PROOFS]
-    problems += ["waiver %s names no row" % i for i in waivers if i not in {r["id"] for r in read_table()}]
+    ids = [i for i in args.ids.split(",") if i]
+    rows = [r for r in read_table() if r["unit"] in units and (not ids or r["id"] in ids)]
+    problems = ["%s is not a row of the units run" % i for i in ids if i not in {r["id"] for r in rows}]
     results, places = {}, {}
     for row in rows:
         try:
@@ -316,18 +355,13 @@ def main():
         except (OSError, ValueError) as error:
             results[row["id"]] = ("error", str(error))
     live = [r for r in rows if places.get(r["id"])]
-    for unit in [] if args.ids else units:
+    for unit in [] if ids else units:
         if sum(r["unit"] == unit for r in live) < MIN_ROWS:
             problems.append("%s has fewer than %d rows" % (unit, MIN_ROWS))
 
-    # waiver proofs as recorded by make mutants-equiv
-    proofs = {}
-    for row in read_table():
-        if row["id"] in waivers and row["id"] in equiv.PROOFS and locate(row, read_lines(row["file"])):
-            proofs[row["id"]] = equiv.recorded(row)
-            print("mutants: proof of %s: %s" % (row["id"], proofs[row["id"]][1]), flush=True)
-            if not proofs[row["id"]][0]:
-                problems.append("the proof of waiver %s does not stand" % row["id"])
+    # proofs as recorded by make mutants-equiv
+    equivalents, waivers, proofs, listed = check_lists(equiv)
+    problems += listed
 
     slots = Slots()
 
@@ -364,24 +398,39 @@ def main():
         # longest tests first
         live.sort(key=lambda r: -reference[r["test"]][1])
         results.update(zip([r["id"] for r in live], pool.map(one, live)))
-    for ident, (standing, detail) in proofs.items():
-        if standing and results.get(ident, ("",))[0] == "survived":
+
+    # A survivor is an equivalent row only with a standing proof in both builds, and a waiver with a
+    # standing proof of its own. Every other survivor fails the run.
+    for ident, (standing, builds, detail) in proofs.items():
+        if results.get(ident, ("",))[0] != "survived" or not standing:
+            continue
+        if ident in equivalents and builds == set(equiv.BUILDS):
+            results[ident] = ("equivalent", detail)
+        elif ident in waivers:
             results[ident] = ("waived", detail)
+    for ident in sorted(set(equivalents) | set(waivers)):
+        if results.get(ident, ("",))[0] == "killed":
+            print("mutants: %s is listed as %s but its test kills it" % (
+                ident, "equivalent" if ident in equivalents else "waived"))
 
     seconds = time.time() - start
     with open(saved, "w") as handle:
-        handle.write("%s\t%.0f\t%d\n" % (" ".join(sorted(units)), seconds, args.jobs))
+        handle.write("%s\t%.0f\t%d\t%s\n" % (" ".join(sorted(units)), seconds, args.jobs, ",".join(ids)))
         handle.writelines("%s\t%s\t%s\n" % (i, r, d.replace("\t", " "))
                           for i, (r, d) in sorted(results.items()))
+    with open(checked, "w") as handle:
+        handle.write("id\tproof\n")
+        handle.writelines("%s\t%s\n" % (i, d.replace("\t", " ")) for i, (_, _, d) in sorted(proofs.items()))
     for ident, (result, detail) in sorted(results.items()):
-        if result not in ("killed", "waived"):
+        if result not in ("killed", "equivalent", "waived"):
             print("mutants: %s %s %s" % (ident, result, detail[:100]))
     verdicts = [results[r["id"]][0] for r in rows]
     for problem in problems:
         print("mutants: " + problem)
-    failed = len(verdicts) - sum(verdicts.count(r) for r in ("killed", "waived", "gone"))
-    gone = verdicts.count("gone")
-    print("%d passed, %d failed, %d gone, in %.0f s" % (len(verdicts) - failed - gone, failed, gone, seconds))
+    counts = {v: verdicts.count(v) for v in ("killed", "equivalent", "waived", "gone")}
+    failed = len(verdicts) - sum(counts.values())
+    print("%d rows: %d killed, %d equivalent, %d waived, %d failed, %d gone, in %.0f s" % (
+        len(verdicts), counts["killed"], counts["equivalent"], counts["waived"], failed, counts["gone"], seconds))
     return 1 if failed or problems or not live else 0
 
 
