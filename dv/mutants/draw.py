@@ -174,7 +174,8 @@ def main():
     parser = argparse.ArgumentParser(description=__doc__)
     parser.add_argument("--build-dir", default="build")
     parser.add_argument("--units", default="", help="draw two more rows in each of these units")
-    parser.add_argument("--files", default="", help="draw two more rows in each of these unit files")
+    parser.add_argument("--files", default="",
+                        help="draw two more rows in each of these unit files, or in FILE:FIRST-LAST of one")
     parser.add_argument("--seed", type=int, help="seed of this draw (default: the next unused one)")
     args = parser.parse_args()
     if args.units and args.files:
@@ -184,13 +185,20 @@ def main():
     files = unit_files()
     seen = {f for _, _, kind, names in draws if kind == "files" for f in names.split()}
     wanted = list(dict.fromkeys(args.units.split() or args.files.split()))
-    strangers = [f for f in args.files.split() if f not in files]
+    spans = {}
+    for entry in args.files.split():
+        match = re.match(r"^([^:]+)(?::(\d+)-(\d+))?$", entry)
+        if not match or (match.group(2) and int(match.group(2)) > int(match.group(3))):
+            print("draw: not a file or a file with a line range: %s" % entry)
+            return 1
+        spans[entry] = (match.group(1), int(match.group(2) or 1), int(match.group(3) or 1 << 30))
+    strangers = [path for path, _, _ in spans.values() if path not in files]
     if strangers:
         print("draw: not a unit file: %s" % " ".join(strangers))
         return 1
     if args.files:
-        pool_files = [f for f in files if f in wanted]
-        quota = {path: {"control": 1, "data": 1} for path in wanted}
+        pool_files = [f for f in files if f in {path for path, _, _ in spans.values()}]
+        quota = {entry: {"control": 1, "data": 1} for entry in wanted}
         draw_kind = "named files"
     elif wanted:
         pool_files = [f for f in files if files[f] in wanted]
@@ -224,6 +232,10 @@ def main():
     live = live_lines(folder)
     pool = {"%s:%d" % (f, c[0]): (f,) + c for f in pool_files for c in candidates(f)
             if (f, c[1]) not in {(r["file"], r["old"]) for r in rows} and (f, c[0]) in live}
+    # each line of a draw by files counts against the first entry whose file and range hold it
+    owner = {key: next((e for e, (path, first, last) in spans.items()
+                        if path == entry[0] and first <= entry[1] <= last), None) for key, entry in pool.items()}
+    pool = {key: entry for key, entry in pool.items() if owner[key] or not args.files}
     with open(os.path.join(folder, "random_source"), "wb") as handle:
         for counter in range(1 << 15):
             handle.write(hashlib.sha256(("gha-mutants:%d:%d" % (seed, counter)).encode()).digest())
@@ -237,7 +249,7 @@ def main():
     for spare in (False, True):
         for key in order:
             path, line, text, kind, head, expression, klass = pool[key]
-            left = quota[path if args.files else files[path] if wanted else None]
+            left = quota[owner[key] if args.files else files[path] if wanted else None]
             if key in picked or not (left[klass] > 0 or (spare and sum(left.values()) > 0)):
                 continue
             for op in sorted(OPERATORS, key=lambda op: (used[op], OPERATORS.index(op))):
