@@ -273,9 +273,11 @@ def write_doc(path, results, units, seconds, jobs, ids, proofs):
     with open(os.path.join(os.path.dirname(__file__), "mutants.rst.in")) as handle:
         text = handle.read() % {
             "near": NEAR, "min_rows": MIN_ROWS, "max_waivers": MAX_WAIVERS, "scope": scope,
-            "seconds": seconds, "jobs": jobs, "rows": len(rows), "killed": verdicts.count("killed"),
-            "equivalent": verdicts.count("equivalent"), "waived": verdicts.count("waived"),
-            "not_run": verdicts.count("not run"),
+            "seconds": seconds, "jobs": jobs,
+            "summary": rst_table(("Rows", "Killed", "Equivalent", "Waived", "Other", "Not run"), [(
+                len(verdicts), verdicts.count("killed"), verdicts.count("equivalent"), verdicts.count("waived"),
+                len(verdicts) - sum(verdicts.count(v) for v in ("killed", "equivalent", "waived", "not run")),
+                verdicts.count("not run"))]),
             "results": rst_table(("Id", "Unit", "Class", "Old text", "New text", "Test", "Result"), body),
             "equivalents": rst_table(("Id", "Reason", "Proof"), [(i, w, proofs.get(i, "not checked"))
                                                                  for i, w in sorted(equivalents)]),
