@@ -31,7 +31,7 @@ header for software is `sw/gha_regs.h`.
 make ci                       # the CI command: lint, design read-in check, unit and top-level
                               # tests, one-line RTL faults against their tests, the proofs, and
                               # line and branch coverage with every case run again under Verilator
-make mutants-equiv            # the equivalence proofs of the waived mutants (ID=M05 for one), outside CI
+make mutants-equiv            # the proofs of the equivalent and waived mutants (ID=M05 for one), outside CI
 make figures                  # the performance figures
 make model                    # the Murphi protocol models (rumur), outside CI
 make model-full               # the pipeline model on both sets, outside CI
@@ -49,12 +49,13 @@ then runs `coverage`, `mutants`, `test`, `lint` and `elab` side by side in one j
 core (`CI_JOBS`, `nproc` by default), so that a machine with fewer cores takes longer but runs the
 same checks. Every stage runs to its end, and CI fails if any of them failed.
 
-The proofs of the waived mutants run outside CI. `make mutants-equiv` records the SHA-256 of every
-file that a proof read in `dv/mutants/proofs.tsv`, and `make mutants` fails when one of those files
-has changed since. An RTL change under a waiver must therefore come with a new run of its proof and
-the updated record. M43 is proved in the small build only, because its large-build proof was still
-undecided after 30 minutes. In the last `make mutants-equiv` its small-build proof took 561 s and
-the other three took 35 s together.
+A surviving mutant is an equivalent row when its proof passed in both builds, and such rows have no
+limit. Any other survivor must be waived with a reason, and at most two rows can be. The proofs run
+outside CI. `make mutants-equiv` records the builds that each proof passed and the SHA-256 of every
+file that it read in `dv/mutants/proofs.tsv`, and `make mutants` fails when one of those files has
+changed since. An RTL change under a proof must therefore come with a new run of that proof and the
+updated record. In the last `make mutants-equiv` the small-build proof of M43 took 905 s on a loaded
+machine, and M05, M18, M42 and M82 took 129 s together for both builds.
 
 CI must finish within 45 minutes on eight cores and within two hours on two. A `.ci/run` on a fresh
 clone of d4f65de with an empty HOME, held to two cores (`taskset -c 6,7`, every other process kept off
@@ -146,7 +147,7 @@ small build's R-channel figures are bounded by its 24 reads in flight against a 
 | unit and top-level tests, both builds, with assertions on | `make test` | every unit testbench and 284 top-level results (122 cases on both builds, some on several seeds) passed, 0 failed, 0 known issues |
 | line and branch coverage, every case of both builds and every unit testbench under Verilator | `make coverage` | lines 99.8% and branches 99.8% over all runs (large cases 99.8% and 99.4%, small 99.8% and 99.3%, unit testbenches 99.4% and 99.1%), every one of the 115 cover points hit (CI run of d4f65de on two cores) |
 | proofs, all unbounded (k-induction or PDR) | `make formal` | 19 of 19 proved: FIFO at two depths, ingress order, credits, offers and throttle, the filter's issue rules, the data buffer merge (two byte lanes), the atomic ALU against its reference for every operation and size (five proofs), the tracker chains' arrival order, exactly-once start and progress with recall links and the line pass, the close bound at 32 and 128 trackers with held recall wakes counted out |
-| one-line RTL faults | `make mutants` | 70 rows in every unit, 66 killed, 4 waived, each waiver's proof recorded by file hash |
+| one-line RTL faults | `make mutants` | 76 rows in every unit, 71 killed, 4 equivalent (proved in both builds), 1 waived (M43), every proof recorded by file hash |
 
 The proofs, the mutants and the coverage figures are described in the formal, mutation and
 verification pages of `doc/`. The Murphi models (`make model`, outside CI) and what they found are on
@@ -257,14 +258,8 @@ cycle after reset.
 - The five-cycle handoff budget is not proved. `make formal-gha_handoff.prove` checked the traces of up
   to 26 cycles from reset, which hold no successor snoop, before its 600 s limit, and it has no
   simulation twin.
-- The data buffer's own proofs run with atomics off, and `gha_trk_atomic.v` has no mutant row yet (the
-  draw of new files gave it none). A draw by named files (`make mutants-draw FILES=...`, seed 9) over
-  `gha_trk_atomic.v`, `gha_dbuf_exec.v` and `gha_dbuf_alu.v` was made and run outside the table: five of
-  its six rows were killed, and the sixth, the reset value of the execute command's tracker field in
-  `gha_trk_atomic.v`, survives and was proved equivalent in both builds, since that field is read only
-  while its valid is set. Its waiver would be the fifth, above the limit of four that `make mutants`
-  enforces, so the draw stays out of the table until the limit is decided.
-- The waiver of mutant M43 is proved in the small build only, the build its debug test runs. Its
-  large-build proof was undecided after 30 minutes.
+- The data buffer's own proofs run with atomics off.
+- Mutant M43 is waived, the one waiver of the two allowed. Its proof holds in the small build, the
+  build its debug test runs, but the large-build proof was still undecided after 30 minutes.
 - The protocol model of atomics leaves out recalls, the exit walk, the close order of a run, operations
   other than AtomicLoad ADD and poisoned snoop data (see the protocol models page).
