@@ -125,21 +125,74 @@ function automatic void check_counter(line_t line, string what);
   note($sformatf("%s: %0d counter values returned on line %h, gapless", what, seen.size(), line));
 endfunction
 
-// A snoop belongs to an atomic when it carries the atomic's tracker while
-// that atomic is in flight. Every other snoop of a line that only atomics use
-// comes from a recall.
+// Tracker allocations of the home, new requests and recalls, each numbered.
+// A tracker number comes back for a later transaction, so a snoop is matched
+// to the allocation that was live when it left, never to the number alone.
+typedef struct {
+  longint when;
+  longint serial;
+  bit recall;
+  bit walk;
+  line_t line;
+} allocation_t;
+
+allocation_t allocations[int][$];
+longint allocation_count;
+
+always @(posedge gha_tb.clk) begin
+  if (gha_tb.rst_n !== 1'b1) begin
+    allocations.delete();
+  end else begin
+    if (gha_tb.u_dut.u_trk.new_alloc === 1'b1) begin
+      allocation_count++;
+      allocations[int'(gha_tb.u_dut.u_trk.new_trk)].push_back('{when: cycle, serial: allocation_count, recall: 0,
+                                                                   walk: 0, line: '0});
+    end
+    if (gha_tb.u_dut.u_trk.rc_alloc === 1'b1) begin
+      allocation_count++;
+      allocations[int'(gha_tb.u_dut.u_trk.rc_trk)].push_back('{when: cycle, serial: allocation_count, recall: 1,
+                                                                  walk: gha_tb.u_dut.u_trk.rc_walk,
+                                                                  line: gha_tb.u_dut.u_trk.rc_line});
+    end
+  end
+end
+
+// The allocation of a tracker that was live in a cycle, serial -1 when none.
+// A tracker is free again only once every snoop it sent has been answered,
+// so the last allocation up to that cycle is the one.
+function automatic allocation_t allocation_at(int trk, longint when);
+  allocation_t found;
+  found = '{when: -1, serial: -1, recall: 0, walk: 0, line: '0};
+  if (!allocations.exists(trk)) return found;
+  for (int i = 0; i < allocations[trk].size(); i++) begin
+    if (allocations[trk][i].when > when) break;
+    found = allocations[trk][i];
+  end
+  return found;
+endfunction
+
+// An atomic holds its tracker at least until its completion leaves.
+function automatic longint atomic_serial(atomic_t a);
+  if (!a.got_dbid) return -1;
+  return allocation_at(int'(a.htid), (a.completed >= 0) ? a.completed : longint'(cycle)).serial;
+endfunction
+
+// A snoop belongs to an atomic of its line when it left under that atomic's
+// allocation of the tracker. A recall on the same tracker number, before or
+// after, is another allocation. Every other snoop of a line that only atomics
+// use comes from a recall.
 function automatic bit snoop_of_atomic(snoop_record_t s);
+  longint serial;
+  serial = allocation_at(int'(s.htid), s.when).serial;
+  if (serial < 0) return 0;
   foreach (atomic_log[i]) begin
-    if (atomic_log[i].line == s.line && atomic_log[i].htid == s.htid && atomic_log[i].arrival <= s.when
-        && s.when <= atomic_log[i].completed) return 1;
+    if (atomic_log[i].line == s.line && atomic_log[i].htid == s.htid && atomic_serial(atomic_log[i]) == serial) return 1;
   end
   for (int r = 0; r < cfg.n_req; r++) begin
     foreach (caches[r].atomics[txn]) begin
       atomic_t a;
       a = caches[r].atomics[txn];
-      if (a.line == s.line && a.got_dbid && a.completed < 0 && a.htid == s.htid && a.arrival >= 0 && a.arrival <= s.when) begin
-        return 1;
-      end
+      if (a.line == s.line && a.got_dbid && a.completed < 0 && a.htid == s.htid && atomic_serial(a) == serial) return 1;
     end
   end
   return 0;
