@@ -276,28 +276,23 @@ module gha_trk_chain_checker #(
   // A recall waits for every transaction of its line that had started by its allocation, a
   // lone atomic under way included. Such a transaction is done once it is ready, closing or
   // freed, or once it has handed off or passed its line. Each recall keeps the transactions it
-  // waits for as a row of tracker bits, and the free of a transaction clears its bit in every
+  // may wait for as a row of tracker bits, and the free of a transaction clears its bit in every
   // row, so a tracker taken again by a later transaction never stands in for the one the
-  // recall waits for.
+  // recall waits for. The row holds every started member, and the lines are compared at the
+  // start from the tracker entries, so the check does not rest on the line the chain was given.
   reg [N_TRK-1:0] recall_reg;
   reg [N_TRK-1:0] waits_for_reg[N_TRK];
   wire [N_TRK-1:0] done_now = ready | closing | handed_reg;
   wire [N_TRK-1:0] free_onehot = free_valid ? ({{(N_TRK - 1) {1'b0}}, 1'b1} << free_trk) : {N_TRK{1'b0}};
   wire [N_TRK-1:0] handoff_onehot = handoff_go ? ({{(N_TRK - 1) {1'b0}}, 1'b1} << hf_sel) : {N_TRK{1'b0}};
-  reg [N_TRK-1:0] rc_waits_for;
-  always_comb begin
-    for (int trk = 0; trk < N_TRK; trk++) begin
-      rc_waits_for[trk] = member_reg[trk] && began_reg[trk] && !done_now[trk] && !free_onehot[trk] &&
-          line_flat[trk*LINE_W+:LINE_W] == rc_line;
-    end
-  end
+  wire [N_TRK-1:0] started_open = member_reg & began_reg & ~done_now & ~free_onehot;
 
   always @(posedge clk) begin
     if (!rst_n) begin
       recall_reg <= '0;
     end else begin
       for (int trk = 0; trk < N_TRK; trk++) begin
-        if (rc_alloc && trk == rc_trk) waits_for_reg[trk] <= rc_waits_for;
+        if (rc_alloc && trk == rc_trk) waits_for_reg[trk] <= started_open;
         else if (free_valid) waits_for_reg[trk] <= waits_for_reg[trk] & ~free_onehot;
       end
       if (free_valid) recall_reg[free_trk] <= 1'b0;
@@ -305,36 +300,50 @@ module gha_trk_chain_checker #(
     end
   end
 
-  // A recall that starts in this cycle while a transaction it waits for is not done. The
-  // member whose free or handoff starts the recall is done by then.
+  // A recall that starts in this cycle while a transaction of its line that it waits for is
+  // not done. The member whose free or handoff starts the recall is done by then. A recall that
+  // starts at once has no entry line yet, so its own line is used.
   reg recall_live_fault;
   reg [TRK_W-1:0] recall_live_trk;
   always_comb begin
     logic [N_TRK-1:0] open_now;
+    logic [LINE_W-1:0] link_line;
+    logic [LINE_W-1:0] free_line;
+    logic [LINE_W-1:0] handoff_line;
     open_now = ~done_now & ~free_onehot & ~handoff_onehot;
+    link_line = line_flat[link_rc_reg*LINE_W+:LINE_W];
+    free_line = line_flat[free_next*LINE_W+:LINE_W];
+    handoff_line = line_flat[hf_trk2*LINE_W+:LINE_W];
     recall_live_fault = 1'b0;
     recall_live_trk = '0;
-    if (rc_alloc && !rc_chain && |(rc_waits_for & open_now)) begin
-      recall_live_fault = 1'b1;
-      recall_live_trk = rc_trk;
-    end
-    if (link_wake_reg && recall_reg[link_rc_reg] && |(waits_for_reg[link_rc_reg] & open_now)) begin
-      recall_live_fault = 1'b1;
-      recall_live_trk = link_rc_reg;
-    end
-    if (free_wake && recall_reg[free_next] && |(waits_for_reg[free_next] & open_now)) begin
-      recall_live_fault = 1'b1;
-      recall_live_trk = free_next;
-    end
-    if (handoff_go && recall_reg[hf_trk2] && |(waits_for_reg[hf_trk2] & open_now)) begin
-      recall_live_fault = 1'b1;
-      recall_live_trk = hf_trk2;
+    for (int trk = 0; trk < N_TRK; trk++) begin
+      if (open_now[trk]) begin
+        if (rc_alloc && !rc_chain && started_open[trk] && line_flat[trk*LINE_W+:LINE_W] == rc_line) begin
+          recall_live_fault = 1'b1;
+          recall_live_trk = rc_trk;
+        end
+        if (link_wake_reg && recall_reg[link_rc_reg] && waits_for_reg[link_rc_reg][trk] &&
+            line_flat[trk*LINE_W+:LINE_W] == link_line) begin
+          recall_live_fault = 1'b1;
+          recall_live_trk = link_rc_reg;
+        end
+        if (free_wake && recall_reg[free_next] && waits_for_reg[free_next][trk] &&
+            line_flat[trk*LINE_W+:LINE_W] == free_line) begin
+          recall_live_fault = 1'b1;
+          recall_live_trk = free_next;
+        end
+        if (handoff_go && recall_reg[hf_trk2] && waits_for_reg[hf_trk2][trk] &&
+            line_flat[trk*LINE_W+:LINE_W] == handoff_line) begin
+          recall_live_fault = 1'b1;
+          recall_live_trk = hf_trk2;
+        end
+      end
     end
   end
 
   a_recall_after_live :
   assert property (!recall_live_fault)
-  else $error("recall on tracker %0d starts before a started transaction of its line is done", recall_live_trk);
+  else $error("recall on tracker %0d starts before a started transaction of its line is done", $sampled(recall_live_trk));
 
   // The member that takes a passed line closes after the member that passed it.
   reg [N_TRK-1:0] pred_open_reg;
