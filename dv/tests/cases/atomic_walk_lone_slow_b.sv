@@ -136,9 +136,11 @@ module gha_tb_test;
   // execute pick of the atomic's allocation, -1 when none
   function automatic longint exec_of(atomic_t a);
     allocation_t owner;
-    owner = allocation_at(int'(a.htid), a.completed);
-    if (!exec_rise.exists(int'(a.htid))) return -1;
-    foreach (exec_rise[int'(a.htid)][i]) if (exec_rise[int'(a.htid)][i] >= owner.when) return exec_rise[int'(a.htid)][i];
+    int trk;
+    trk = int'(a.htid);
+    owner = allocation_at(trk, a.completed);
+    if (!exec_rise.exists(trk)) return -1;
+    for (int i = 0; i < exec_rise[trk].size(); i++) if (exec_rise[trk][i] >= owner.when) return exec_rise[trk][i];
     return -1;
   endfunction
 
@@ -186,6 +188,7 @@ module gha_tb_test;
       tb_error($sformatf("%s: no walk recall of line %h was allocated while the atomic was live", what, line));
     end
     a = last_atomic(SENDER, line);
+    if (exec_of(a) < 0) tb_error($sformatf("%s: no execute pick seen for the atomic of tracker %0d", what, a.htid));
     recall_to_exec = recall - exec_of(a);
     exit_to_recall = recall - exit_start;
     note($sformatf("%s: walk recall allocated %0d cycles after the DomainExit started and %0d after the execute pick",
