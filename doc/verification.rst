@@ -112,6 +112,52 @@ rewritten with a shift register (see Coverage). After that, ``axi_error_retry`` 
 remains is nearly all the design itself. The tracker unit testbench gives one C++ function of 284,000
 lines, because its cycle task is inlined at every call.
 
+Recall order
+------------
+
+A recall of a line is served after every live transaction of that line, and a lone atomic that has started counts as one. The recall's first snoop and any memory access it makes must therefore come after the last message that such a transaction waits for, which for an atomic that ends a run is the B of its memory write. Two checks hold this in simulation, one bound into the tracker chain and one in the testbench, and the case ``atomic_walk_lone_slow_b`` drives the hardest path to them.
+
+The chain checker asserts ``a_recall_after_live``. When a recall is allocated, it notes every member that has started and is not done yet, as a row of tracker bits. A member is done once it is ready or closing, or once it has handed off or passed its line. The free of a member clears its bit in every row, so a tracker that is taken again by a later transaction never stands in for the one the recall waits for. When the recall starts (at once, by the wake of its link, by the free of the member it follows or by a handoff), no noted member of its line may still be open. The lines are compared at the start from the tracker entries, so the check does not rest on the line that the chain logic was given. The older order checks still hold the recall's place among the members that have not started.
+
+The testbench check of the atomic mixes (``check_recall_order``, used by ``atomic_walk_wildcard_run``, ``atomic_recall_mix`` and ``atomic_contention``) has to tell an atomic's own snoops from those of a recall of the same line. It used to match the snoop's HTID with that of an atomic that had arrived on the request port and not yet completed. An atomic can wait in the request buffer while its future tracker still serves a recall, so a recall snoop on that tracker was taken for the atomic's own and left unchecked. The testbench now logs every tracker allocation of the home (new requests and recalls) with a serial number, and a snoop belongs to an atomic only when it left under that atomic's allocation. We did not find a run in which the old rule actually misjudged a snoop. The walk recalls of these cases take trackers of the recall pool, which atomics never get, so the case needs a full recall pool.
+
+``atomic_walk_lone_slow_b`` makes a wildcard way in set 2 with the error injection register, finds the line that the exit walk rebuilds from it, and then sends one AtomicLoad ADD to that line at a time. The memory model holds the B of every write for 500 cycles, and one cache answers the atomic's broadcast 200 cycles late. Requester 0 sends DomainExit at a chosen point of the atomic, so that the walk's recall of the rebuilt line meets the atomic there. The first round measures the delays from a DomainExit to the recall's allocation and from the atomic's arrival to its execute pick, and the next rounds place the recall on every cycle from 6 before the pick to 40 after it. Two more rounds send the DomainExit at the atomic's completion and 166 cycles after its AW. In every round the case checks that every snoop of the line that is not the atomic's own belongs to a recall of that line and comes after the atomic's B, that no other AR or AW of the line falls between the atomic's allocation and its B, and that a walk recall of the line was allocated while the atomic was live. It fails when no round put the recall within two cycles after the execute pick. The counter values returned, the memory image and a final read of the line check the data.
+
+Deliberate test bugs
+~~~~~~~~~~~~~~~~~~~~
+
+The faults below are deliberate test bugs. Each one was applied to a copy of the RTL in the build folder, never to the product: a module bound into the testbench of the copy forces one signal of ``gha_trk_chain``. The runs were made by hand with the simulator, with seed 1 and on the small build unless the table names the large one, and the table gives the first check that fired in each. The older checker is the chain checker before ``a_recall_after_live`` was added, run on the same faulty copy.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Deliberate test bug in the copy
+     - Case
+     - First check to fire
+     - With the older chain checker
+   * - A walk recall is woken in the cycle that links it behind the lone atomic, so it starts at once and is woken again by the atomic's free (``link_wake_reg`` forced high for one cycle)
+     - ``atomic_walk_lone_slow_b``
+     - ``a_recall_after_live`` in cycle 1,719, as the recall starts. Its first snoop left in cycle 1,725, 718 cycles before the atomic's B.
+     - No order check fired. The tracker checker's ``a_upd_live`` fired in cycle 2,448, after the atomic's free woke the recall again, then the case's recall check at the end of its round and ``a_started_once`` in cycle 3,297.
+   * - The same
+     - ``atomic_walk_lone_slow_b``, large build
+     - ``a_recall_after_live`` in cycle 6,326
+     - Not run
+   * - The same
+     - ``atomic_walk_wildcard_run``
+     - ``a_recall_after_live`` in cycle 1,889
+     - ``a_one_head`` and ``a_start_order_wake`` in cycles 2,069 and 2,070
+   * - Every linked recall, victim recalls included, is woken in its link cycle (the same force)
+     - ``recall_behind_head``
+     - ``a_recall_after_live`` in cycle 351
+     - ``a_started_once`` in cycle 510, when the member's free wakes the recall a second time
+   * - The same
+     - ``busy_victim_chains``
+     - ``a_recall_after_live`` in cycle 734
+     - ``a_started_once`` in cycle 1,002
+
+The first fault is the order that ``atomic_walk_lone_slow_b`` was written for. With it, the older checker has no order assertion that fires, because the atomic had started and only members that have not started were held against a recall that starts. The faults are forces on a register of the chain logic rather than edits of its source. On that copy the chain logic still links the recall and wakes it a second time, so other checks fire later. Two earlier attempts gave nothing to compare: forcing ``rc_chain`` low for walk recalls left the walk recall without a snoop, and forcing the link selection ``rc_sel`` to zero left the recall unwoken, so the exit never ended.
+
 Equivalence and gate-level simulation
 -------------------------------------
 
