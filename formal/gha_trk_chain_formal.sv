@@ -85,6 +85,9 @@ module gha_trk_chain_formal #(
   localparam REACH_LINK = 4;
   localparam REACH_RUN = 5;
   localparam REACH_PASS_APPEND = 6;
+  localparam REACH_RUN_RECALL = 7;
+  localparam PLACE = 8;
+  localparam PROOF = GROUP < REACH || GROUP == PLACE;
 
   // pipeline S2 to S6, one op a stage
   reg [6:2] stage_valid;
@@ -561,15 +564,9 @@ module gha_trk_chain_formal #(
   // Atomics expect no CompAck. The execute pick takes a decided atomic after its final entry write,
   // and the pass goes from a picked member that has not passed yet to its current successor, when
   // that one is an atomic that has not been picked. The result of the head comes after the pass,
-  // so the head is not closing then. From the head's final entry write the line has no entry, so
-  // no recall of it is made while a member of a run is picked or holds a passed line.
-  reg run_line_busy;
+  // so the head is not closing then. A recall of the line may still come while a member is picked
+  // or holds a passed line (the exit walk's recall of a wildcard way).
   always @(*) begin
-    run_line_busy = 1'b0;
-    for (t = 0; t < N_TRK; t = t + 1) begin
-      if (busy_reg[t] && line_reg[t] == rc_want_line && (exec_started_reg[t] || passed_in_reg[t])) run_line_busy = 1'b1;
-    end
-
     assume (!decide_valid || !atomic_reg[decide_trk] || !decide_ack);
     for (t = 0; t < N_TRK; t = t + 1) begin
       if (exec_take[t]) assume (busy_reg[t] && atomic_reg[t] && decided_reg[t] && !final_pend_reg[t]);
@@ -580,7 +577,21 @@ module gha_trk_chain_formal #(
       assume (has_next[pass_from] && next_flat[pass_from*TRK_W+:TRK_W] == pass_to);
       assume (busy_reg[pass_to] && atomic_reg[pass_to] && !exec_started_reg[pass_to]);
     end
-    if (rc_want) assume (!run_line_busy);
+  end
+
+  // A line runs from the pick of its first atomic until the last member that was picked or took a
+  // passed line is freed. A recall made then must go behind the line's youngest member.
+  reg run_line_busy;
+  reg run_place_bad;
+  always @(*) begin
+    run_line_busy = 1'b0;
+    run_place_bad = 1'b0;
+    for (t = 0; t < N_TRK; t = t + 1) begin
+      if (member_reg[t] && line_reg[t] == rc_want_line && (exec_started_reg[t] || passed_in_reg[t]))
+        run_line_busy = 1'b1;
+      if (member_reg[t] && line_reg[t] == rc_want_line && before_reg[rc_member*N_TRK+t]) run_place_bad = 1'b1;
+    end
+    run_place_bad = run_place_bad && rc_linked && run_line_busy;
   end
 
   reg close_late;
@@ -890,7 +901,7 @@ module gha_trk_chain_formal #(
   end
 
   a_link :
-  assert property (@(posedge clk) !rst_n || !started || GROUP >= REACH || link_fail == 0);
+  assert property (@(posedge clk) !rst_n || !started || !PROOF || link_fail == 0);
 
 
   // same-line order by arrival
@@ -917,6 +928,10 @@ module gha_trk_chain_formal #(
   a_pass_close_order :
   assert property (@(posedge clk) !rst_n || GROUP != ORDER || !dut.close_valid_reg ||
       !pass_open_reg[dut.close_trk_reg]);
+
+  // a recall made during a run goes behind the line's last member
+  a_run_recall_tail :
+  assert property (@(posedge clk) !rst_n || GROUP != PLACE || !run_place_bad);
 
   // every member starts exactly once and is freed only after it started
   a_start_once :
@@ -1010,6 +1025,32 @@ module gha_trk_chain_formal #(
     if (GROUP == REACH_RUN) begin : g_reach_run
       c_run_three :
       cover property (@(posedge clk) rst_n && pass_go && passed_in_reg[pass_from]);
+    end
+
+    // A recall linked during a run: behind the run's tail, behind a member that took a passed line,
+    // behind a picked atomic with no successor, and ahead of a member of the run.
+    if (GROUP == REACH_RUN_RECALL) begin : g_reach_run_recall
+      reg [N_TRK-1:0] lone_head;
+      always @(*) begin
+        for (t = 0; t < N_TRK; t = t + 1) begin
+          lone_head[t] = exec_started_reg[t] && !passed_in_reg[t] && !has_next[t];
+          for (other = 0; other < N_TRK; other = other + 1) begin
+            if (other != t && member_reg[other] && line_reg[other] == line_reg[t]) lone_head[t] = 1'b0;
+          end
+        end
+      end
+
+      c_run_tail :
+      cover property (@(posedge clk) rst_n && rc_linked && run_line_busy && (dut.rc_sel & dut.tail) != 0);
+
+      c_run_passed_tail :
+      cover property (@(posedge clk) rst_n && rc_linked && (dut.rc_sel & dut.tail & passed_in_reg) != 0);
+
+      c_lone_head :
+      cover property (@(posedge clk) rst_n && rc_linked && (dut.rc_sel & lone_head) != 0);
+
+      c_run_ahead :
+      cover property (@(posedge clk) rst_n && run_place_bad);
     end
 
     // a pass while a new request is appended behind the member that takes the line
