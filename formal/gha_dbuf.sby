@@ -2,21 +2,34 @@
 beat0
 beat1
 reach
+exec
+exec_reach
 
 [options]
 mode prove
 depth 2
+exec: depth 6
 reach: mode cover
 reach: depth 16
+exec_reach: mode cover
+exec_reach: depth 16
 timeout 600
+reach: timeout 1800
+exec_reach: timeout 1800
 
 [engines]
-smtbmc yices
+beat0: smtbmc yices
+beat1: smtbmc yices
+reach: smtbmc yices
+exec: smtbmc bitwuzla
+exec_reach: smtbmc bitwuzla
 
 [script]
-beat0: read_slang --single-unit -I . --top gha_dbuf_formal -G BEAT=0 -G BYTE=0 gha_dbuf_lanes.sv gha_dbuf_formal.sv gha_dbuf_alu.v gha_dbuf_exec.v gha_dbuf.v gha_fifo.v gha_ram_1r1w.v
-reach: read_slang --single-unit -I . --top gha_dbuf_formal -G BEAT=1 -G BYTE=1 gha_dbuf_lanes.sv gha_dbuf_formal.sv gha_dbuf_alu.v gha_dbuf_exec.v gha_dbuf.v gha_fifo.v gha_ram_1r1w.v
-beat1: read_slang --single-unit -I . --top gha_dbuf_formal -G BEAT=1 -G BYTE=1 gha_dbuf_lanes.sv gha_dbuf_formal.sv gha_dbuf_alu.v gha_dbuf_exec.v gha_dbuf.v gha_fifo.v gha_ram_1r1w.v
+beat0: read_slang --single-unit -I . --top gha_dbuf_formal -G N_TRK=2 -G BEAT=0 -G BYTE=0 gha_dbuf_lanes.sv gha_dbuf_formal.sv gha_dbuf_alu.v gha_dbuf_exec.v gha_dbuf.v gha_fifo.v gha_ram_1r1w.v
+reach: read_slang --single-unit -I . --top gha_dbuf_formal -G N_TRK=2 -G BEAT=1 -G BYTE=1 -G GROUP=2 gha_dbuf_lanes.sv gha_dbuf_formal.sv gha_dbuf_alu.v gha_dbuf_exec.v gha_dbuf.v gha_fifo.v gha_ram_1r1w.v
+beat1: read_slang --single-unit -I . --top gha_dbuf_formal -G N_TRK=2 -G BEAT=1 -G BYTE=1 gha_dbuf_lanes.sv gha_dbuf_formal.sv gha_dbuf_alu.v gha_dbuf_exec.v gha_dbuf.v gha_fifo.v gha_ram_1r1w.v
+exec: read_slang --single-unit -I . --top gha_dbuf_formal -G N_TRK=2 -G GROUP=1 gha_dbuf_lanes.sv gha_dbuf_formal.sv gha_dbuf_alu.v gha_dbuf_exec.v gha_dbuf.v gha_fifo.v gha_ram_1r1w.v
+exec_reach: read_slang --single-unit -I . --top gha_dbuf_formal -G N_TRK=2 -G GROUP=3 gha_dbuf_lanes.sv gha_dbuf_formal.sv gha_dbuf_alu.v gha_dbuf_exec.v gha_dbuf.v gha_fifo.v gha_ram_1r1w.v
 prep -top gha_dbuf_formal
 
 [files]
@@ -28,3 +41,4 @@ rtl/core/gha_dbuf.v
 rtl/lib/gha_fifo.v
 rtl/lib/gha_ram_1r1w.v
 rtl/include/gha_defs.vh
+rtl/checkers/gha_dbuf_alu_ref.vh
