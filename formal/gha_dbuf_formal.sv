@@ -769,6 +769,17 @@ module gha_dbuf_formal #(
           r_got[slot*BEATS+:BEATS] != 0 || owner_got[slot*BEATS+:BEATS] != 0 || owner_done[slot] || finished[slot]))
         exec_fail[4] = 1'b1;
       if (atom[slot] && dut.mask_reg[slot*BEATS*BE_W+:BEATS*BE_W] != 0) exec_fail[4] = 1'b1;
+      if (!live[slot] && (dut.seen_wr_reg[slot*BEATS+:BEATS] != 0 || dut.seen_snp_reg[slot*BEATS+:BEATS] != 0 ||
+          dut.written_wr_reg[slot*BEATS+:BEATS] != 0 || dut.written_snp_reg[slot*BEATS+:BEATS] != 0 ||
+          dut.full_reg[slot*BEATS+:BEATS] != 0 || dut.mask_reg[slot*BEATS*BE_W+:BEATS*BE_W] != 0 ||
+          (dut.in_valid_reg && dut.in_htid_reg == slot) || (dut.c_valid_reg && dut.c_slot_reg == slot)))
+        exec_fail[4] = 1'b1;
+      for (word = 0; word < DEPTH; word = word + 1) begin
+        queue_offset = word[PTR_W-1:0] - queue_rd_ptr;
+        queue_entry = dut.u_merge_queue.store_reg[word];
+        if ({1'b0, queue_offset} < queue_count && queue_entry[M_SLOT_LSB+:TRK_W] == slot && !live[slot])
+          exec_fail[4] = 1'b1;
+      end
       if (op_done[slot] && !op_got[slot]) exec_fail[5] = 1'b1;
       if (executed[slot] && !(op_done[slot] && (pass_got[slot] || (r_got[slot*BEATS+:BEATS] == 2'b11 &&
           (!snp_expect_last[slot] || owner_done[slot])))))
@@ -800,7 +811,9 @@ module gha_dbuf_formal #(
         if ({1'b0, queue_offset} < queue_count && queue_entry[M_SLOT_LSB+:TRK_W] == slot && atom[slot]) begin
           if (queue_entry[M_KIND_BIT] == KIND_WR) begin
             operand_places = operand_places + 1'b1;
-            if (!queue_entry[M_OPERAND_BIT] || queue_data != op_data[slot]) exec_fail[7] = 1'b1;
+            if (!queue_entry[M_OPERAND_BIT] || queue_data != op_data[slot] ||
+                queue_entry[M_KEEP_LSB+:BE_W] != {BE_W{1'b1}})
+              exec_fail[7] = 1'b1;
           end else begin
             idx = {slot[TRK_W-1:0], queue_entry[M_BEAT_BIT]};
             if (queue_entry[M_OPERAND_BIT] || queue_data != line[idx] || queue_entry[M_KEEP_LSB+:BE_W] != {BE_W{1'b1}} ||
@@ -847,6 +860,7 @@ module gha_dbuf_formal #(
           if (owner_got[idx] != (dut.seen_snp_reg[idx] || in_first_snp)) exec_fail[11] = 1'b1;
           if (in_first_snp && dut.in_data_reg != line[idx]) exec_fail[11] = 1'b1;
           if (dut.written_snp_reg[idx] && !dut.seen_snp_reg[idx]) exec_fail[11] = 1'b1;
+          if (dut.seen_snp_reg[idx] && !dut.full_reg[idx]) exec_fail[11] = 1'b1;
           if (dut.written_wr_reg[idx]) exec_fail[11] = 1'b1;
           owner_places = {3'd0, in_first_snp};
           if (dut.c_valid_reg && dut.c_slot_reg == slot && dut.c_beat_reg == beat[0]) begin

@@ -24,7 +24,7 @@ run: depth 16
 pass_append: mode cover
 pass_append: depth 16
 run_recall: mode cover
-run_recall: depth 16
+run_recall: depth 20
 order: timeout 600
 once: timeout 600
 progress: timeout 600
