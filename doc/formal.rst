@@ -1,11 +1,11 @@
 Formal proofs
 =============
 
-We prove with SymbiYosys the properties that random simulation reaches least easily: same-line order, that nothing is lost or duplicated, that credits and stages are never shared, that a chain has one head, that the merge of a partial write keeps the right bytes, and that a ready request or tracker moves on within a bound. Each proof wraps one unit at a small size in a harness under ``formal/``, with its own model of what the unit should do, written from the interface specification. The unit's inputs are free apart from the assumptions listed below. Every proof in ``make formal`` is unbounded. The FIFO and filter proofs use PDR on the bit-level model. The ingress, data buffer and tracker chain proofs use k-induction (``smtbmc yices``), and the depth in the table is the induction depth, not a bound on the traces covered.
+We prove with SymbiYosys the properties that random simulation reaches least easily: same-line order, that nothing is lost or duplicated, that credits and stages are never shared, that a chain has one head, that the merge of a partial write keeps the right bytes, that an atomic's new line lands in the right slot, and that a ready request or tracker moves on within a bound. Each proof wraps one unit at a small size in a harness under ``formal/``, with its own model of what the unit should do, written from the interface specification. The unit's inputs are free apart from the assumptions listed below. Every proof in ``make formal`` is unbounded. The FIFO and filter proofs use PDR on the bit-level model. The ingress, data buffer and tracker chain proofs use k-induction (``smtbmc yices``, or ``smtbmc bitwuzla`` for the data buffer's execute proof), and the depth in the table is the induction depth, not a bound on the traces covered.
 
 ``make formal`` runs every proof as a make job of its own, ``FORMAL_JOBS`` at a time, prints one line a proof and closes with the count of passed and failed proofs. It fails on any failed, undecided or timed-out proof. Every proof has a limit of 600 s.
 
-The same properties run in simulation as concurrent assertions in bound checkers (``gha_fifo_checker``, ``gha_ingress_checker``, ``gha_ingress_offer_checker``, ``gha_sf_stage_checker``, ``gha_dbuf_merge_checker`` and ``gha_trk_chain_checker``), next to the units' own checkers. The link invariants of the k-induction proofs (see below) are proof aids and have no simulation twin. The handoff budget has no simulation twin yet (see below).
+The same properties run in simulation as concurrent assertions in bound checkers (``gha_fifo_checker``, ``gha_ingress_checker``, ``gha_ingress_offer_checker``, ``gha_sf_stage_checker``, ``gha_dbuf_merge_checker`` and ``gha_trk_chain_checker``), next to the units' own checkers. The link invariants of the k-induction proofs (see below) are proof aids and have no simulation twin. The handoff budget, the data buffer's execute checks and the place of a recall made during a run have no simulation twin yet (see below).
 
 Proofs
 ------
@@ -35,12 +35,21 @@ gha_sf                no two ops of one set between S2 and S6,  N_REQ 2, N_TRK 8
                       no bank read and written in one cycle,    SF_WAYS 2,
                       no issue before the reset sweep, one      SF_SETS 16
                       grant a cycle
-gha_dbuf (beat0,      a read of a merged beat gives the         N_TRK 2,           k-induction,  6 s, 4 s
+gha_dbuf (beat0,      a read of a merged beat gives the         N_TRK 2,           k-induction,  12 s, 16 s
 beat1)                requester's bytes under its strobe and    2 byte lanes       depth 2
                       the owner's elsewhere, with the full
                       strobe, and a beat with WrData alone
-                      gives the requester's strobe and bytes
-gha_trk_chain         members of a line, recalls and passed     N_TRK 4,           k-induction,  261 s
+                      gives the requester's strobe and bytes,
+                      while atomics run in the other slot
+gha_dbuf (exec)       an executed beat is the ALU reference     N_TRK 2,           k-induction,  513 s
+                      result on its slot's line and operand     2 byte lanes,      depth 6,
+                      and is written four cycles after the      fields of 1 and    bitwuzla
+                      accept, with the old value, a passed      2 bytes
+                      line lands whole in the successor's
+                      slot, and the memory write and the
+                      CompData read the new line and the old
+                      value
+gha_trk_chain         members of a line, recalls and passed     N_TRK 4,           k-induction,  343 s
 (order)               lines included, start in arrival order,   2 lines            depth 3
                       a line has at most one live head, a
                       request appended as a recall links
@@ -48,7 +57,7 @@ gha_trk_chain         members of a line, recalls and passed     N_TRK 4,        
                       recall's successor, and a member that
                       takes a passed line closes after the
                       member that passed it
-gha_trk_chain (once)  every member starts exactly once (never   as above           k-induction,  216 s
+gha_trk_chain (once)  every member starts exactly once (never   as above           k-induction,  574 s
                       both passed and woken or handed off), is                     depth 3
                       freed only after it started, and while
                       it waits has an older member of its line
@@ -60,7 +69,7 @@ n128)                 within N_TRK cycles in which no recall    with recalls    
                       wake is held
 ====================  ========================================  =================  ============  ==========
 
-The times are those of one ``make formal`` run with ``FORMAL_JOBS=2`` on 8 cores shared with other work, at a one-minute load average between 30 and 47. The whole run took 11 min 47 s (985 s of CPU time by the proof tool's count). The slowest proof, the close bound at 128 trackers, used 269 s of its 600 s limit, and an earlier run of the chain once proof at a load average of 46 used 374 s. After the tracker's timing restructure was merged, ``make formal`` ran again with ``FORMAL_JOBS=2``, at a load average between 23 and 49, and all 14 proofs passed in 23 min 35 s. The slowest were the chain once proof (452 s), the chain order proof (422 s), the ingress order proof (401 s) and the close bound at 128 trackers (333 s), so on a machine this heavily loaded the chain proofs come within 150 s of their limit. The chain and close rows of the table were measured again after recalls were added to the close harness and appends beside recall links to the chain harness, each proof started alone with ``make formal-<proof>`` and at most three running at a time, at a one-minute load average between 56 and 78. The close bound at 128 trackers then used 593 s of its 600 s limit, so on a machine loaded like this it can time out, and a second run at a load average between 39 and 63 took 249 s. With the pass in the chain harness, the three chain rows were measured again in the same way, at most two proofs at a time, at a one-minute load average between 9 and 40. Earlier runs of the same harness logic at a load average between 35 and 71 took 499 s (order), 448 s (once) and 544 s (progress), so under such a load the progress proof can time out as well. A run with boolector in place of yices did not finish within the limit, PDR did not finish within 300 s at 32 trackers, and at an induction depth of 1 the link invariants are not inductive. The depth of a k-induction proof is the number of cycles over which the induction step assumes the properties, and the base case checks every trace of that length from reset.
+The times are those of one ``make formal`` run with ``FORMAL_JOBS=2`` on 8 cores shared with other work, at a one-minute load average between 30 and 47. The whole run took 11 min 47 s (985 s of CPU time by the proof tool's count). The slowest proof, the close bound at 128 trackers, used 269 s of its 600 s limit, and an earlier run of the chain once proof at a load average of 46 used 374 s. After the tracker's timing restructure was merged, ``make formal`` ran again with ``FORMAL_JOBS=2``, at a load average between 23 and 49, and all 14 proofs passed in 23 min 35 s. The slowest were the chain once proof (452 s), the chain order proof (422 s), the ingress order proof (401 s) and the close bound at 128 trackers (333 s), so on a machine this heavily loaded the chain proofs come within 150 s of their limit. The chain and close rows of the table were measured again after recalls were added to the close harness and appends beside recall links to the chain harness, each proof started alone with ``make formal-<proof>`` and at most three running at a time, at a one-minute load average between 56 and 78. The close bound at 128 trackers then used 593 s of its 600 s limit, so on a machine loaded like this it can time out, and a second run at a load average between 39 and 63 took 249 s. With the pass in the chain harness, the three chain rows were measured again in the same way, at most two proofs at a time, at a one-minute load average between 9 and 40. Earlier runs of the same harness logic at a load average between 35 and 71 took 499 s (order), 448 s (once) and 544 s (progress), so under such a load the progress proof can time out as well. After recalls during a run were allowed in the chain harness and atomics in the data buffer harness, the chain order and once rows and the data buffer rows were measured again in the same way, at a one-minute load average between 24 and 30. The once proof then used 574 s and the data buffer's execute proof 513 s of their 600 s limit, so either can time out on a machine loaded like this. The execute proof with yices had passed 12 of 14 steps of a bounded check from reset after 4 minutes, where bitwuzla took 44 s for 9 steps, which is why it runs on bitwuzla. A run with boolector in place of yices did not finish within the limit, PDR did not finish within 300 s at 32 trackers, and at an induction depth of 1 the link invariants are not inductive. The depth of a k-induction proof is the number of cycles over which the induction step assumes the properties, and the base case checks every trace of that length from reset.
 
 The cover tasks show that the harnesses are not vacuous. ``make formal-gha_dbuf.reach`` reaches a read of a beat with WrData alone in 10 cycles and a read of a merged beat in 12 (owner's byte) and 13 (requester's byte). ``make formal-gha_trk_chain.reach`` reaches a recall woken at once in 7 cycles, an S3 append in 9, and a start by handoff and a start by the free of a predecessor in 10. Its covers of a recall linked ahead of a waiting member, a recall started by handoff or by a free, three members of one line and the stale predecessor cases lie at 11 cycles or more, and they were not reached in 20 minutes at a load average above 40. ``make formal-gha_trk_chain.link`` reaches a request appended behind the same member that a recall links behind, in the same cycle, in 11 cycles (20 s). ``make formal-gha_trk_chain.run`` reaches a run of three, in which the member that took the first pass passes the line on, in 13 cycles (33 s), and ``make formal-gha_trk_chain.pass_append`` reaches a pass in the cycle in which a new request is appended behind the member that takes the line, in 12 cycles (19 s). Both run without recalls. ``make formal-gha_trk_close.reach`` reaches a held recall wake at 32 trackers in 6 cycles, and in the same cycle a ready tracker whose close is stopped by it (10 s). None of the cover tasks is part of ``make formal``.
 
@@ -81,6 +90,12 @@ The proof reads the unit with two byte lanes (``formal/gha_dbuf_lanes.sv`` redef
 
 Earlier this proof ran PDR at the full width and was still undecided at 600 s. It now closes by k-induction at depth 2 in a few seconds with link invariants (``a_link``). The data credits the sender holds, the returns owed, the decode register and the merge queue add up to 8 once the sweep has granted them. The queue's pointers match its count, and a merge in progress holds the head's fields. Each message of the watched beat is, from the cycle after the port, in exactly one of the decode register, the direct write stage, the merge queue and the bank, and each copy carries the model's byte and strobe. The bank holds the requester's byte once its WrData is written (where the strobe is set), the owner's byte once the SnpRespData is written, and the merged byte once both are. A merge of the watched beat finds the other message already written, reads the stored row and holds the merged byte until its write, and a done report of the watched slot comes only after its message is written.
 
+Atomics run in the merge proofs as well. The other slot may be allocated as an atomic, and execute commands, passes included, are free apart from never naming the watched slot, which serves a WriteUniquePtl. An execute write takes its bank in the cycle after the decode of a mesh beat, so a beat of the watched slot whose bank is written then goes round the merge queue instead of the direct stage, and it can reach the queue before the other message is written. The queue invariants therefore no longer require the other message to be written. They say instead that an owner beat queued before the WrData was decoded keeps every byte and that the WrData then waits behind it, and that a merge holds the stored byte or the message's byte, as its strobe says. A WrData beat without strobes stays in the direct stage and loses its bank to the execute write. It brings no byte, so nothing is lost, and an invariant says that an execute write meets a direct beat of the watched slot only then.
+
+The execute proof (``make formal-gha_dbuf.exec``) follows every slot in a model built at the ports. A slot is allocated once, as an atomic or not, and never cleared, so with two slots a run has two members. The model takes an atomic's operand from its first WrData and its line from the memory beats and, where owner data is expected, from the first SnpRespData of each beat, which stays over a memory beat in either order. The execute command comes when the tracker would send it: the operand's done report has come, and the line is in, either as both memory beats and the owner's done report when owner data is expected, or as a line passed from the member ahead. A pass goes to an atomic that has not executed, has no memory beat and expects no owner data. At the accept the model applies the ALU reference (the include shared with the ALU proof and its checker) to the target beat of the line and the operand, and for a pass it moves the line on to the successor. Four cycles later the bank write must carry the new beat into the executing slot, or both beats into the successor's slot for a pass, and the operand entry must receive the old value of the field. A read on client B of an atomic's slot after its done report must give the new line with every strobe set, unless the line was passed on, and a read on client A must give the old value. For example, atomic A0 in slot 0 adds 5 to byte 1 of beat 0, whose memory beat was 0x2A00, and passes the line to A1 in slot 1. Four cycles after the accept, bank 0 of slot 1 is written with 0x2F00 and bank 1 of slot 1 with slot 0's beat 1, and slot 0's operand entry with 0x2A00.
+
+Fields in this proof are one or two bytes and start in the two byte lanes. A wider field would carry into lanes that the two-lane buffer does not have, while the ALU's own 256-bit beat, forwarded from one member to the next, keeps them, so the model and the unit would part only because of the reduction. The ALU is proved on its own at full width by ``gha_dbuf_alu``. Nothing is poisoned, so the poison and failure flags of a line are not checked here. The induction closes at depth 6 with link invariants (``a_exec_link``) in the manner of the merge proof. The execute stages carry the model's commands. The operand is in exactly one of the decode register, the merge queue and the operand entry, and each owner beat in one of the decode register, the direct stage, the merge queue and the bank, each copy with the model's data. The bank holds the model's line once the last write of a beat has landed, the operand entry holds the old value once the execute has written it, and a slot not yet allocated holds no flag and no message. The ALU's stages have no invariant of their own, and at depth 6 the induction step fills them within its window.
+
 The tracker chain harness drives ``gha_trk_chain`` through its own model of the rest of the tracker and of the pipeline. Ops go from an S1 pick (a new request, a granted wake, a granted handoff or finalize op, or a walk op) through S2 to S6, one op a cycle, and the pick keeps to the set interlock, so no op is picked while a non-bubble op of its set is in S2 to S5. A request that S3 appends is a bubble from S4. A new request allocates a free tracker at S2. A new head, a woken member and the successor of a handoff are decided at S5 of their op, and the decision sets any mix of the CompAck, snoop and finalize waits. CompAck and the last snoop answer arrive at any time, and the handoff or finalize op clears its waits at S5. A tracker may be ready only when it is decided and waits for nothing, and a ready tracker stays ready until it closes. Beside this the harness keeps the chains as the specification describes them. It records the members of each line in the order in which they passed S3, which of them have started (as a new head at S3, by the free of their predecessor, by a handoff grant or by a passed line) and which have handed off.
 
 Recalls are allocated at S5 of a deciding op or a walk op, in a free tracker, for the other line of the set. A recall from a miss is linked or not at will, while a walk recall is always linked. An unlinked recall is decided at once and is only made when no tracker holds its line, because its victim way is then not busy. The model places a recall that is linked behind a live member right after that member in the arrival order, so it is younger than the member and older than every request that waits behind it. A recall that finds no live member starts at once, as the youngest member of its line. From then on a recall is a member like any other, and the order, once and lost checks apply to it. For a recall the set matters, so the harness has a free input, held from reset, that puts both lines in one set. With it, ops of both lines keep to one interlock, and recalls and walk ops are allowed. Without it, each line is its own set and no recall is made.
@@ -89,7 +104,9 @@ The harness lets a new request pass a non-bubble op of the other line in S3, whi
 
 Far atomics add a third way for a waiting member to start, the passed line. Every new request gets a free atomic flag at S2, and a recall is never an atomic. An atomic is decided without a CompAck wait, as no CompAck is expected for it. The harness marks a decided atomic whose finalize wait is clear as picked for execution, at any time and several at once if it likes, and the mark drives ``exec_started`` until the tracker is freed. A pass may then come from a picked member that has not passed before and is not closing, to the member that its successor link names in that cycle, when that member is an atomic that has not been picked. The unit's own successor lookup and command register put at least two cycles between an append and a pass to the appended member, but the harness does not wait for them, so a pass may come in the cycle after the append. The model starts and decides the member that takes the line, with no op, counts the head as handed off, and keeps the member open behind the head until the head's close. Nothing in these rules says that the member that takes the line is waiting, or that it is the oldest waiting member of its line. Both are checked at the pass, by the start checks of the once and order tasks. The order task also checks that the member is picked to close only after its head (``a_pass_close_order``).
 
-The head writes its final entry before it is picked, and that write removes the line from the snoop filter, so no victim recall of the line is made until the run has ended. One recall can still come: the exit walk rebuilds a line from a wildcard way and recalls it while a run of that line executes, and the chain then links that recall behind the line's tail (see the microarchitecture page). The harness leaves that case out and makes no recall of a line while one of its trackers is picked for execution or holds a passed line. A recall that is linked behind the head before its pick is allowed. It then becomes the head's successor, and since a recall is no atomic, no pass follows. For example, atomics A0, A1 and A2 of one line wait in that order, with a ReadShared R behind them. A0 passes its line to A1 and A1 to A2. A0's free wakes nobody, A1 closes after A0 and A2 after A1, and A2's free wakes R. Had a recall been linked behind A0 before its pick, A0 would have passed nothing, and its free would have woken the recall.
+The head writes its final entry before it is picked, and that write removes the line from the snoop filter, so no victim recall of the line is made until the run has ended. One recall can still come. The exit walk rebuilds a line from a wildcard way and recalls it while a run of that line executes, and the chain links that recall behind the first live member or, when the run leaves none, behind the line's tail (see the microarchitecture page). The harness makes recalls of a line at any time, during a run too, and the order, once and lost checks apply to them as to any other. A recall that is linked behind the head before its pick is allowed. It then becomes the head's successor, and since a recall is no atomic, no pass follows. For example, atomics A0, A1 and A2 of one line wait in that order, with a ReadShared R behind them. A0 passes its line to A1 and A1 to A2. A0's free wakes nobody, A1 closes after A0 and A2 after A1, and A2's free wakes R. Had a recall been linked behind A0 before its pick, A0 would have passed nothing, and its free would have woken the recall. A recall made after A0's pick links behind R, the tail, and is woken by R's free.
+
+The place task (``make formal-gha_trk_chain.place``) checks the rule of the interface specification (section Runs of atomics) that a recall made after the first member has given up the line's entry goes behind the line's last request. Whenever a member of the recall's line is picked for execution or holds a passed line, the recall must be linked behind the youngest member of the line (``a_run_recall_tail``). It runs with the invariants of the order and once tasks and fails on the unit (see Findings).
 
 The chain proofs use the same approach as ingress, with link invariants on the unit's successor and predecessor links, tail flags, close and free registers, the recall link registers and both index queues, and close at depth 3. A member's predecessor link is set exactly while a member of its line that has not closed points to it and has either not handed off or passed its line to it. In the cycle after a recall link, the recall's own links are still being copied from the saved successor of the member it follows, and the invariants take them as already done. The progress proof runs without recalls, but with passes, so it holds the predecessor links to the model as well. It also keeps the last four close picks and holds them to the waiting trackers, because a tracker picked to close cannot be ready again within four cycles. The close pick is round robin, so the proof also holds the pick's mask to a pointer and bounds the wait of every ready tracker by its distance from that pointer, which falls by at least one in every cycle that it waits. It closes at depth 5.
 
@@ -109,9 +126,10 @@ Assumptions
 * Ingress: line addresses stay below 4 (below 2 for the offer proof), so a line's set is the line itself. Transaction ids use one bit, opcodes are limited to ReadShared, ReadUnique, CleanInvalid and DomainExit, and QOS_AGE stays below 8. ``new_grant`` comes only with ``new_valid``. The throttle inputs are free in every cycle.
 * Snoop filter: none beyond reset. The op sources (the exit walk included), the tracker's chain flag and the decision's write command are free.
 * Tracker chains: the pipeline and tracker model above. Lines take one bit. DomainExit requests are not modelled, and ``hf_grant`` and ``wake_grant`` come only with their valid. A new request may pass an op of the other line in S3, and then appends if that op makes a recall, which links. A tracker may be ready only while ``pass_wait`` is clear, as in the tracker.
-* Atomics in the chain harness: the atomic flag of a new request is free, an atomic's decision sets no CompAck wait, and the execute pick and the pass keep to the rules above (a pass from a picked member that has not passed and is not closing, to its current successor, an atomic that has not been picked). No recall of a line is made while one of its trackers is picked or holds a passed line.
+* Atomics in the chain harness: the atomic flag of a new request is free, an atomic's decision sets no CompAck wait, and the execute pick and the pass keep to the rules above (a pass from a picked member that has not passed and is not closing, to its current successor, an atomic that has not been picked). A recall of a line may come while one of its trackers is picked or holds a passed line.
 * Close pick: the recall and tracker model above. Lines take one bit, every tracker has set 0, and no request, handoff or wake grant is made.
-* Data buffer merge: senders use only the data credits that the buffer returned, and ``sweep_done`` stays set once set. The watched slot is allocated once as a WriteUniquePtl, takes no data before that, expects both WrData and SnpRespData, is never cleared and receives no AXI R beat.
+* Data buffer merge: senders use only the data credits that the buffer returned, and ``sweep_done`` stays set once set. The watched slot is allocated once as a WriteUniquePtl, takes no data before that, expects both WrData and SnpRespData, is never cleared and receives no AXI R beat. No allocation is both an atomic and a WriteUniquePtl, and no execute command or pass names the watched slot.
+* Data buffer execute: as for the merge for credits and the sweep. Every slot is allocated once and never cleared and takes data only after its allocation. An atomic's slot expects WrData and keeps its SnpRespData expectation, and it takes one memory beat a beat at most, before it executes or takes a pass. The execute command and the pass keep to the rules above, and the command is well formed with a field of one or two bytes in the first two byte lanes. Nothing is poisoned.
 
 Findings
 --------
@@ -158,7 +176,7 @@ The close bound is proved on the close pick alone at 32 and 128 trackers with he
 
 The simulation twin of the order proof places a linked recall right after the member it follows, as the proof does, in every case under both simulators, as described above. DomainExit requests and walk recalls of a requester's lines in the real exit walk are not modelled beyond a free walk op. The time from a wake to its wake op is not bounded, because it depends on the issue pick.
 
-The pass is proved inside the chain model, not with ``gha_trk_atomic`` itself. The rules the harness keeps for the pick and the pass are read from that unit and from the tracker, and the rule that no recall of a line is made during its run rests on the snoop filter and the decision and does not hold for the exit walk's recall of a wildcard line, which only the top-level case ``atomic_walk_wildcard_run`` checks. None of the three has a simulation check of its own. The chain checker sees no execute pick, so it cannot check the recall rule, and a check of it would have to name ``exec_started`` in the checker's binding. The checker does assert, in simulation, that a pass starts the oldest waiting member of its line and that the run closes in chain order (``a_start_order_pass`` and ``a_pass_close_order``).
+The pass is proved inside the chain model, not with ``gha_trk_atomic`` itself. The rules the harness keeps for the pick and the pass are read from that unit and from the tracker, and neither has a simulation check of its own. A recall of a line may come during its run in the chain proofs, which covers the exit walk's recall of a wildcard line, but the place of such a recall fails its check (see Findings), and in simulation only the top-level case ``atomic_walk_wildcard_run`` reaches it. The chain checker sees no execute pick, so it cannot check where such a recall goes, and a check of it would have to name ``exec_started`` in the checker's binding. The checker does assert, in simulation, that a pass starts the oldest waiting member of its line and that the run closes in chain order (``a_start_order_pass`` and ``a_pass_close_order``).
 
 The handoff budget of the interface specification (section Latency) has a harness, ``formal/gha_handoff_formal.sv``, but no result. The path runs from the response port through the snoop unit, the tracker's handoff request, the issue pick, the pipeline and the decision back to the snoop queue, so the harness wraps the whole top, with N_REQ 2, SF_WAYS 2, SF_SETS 16, N_TRK 8 and N_RD 2. A CompAck that raises a handoff in its port cycle, with no handoff or finalize op queued ahead of it and the pipeline empty, starts a watch of the successor that the handoff starts. The watch is dropped when another op issues in the four cycles after the CompAck, when in those cycles the snoop engine is busy, its queue holds a job or no snoop credit is left, and when the successor sends an AR first. Otherwise the successor's snoop must leave by the fifth cycle after the CompAck, and a later snoop fails ``a_handoff_budget``. The register window is left idle, a requester sends a CompAck only after a Comp or CompData for that HTID, and to reach a handoff sooner the harness sends only ReadUnique requests of one line from two requesters, no data from the requesters, and keeps the memory ready.
 

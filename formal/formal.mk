@@ -15,11 +15,11 @@ FORMAL_PROOFS = gha_trk_close.n128 gha_trk_chain.progress gha_trk_chain.order gh
 	gha_trk_close.n32 gha_sf gha_dbuf.beat1 gha_dbuf.beat0 gha_fifo.depth3
 
 # written but undecided within their limit so far, so left out of the formal target
-FORMAL_UNDECIDED = gha_handoff.prove
+FORMAL_UNDECIDED = gha_handoff.prove gha_trk_chain.place gha_dbuf.exec
 
 # cover traces of the harnesses, run by hand
-FORMAL_REACH = gha_trk_chain.reach gha_trk_chain.link gha_trk_chain.run gha_trk_chain.pass_append \
-	gha_dbuf.reach gha_dbuf_alu.reach gha_trk_close.reach gha_handoff.reach
+FORMAL_REACH = gha_trk_chain.reach gha_trk_chain.link gha_trk_chain.run gha_trk_chain.pass_append gha_trk_chain.run_recall \
+	gha_dbuf.reach gha_dbuf.exec_reach gha_dbuf_alu.reach gha_trk_close.reach gha_handoff.reach
 
 # bounded checks of the plain close bound with held recall wakes, run by hand; plain fails
 FORMAL_BOUNDED = gha_trk_close.plain gha_trk_close.delay

@@ -12,7 +12,7 @@ exec: depth 6
 reach: mode cover
 reach: depth 16
 exec_reach: mode cover
-exec_reach: depth 16
+exec_reach: depth 24
 timeout 600
 reach: timeout 1800
 exec_reach: timeout 1800
