@@ -9,13 +9,16 @@ FORMAL_JOBS ?= $(shell nproc)
 
 # unit.task, or the unit alone for a file without tasks; the longest first, so that on few cores
 # the last proof to start is a short one
-FORMAL_PROOFS = gha_trk_close.n128 gha_trk_chain.progress gha_trk_chain.order gha_trk_chain.once \
+FORMAL_PROOFS = gha_trk_chain.once gha_dbuf.exec gha_trk_close.n128 gha_trk_chain.progress gha_trk_chain.order \
 	gha_ingress.order gha_dbuf_alu.minmax gha_ingress.offer gha_ingress.throttle gha_ingress.credit \
 	gha_dbuf_alu.compare gha_fifo.depth4 gha_dbuf_alu.add gha_dbuf_alu.logic gha_dbuf_alu.swap \
 	gha_trk_close.n32 gha_sf gha_dbuf.beat1 gha_dbuf.beat0 gha_fifo.depth3
 
 # written but undecided within their limit so far, so left out of the formal target
-FORMAL_UNDECIDED = gha_handoff.prove gha_trk_chain.place gha_dbuf.exec
+FORMAL_UNDECIDED = gha_handoff.prove
+
+# checks that fail on the RTL, run by hand until it is fixed
+FORMAL_FAILING = gha_trk_chain.place
 
 # cover traces of the harnesses, run by hand
 FORMAL_REACH = gha_trk_chain.reach gha_trk_chain.link gha_trk_chain.run gha_trk_chain.pass_append gha_trk_chain.run_recall \
@@ -27,7 +30,8 @@ FORMAL_BOUNDED = gha_trk_close.plain gha_trk_close.delay
 formal_unit = $(word 1,$(subst ., ,$(1)))
 formal_task = $(word 2,$(subst ., ,$(1)))
 
-.PHONY: formal formal-proofs $(addprefix formal-,$(FORMAL_PROOFS) $(FORMAL_UNDECIDED) $(FORMAL_REACH) $(FORMAL_BOUNDED))
+.PHONY: formal formal-proofs $(addprefix formal-,$(FORMAL_PROOFS) $(FORMAL_UNDECIDED) $(FORMAL_FAILING) $(FORMAL_REACH) \
+	$(FORMAL_BOUNDED))
 
 formal:
 	@rm -f $(FORMAL_DIR)/*.result
@@ -39,7 +43,7 @@ formal:
 
 formal-proofs: $(addprefix formal-,$(FORMAL_PROOFS))
 
-$(addprefix formal-,$(FORMAL_PROOFS) $(FORMAL_UNDECIDED) $(FORMAL_REACH) $(FORMAL_BOUNDED)): formal-%:
+$(addprefix formal-,$(FORMAL_PROOFS) $(FORMAL_UNDECIDED) $(FORMAL_FAILING) $(FORMAL_REACH) $(FORMAL_BOUNDED)): formal-%:
 	@mkdir -p $(FORMAL_DIR)
 	@unit=$(call formal_unit,$*); task=$(call formal_task,$*); start=$$(date +%s); \
 	sby -f -d $(FORMAL_DIR)/$* formal/$$unit.sby $$task > $(FORMAL_DIR)/$*.log 2>&1; rc=$$?; \
