@@ -71,7 +71,7 @@ n128)                 within N_TRK cycles in which no recall    with recalls    
 
 The times are those of one ``make formal`` run with ``FORMAL_JOBS=2`` on 8 cores shared with other work, at a one-minute load average between 30 and 47. The whole run took 11 min 47 s (985 s of CPU time by the proof tool's count). The slowest proof, the close bound at 128 trackers, used 269 s of its 600 s limit, and an earlier run of the chain once proof at a load average of 46 used 374 s. After the tracker's timing restructure was merged, ``make formal`` ran again with ``FORMAL_JOBS=2``, at a load average between 23 and 49, and all 14 proofs passed in 23 min 35 s. The slowest were the chain once proof (452 s), the chain order proof (422 s), the ingress order proof (401 s) and the close bound at 128 trackers (333 s), so on a machine this heavily loaded the chain proofs come within 150 s of their limit. The chain and close rows of the table were measured again after recalls were added to the close harness and appends beside recall links to the chain harness, each proof started alone with ``make formal-<proof>`` and at most three running at a time, at a one-minute load average between 56 and 78. The close bound at 128 trackers then used 593 s of its 600 s limit, so on a machine loaded like this it can time out, and a second run at a load average between 39 and 63 took 249 s. With the pass in the chain harness, the three chain rows were measured again in the same way, at most two proofs at a time, at a one-minute load average between 9 and 40. Earlier runs of the same harness logic at a load average between 35 and 71 took 499 s (order), 448 s (once) and 544 s (progress), so under such a load the progress proof can time out as well. After recalls during a run were allowed in the chain harness and atomics in the data buffer harness, the chain order and once rows and the data buffer rows were measured again in the same way, at a one-minute load average between 24 and 30. The once proof then used 574 s and the data buffer's execute proof 513 s of their 600 s limit, so either can time out on a machine loaded like this. The execute proof with yices had passed 12 of 14 steps of a bounded check from reset after 4 minutes, where bitwuzla took 44 s for 9 steps, which is why it runs on bitwuzla. A run with boolector in place of yices did not finish within the limit, PDR did not finish within 300 s at 32 trackers, and at an induction depth of 1 the link invariants are not inductive. The depth of a k-induction proof is the number of cycles over which the induction step assumes the properties, and the base case checks every trace of that length from reset.
 
-The cover tasks show that the harnesses are not vacuous. ``make formal-gha_dbuf.reach`` reaches a read of a beat with WrData alone in 10 cycles and a read of a merged beat in 12 (owner's byte) and 13 (requester's byte). ``make formal-gha_trk_chain.reach`` reaches a recall woken at once in 7 cycles, an S3 append in 9, and a start by handoff and a start by the free of a predecessor in 10. Its covers of a recall linked ahead of a waiting member, a recall started by handoff or by a free, three members of one line and the stale predecessor cases lie at 11 cycles or more, and they were not reached in 20 minutes at a load average above 40. ``make formal-gha_trk_chain.link`` reaches a request appended behind the same member that a recall links behind, in the same cycle, in 11 cycles (20 s). ``make formal-gha_trk_chain.run`` reaches a run of three, in which the member that took the first pass passes the line on, in 13 cycles (33 s), and ``make formal-gha_trk_chain.pass_append`` reaches a pass in the cycle in which a new request is appended behind the member that takes the line, in 12 cycles (19 s). Both run without recalls. ``make formal-gha_trk_close.reach`` reaches a held recall wake at 32 trackers in 6 cycles, and in the same cycle a ready tracker whose close is stopped by it (10 s). None of the cover tasks is part of ``make formal``.
+The cover tasks show that the harnesses are not vacuous. ``make formal-gha_dbuf.reach`` reaches a read of a beat with WrData alone in 10 cycles and a read of a merged beat in 12 (owner's byte) and 13 (requester's byte). With atomics in the other slot it also reaches a beat of the watched slot sent round the merge queue by an execute write to its bank in 5 cycles, and a merge write of the watched beat held back by an execute write in 8 (9 s for all five). ``make formal-gha_dbuf.exec_reach`` reaches an execute write, a pass write and a member three cycles behind its predecessor that takes the line from the insert stage in 14 cycles, a CompData read of an old value in 17 and a memory write read of a line that was passed in and executed in 20 (115 s). ``make formal-gha_trk_chain.reach`` reaches a recall woken at once in 7 cycles, an S3 append in 9, and a start by handoff and a start by the free of a predecessor in 10. Its covers of a recall linked ahead of a waiting member, a recall started by handoff or by a free, three members of one line and the stale predecessor cases lie at 11 cycles or more, and they were not reached in 20 minutes at a load average above 40. ``make formal-gha_trk_chain.link`` reaches a request appended behind the same member that a recall links behind, in the same cycle, in 11 cycles (20 s). ``make formal-gha_trk_chain.run`` reaches a run of three, in which the member that took the first pass passes the line on, in 13 cycles (33 s), and ``make formal-gha_trk_chain.pass_append`` reaches a pass in the cycle in which a new request is appended behind the member that takes the line, in 12 cycles (19 s). Both run without recalls. ``make formal-gha_trk_chain.run_recall`` reaches a recall linked behind a run's tail and one linked behind a lone picked atomic in 8 cycles, and one linked behind a tail that holds a passed line in 13 (71 s). Its fourth cover, a recall linked ahead of a member of a run, which is the failure of the place task, was not reached from reset: the search had checked every trace of up to 15 cycles when it was stopped after 12 minutes. ``make formal-gha_trk_close.reach`` reaches a held recall wake at 32 trackers in 6 cycles, and in the same cycle a ready tracker whose close is stopped by it (10 s). None of the cover tasks is part of ``make formal``.
 
 How the models work
 -------------------
@@ -143,13 +143,15 @@ The recall link left a stale predecessor link in two cases, both found by the in
 
 In both cases the first-live flags of the line are wrong until M closes or is freed. A second recall of the same line in that window (a walk recall for a DomainExit, which is linked through the same logic) finds no live member and starts at once beside R, or finds two first-live members and links behind both. A directed run of ``gha_trk_chain`` alone with 4 trackers (written for this check and not kept) showed both. In the first case R was linked behind M in cycle 5, M handed off to R in cycle 6, and from cycle 7 R kept its predecessor flag and no tracker of the line showed as first live. A second recall in cycle 8 was woken at once (``link_wake_reg`` in cycle 9) while R was the head. In the second case M, with W behind it, was picked to close in cycle 7 as R was linked, and from cycle 9 both R and W showed as first live. A second recall in cycle 10 was linked behind both, so in cycle 11 R and W both pointed to it. The covers ``c_link_handoff``, ``c_link_close`` and ``c_stale_first`` of the reach task describe the same cases from reset, but at 11 cycles and more the bounded search did not reach them within 20 minutes. The directed run was repeated on the restructured unit, before the fix. The first case was unchanged, and in the second W now keeps R as its predecessor, so only R shows as first live and the second recall links behind R alone.
 
+A recall made during a run is not always placed behind the line's last member, and the place task fails on the unit. Atomics A0, A1 and A2 of one line wait in that order, and A0, picked for execution, passes its line to A1. A0 is then picked to close before A1 has been picked for execution, which the harness allows as a late operand would in the tracker. In the cycle of A0's close, A1 counts as first live, because its predecessor is closing and it is not a picked atomic, so a recall of the line made in that cycle links behind A1 and ahead of A2. The specification orders it behind A2. The tail link of the unit covers a run whose first member has been picked, but not one whose first member is a member that took a passed line. The induction step of the place task fails on ``a_run_recall_tail`` in 40 s with this case (A0 in tracker 0, A1 in tracker 3, A2 in tracker 1, the recall in tracker 2). Values stay right, since A1 then writes memory and A2 reads the line again after the recall, but the recall falls between two members of a run.
+
 The chain proofs found no other fault in the unit, and none in the pass. Planted faults were run against copies of the unit. With the wake on free changed to ignore the handoff flag, so that a member that has handed off wakes its successor a second time when it is freed, the once proof no longer passes, because its induction step fails on ``a_start_once``. With the head that passes its line no longer counted as handed off, so that its free wakes the member that took the line a second time, the induction step of the once proof fails within seconds on the link invariant that holds the handed-off flags to the model. A bounded check of that copy from reset was stopped at step 11, after 7 minutes, before it reached the free of a head that had passed its line. In simulation (the tracker unit test, small build), the wake on free taken out fires ``a_nothing_lost``, and appends taken out fire the existing ``a_one_head`` and ``a_one_tail``.
 
 The simulation twin of the order proof places a linked recall right after the member it follows, as the proof does. Before this fix, it fired ``a_start_order_handoff`` and ``a_start_order_wake`` under Verilator in ``busy_victim_chains``, ``random_recall``, ``recall_behind_head``, ``dom_exit_late_activity``, ``mem_order_random`` and the tracker unit runs, and never in the simulator. The fault was in the checker and not in the unit. A linked recall's row of older members is copied from the row of the member it follows, and that row could still hold the recall's own tracker index from an earlier use, when the member had arrived while the same tracker served another recall. The recall then counted itself as an older member that waits, and its start fired. For example, in ``busy_victim_chains`` on the small build, recall tracker 4 served the first victim while tracker 18 joined the chain of another line. Tracker 4 was freed, taken by the next recall and linked behind 18, and the handoff from 18 to 4 fired. The row copy now clears the recall's own bit.
 
 The simulator hid the firing because the order assertions called functions that read the model's registers. Those reads are not sampled, and the simulator made them after the clock edge, where the member that starts already shows as begun, while Verilator made them before it. The assertions now read flags that the checker computes on the values of the cycle. With the row fault alone put back into a copy of the checker, the simulator fires the same two assertions in every case of the list above, so the one fault explains all of the firings. The case ``recall_tracker_reuse`` counts recalls started by a member that arrived during the earlier use of their tracker and fails without one, and on that copy it fires ``a_start_order_handoff`` on both builds. With the fixed checker, both simulators pass the cases of the list and the tracker unit runs.
 
-The throttle proof failed on two planted faults in copies of ``gha_ingress``: with the withdrawal of a pulse that a lowered limit no longer allows taken out (``a_throttle_limit``), and with returns held back one credit below the limit (``a_throttle_return``). The data buffer proof failed with the byte overlay inverted, and a bounded check of the same copy gave a trace from reset that fails in cycle 9. With the close pick changed back to lowest first, a bounded check of the close pick harness at 32 trackers failed from reset in cycle 4.
+The throttle proof failed on two planted faults in copies of ``gha_ingress``: with the withdrawal of a pulse that a lowered limit no longer allows taken out (``a_throttle_limit``), and with returns held back one credit below the limit (``a_throttle_return``). The data buffer proof failed with the byte overlay inverted, and a bounded check of the same copy gave a trace from reset that fails in cycle 9. The execute proof failed on two planted faults in copies of ``gha_dbuf_exec``: with the forward of a same-beat old value into the ALU tied off, so that a member three cycles behind its predecessor reads its stale slot, and with the line written into the executing slot instead of the successor's. In both the induction step fails on ``a_exec_write`` (204 s and 139 s), and the base case of 6 cycles from reset, too short to reach an execute, passes. With the close pick changed back to lowest first, a bounded check of the close pick harness at 32 trackers failed from reset in cycle 4.
 
 Held recall wakes lengthen the wait for a close beyond N_TRK cycles in the close harness. ``make formal-gha_trk_close.plain`` checks the plain bound, with every cycle counted, at 4 trackers and fails in 10 cycles from reset:
 
@@ -177,6 +179,8 @@ The close bound is proved on the close pick alone at 32 and 128 trackers with he
 The simulation twin of the order proof places a linked recall right after the member it follows, as the proof does, in every case under both simulators, as described above. DomainExit requests and walk recalls of a requester's lines in the real exit walk are not modelled beyond a free walk op. The time from a wake to its wake op is not bounded, because it depends on the issue pick.
 
 The pass is proved inside the chain model, not with ``gha_trk_atomic`` itself. The rules the harness keeps for the pick and the pass are read from that unit and from the tracker, and neither has a simulation check of its own. A recall of a line may come during its run in the chain proofs, which covers the exit walk's recall of a wildcard line, but the place of such a recall fails its check (see Findings), and in simulation only the top-level case ``atomic_walk_wildcard_run`` reaches it. The chain checker sees no execute pick, so it cannot check where such a recall goes, and a check of it would have to name ``exec_started`` in the checker's binding. The checker does assert, in simulation, that a pass starts the oldest waiting member of its line and that the run closes in chain order (``a_start_order_pass`` and ``a_pass_close_order``).
+
+The data buffer's execute proof has two slots, so a run has two members and the member three cycles behind that takes the line from the insert stage never passes it on. Runs of three or more, fields wider than two bytes inside the buffer, and the poison, dirty and failure flags of an executed or passed line are not proved, and the execute checks have no simulation twin. The unit's checker asserts that an accepted execute reports done five cycles later (``a_execute_done``), but not what it wrote. The merge proofs let the execute commands of the other slot be anything that does not name the watched slot, so they say nothing about the execute itself.
 
 The handoff budget of the interface specification (section Latency) has a harness, ``formal/gha_handoff_formal.sv``, but no result. The path runs from the response port through the snoop unit, the tracker's handoff request, the issue pick, the pipeline and the decision back to the snoop queue, so the harness wraps the whole top, with N_REQ 2, SF_WAYS 2, SF_SETS 16, N_TRK 8 and N_RD 2. A CompAck that raises a handoff in its port cycle, with no handoff or finalize op queued ahead of it and the pipeline empty, starts a watch of the successor that the handoff starts. The watch is dropped when another op issues in the four cycles after the CompAck, when in those cycles the snoop engine is busy, its queue holds a job or no snoop credit is left, and when the successor sends an AR first. Otherwise the successor's snoop must leave by the fifth cycle after the CompAck, and a later snoop fails ``a_handoff_budget``. The register window is left idle, a requester sends a CompAck only after a Comp or CompData for that HTID, and to reach a handoff sooner the harness sends only ReadUnique requests of one line from two requesters, no data from the requesters, and keeps the memory ready.
 

@@ -145,7 +145,7 @@ small build's R-channel figures are bounded by its 24 reads in flight against a 
 |---|---|---|
 | unit and top-level tests, both builds, with assertions on | `make test` | every unit testbench and 284 top-level results (122 cases on both builds, some on several seeds) passed, 0 failed, 0 known issues |
 | line and branch coverage, every case of both builds and every unit testbench under Verilator | `make coverage` | lines 99.8% and branches 99.8% over all runs (large cases 99.8% and 99.4%, small 99.8% and 99.3%, unit testbenches 99.4% and 99.1%), every one of the 115 cover points hit (CI run of d4f65de on two cores) |
-| proofs, all unbounded (k-induction or PDR) | `make formal` | 19 of 19 proved: FIFO at two depths, ingress order, credits, offers and throttle, the filter's issue rules, the data buffer merge (two byte lanes), the atomic ALU against its reference for every operation and size (five proofs), the tracker chains' arrival order, exactly-once start and progress with recall links and the line pass, the close bound at 32 and 128 trackers with held recall wakes counted out |
+| proofs, all unbounded (k-induction or PDR) | `make formal` | 20 proofs: FIFO at two depths, ingress order, credits, offers and throttle, the filter's issue rules, the data buffer merge (two byte lanes) with atomics in the other slot, the data buffer's execute path (operand, result against the ALU reference, line pass, old value), the atomic ALU against its reference for every operation and size (five proofs), the tracker chains' arrival order, exactly-once start and progress with recall links, recalls during a run and the line pass, the close bound at 32 and 128 trackers with held recall wakes counted out; each run alone with `make formal-<proof>` on the last RTL (see the formal page) |
 | one-line RTL faults | `make mutants` | 70 rows in every unit, 66 killed, 4 waived, each waiver's proof recorded by file hash |
 
 The proofs, the mutants and the coverage figures are described in the formal, mutation and
@@ -241,14 +241,15 @@ cycle after reset.
   chain; `make synth-unit` also fails the ideal-clock figure in gha_ingress, gha_sf, gha_trk and
   gha_dbuf (table above). Earlier rounds of RTL changes removed every path named before them, but new
   ones took their place.
-- The chain proofs assume that no recall of a line is made while a run of atomics of that line
-  executes. The exit walk's recall of a line rebuilt from a wildcard way does come then, and it is
-  linked behind the line's tail. That path is checked only by `atomic_walk_wildcard_run` in simulation,
-  whose recall order check holds the specification's same-line order: the run ahead ends with the B of
-  its memory write before the recall's snoop, and the atomics behind it read memory again. It passes
-  seeds 1 to 8 on both builds. The check takes a snoop for an atomic's own when an atomic of the line
-  with the same tracker number is waiting, so a recall on a tracker later given to such an atomic
-  would go unchecked.
+- A recall made during a run of atomics is not always ordered behind the line's last request, as the
+  specification requires (`make formal-gha_trk_chain.place` fails). When the head that passed its line
+  is picked to close before the member that took the line has been picked for execution, that member
+  counts as the line's first live member, and a recall of the line links behind it, ahead of the rest
+  of the run. The chain proofs now let a recall come during a run, and arrival order and exactly-once
+  start hold with it. In simulation, `atomic_walk_wildcard_run` reaches the exit walk's recall during a
+  run and passes seeds 1 to 8 on both builds. Its check takes a snoop for an atomic's own when an atomic
+  of the line with the same tracker number is waiting, so a recall on a tracker later given to such an
+  atomic would go unchecked.
 - The close bound at 32 and 128 trackers is proved with the cycles of held recall wakes counted out. In
   the close harness the plain bound of N_TRK cycles fails at 4 trackers when a woken recall is ready in
   the next cycle (`make formal-gha_trk_close.plain`), which the design's recalls are not. With six cycles
@@ -257,8 +258,10 @@ cycle after reset.
 - The five-cycle handoff budget is not proved. `make formal-gha_handoff.prove` checked the traces of up
   to 26 cycles from reset, which hold no successor snoop, before its 600 s limit, and it has no
   simulation twin.
-- The data buffer's own proofs run with atomics off, and `gha_trk_atomic.v` has no mutant row yet (the
-  draw of new files gave it none). A draw by named files (`make mutants-draw FILES=...`, seed 9) over
+- The data buffer's execute proof covers two slots, so runs of two members, fields of one and two
+  bytes and no poison, and it has no simulation twin. At a load average near 30 it took 513 s of its
+  600 s limit, and the chain once proof 574 s, so either can time out on a loaded machine.
+  `gha_trk_atomic.v` has no mutant row yet (the draw of new files gave it none). A draw by named files (`make mutants-draw FILES=...`, seed 9) over
   `gha_trk_atomic.v`, `gha_dbuf_exec.v` and `gha_dbuf_alu.v` was made and run outside the table: five of
   its six rows were killed, and the sixth, the reset value of the execute command's tracker field in
   `gha_trk_atomic.v`, survives and was proved equivalent in both builds, since that field is read only
