@@ -7,13 +7,16 @@ exec_reach
 
 [options]
 mode prove
-depth 2
+beat0: depth 2
+beat1: depth 2
 exec: depth 6
 reach: mode cover
 reach: depth 16
 exec_reach: mode cover
 exec_reach: depth 24
-timeout 600
+beat0: timeout 600
+beat1: timeout 600
+exec: timeout 600
 reach: timeout 1800
 exec_reach: timeout 1800
 
