@@ -35,13 +35,13 @@ gha_sf                no two ops of one set between S2 and S6,  N_REQ 2, N_TRK 8
                       no bank read and written in one cycle,    SF_WAYS 2,
                       no issue before the reset sweep, one      SF_SETS 16
                       grant a cycle
-gha_dbuf (beat0,      a read of a merged beat gives the         N_TRK 2,           k-induction,  12 s, 16 s
+gha_dbuf (beat0,      a read of a merged beat gives the         N_TRK 2,           k-induction,  12 s, 20 s
 beat1)                requester's bytes under its strobe and    2 byte lanes       depth 2
                       the owner's elsewhere, with the full
                       strobe, and a beat with WrData alone
                       gives the requester's strobe and bytes,
                       while atomics run in the other slot
-gha_dbuf (exec)       an executed beat is the ALU reference     N_TRK 2,           k-induction,  513 s
+gha_dbuf (exec)       an executed beat is the ALU reference     N_TRK 2,           k-induction,  352 s
                       result on its slot's line and operand     2 byte lanes,      depth 6,
                       and is written four cycles after the      fields of 1 and    bitwuzla
                       accept, with the old value, a passed      2 bytes

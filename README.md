@@ -260,7 +260,7 @@ cycle after reset.
   simulation twin.
 - The data buffer's execute proof covers two slots, so runs of two members, fields of one and two
   bytes and no poison, and it has no simulation twin. At a load average near 30 it took 513 s of its
-  600 s limit, and the chain once and progress proofs 574 s and 564 s, so any of them can time out on a
+  600 s limit (352 s near 22 on the carry-tree ALU), and the chain once and progress proofs 574 s and 564 s, so any of them can time out on a
   loaded machine.
   `gha_trk_atomic.v` has no mutant row yet (the draw of new files gave it none). A draw by named files (`make mutants-draw FILES=...`, seed 9) over
   `gha_trk_atomic.v`, `gha_dbuf_exec.v` and `gha_dbuf_alu.v` was made and run outside the table: five of
