@@ -145,7 +145,7 @@ small build's R-channel figures are bounded by its 24 reads in flight against a 
 |---|---|---|
 | unit and top-level tests, both builds, with assertions on | `make test` | every unit testbench and 284 top-level results (122 cases on both builds, some on several seeds) passed, 0 failed, 0 known issues |
 | line and branch coverage, every case of both builds and every unit testbench under Verilator | `make coverage` | lines 99.8% and branches 99.8% over all runs (large cases 99.8% and 99.4%, small 99.8% and 99.3%, unit testbenches 99.4% and 99.1%), every one of the 115 cover points hit (CI run of d4f65de on two cores) |
-| proofs, all unbounded (k-induction or PDR) | `make formal` | 20 proofs: FIFO at two depths, ingress order, credits, offers and throttle, the filter's issue rules, the data buffer merge (two byte lanes) with atomics in the other slot, the data buffer's execute path (operand, result against the ALU reference, line pass, old value), the atomic ALU against its reference for every operation and size (five proofs), the tracker chains' arrival order, exactly-once start and progress with recall links, recalls during a run and the line pass, the close bound at 32 and 128 trackers with held recall wakes counted out; the 11 chain, data buffer and ALU proofs passed one by one with `make formal-<proof>` on the final RTL, the other 9 in the last whole run, and their files are unchanged since |
+| proofs, all unbounded (k-induction or PDR) | `make formal` | 20 proofs: FIFO at two depths, ingress order, credits, offers and throttle, the filter's issue rules, the data buffer merge (two byte lanes) with atomics in the other slot, the data buffer's execute path (operand, result against the ALU reference, line pass, old value), the atomic ALU against its reference for every operation and size (five proofs), the tracker chains' arrival order, exactly-once start and progress with recall links, recalls during a run and the line pass, the close bound at 32 and 128 trackers with held recall wakes counted out; the 13 chain, close, data buffer and ALU proofs passed one by one with `make formal-<proof>` on the final RTL, the other 7 in the last whole run, and their files are unchanged since |
 | one-line RTL faults | `make mutants` | 70 rows in every unit, 66 killed, 4 waived, each waiver's proof recorded by file hash |
 
 The proofs, the mutants and the coverage figures are described in the formal, mutation and
