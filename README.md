@@ -147,7 +147,7 @@ small build's R-channel figures are bounded by its 24 reads in flight against a 
 |---|---|---|
 | unit and top-level tests, both builds, with assertions on | `make test` | every unit testbench and 284 top-level results (122 cases on both builds, some on several seeds) passed, 0 failed, 0 known issues |
 | line and branch coverage, every case of both builds and every unit testbench under Verilator | `make coverage` | lines 99.8% and branches 99.8% over all runs (large cases 99.8% and 99.4%, small 99.8% and 99.3%, unit testbenches 99.4% and 99.1%), every one of the 115 cover points hit (CI run of d4f65de on two cores) |
-| proofs, all unbounded (k-induction or PDR) | `make formal` | 19 of 19 proved: FIFO at two depths, ingress order, credits, offers and throttle, the filter's issue rules, the data buffer merge (two byte lanes), the atomic ALU against its reference for every operation and size (five proofs), the tracker chains' arrival order, exactly-once start and progress with recall links and the line pass, the close bound at 32 and 128 trackers with held recall wakes counted out |
+| proofs, all unbounded (k-induction or PDR) | `make formal` | 20 proofs: FIFO at two depths, ingress order, credits, offers and throttle, the filter's issue rules, the data buffer merge (two byte lanes) with atomics in the other slot, the data buffer's execute path (operand, result against the ALU reference, line pass, old value), the atomic ALU against its reference for every operation and size (five proofs), the tracker chains' arrival order, exactly-once start and progress with recall links, recalls during a run and the line pass, the close bound at 32 and 128 trackers with held recall wakes counted out; the 13 chain, close, data buffer and ALU proofs passed one by one with `make formal-<proof>` on the final RTL, the other 7 in the last whole run, and their files are unchanged since |
 | one-line RTL faults | `make mutants` | 82 rows in every unit, 77 killed, 4 equivalent (proved in both builds), 1 waived (M43), every proof recorded by file hash |
 
 The proofs, the mutants and the coverage figures are described in the formal, mutation and
@@ -251,14 +251,15 @@ cycle after reset.
   (microarchitecture page, Budgets). `make synth-unit` also fails the ideal-clock figure in
   gha_ingress, gha_sf and gha_trk (table above). Earlier rounds of RTL changes removed every path named
   before them, but new ones took their place, and the ALU's fix did the same.
-- The chain proofs assume that no recall of a line is made while a run of atomics of that line
-  executes. The exit walk's recall of a line rebuilt from a wildcard way does come then, and it is
-  linked behind the line's tail. That path is checked only by `atomic_walk_wildcard_run` in simulation,
-  whose recall order check holds the specification's same-line order: the run ahead ends with the B of
-  its memory write before the recall's snoop, and the atomics behind it read memory again. It passes
-  seeds 1 to 8 on both builds. The check takes a snoop for an atomic's own when an atomic of the line
-  with the same tracker number is waiting, so a recall on a tracker later given to such an atomic
-  would go unchecked.
+- A recall made during a run of atomics is not always ordered behind the line's last request, as the
+  specification requires (`make formal-gha_trk_chain.place` fails). When the head that passed its line
+  is picked to close before the member that took the line has been picked for execution, that member
+  counts as the line's first live member, and a recall of the line links behind it, ahead of the rest
+  of the run. The chain proofs now let a recall come during a run, and arrival order and exactly-once
+  start hold with it. In simulation, `atomic_walk_wildcard_run` reaches the exit walk's recall during a
+  run and passes seeds 1 to 8 on both builds. Its check takes a snoop for an atomic's own when an atomic
+  of the line with the same tracker number is waiting, so a recall on a tracker later given to such an
+  atomic would go unchecked.
 - The close bound at 32 and 128 trackers is proved with the cycles of held recall wakes counted out. In
   the close harness the plain bound of N_TRK cycles fails at 4 trackers when a woken recall is ready in
   the next cycle (`make formal-gha_trk_close.plain`), which the design's recalls are not. With six cycles
@@ -267,7 +268,10 @@ cycle after reset.
 - The five-cycle handoff budget is not proved. `make formal-gha_handoff.prove` checked the traces of up
   to 26 cycles from reset, which hold no successor snoop, before its 600 s limit, and it has no
   simulation twin.
-- The data buffer's own proofs run with atomics off.
+- The data buffer's execute proof covers two slots, so runs of two members, fields of one and two
+  bytes and no poison, and it has no simulation twin. At a load average near 30 it took 513 s of its
+  600 s limit (352 s near 22 on the carry-tree ALU), and the chain once and progress proofs 574 s and 564 s, so any of them can time out on a
+  loaded machine.
 - Mutant M43 is waived, the one waiver of the two allowed. Its proof holds in the small build, the
   build its debug test runs, but the large-build proof was still undecided after 30 minutes.
 - The protocol model of atomics leaves out recalls, the exit walk, the close order of a run, operations
