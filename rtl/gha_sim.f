@@ -23,3 +23,4 @@ rtl/checkers/gha_fifo_checker.sv
 rtl/checkers/gha_ingress_offer_checker.sv
 rtl/checkers/gha_sf_stage_checker.sv
 rtl/checkers/gha_dbg_checker.sv
+rtl/checkers/gha_handoff_checker.sv

@@ -38,3 +38,40 @@ bind gha_dbg gha_dbg_checker u_dbg_checker (
     .ram_ce(u_core.u_trace.u_ram.ce),
     .ram_we(u_core.u_trace.u_ram.we)
 );
+
+// Handoff budget
+bind gha_top gha_handoff_checker #(
+    .N_TRK  (N_TRK),
+    .SF_SETS(SF_SETS)
+) u_handoff_checker (
+    .clk(clk),
+    .rst_n(rst_n),
+    .s_rsp_valid(s_rsp_valid),
+    .s_rsp_opcode(s_rsp_opcode),
+    .s_rsp_htid(s_rsp_htid),
+    .ack_armed(u_trk.u_chain.ack_armed),
+    .snp_armed(u_trk.u_chain.snp_armed),
+    .ack_exp(u_trk.u_chain.ack_exp),
+    .has_next(u_trk.u_chain.has_next),
+    .next_flat(u_trk.u_chain.next_flat),
+    .set_flat(u_trk.u_chain.set_flat),
+    .hf_queue_valid(u_trk.u_chain.hf_queue_valid),
+    .pipe_set_valid(u_sf.pipe_set_valid),
+    .pipe_set(u_sf.pipe_set),
+    .issue_bank_ok(u_sf.u_issue.issue_bank_ok),
+    .walk_turn(u_sf.u_issue.walk_turn),
+    .snp_cur_valid(u_snp.cur_valid_reg),
+    .snp_rd_pending(u_snp.rd_pending_reg),
+    .snp_queue_empty(u_snp.queue_empty),
+    .snp_credit_any(u_snp.credit_reg != 0),
+    .ar_queue_empty(u_axi.ar_queue_empty),
+    .ar_fetch_valid(u_axi.fetch_valid_reg),
+    .ar_free(u_axi.ar_free),
+    .rd_slot_free(u_axi.rd_slot_free),
+    .m_snp_valid(m_snp_valid),
+    .m_snp_htid(m_snp_htid),
+    .m_axi_arvalid(m_axi_arvalid),
+    .m_axi_arid(m_axi_arid),
+    .free_valid(u_trk.u_chain.free_valid),
+    .free_trk(u_trk.u_chain.free_trk)
+);
