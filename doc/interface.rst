@@ -596,7 +596,15 @@ With no contention, a request on ``s_req`` in cycle t drives ``m_snp_valid`` or 
 
 An atomic is bound by the same rule, so with no contention its first snoop or its AR leaves by cycle t + 6.
 
-When the first transaction of a chain of same-line requests receives the last answer it waits for on ``s_rsp`` in cycle t (its CompAck, or the owner's SnpResp if that comes later), the next request's snoop or AR leaves by cycle t + 5 under the same conditions. This is the handoff latency that bounds a hot line.
+When the first transaction of a chain of same-line requests receives the last answer it waits for on ``s_rsp`` in cycle t (its CompAck, or the owner's SnpResp if that comes later), the home hands the line to the next request of the chain, and that request's first snoop or AR leaves by cycle t + 5. This is the handoff latency that bounds a hot line. It holds when all of the following are true:
+
+* The answer is the head's last one, so any snoop data it waits for is already in, and the head is a read with a successor in its chain. Only a read expects a CompAck, so only a read hands off. Every other head wakes its successor when it closes.
+* No handoff or finalize op of another chain is still waiting to issue ahead of this one.
+* In cycle t no other op of the line's set is in the pipeline (S2 to S5), the set's bank has a free slot, and the exit walk does not take its reserved turn at the issue pick (one in four cycles while a walk is starved).
+* For a snoop: in cycle t + 4, when the successor is decided, the snoop fan-out has no job in progress or queued and holds at least one snoop credit.
+* For an AR: in cycle t + 4 no read waits to issue, the AR channel is not held by an earlier AR that ``m_axi_arready`` has not taken, and fewer than N_RD reads are in flight.
+
+The budget is on the successor's first snoop or AR, whichever leaves first. A successor whose decision sends neither, such as an Upgrade from the only sharer, which is answered with a Comp alone, is not bound by it. For example, a ReadUnique from requester 1 waits behind a ReadUnique from requester 0 that the home served from memory. Requester 0's CompAck arrives in cycle 100 while the pipeline is idle, the HANDOFF op issues in cycle 100 and decides for requester 1 in cycle 104, and the SnpFwdUnique to requester 0 leaves in cycle 105. Had the snoop fan-out still been sending another transaction's invalidations in cycle 104, the snoop would have left later and the budget would not apply.
 
 A transaction whose last answer is the B of its memory write (a WriteBack, a WriteUnique, a clean request that wrote data, a recall, or the atomic that ends a run) does not hand off. It closes after the B, and any Comp it owes after the B leaves first. When that B is in cycle t, the next request of the line sends its first message (snoop, AR or DBIDResp) by cycle t + 16 under the same conditions. For example, a ReadShared that waits behind a WriteBack sends its AR 10 cycles after the WriteBack's B, and one behind a WriteUniqueFull 16 cycles after it.
 
