@@ -604,7 +604,7 @@ When the first transaction of a chain of same-line requests receives the last an
 * For a snoop: in cycle t + 4, when the successor is decided, the snoop fan-out has no job in progress or queued and holds at least one snoop credit.
 * For an AR: in cycle t + 4 no read waits to issue, the AR channel is not held by an earlier AR that ``m_axi_arready`` has not taken, and fewer than N_RD reads are in flight.
 
-The budget is on the successor's first snoop or AR, whichever leaves first. A successor whose decision sends neither, such as an Upgrade from the only sharer, which is answered with a Comp alone, is not bound by it. For example, a ReadUnique from requester 1 waits behind a ReadUnique from requester 0 that the home served from memory. Requester 0's CompAck arrives in cycle 100 while the pipeline is idle, the HANDOFF op issues in cycle 100 and decides for requester 1 in cycle 104, and the SnpFwdUnique to requester 0 leaves in cycle 105. Had the snoop fan-out still been sending another transaction's invalidations in cycle 104, the snoop would have left later and the budget would not apply.
+The budget is on the successor's first snoop or AR, whichever leaves first. A successor whose decision sends neither, such as a WriteBack or an Evict, is not bound by it. For example, a ReadUnique from requester 1 waits behind a ReadUnique from requester 0 that the home served from memory. Requester 0's CompAck arrives in cycle 100 while the pipeline is idle, the HANDOFF op issues in cycle 100 and decides for requester 1 in cycle 104, and the SnpFwdUnique to requester 0 leaves in cycle 105. Had the snoop fan-out still been sending another transaction's invalidations in cycle 104, the snoop would have left later and the budget would not apply.
 
 A transaction whose last answer is the B of its memory write (a WriteBack, a WriteUnique, a clean request that wrote data, a recall, or the atomic that ends a run) does not hand off. It closes after the B, and any Comp it owes after the B leaves first. When that B is in cycle t, the next request of the line sends its first message (snoop, AR or DBIDResp) by cycle t + 16 under the same conditions. For example, a ReadShared that waits behind a WriteBack sends its AR 10 cycles after the WriteBack's B, and one behind a WriteUniqueFull 16 cycles after it.
 
