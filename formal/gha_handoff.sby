@@ -13,8 +13,8 @@ timeout 600
 smtbmc yices
 
 [script]
-prove: read_slang -I . --top gha_handoff_formal gha_handoff_formal.sv gha_fifo.v gha_set_index.v gha_secded_enc.v gha_secded_dec.v gha_plru.v gha_age_matrix.v gha_rr_arbiter.v gha_ram_sp.v gha_ram_1r1w.v gha_ingress.v gha_sf_issue.v gha_sf_lookup.v gha_sf_victim.v gha_sf_walk.v gha_sf.v gha_trk_alloc.v gha_trk_chain.v gha_trk_match.v gha_trk_pick.v gha_trk_queue.v gha_trk_retire.v gha_trk.v gha_dec_table.v gha_dec.v gha_snp.v gha_bie.v gha_bie_walk.v gha_dbuf.v gha_axi.v gha_egr.v gha_evc.v gha_dbg_probe.v gha_dbg_trigger.v gha_dbg_trace.v gha_dbg_regs.v gha_dbg_core.v gha_dbg.v gha_regs.v gha_top.v  fakeram7_256x256.v fakeram_256x128.v fakeregfile_128x64.v fakeregfile_32x46.v fakeregfile_64x64.v 
-reach: read_slang -I . --top gha_handoff_formal -G REACH=1 gha_handoff_formal.sv gha_fifo.v gha_set_index.v gha_secded_enc.v gha_secded_dec.v gha_plru.v gha_age_matrix.v gha_rr_arbiter.v gha_ram_sp.v gha_ram_1r1w.v gha_ingress.v gha_sf_issue.v gha_sf_lookup.v gha_sf_victim.v gha_sf_walk.v gha_sf.v gha_trk_alloc.v gha_trk_chain.v gha_trk_match.v gha_trk_pick.v gha_trk_queue.v gha_trk_retire.v gha_trk.v gha_dec_table.v gha_dec.v gha_snp.v gha_bie.v gha_bie_walk.v gha_dbuf.v gha_axi.v gha_egr.v gha_evc.v gha_dbg_probe.v gha_dbg_trigger.v gha_dbg_trace.v gha_dbg_regs.v gha_dbg_core.v gha_dbg.v gha_regs.v gha_top.v  fakeram7_256x256.v fakeram_256x128.v fakeregfile_128x64.v fakeregfile_32x46.v fakeregfile_64x64.v 
+prove: read_slang -I . --top gha_handoff_formal gha_handoff_formal.sv gha_fifo.v gha_set_index.v gha_secded_enc.v gha_secded_dec.v gha_plru.v gha_age_matrix.v gha_rr_arbiter.v gha_ram_sp.v gha_ram_1r1w.v gha_ingress.v gha_sf_issue.v gha_sf_lookup.v gha_sf_victim.v gha_sf_walk.v gha_sf.v gha_trk_alloc.v gha_trk_chain.v gha_trk_match.v gha_trk_pick.v gha_trk_queue.v gha_trk_retire.v gha_trk_atomic.v gha_trk.v gha_dec_table.v gha_dec.v gha_snp.v gha_bie.v gha_bie_walk.v gha_dbuf_alu.v gha_dbuf_exec.v gha_dbuf.v gha_axi.v gha_egr.v gha_evc.v gha_dbg_probe.v gha_dbg_trigger.v gha_dbg_trace.v gha_dbg_regs.v gha_dbg_core.v gha_dbg.v gha_regs.v gha_top.v  fakeram7_256x256.v fakeram_256x128.v fakeregfile_128x64.v fakeregfile_32x46.v fakeregfile_64x64.v 
+reach: read_slang -I . --top gha_handoff_formal -G REACH=1 gha_handoff_formal.sv gha_fifo.v gha_set_index.v gha_secded_enc.v gha_secded_dec.v gha_plru.v gha_age_matrix.v gha_rr_arbiter.v gha_ram_sp.v gha_ram_1r1w.v gha_ingress.v gha_sf_issue.v gha_sf_lookup.v gha_sf_victim.v gha_sf_walk.v gha_sf.v gha_trk_alloc.v gha_trk_chain.v gha_trk_match.v gha_trk_pick.v gha_trk_queue.v gha_trk_retire.v gha_trk_atomic.v gha_trk.v gha_dec_table.v gha_dec.v gha_snp.v gha_bie.v gha_bie_walk.v gha_dbuf_alu.v gha_dbuf_exec.v gha_dbuf.v gha_axi.v gha_egr.v gha_evc.v gha_dbg_probe.v gha_dbg_trigger.v gha_dbg_trace.v gha_dbg_regs.v gha_dbg_core.v gha_dbg.v gha_regs.v gha_top.v  fakeram7_256x256.v fakeram_256x128.v fakeregfile_128x64.v fakeregfile_32x46.v fakeregfile_64x64.v 
 prep -top gha_handoff_formal
 
 [files]
@@ -40,12 +40,15 @@ rtl/core/gha_trk_match.v
 rtl/core/gha_trk_pick.v
 rtl/core/gha_trk_queue.v
 rtl/core/gha_trk_retire.v
+rtl/core/gha_trk_atomic.v
 rtl/core/gha_trk.v
 rtl/core/gha_dec_table.v
 rtl/core/gha_dec.v
 rtl/core/gha_snp.v
 rtl/core/gha_bie.v
 rtl/core/gha_bie_walk.v
+rtl/core/gha_dbuf_alu.v
+rtl/core/gha_dbuf_exec.v
 rtl/core/gha_dbuf.v
 rtl/core/gha_axi.v
 rtl/core/gha_egr.v

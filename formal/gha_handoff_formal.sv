@@ -1,6 +1,7 @@
 // Formal harness for the handoff budget at the top level
 `default_nettype none
 `include "gha_defs.vh"
+`include "gha_sf.vh"
 
 module gha_handoff_formal #(
     parameter N_REQ   = 2,
@@ -276,54 +277,81 @@ module gha_handoff_formal #(
     end
   end
 
-  // A CompAck that raises a handoff in its port cycle starts the watch. The successor is the
-  // tracker that the handoff starts.
-  wire ack_handoff = s_rsp_valid && s_rsp_opcode == `GHA_RSP_COMP_ACK && dut.u_trk.u_chain.ack_trigger &&
-      !dut.u_trk.u_chain.hf_head_valid_reg && dut.u_trk.u_chain.hf_is_handoff;
-  wire [TRK_W-1:0] ack_successor = dut.u_trk.u_chain.hf_trk2;
+  // watch start
+  // The conditions are those of the handoff budget in the interface specification, and the same
+  // as the bound checker's. The last answer is found from the tracker's armed bits, which are
+  // registers, so a delay between the port and the op still counts from the port cycle.
+  localparam SET_W = $clog2(SF_SETS);
+  wire [TRK_W-1:0] head = s_rsp_htid[TRK_W-1:0];
+  wire last_answer = s_rsp_valid && s_rsp_htid < N_TRK &&
+      ((s_rsp_opcode == `GHA_RSP_COMP_ACK && dut.u_trk.u_chain.ack_armed[head]) ||
+       (s_rsp_opcode == `GHA_RSP_SNP_RESP && dut.u_trk.u_chain.snp_armed[head]));
+  wire raise = last_answer && dut.u_trk.u_chain.ack_exp[head] && dut.u_trk.u_chain.has_next[head] &&
+      !dut.u_trk.u_chain.hf_queue_valid;
+  wire [TRK_W-1:0] successor = dut.u_trk.u_chain.next_flat[head*TRK_W+:TRK_W];
+  wire [SET_W-1:0] head_set = dut.u_trk.u_chain.set_flat[head*SET_W+:SET_W];
 
-  // no contention: no other op in the pipeline, the snoop engine idle with its queue empty, and a
-  // snoop credit
-  wire pipe_empty = !dut.u_sf.s2_valid_reg && !dut.u_sf.s3_valid_reg && !dut.u_sf.s4_valid_reg &&
-      !dut.u_sf.s5_valid_reg;
-  wire snoop_free = dut.u_snp.queue_empty && !dut.u_snp.cur_valid_reg && !dut.u_snp.rd_pending_reg &&
+  reg set_clear;
+  integer stage;
+  always @(*) begin
+    set_clear = 1'b1;
+    for (stage = 0; stage < `GHA_SF_LOCK_STAGES; stage = stage + 1) begin
+      if (dut.u_sf.pipe_set_valid[stage] && dut.u_sf.pipe_set[stage*SET_W+:SET_W] == head_set)
+        set_clear = 1'b0;
+    end
+  end
+  wire start = raise && set_clear && dut.u_sf.u_issue.issue_bank_ok[head_set[`GHA_SF_BANK_W-1:0]] &&
+      !dut.u_sf.u_issue.walk_turn;
+
+  // snoop and read paths in the cycle of the successor's decision
+  wire snoop_path_free = dut.u_snp.queue_empty && !dut.u_snp.cur_valid_reg && !dut.u_snp.rd_pending_reg &&
       dut.u_snp.credit_reg != 0;
+  wire read_path_free = dut.u_axi.ar_queue_empty && !dut.u_axi.fetch_valid_reg && dut.u_axi.ar_free &&
+      dut.u_axi.rd_slot_free;
 
-  // watch of one handoff, from the cycle after the CompAck
+  // one watch at a time, age 1 in the cycle after the answer
   reg watch_reg;
   reg [2:0] age_reg;
   reg [TRK_W-1:0] successor_reg;
+  reg snoop_free_reg;
+  reg read_free_reg;
   wire successor_snoop = m_snp_valid && m_snp_htid[TRK_W-1:0] == successor_reg;
   wire successor_read = m_axi_arvalid && m_axi_arid[TRK_W-1:0] == successor_reg;
   wire successor_free = dut.u_trk.u_chain.free_valid && dut.u_trk.u_chain.free_trk == successor_reg;
-  wire contention = age_reg <= 3 && (!snoop_free || dut.u_sf.issue_valid);
 
   always @(posedge clk) begin
     if (!rst_n) begin
       watch_reg <= 1'b0;
       age_reg <= 0;
       successor_reg <= 0;
+      snoop_free_reg <= 1'b0;
+      read_free_reg <= 1'b0;
     end else if (!watch_reg) begin
-      watch_reg <= ack_handoff && pipe_empty && snoop_free;
-      age_reg <= 0;
-      successor_reg <= ack_successor;
+      watch_reg <= start;
+      age_reg <= 1;
+      successor_reg <= successor;
     end else begin
-      if (age_reg < 5) age_reg <= age_reg + 1'b1;
-      if (successor_read || successor_free) watch_reg <= 1'b0;
-      if (age_reg <= 4 && (successor_snoop || contention)) watch_reg <= 1'b0;
+      if (age_reg <= 5) age_reg <= age_reg + 1'b1;
+      if (age_reg == 4) begin
+        snoop_free_reg <= snoop_path_free;
+        read_free_reg  <= read_path_free;
+      end
+      if (successor_snoop || successor_read || successor_free) watch_reg <= 1'b0;
     end
   end
 
-  // The successor's snoop leaves by the fifth cycle after the CompAck. After that the watch stays
-  // on until the successor sends an AR or is freed, and a snoop in that time is late. A successor
-  // whose first message is an AR is not held to it here.
+  // The successor's first snoop or AR leaves by the fifth cycle after the answer when its path
+  // was free at the decision.
+  wire late = watch_reg && age_reg > 5 &&
+      ((successor_snoop && snoop_free_reg) || (successor_read && read_free_reg));
+
   a_handoff_budget :
-  assert property (@(posedge clk) !rst_n || !started || REACH != 0 || !(watch_reg && age_reg == 5 && successor_snoop));
+  assert property (@(posedge clk) !rst_n || !started || REACH != 0 || !late);
 
   c_handoff :
-  cover property (@(posedge clk) rst_n && REACH == 1 && watch_reg && successor_snoop);
+  cover property (@(posedge clk) rst_n && REACH == 1 && watch_reg && (successor_snoop || successor_read));
 
   c_ack_handoff :
-  cover property (@(posedge clk) rst_n && REACH == 1 && ack_handoff);
+  cover property (@(posedge clk) rst_n && REACH == 1 && start);
 
 endmodule
