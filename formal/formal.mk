@@ -21,8 +21,10 @@ FORMAL_UNDECIDED = gha_handoff.prove
 FORMAL_REACH = gha_trk_chain.reach gha_trk_chain.link gha_trk_chain.run gha_trk_chain.pass_append \
 	gha_dbuf.reach gha_dbuf_alu.reach gha_trk_close.reach gha_handoff.reach
 
-# bounded checks of the plain close bound with held recall wakes, run by hand; plain fails
-FORMAL_BOUNDED = gha_trk_close.plain gha_trk_close.delay
+# bounded checks of the plain close bound with held recall wakes, run by hand; every one but
+# delay is expected to fail, and the schedules give a fixed run that the solver confirms
+FORMAL_BOUNDED = gha_trk_close.plain gha_trk_close.delay gha_trk_close.timed gha_trk_close.sched32 \
+	gha_trk_close.sched128
 
 formal_unit = $(word 1,$(subst ., ,$(1)))
 formal_task = $(word 2,$(subst ., ,$(1)))

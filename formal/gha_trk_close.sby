@@ -4,6 +4,9 @@ n128
 reach
 plain
 delay
+timed
+sched32
+sched128
 
 [options]
 n32: mode prove
@@ -16,6 +19,12 @@ plain: mode bmc
 plain: depth 14
 delay: mode bmc
 delay: depth 25
+timed: mode bmc
+timed: depth 24
+sched32: mode bmc
+sched32: depth 52
+sched128: mode bmc
+sched128: depth 150
 timeout 600
 
 [engines]
@@ -27,6 +36,9 @@ n128: read_slang -I . --top gha_trk_close_formal -G N_TRK=128 gha_trk_close_form
 reach: read_slang -I . --top gha_trk_close_formal -G N_TRK=32 -G CHECK=1 gha_trk_close_formal.sv gha_trk_chain.v gha_trk_match.v gha_trk_pick.v gha_trk_queue.v
 plain: read_slang -I . --top gha_trk_close_formal -G N_TRK=4 -G CHECK=2 gha_trk_close_formal.sv gha_trk_chain.v gha_trk_match.v gha_trk_pick.v gha_trk_queue.v
 delay: read_slang -I . --top gha_trk_close_formal -G N_TRK=4 -G CHECK=2 -G READY_DELAY=6 gha_trk_close_formal.sv gha_trk_chain.v gha_trk_match.v gha_trk_pick.v gha_trk_queue.v
+timed: read_slang -I . --top gha_trk_close_formal -G N_TRK=8 -G CHECK=2 -G READY_DELAY=5 -G WAKE_DELAY=11 -G UNLINKED_DELAY=12 -G LINE_GAP=5 -G REUSE_DELAY=6 -G RC_BASE=2 gha_trk_close_formal.sv gha_trk_chain.v gha_trk_match.v gha_trk_pick.v gha_trk_queue.v
+sched32: read_slang -I . --top gha_trk_close_formal -G N_TRK=32 -G CHECK=2 -G READY_DELAY=5 -G WAKE_DELAY=11 -G UNLINKED_DELAY=12 -G LINE_GAP=5 -G REUSE_DELAY=6 -G RC_BASE=4 -G LINE_BITS=3 -G SCHEDULE=1 -G SCHEDULE_HEAD=12 gha_trk_close_formal.sv gha_trk_chain.v gha_trk_match.v gha_trk_pick.v gha_trk_queue.v
+sched128: read_slang -I . --top gha_trk_close_formal -G N_TRK=128 -G CHECK=2 -G READY_DELAY=5 -G WAKE_DELAY=11 -G UNLINKED_DELAY=12 -G LINE_GAP=5 -G REUSE_DELAY=6 -G RC_BASE=16 -G LINE_BITS=3 -G SCHEDULE=1 -G SCHEDULE_HEAD=24 gha_trk_close_formal.sv gha_trk_chain.v gha_trk_match.v gha_trk_pick.v gha_trk_queue.v
 prep -top gha_trk_close_formal
 
 [files]

@@ -6,7 +6,16 @@ module gha_trk_close_formal #(
     parameter N_TRK = 32,
     parameter SF_SETS = 16,
     parameter CHECK = 0,
-    parameter READY_DELAY = 0
+    parameter READY_DELAY = 0,
+    parameter WAKE_DELAY = READY_DELAY,
+    parameter UNLINKED_DELAY = READY_DELAY,
+    parameter LINE_GAP = 0,
+    parameter REUSE_DELAY = 0,
+    parameter RC_BASE = 0,
+    parameter LINE_BITS = 1,
+    parameter SCHEDULE = 0,
+    parameter SCHEDULE_START = 16,
+    parameter SCHEDULE_HEAD = 10
 ) (
     input wire clk,
     input wire rst_n,
@@ -16,7 +25,7 @@ module gha_trk_close_formal #(
     input wire rc_alloc,
     input wire [$clog2(N_TRK)-1:0] rc_trk,
     input wire rc_chain,
-    input wire rc_line_bit
+    input wire [LINE_BITS-1:0] rc_line_sel
 );
 
   localparam TRK_W = $clog2(N_TRK);
@@ -36,14 +45,15 @@ module gha_trk_close_formal #(
   // Recalls are the only members, which is enough to chain one recall behind another and so
   // to meet a recall wake with a free wake. Requests, handoffs and wake grants are tied off.
   reg [N_TRK-1:0] busy_reg;
-  reg [N_TRK-1:0] line_bit_reg;
+  localparam LINES = 1 << LINE_BITS;
+  reg [N_TRK*LINE_BITS-1:0] line_sel_reg;
   reg [N_TRK*LINE_W-1:0] line_flat;
   integer t;
   always @(*) begin
-    for (t = 0; t < N_TRK; t = t + 1) line_flat[t*LINE_W+:LINE_W] = {{(LINE_W - 1) {1'b0}}, line_bit_reg[t]};
+    for (t = 0; t < N_TRK; t = t + 1) line_flat[t*LINE_W+:LINE_W] = {{(LINE_W - LINE_BITS) {1'b0}}, line_sel_reg[t*LINE_BITS+:LINE_BITS]};
   end
 
-  wire [LINE_W-1:0] rc_line = {{(LINE_W - 1) {1'b0}}, rc_line_bit};
+  wire [LINE_W-1:0] rc_line = {{(LINE_W - LINE_BITS) {1'b0}}, rc_line_sel};
 
   gha_trk_chain #(
       .N_TRK  (N_TRK),
@@ -122,15 +132,29 @@ module gha_trk_close_formal #(
   // A recall takes a tracker that holds nothing and keeps it to its free. A linked recall starts
   // when its wake is pushed, and only a started recall can be ready. Any other tracker stands for
   // a request, which is not modelled here, and may be ready at will.
-  // READY_DELAY sets the cycles a tracker needs from its start to ready, which stand for the
-  // wake op and the recall's own messages.
-  localparam AGE_W = $clog2(READY_DELAY + 2);
+  // The delays are the cycles a recall needs from its start to ready, which stand for the wake op
+  // and the recall's own messages: READY_DELAY for a recall woken by a free, WAKE_DELAY for one
+  // woken at once because it found no live member, and UNLINKED_DELAY for an unlinked recall,
+  // counted from its allocation. A tracker that stands for a request is not ready within
+  // REUSE_DELAY cycles of its free, the time a new request needs to be allocated and decided.
+  localparam MAX_LINKED = READY_DELAY > WAKE_DELAY ? READY_DELAY : WAKE_DELAY;
+  localparam MAX_DELAY = MAX_LINKED > UNLINKED_DELAY ? MAX_LINKED : UNLINKED_DELAY;
+  localparam AGE_W = $clog2(MAX_DELAY + 2);
+  localparam REUSE_W = $clog2(REUSE_DELAY + 2);
   reg [N_TRK-1:0] begun_reg;
+  reg [N_TRK-1:0] unlinked_reg;
+  reg [N_TRK-1:0] by_free_reg;
   reg [N_TRK*AGE_W-1:0] begun_age;
+  reg [N_TRK*REUSE_W-1:0] reuse_age;
   always @(posedge clk) begin
     for (t = 0; t < N_TRK; t = t + 1) begin
       if (!begun_reg[t]) begun_age[t*AGE_W+:AGE_W] <= 0;
-      else if (begun_age[t*AGE_W+:AGE_W] < READY_DELAY) begun_age[t*AGE_W+:AGE_W] <= begun_age[t*AGE_W+:AGE_W] + 1'b1;
+      else if (begun_age[t*AGE_W+:AGE_W] < MAX_DELAY) begun_age[t*AGE_W+:AGE_W] <= begun_age[t*AGE_W+:AGE_W] + 1'b1;
+
+      if (!rst_n) reuse_age[t*REUSE_W+:REUSE_W] <= REUSE_DELAY;
+      else if (free_valid && free_trk == t) reuse_age[t*REUSE_W+:REUSE_W] <= 0;
+      else if (reuse_age[t*REUSE_W+:REUSE_W] < REUSE_DELAY)
+        reuse_age[t*REUSE_W+:REUSE_W] <= reuse_age[t*REUSE_W+:REUSE_W] + 1'b1;
 
       if (!rst_n || (free_valid && free_trk == t)) begin
         busy_reg[t]  <= 1'b0;
@@ -139,12 +163,27 @@ module gha_trk_close_formal #(
         if (rc_alloc && rc_trk == t) begin
           busy_reg[t] <= 1'b1;
           begun_reg[t] <= !rc_chain;
-          line_bit_reg[t] <= rc_line_bit;
+          unlinked_reg[t] <= !rc_chain;
+          line_sel_reg[t*LINE_BITS+:LINE_BITS] <= rc_line_sel;
         end
         if (dut.wake_push && dut.wake_push_trk == t) begin
           begun_reg[t] <= 1'b1;
+          by_free_reg[t] <= dut.free_wake;
         end
       end
+    end
+  end
+
+  // Two recalls of one line come from two ops of its set at S5, which the set interlock keeps
+  // at least LINE_GAP cycles apart.
+  localparam GAP_W = $clog2(LINE_GAP + 2);
+  reg [LINES*GAP_W-1:0] line_gap;
+  integer l;
+  always @(posedge clk) begin
+    for (l = 0; l < LINES; l = l + 1) begin
+      if (!rst_n) line_gap[l*GAP_W+:GAP_W] <= LINE_GAP;
+      else if (rc_alloc && rc_line_sel == l) line_gap[l*GAP_W+:GAP_W] <= 1;
+      else if (line_gap[l*GAP_W+:GAP_W] < LINE_GAP) line_gap[l*GAP_W+:GAP_W] <= line_gap[l*GAP_W+:GAP_W] + 1'b1;
     end
   end
 
@@ -153,7 +192,7 @@ module gha_trk_close_formal #(
   always @(*) begin
     rc_line_busy = 1'b0;
     for (t = 0; t < N_TRK; t = t + 1) begin
-      if (busy_reg[t] && line_bit_reg[t] == rc_line_bit) rc_line_busy = 1'b1;
+      if (busy_reg[t] && line_sel_reg[t*LINE_BITS+:LINE_BITS] == rc_line_sel) rc_line_busy = 1'b1;
     end
   end
 
@@ -164,10 +203,74 @@ module gha_trk_close_formal #(
   always @(*) begin
     if (!started) assume (!rst_n);
     if (rc_alloc) assume (!busy_reg[rc_trk] && !ready[rc_trk] && !closing[rc_trk] && (rc_chain || !rc_line_busy));
+    if (rc_alloc) assume (line_gap[rc_line_sel*GAP_W+:GAP_W] >= LINE_GAP && rc_trk >= RC_BASE);
     for (t = 0; t < N_TRK; t = t + 1) begin
       assume (!ready[t] || !closing[t]);
-      assume (!ready[t] || !busy_reg[t] || (begun_reg[t] && begun_age[t*AGE_W+:AGE_W] >= READY_DELAY));
+      assume (!ready[t] || !busy_reg[t] || (begun_reg[t] &&
+          begun_age[t*AGE_W+:AGE_W] >= (unlinked_reg[t] ? UNLINKED_DELAY : (by_free_reg[t] ? READY_DELAY : WAKE_DELAY))));
+      assume (!ready[t] || busy_reg[t] || reuse_age[t*REUSE_W+:REUSE_W] >= REUSE_DELAY);
       if (started && rst_n) assume (!ready_last[t] || ready[t] || closing[t]);
+    end
+  end
+
+  // fixed schedule
+  // One run that exceeds the plain bound, given in full so that the solver only confirms it against
+  // the assumptions above. Lines are numbered by rc_line_sel, which needs LINE_BITS of 3.
+  // * Step 1: recall H of line 0 takes tracker SCHEDULE_HEAD, finds no live member and is woken.
+  // * Steps 2 to 5: recalls of lines 1 to 4 take the four recall trackers from RC_BASE and are
+  //   woken the same way.
+  // * From SCHEDULE_START the last tracker and tracker 0 are ready, and every other tracker i from
+  //   SCHEDULE_START + i, one a cycle just ahead of the pick.
+  // * Recall A of line 0 takes tracker RC_BASE once it is freed and links behind H.
+  // * In the cycle after H's pick, recall C of line 2 takes tracker RC_BASE + 1, which held that
+  //   line's recall, finds no live member, and its wake meets the wake of A at H's free.
+  localparam STEP_W = 9;
+  localparam [TRK_W-1:0] LAST = N_TRK - 1;
+  localparam [TRK_W-1:0] HEAD = SCHEDULE_HEAD;
+  localparam [TRK_W-1:0] FIRST_FREED = RC_BASE;
+  localparam [TRK_W-1:0] SECOND_FREED = RC_BASE + 1;
+  reg [STEP_W-1:0] step_reg;
+  reg [N_TRK-1:0] closed_reg;
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      step_reg   <= 1;
+      closed_reg <= '0;
+    end else begin
+      step_reg   <= step_reg + 1'b1;
+      closed_reg <= closed_reg | closing;
+    end
+  end
+
+  wire head_alloc = step_reg == 1;
+  wire pool_alloc = step_reg >= 2 && step_reg <= 5;
+  wire [TRK_W-1:0] pool_trk = RC_BASE + step_reg - 2;
+  wire [LINE_BITS-1:0] pool_line = step_reg - 1;
+  wire after_alloc = step_reg == SCHEDULE_START + RC_BASE + 3;
+  wire third_alloc = step_reg == SCHEDULE_START + SCHEDULE_HEAD + 1;
+  reg [N_TRK-1:0] pool_reg;
+
+  always @(posedge clk) begin
+    for (t = 0; t < N_TRK; t = t + 1) begin
+      if (!rst_n) pool_reg[t] <= 1'b0;
+      else if (pool_alloc && pool_trk == t) pool_reg[t] <= 1'b1;
+    end
+  end
+
+  always @(*) begin
+    if (SCHEDULE != 0 && started) assume (rst_n);
+    if (SCHEDULE != 0 && started && rst_n) begin
+      assume (rc_alloc == (head_alloc || pool_alloc || after_alloc || third_alloc));
+      if (head_alloc) assume (rc_trk == HEAD && rc_chain && rc_line_sel == 0);
+      if (pool_alloc) assume (rc_trk == pool_trk && rc_chain && rc_line_sel == pool_line);
+      if (after_alloc) assume (rc_trk == FIRST_FREED && rc_chain && rc_line_sel == 0);
+      if (third_alloc) assume (rc_trk == SECOND_FREED && rc_chain && rc_line_sel == 2);
+      for (t = 0; t < N_TRK; t = t + 1) begin
+        if (closed_reg[t] || closing[t]) assume (!ready[t]);
+        else if (t == HEAD || pool_reg[t]) assume (ready[t] == (step_reg >= SCHEDULE_START + t));
+        else if (busy_reg[t]) assume (!ready[t]);
+        else if (t == LAST) assume (ready[t] == (step_reg >= SCHEDULE_START));
+        else assume (ready[t] == (step_reg >= SCHEDULE_START + t));
+      end
     end
   end
 
