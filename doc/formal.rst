@@ -5,7 +5,7 @@ We prove with SymbiYosys the properties that random simulation reaches least eas
 
 ``make formal`` runs every proof as a make job of its own, ``FORMAL_JOBS`` at a time, prints one line a proof and closes with the count of passed and failed proofs. It fails on any failed, undecided or timed-out proof. Every proof has a limit of 600 s.
 
-The same properties run in simulation as concurrent assertions in bound checkers (``gha_fifo_checker``, ``gha_ingress_checker``, ``gha_ingress_offer_checker``, ``gha_sf_stage_checker``, ``gha_dbuf_merge_checker`` and ``gha_trk_chain_checker``), next to the units' own checkers. The link invariants of the k-induction proofs (see below) are proof aids and have no simulation twin. The handoff budget has no simulation twin yet (see below).
+The same properties run in simulation as concurrent assertions in bound checkers (``gha_fifo_checker``, ``gha_ingress_checker``, ``gha_ingress_offer_checker``, ``gha_sf_stage_checker``, ``gha_dbuf_merge_checker`` and ``gha_trk_chain_checker``), next to the units' own checkers. The link invariants of the k-induction proofs (see below) are proof aids and have no simulation twin. The handoff budget, whose proof is still undecided (see below), is checked in simulation by ``gha_handoff_checker`` (see the verification page).
 
 Proofs
 ------
@@ -110,7 +110,7 @@ Assumptions
 * Snoop filter: none beyond reset. The op sources (the exit walk included), the tracker's chain flag and the decision's write command are free.
 * Tracker chains: the pipeline and tracker model above. Lines take one bit. DomainExit requests are not modelled, and ``hf_grant`` and ``wake_grant`` come only with their valid. A new request may pass an op of the other line in S3, and then appends if that op makes a recall, which links. A tracker may be ready only while ``pass_wait`` is clear, as in the tracker.
 * Atomics in the chain harness: the atomic flag of a new request is free, an atomic's decision sets no CompAck wait, and the execute pick and the pass keep to the rules above (a pass from a picked member that has not passed and is not closing, to its current successor, an atomic that has not been picked). No recall of a line is made while one of its trackers is picked or holds a passed line.
-* Close pick: the recall and tracker model above. Lines take one bit, every tracker has set 0, and no request, handoff or wake grant is made.
+* Close pick: the recall and tracker model above. Lines take one bit, every tracker has set 0, and no request, handoff or wake grant is made. The timed and scheduled tasks add the recall timing, the line gap, the reuse delay and the recall pool of the table under Findings, and the scheduled tasks give lines three bits.
 * Data buffer merge: senders use only the data credits that the buffer returned, and ``sweep_done`` stays set once set. The watched slot is allocated once as a WriteUniquePtl, takes no data before that, expects both WrData and SnpRespData, is never cleared and receives no AXI R beat.
 
 Findings
@@ -142,7 +142,45 @@ Held recall wakes lengthen the wait for a close beyond N_TRK cycles in the close
 #. Cycles 5 and 6: R2's and then R1's wake are pushed, and no tracker is picked to close in either cycle. R3 is ready from cycle 5.
 #. Cycles 7 to 9: R1, R2 and R3 are picked in turn, so R3 is closing only in cycle 10, five cycles after it became ready.
 
-The trace relies on a recall being ready in the cycle after its wake is pushed. In the design a woken recall still has its wake op, its decision and its own messages ahead of it. ``make formal-gha_trk_close.delay`` requires six cycles from a tracker's start to its ready and finds no failure of the plain bound within 25 cycles at 4 trackers (170 s), and step 25 did not finish within 600 s. Neither check says whether the design can exceed the plain bound at 32 or 128 trackers, where a ready tracker may wait for up to N_TRK - 1 other closes and every held cycle comes on top. The bound checker still asserts the plain bound (``a_close_bound``) next to the counted one (``a_close_bound_run``), and neither fired in the runs listed under Simulation below.
+The trace relies on a recall being ready in the cycle after its wake is pushed, and it makes two recalls of line 1 in consecutive cycles. Neither can happen in the design. ``make formal-gha_trk_close.delay`` requires six cycles from a tracker's start to its ready and finds no failure of the plain bound within 25 cycles at 4 trackers (170 s), and step 25 did not finish within 600 s.
+
+To settle the question we gave the close harness the recall timing of the design, read from ``gha_trk_chain``, ``gha_trk_retire`` and ``gha_bie``. Each value is the earliest the design allows, and a recall may be ready at any later time, as its snoop answers can come late. In the harness a delay of d lets a tracker be ready d + 1 cycles after its start.
+
+========================================  ===========================  ===========================================================
+Recall or rule                            Earliest ready (parameter)   Why
+========================================  ===========================  ===========================================================
+recall that finds no live member and is   12 cycles after its wake is  Its wake op issues in the next cycle and decides at S5 four
+woken at once                             pushed (WAKE_DELAY 11)       cycles later. The line is still in the snoop filter, so the
+                                                                       decision snoops its holder, the answer comes a cycle later
+                                                                       at the earliest and raises the FINAL op in its own cycle,
+                                                                       and that op writes the entry at S5 four cycles later.
+recall woken by the free of a member of   6 cycles after its wake is   The member ahead may have removed the line, so the wake op's
+its line                                  pushed (READY_DELAY 5)       decision may send no snoop and write the entry at once.
+unlinked recall                           13 cycles after allocation   It waits for the FILL op, which follows its done report to
+                                          (UNLINKED_DELAY 12)          the back-invalidation engine. This value is a rough lower
+                                                                       bound, and neither trace below uses an unlinked recall.
+two recalls of one line                   at least 5 cycles apart      Both come from ops of the line's set at S5, and the set
+                                          (LINE_GAP 5)                 interlock keeps those 5 cycles apart.
+a freed tracker that stands for a         7 cycles after the free      A new request is allocated at S2 in the second cycle after
+request                                   (REUSE_DELAY 6)              the free at the earliest, decided at S5, and owes a message.
+recall trackers                           N_REQ and up (RC_BASE)       The reserved entries of the requesters take no recall.
+========================================  ===========================  ===========================================================
+
+With this timing the plain bound still fails. ``make formal-gha_trk_close.timed`` searches freely at 8 trackers with RC_BASE 2 and fails 20 cycles from reset (298 s). A recall of line 1 is woken at once in cycle 2 and ready from cycle 14. Tracker 1 is ready from cycle 10 and waits while trackers 2 to 7 and 0 are picked. A second recall of line 1 links behind the first in cycle 13, the first is picked in cycle 14, and its free in cycle 16 wakes the second as the wake of a recall of line 0, made in cycle 15 with no live member, arrives. That wake is held, nothing is picked in cycle 17, and tracker 1 is picked in cycle 18, 8 cycles after it became ready.
+
+The same run scales to the builds. ``make formal-gha_trk_close.sched32`` gives the harness a fixed schedule at 32 trackers, with the recall pool from tracker 4, and the solver confirms it against every assumption above. It fails 50 cycles from reset (283 s):
+
+#. Cycle 1: recall H of line 0 takes tracker 12 and finds no live member. Its wake is pushed in cycle 2, so it may be ready from cycle 14.
+#. Cycles 2 to 5: recalls of lines 1 to 4 take the recall trackers 4 to 7 in the same way.
+#. From cycle 16 tracker 31 is ready, and every other tracker i is ready from cycle 16 + i, so trackers 0 to 12 are picked one a cycle in cycles 16 to 28.
+#. Cycle 23: recall A of line 0 takes tracker 4, freed in cycle 22, and links behind H.
+#. Cycle 29: recall C of line 2 takes tracker 5, freed in cycle 23, and finds no live member.
+#. Cycle 30: H's free wakes A, and C's wake meets it and is held. No tracker is picked in cycle 31.
+#. Trackers 13 to 30 are picked in cycles 30 to 47, and tracker 31 in cycle 48, 32 cycles after it became ready.
+
+``make formal-gha_trk_close.sched128`` is the same schedule at 128 trackers, with the recall pool from tracker 16 and H in tracker 24. It needs about 150 steps, far more than its 600 s limit allows, and it has no result yet.
+
+The design can therefore keep a ready tracker waiting longer than N_TRK cycles, and the close bound holds only with the held cycles counted out, as proved. Both traces rest on the requests, which the harness does not model. Every tracker that stands for a request has to become ready in time for the pick, one or a few a cycle in the order of the pointer. The design allows that order: a read whose only wait is its CompAck is ready in the cycle after the CompAck, and the requesters choose when to send them. We have not built such a run in a top-level case. The bound checker still asserts the plain bound (``a_close_bound``) next to the counted one (``a_close_bound_run``). Neither has fired in any case so far, but by these traces ``a_close_bound`` can fire on a correct design.
 
 A planted fault confirms the new check of an append beside a recall link. With the recall's saved successor taken from the member's old successor even when a request appends in the same cycle (``next_save_reg <= next_reg``), ``a_append_link_next`` fires in the tracker unit test (small build, seed 1) at simulation time 204925, before ``a_nothing_lost`` and the drain check fail. A bounded check of the order task on the same copy fails ``a_append_link_next`` 12 cycles from reset. It needed 800 s, so it ran by hand with a longer limit than the proofs have.
 
@@ -154,12 +192,12 @@ The bound checker's new assertions (``a_close_bound_run`` and ``a_append_link_ne
 Not proved yet
 --------------
 
-The close bound is proved on the close pick alone at 32 and 128 trackers with held recall wakes counted out, and inside the full chain model at four trackers without recalls. The plain bound of N_TRK cycles with held recall wakes is not proved (see Findings). The simulation checker asserts the plain bound of N_TRK cycles on both builds. The top-level case ``recall_wake_held`` holds recall wakes behind free wakes on both builds, and it checks that no close is picked while a wake is held and that every held wake is pushed in a later cycle.
+The close bound is proved on the close pick alone at 32 and 128 trackers with held recall wakes counted out, and inside the full chain model at four trackers without recalls. The plain bound of N_TRK cycles does not hold in the design with held recall wakes (see Findings), and no top-level case has shown it, because none makes the requests ready in the order of the pick around a held wake. The simulation checker still asserts the plain bound on both builds, and a run that fires it would be no fault of the design. The top-level case ``recall_wake_held`` holds recall wakes behind free wakes on both builds, and it checks that no close is picked while a wake is held and that every held wake is pushed in a later cycle.
 
 The simulation twin of the order proof places a linked recall right after the member it follows, as the proof does, in every case under both simulators, as described above. DomainExit requests and walk recalls of a requester's lines in the real exit walk are not modelled beyond a free walk op. The time from a wake to its wake op is not bounded, because it depends on the issue pick.
 
 The pass is proved inside the chain model, not with ``gha_trk_atomic`` itself. The rules the harness keeps for the pick and the pass are read from that unit and from the tracker, and the rule that no recall of a line is made during its run rests on the snoop filter and the decision and does not hold for the exit walk's recall of a wildcard line, which only the top-level case ``atomic_walk_wildcard_run`` checks. None of the three has a simulation check of its own. The chain checker sees no execute pick, so it cannot check the recall rule, and a check of it would have to name ``exec_started`` in the checker's binding. The checker does assert, in simulation, that a pass starts the oldest waiting member of its line and that the run closes in chain order (``a_start_order_pass`` and ``a_pass_close_order``).
 
-The handoff budget of the interface specification (section Latency) has a harness, ``formal/gha_handoff_formal.sv``, but no result. The path runs from the response port through the snoop unit, the tracker's handoff request, the issue pick, the pipeline and the decision back to the snoop queue, so the harness wraps the whole top, with N_REQ 2, SF_WAYS 2, SF_SETS 16, N_TRK 8 and N_RD 2. A CompAck that raises a handoff in its port cycle, with no handoff or finalize op queued ahead of it and the pipeline empty, starts a watch of the successor that the handoff starts. The watch is dropped when another op issues in the four cycles after the CompAck, when in those cycles the snoop engine is busy, its queue holds a job or no snoop credit is left, and when the successor sends an AR first. Otherwise the successor's snoop must leave by the fifth cycle after the CompAck, and a later snoop fails ``a_handoff_budget``. The register window is left idle, a requester sends a CompAck only after a Comp or CompData for that HTID, and to reach a handoff sooner the harness sends only ReadUnique requests of one line from two requesters, no data from the requesters, and keeps the memory ready.
+The handoff budget of the interface specification (section Latency) has a harness, ``formal/gha_handoff_formal.sv``, but no result. The path runs from the response port through the snoop unit, the tracker's handoff request, the issue pick, the pipeline and the decision back to the snoop fan-out or the AXI master, so the harness wraps the whole top, with N_REQ 2, SF_WAYS 2, SF_SETS 16, N_TRK 8 and N_RD 2. Its watch and its conditions are those of ``gha_handoff_checker``. An answer on the response port that the tracker's armed bits mark as a read head's last, with a successor, no handoff or finalize op queued ahead, its set clear of S2 to S5, its bank free and no walk turn, starts a watch of the successor. The snoop and read paths are sampled in the fourth cycle after the answer, and a first snoop or AR of the successor after the fifth cycle, on a path that was free, fails ``a_handoff_budget``. The register window is left idle, a requester sends a CompAck only after a Comp or CompData for that HTID, and to reach a handoff sooner the harness sends only ReadUnique requests of one line from two requesters, no data from the requesters, and keeps the memory ready.
 
-``make formal-gha_handoff.prove`` checks every trace from reset up to a bound of 40 cycles. It checked the traces of up to 26 cycles without a failure and ran out of its 600 s limit on the next cycle. ``make formal-gha_handoff.reach`` reaches a CompAck that raises a handoff, with the pipeline empty and the snoop engine free, in 18 cycles (295 s), but it found no successor's snoop under a watch within 23 cycles before its 600 s limit. In the trace it found, the first request ended with a Comp and no data. A first request that ends with CompData needs a memory read as well and comes later. The bounded check therefore shows no case of the budget being met, and it is listed in ``FORMAL_UNDECIDED``, outside ``make formal``. An unbounded proof at the top level would need link invariants across the snoop unit, the tracker, the filter and the decision, which we have not written. The path could instead be split at its registers: the handoff request and its issue grant in the CompAck's cycle (tracker and issue pick), the four cycles from S1 to S5, and the snoop job of the S5 decision leaving through an idle snoop engine in the next cycle. The budget has no simulation twin yet, because it needs a checker at the top level.
+The harness had not been updated for the atomic units, and before this change ``make formal-gha_handoff.prove`` stopped at elaboration, so the earlier result (traces of up to 26 cycles checked) came from the RTL before far atomics. With the file list mended and the new watch, it checked every trace of up to 20 cycles from reset without a failure, and its 600 s limit ran out in the next step (one run, at a load average near 26, of which the reading of the design took 155 s). A run with ABC's bmc3 engine in its place stopped before the solver, because the AIGER export refuses the constant x bits of the design. ``make formal-gha_handoff.reach`` reached a CompAck that raises a handoff in 18 cycles (295 s) before atomics, but found no successor's snoop under a watch within 23 cycles before its 600 s limit, and it has not been run again. The bounded check therefore shows no case of the budget being met, and it stays in ``FORMAL_UNDECIDED``, outside ``make formal``. An unbounded proof at the top level would need link invariants across the snoop unit, the tracker, the filter and the decision, which we have not written. The path could instead be split at its registers: the handoff request and its issue grant in the answer's cycle (tracker and issue pick), the four cycles from S1 to S5, and the job of the S5 decision leaving through an idle snoop fan-out or AR register in the next cycle.
