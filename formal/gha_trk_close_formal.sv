@@ -206,8 +206,9 @@ module gha_trk_close_formal #(
     if (rc_alloc) assume (line_gap[rc_line_sel*GAP_W+:GAP_W] >= LINE_GAP && rc_trk >= RC_BASE);
     for (t = 0; t < N_TRK; t = t + 1) begin
       assume (!ready[t] || !closing[t]);
-      assume (!ready[t] || !busy_reg[t] || (begun_reg[t] &&
-          begun_age[t*AGE_W+:AGE_W] >= (unlinked_reg[t] ? UNLINKED_DELAY : (by_free_reg[t] ? READY_DELAY : WAKE_DELAY))));
+      // Without delays the age is left out, so that the proofs keep no state for it.
+      assume (!ready[t] || !busy_reg[t] || (begun_reg[t] && (MAX_DELAY == 0 ||
+          begun_age[t*AGE_W+:AGE_W] >= (unlinked_reg[t] ? UNLINKED_DELAY : (by_free_reg[t] ? READY_DELAY : WAKE_DELAY)))));
       assume (!ready[t] || busy_reg[t] || reuse_age[t*REUSE_W+:REUSE_W] >= REUSE_DELAY);
       if (started && rst_n) assume (!ready_last[t] || ready[t] || closing[t]);
     end
