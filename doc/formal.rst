@@ -178,9 +178,9 @@ The same run scales to the builds. ``make formal-gha_trk_close.sched32`` gives t
 #. Cycle 30: H's free wakes A, and C's wake meets it and is held. No tracker is picked in cycle 31.
 #. Trackers 13 to 30 are picked in cycles 30 to 47, and tracker 31 in cycle 48, 32 cycles after it became ready.
 
-``make formal-gha_trk_close.sched128`` is the same schedule at 128 trackers, with the recall pool from tracker 16 and H in tracker 24. It needs about 150 steps, far more than its 600 s limit allows, and it has no result yet.
+``make formal-gha_trk_close.sched128`` is the same schedule at 128 trackers, with the recall pool from tracker 16 and H in tracker 24. It needs 146 steps, far more than its 600 s limit allows. Run by hand with a limit of 3,000 s, the solver found the failure at step 146 after 45 minutes, 128 cycles after the last tracker became ready, but writing the trace ran past the limit, so the run closed as a time-out with an incomplete trace file.
 
-The design can therefore keep a ready tracker waiting longer than N_TRK cycles, and the close bound holds only with the held cycles counted out, as proved. Both traces rest on the requests, which the harness does not model. Every tracker that stands for a request has to become ready in time for the pick, one or a few a cycle in the order of the pointer. The design allows that order: a read whose only wait is its CompAck is ready in the cycle after the CompAck, and the requesters choose when to send them. We have not built such a run in a top-level case. The bound checker still asserts the plain bound (``a_close_bound``) next to the counted one (``a_close_bound_run``). Neither has fired in any case so far, but by these traces ``a_close_bound`` can fire on a correct design.
+The design can therefore keep a ready tracker waiting longer than N_TRK cycles, and the close bound holds only with the held cycles counted out, as proved. All three traces rest on the requests, which the harness does not model. Every tracker that stands for a request has to become ready in time for the pick, one or a few a cycle in the order of the pointer. The design allows that order: a read whose only wait is its CompAck is ready in the cycle after the CompAck, and the requesters choose when to send them. We have not built such a run in a top-level case. The bound checker still asserts the plain bound (``a_close_bound``) next to the counted one (``a_close_bound_run``). Neither has fired in any case so far, but by these traces ``a_close_bound`` can fire on a correct design.
 
 A planted fault confirms the new check of an append beside a recall link. With the recall's saved successor taken from the member's old successor even when a request appends in the same cycle (``next_save_reg <= next_reg``), ``a_append_link_next`` fires in the tracker unit test (small build, seed 1) at simulation time 204925, before ``a_nothing_lost`` and the drain check fail. A bounded check of the order task on the same copy fails ``a_append_link_next`` 12 cycles from reset. It needed 800 s, so it ran by hand with a longer limit than the proofs have.
 
