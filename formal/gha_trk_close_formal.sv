@@ -200,16 +200,18 @@ module gha_trk_close_formal #(
   reg [N_TRK-1:0] ready_last;
   always @(posedge clk) ready_last <= ready & ~closing;
 
+  // The timing assumptions are left out at their zero defaults, so that the proofs get the same
+  // model as before them and keep no state for the ages.
   always @(*) begin
     if (!started) assume (!rst_n);
     if (rc_alloc) assume (!busy_reg[rc_trk] && !ready[rc_trk] && !closing[rc_trk] && (rc_chain || !rc_line_busy));
-    if (rc_alloc) assume (line_gap[rc_line_sel*GAP_W+:GAP_W] >= LINE_GAP && rc_trk >= RC_BASE);
+    if (rc_alloc && (LINE_GAP > 0 || RC_BASE > 0))
+      assume (line_gap[rc_line_sel*GAP_W+:GAP_W] >= LINE_GAP && rc_trk >= RC_BASE);
     for (t = 0; t < N_TRK; t = t + 1) begin
       assume (!ready[t] || !closing[t]);
-      // Without delays the age is left out, so that the proofs keep no state for it.
       assume (!ready[t] || !busy_reg[t] || (begun_reg[t] && (MAX_DELAY == 0 ||
           begun_age[t*AGE_W+:AGE_W] >= (unlinked_reg[t] ? UNLINKED_DELAY : (by_free_reg[t] ? READY_DELAY : WAKE_DELAY)))));
-      assume (!ready[t] || busy_reg[t] || reuse_age[t*REUSE_W+:REUSE_W] >= REUSE_DELAY);
+      if (REUSE_DELAY > 0) assume (!ready[t] || busy_reg[t] || reuse_age[t*REUSE_W+:REUSE_W] >= REUSE_DELAY);
       if (started && rst_n) assume (!ready_last[t] || ready[t] || closing[t]);
     end
   end
