@@ -83,6 +83,24 @@ all runs                481 of 482 (99.8%)    1,108 of 1,110 (99.8%)
 
 The points that no run reaches are listed by the report in ``uncovered.txt`` in the coverage build folder.
 
+Handoff budget
+--------------
+
+``gha_handoff_checker`` is bound into ``gha_top`` by the testbench's bind file, so it runs in every top-level case of both builds. It is also compiled into the coverage binaries. A Verilator lint of the top with the bind file passes, but no coverage run with the checker has been made yet. It holds the design to the handoff budget of the interface specification (section Latency), under the conditions listed there. A watch starts in the cycle of an answer on ``s_rsp`` that the tracker's armed bits mark as the last one of a read head with a successor, when no handoff or finalize op waits ahead of it, no op of its set is in S2 to S5, its bank is free and the exit walk does not take its turn. The armed bits are registers, so the watch counts from the port cycle even if a fault delays the answer inside the tracker. In the fourth cycle after the answer, when the successor should be decided, the checker notes whether the snoop fan-out and the AR path were free. The watch ends at the successor's first snoop or AR, or at its free if it sends neither. A first snoop after the fifth cycle fails ``a_handoff_snoop`` if the snoop path was free, and a first AR fails ``a_handoff_read`` if the read path was. The message gives the successor's tracker, the answer's cycle, the cycle the message was due and the cycle it left, counted from reset.
+
+At the end of a run the checker prints one line (one a home), for example ``handoff budget: 1578 handoffs raised by an answer, 1452 watched, 851 met, 0 late, 8 excused, 593 without snoop or AR`` (``random_contention``, small build). Raised handoffs are those that an answer raised with no handoff or finalize op waiting ahead, and watched ones are those whose other conditions also held in the answer's cycle. Met ones sent their first snoop or AR by the fifth cycle, late ones fired an assertion, excused ones were late on a path that was busy at the decision, and the rest were freed without sending either (in ``random_contention`` each of those had a WriteBack or an Evict as successor). The cover ``c_handoff_met`` counts the met ones.
+
+=========  ========  ========  ========  ========  ========  ========  ===================
+Build      Results   Raised    Watched   Met       Excused   Late      Without snoop or AR
+=========  ========  ========  ========  ========  ========  ========  ===================
+large      142       125,954   90,296    47,981    14,402    0         27,910
+small      142       27,805    20,931    15,663    564       0         4,704
+=========  ========  ========  ========  ========  ========  ========  ===================
+
+The figures are the sums over the 284 results of one ``make test-top -j3`` (all passed), each case with its usual seeds. The runs of ``dbg_non_intrusion`` and ``dbg_non_intrusion_atomics`` count both homes. Three large-build watches were still open when their run ended. In 77 large and 76 small results no answer raised a handoff at all. Far more handoffs are excused in the large build (16% of those watched, against 3% in the small one), and we have not looked into which paths were busy.
+
+Two faults planted in copies of ``gha_trk_chain`` in the build folder make the checker fire, each run with ``make test-top-one`` on the copy. With the answer's handoff never issued in its own cycle (``hf_now`` tied low, so the op always waits a cycle in the queue's head register), every watched handoff of ``hot_line`` is late (3 of 3 in the small build, 13 of 13 in the large one), and so are 726 of the 1,322 watched in ``random_contention`` (small build). The filter checker's ``a_hf_first`` fires on this copy too, since it asks that an op whose set and bank are free be granted at once. With one register stage between the response port and the handoff request, every watched handoff of ``hot_line`` is late again (3 of 3 and 14 of 14), and 394 of 694 in ``random_contention``, next to failures of the tracker checker that the late arming causes. In both copies the message is due in the fifth cycle after the answer and leaves in the sixth.
+
 Run time
 --------
 
