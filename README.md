@@ -146,6 +146,7 @@ small build's R-channel figures are bounded by its 24 reads in flight against a 
 | unit and top-level tests, both builds, with assertions on | `make test` | every unit testbench and 284 top-level results (122 cases on both builds, some on several seeds) passed, 0 failed, 0 known issues |
 | line and branch coverage, every case of both builds and every unit testbench under Verilator | `make coverage` | lines 99.8% and branches 99.8% over all runs (large cases 99.8% and 99.4%, small 99.8% and 99.3%, unit testbenches 99.4% and 99.1%), every one of the 115 cover points hit (CI run of d4f65de on two cores) |
 | proofs, all unbounded (k-induction or PDR) | `make formal` | 19 of 19 proved: FIFO at two depths, ingress order, credits, offers and throttle, the filter's issue rules, the data buffer merge (two byte lanes), the atomic ALU against its reference for every operation and size (five proofs), the tracker chains' arrival order, exactly-once start and progress with recall links and the line pass, the close bound at 32 and 128 trackers with held recall wakes counted out |
+| handoff budget, five cycles from the last answer to the successor's snoop or AR, every top-level case of both builds | `make test-top` | none late in 284 results: 111,227 handoffs watched, 63,644 met, 14,966 late on a path that was busy at the decision, 32,614 freed without a snoop or AR (the checker is described on the verification page) |
 | one-line RTL faults | `make mutants` | 70 rows in every unit, 66 killed, 4 waived, each waiver's proof recorded by file hash |
 
 The proofs, the mutants and the coverage figures are described in the formal, mutation and
@@ -249,14 +250,23 @@ cycle after reset.
   seeds 1 to 8 on both builds. The check takes a snoop for an atomic's own when an atomic of the line
   with the same tracker number is waiting, so a recall on a tracker later given to such an atomic
   would go unchecked.
-- The close bound at 32 and 128 trackers is proved with the cycles of held recall wakes counted out. In
-  the close harness the plain bound of N_TRK cycles fails at 4 trackers when a woken recall is ready in
-  the next cycle (`make formal-gha_trk_close.plain`), which the design's recalls are not. With six cycles
-  from start to ready it holds to depth 25 (`make formal-gha_trk_close.delay`). Whether the design can
-  exceed the plain bound is open.
-- The five-cycle handoff budget is not proved. `make formal-gha_handoff.prove` checked the traces of up
-  to 26 cycles from reset, which hold no successor snoop, before its 600 s limit, and it has no
-  simulation twin.
+- The close bound at 32 and 128 trackers is proved with the cycles of held recall wakes counted out, and
+  the design can exceed the plain bound of N_TRK cycles. With the recall timing of the design, read from
+  the tracker and the back-invalidation engine, the close harness finds a tracker picked to close 8
+  cycles after it became ready at 8 trackers (`make formal-gha_trk_close.timed`, fails 20 cycles from
+  reset, 298 s), and confirms a fixed run in which one is picked 32 cycles after at 32 trackers
+  (`make formal-gha_trk_close.sched32`, 50 cycles, 283 s). The same schedule at 128 trackers
+  (`make formal-gha_trk_close.sched128`) failed at step 146 in a run by hand with a 3,000 s limit, which
+  then ran out while the trace was written. All three need the requests to become ready in the order of
+  the close pick, which the harness leaves free, and no top-level case has shown one. The chain checker
+  still asserts the plain bound (`a_close_bound`), which a correct design can therefore fire.
+- The five-cycle handoff budget is not proved. It is checked in simulation by `gha_handoff_checker` under
+  the conditions of the interface specification (section Latency) in every case of both builds
+  (`make test-top`: no late handoff in 284 results, 111,227 watched, 63,644 met, 14,966 excused on a busy
+  path). `make formal-gha_handoff.prove` had not read the atomic units and stopped at elaboration. With
+  its file list mended it checked the traces of up to 20 cycles from reset before its 600 s limit, too
+  short for a successor's snoop (the cover task's first handoff came 18 cycles from reset), and it stays
+  outside `make formal`.
 - The data buffer's own proofs run with atomics off, and `gha_trk_atomic.v` has no mutant row yet (the
   draw of new files gave it none). A draw by named files (`make mutants-draw FILES=...`, seed 9) over
   `gha_trk_atomic.v`, `gha_dbuf_exec.v` and `gha_dbuf_alu.v` was made and run outside the table: five of
