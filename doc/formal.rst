@@ -158,7 +158,7 @@ recall woken by the free of a member of   6 cycles after its wake is   The membe
 its line                                  pushed (READY_DELAY 5)       decision may send no snoop and write the entry at once.
 unlinked recall                           13 cycles after allocation   It waits for the FILL op, which follows its done report to
                                           (UNLINKED_DELAY 12)          the back-invalidation engine. This value is a rough lower
-                                                                       bound, and neither trace below uses an unlinked recall.
+                                                                       bound, and none of the traces below uses an unlinked recall.
 two recalls of one line                   at least 5 cycles apart      Both come from ops of the line's set at S5, and the set
                                           (LINE_GAP 5)                 interlock keeps those 5 cycles apart.
 a freed tracker that stands for a         7 cycles after the free      A new request is allocated at S2 in the second cycle after
