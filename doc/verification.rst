@@ -97,7 +97,7 @@ large      142       125,954   90,296    47,981    14,402    0         27,910
 small      142       27,805    20,931    15,663    564       0         4,704
 =========  ========  ========  ========  ========  ========  ========  ===================
 
-The figures are the sums over the 284 results of one ``make test-top -j3`` (all passed), each case with its usual seeds. The runs of ``dbg_non_intrusion`` and ``dbg_non_intrusion_atomics`` count both homes. Three large-build watches were still open when their run ended. In 77 large and 76 small results no answer raised a handoff at all. Far more handoffs are excused in the large build (16% of those watched, against 3% in the small one), and we have not looked into which paths were busy.
+The figures are the sums over the 284 results of one ``make test-top -j3`` (all passed), each case with its usual seeds. The runs of ``dbg_non_intrusion`` and ``dbg_non_intrusion_atomics`` count both homes. Three large-build watches were still open when their run ended. In 77 large and 76 small results no answer raised a handoff at all. Far more handoffs are excused in the large build (16% of those watched, against 3% in the small one), and we have not looked into which paths were busy. A comment change in ``gha_trk_chain`` was merged while the run went on, so the atomic and recall cases (``atomic_*``, ``random_atomics`` and every case with recall in its name, 96 results) were run again on the merged RTL: the 76 results made before the merge passed again with 10,772 handoffs watched and none late, and the other 20 had run after it.
 
 Two faults planted in copies of ``gha_trk_chain`` in the build folder make the checker fire, each run with ``make test-top-one`` on the copy. With the answer's handoff never issued in its own cycle (``hf_now`` tied low, so the op always waits a cycle in the queue's head register), every watched handoff of ``hot_line`` is late (3 of 3 in the small build, 13 of 13 in the large one), and so are 726 of the 1,322 watched in ``random_contention`` (small build). The filter checker's ``a_hf_first`` fires on this copy too, since it asks that an op whose set and bank are free be granted at once. With one register stage between the response port and the handoff request, every watched handoff of ``hot_line`` is late again (3 of 3 and 14 of 14), and 394 of 694 in ``random_contention``, next to failures of the tracker checker that the late arming causes. In both copies the message is due in the fifth cycle after the answer and leaves in the sixth.
 
