@@ -14,7 +14,8 @@ FORMAL_PROOFS = gha_trk_chain.once gha_dbuf.exec gha_trk_close.n128 gha_trk_chai
 	gha_dbuf_alu.compare gha_fifo.depth4 gha_dbuf_alu.add gha_dbuf_alu.logic gha_dbuf_alu.swap \
 	gha_trk_close.n32 gha_sf gha_dbuf.beat1 gha_dbuf.beat0 gha_fifo.depth3
 
-# written but undecided within their limit so far, so left out of the formal target
+# written but undecided within their limit so far, so left out of the formal target; the handoff
+# check has reached 20 cycles from reset of its bound of 40
 FORMAL_UNDECIDED = gha_handoff.prove
 
 # checks that fail on the RTL, run by hand until it is fixed
@@ -24,8 +25,10 @@ FORMAL_FAILING = gha_trk_chain.place
 FORMAL_REACH = gha_trk_chain.reach gha_trk_chain.link gha_trk_chain.run gha_trk_chain.pass_append gha_trk_chain.run_recall \
 	gha_dbuf.reach gha_dbuf.exec_reach gha_dbuf_alu.reach gha_trk_close.reach gha_handoff.reach
 
-# bounded checks of the plain close bound with held recall wakes, run by hand; plain fails
-FORMAL_BOUNDED = gha_trk_close.plain gha_trk_close.delay
+# bounded checks of the plain close bound with held recall wakes, run by hand; every one but
+# delay is expected to fail, and the schedules give a fixed run that the solver confirms
+FORMAL_BOUNDED = gha_trk_close.plain gha_trk_close.delay gha_trk_close.timed gha_trk_close.sched32 \
+	gha_trk_close.sched128
 
 formal_unit = $(word 1,$(subst ., ,$(1)))
 formal_task = $(word 2,$(subst ., ,$(1)))
