@@ -121,7 +121,7 @@ The chain checker asserts ``a_recall_after_live``. When a recall is allocated, i
 
 The testbench check of the atomic mixes (``check_recall_order``, used by ``atomic_walk_wildcard_run``, ``atomic_recall_mix`` and ``atomic_contention``) has to tell an atomic's own snoops from those of a recall of the same line. It used to match the snoop's HTID with that of an atomic that had arrived on the request port and not yet completed. An atomic can wait in the request buffer while its future tracker still serves a recall, so a recall snoop on that tracker was taken for the atomic's own and left unchecked. The testbench now logs every tracker allocation of the home (new requests and recalls) with a serial number, and a snoop belongs to an atomic only when it left under that atomic's allocation. We did not find a run in which the old rule actually misjudged a snoop. The walk recalls of these cases take trackers of the recall pool, which atomics never get, so the case needs a full recall pool.
 
-``atomic_walk_lone_slow_b`` makes a wildcard way in set 2 with the error injection register, finds the line that the exit walk rebuilds from it, and then sends one AtomicLoad ADD to that line at a time. The memory model holds the B of every write for 500 cycles, and one cache answers the atomic's broadcast 200 cycles late. Requester 0 sends DomainExit at a chosen point of the atomic, so that the walk's recall of the rebuilt line meets the atomic there. The first round measures the delays from a DomainExit to the recall's allocation and from the atomic's arrival to its execute pick, and the next rounds place the recall on every cycle from 6 before the pick to 40 after it. Two more rounds send the DomainExit at the atomic's completion and 166 cycles after its AW. In every round the case checks that every snoop of the line that is not the atomic's own belongs to a recall of that line and comes after the atomic's B, that no other AR or AW of the line falls between the atomic's allocation and its B, and that a walk recall of the line was allocated while the atomic was live. It fails when no round put the recall within two cycles after the execute pick. The counter values returned, the memory image and a final read of the line check the data.
+``atomic_walk_lone_slow_b`` makes a wildcard way in set 2 with the error injection register, finds the line that the exit walk rebuilds from it, and then sends one AtomicLoad ADD to that line at a time. The memory model holds the B of every write for 500 cycles, and one cache answers the atomic's broadcast 200 cycles late. Requester 0 sends DomainExit at a chosen point of the atomic, so that the walk's recall of the rebuilt line meets the atomic there. The first round measures the delays from a DomainExit to the recall's allocation and from the atomic's arrival to its execute pick, and the next rounds place the recall on every cycle from 6 before the pick to 40 after it. Two more rounds send the DomainExit at the atomic's completion and 166 cycles after its AW. In every round the case checks that every snoop of the line that is not the atomic's own belongs to a recall of that line and comes after the atomic's B, that no other AR or AW of the line falls between the atomic's allocation and its B, and that a walk recall of the line was allocated while the atomic was live. It fails when no round put the recall within two cycles after the execute pick. The counter values returned, the memory image and a final read of the line check the data. With the RTL as it is, every recall snoop of the 50 rounds came after the atomic's B, and the case passes on both builds in ``make test-top``.
 
 Deliberate test bugs
 ~~~~~~~~~~~~~~~~~~~~
