@@ -60,7 +60,7 @@ n128)                 within N_TRK cycles in which no recall    with recalls    
                       wake is held
 ====================  ========================================  =================  ============  ==========
 
-The times are those of one ``make formal`` run with ``FORMAL_JOBS=2`` on 8 cores shared with other work, at a one-minute load average between 30 and 47. The whole run took 11 min 47 s (985 s of CPU time by the proof tool's count). The slowest proof, the close bound at 128 trackers, used 269 s of its 600 s limit, and an earlier run of the chain once proof at a load average of 46 used 374 s. After the tracker's timing restructure was merged, ``make formal`` ran again with ``FORMAL_JOBS=2``, at a load average between 23 and 49, and all 14 proofs passed in 23 min 35 s. The slowest were the chain once proof (452 s), the chain order proof (422 s), the ingress order proof (401 s) and the close bound at 128 trackers (333 s), so on a machine this heavily loaded the chain proofs come within 150 s of their limit. The chain and close rows of the table were measured again after recalls were added to the close harness and appends beside recall links to the chain harness, each proof started alone with ``make formal-<proof>`` and at most three running at a time, at a one-minute load average between 56 and 78. The close bound at 128 trackers then used 593 s of its 600 s limit, so on a machine loaded like this it can time out, and a second run at a load average between 39 and 63 took 249 s. With the pass in the chain harness, the three chain rows were measured again in the same way, at most two proofs at a time, at a one-minute load average between 9 and 40. Earlier runs of the same harness logic at a load average between 35 and 71 took 499 s (order), 448 s (once) and 544 s (progress), so under such a load the progress proof can time out as well. A run with boolector in place of yices did not finish within the limit, PDR did not finish within 300 s at 32 trackers, and at an induction depth of 1 the link invariants are not inductive. After the timing parameters of the Findings were added to the close harness (left out at their zero defaults, so the proofs read the same model), the 32-tracker proof passed in 31 s and the 128-tracker proof in 326 s, run alone at a one-minute load average near 15. At a load average of 20 to 26 the 128-tracker proof ran out of its limit twice, and the harness before the change did the same once under the same load. The depth of a k-induction proof is the number of cycles over which the induction step assumes the properties, and the base case checks every trace of that length from reset.
+The times are those of one ``make formal`` run with ``FORMAL_JOBS=2`` on 8 cores shared with other work, at a one-minute load average between 30 and 47. The whole run took 11 min 47 s (985 s of CPU time by the proof tool's count). The slowest proof, the close bound at 128 trackers, used 269 s of its 600 s limit, and an earlier run of the chain once proof at a load average of 46 used 374 s. After the tracker's timing restructure was merged, ``make formal`` ran again with ``FORMAL_JOBS=2``, at a load average between 23 and 49, and all 14 proofs passed in 23 min 35 s. The slowest were the chain once proof (452 s), the chain order proof (422 s), the ingress order proof (401 s) and the close bound at 128 trackers (333 s), so on a machine this heavily loaded the chain proofs come within 150 s of their limit. The chain and close rows of the table were measured again after recalls were added to the close harness and appends beside recall links to the chain harness, each proof started alone with ``make formal-<proof>`` and at most three running at a time, at a one-minute load average between 56 and 78. The close bound at 128 trackers then used 593 s of its 600 s limit, so on a machine loaded like this it can time out, and a second run at a load average between 39 and 63 took 249 s. With the pass in the chain harness, the three chain rows were measured again in the same way, at most two proofs at a time, at a one-minute load average between 9 and 40. Earlier runs of the same harness logic at a load average between 35 and 71 took 499 s (order), 448 s (once) and 544 s (progress), so under such a load the progress proof can time out as well. A run with boolector in place of yices did not finish within the limit, PDR did not finish within 300 s at 32 trackers, and at an induction depth of 1 the link invariants are not inductive. After the timing parameters of the Findings were added to the close harness (left out at their zero defaults, so the proofs read the same model), the 32-tracker proof passed in 31 s and the 128-tracker proof in 326 s, run alone at a one-minute load average near 15. At a load average of 20 to 26 the 128-tracker proof ran out of its limit, with this harness and with the one before the change alike. The depth of a k-induction proof is the number of cycles over which the induction step assumes the properties, and the base case checks every trace of that length from reset.
 
 The cover tasks show that the harnesses are not vacuous. ``make formal-gha_dbuf.reach`` reaches a read of a beat with WrData alone in 10 cycles and a read of a merged beat in 12 (owner's byte) and 13 (requester's byte). ``make formal-gha_trk_chain.reach`` reaches a recall woken at once in 7 cycles, an S3 append in 9, and a start by handoff and a start by the free of a predecessor in 10. Its covers of a recall linked ahead of a waiting member, a recall started by handoff or by a free, three members of one line and the stale predecessor cases lie at 11 cycles or more, and they were not reached in 20 minutes at a load average above 40. ``make formal-gha_trk_chain.link`` reaches a request appended behind the same member that a recall links behind, in the same cycle, in 11 cycles (20 s). ``make formal-gha_trk_chain.run`` reaches a run of three, in which the member that took the first pass passes the line on, in 13 cycles (33 s), and ``make formal-gha_trk_chain.pass_append`` reaches a pass in the cycle in which a new request is appended behind the member that takes the line, in 12 cycles (19 s). Both run without recalls. ``make formal-gha_trk_close.reach`` reaches a held recall wake at 32 trackers in 6 cycles, and in the same cycle a ready tracker whose close is stopped by it (10 s). None of the cover tasks is part of ``make formal``.
 
