@@ -166,9 +166,9 @@ request                                   (REUSE_DELAY 6)              the free 
 recall trackers                           N_REQ and up (RC_BASE)       The reserved entries of the requesters take no recall.
 ========================================  ===========================  ===========================================================
 
-With this timing the plain bound still fails. ``make formal-gha_trk_close.timed`` searches freely at 8 trackers with RC_BASE 2 and fails 20 cycles from reset (298 s). A recall of line 1 is woken at once in cycle 2 and ready from cycle 14. Tracker 1 is ready from cycle 10 and waits while trackers 2 to 7 and 0 are picked. A second recall of line 1 links behind the first in cycle 13, the first is picked in cycle 14, and its free in cycle 16 wakes the second as the wake of a recall of line 0, made in cycle 15 with no live member, arrives. That wake is held, nothing is picked in cycle 17, and tracker 1 is picked in cycle 18, 8 cycles after it became ready.
+With this timing the plain bound still fails. ``make formal-gha_trk_close.timed`` searches freely at 8 trackers with RC_BASE 2 and fails 20 cycles from reset (41 s at a load average near 11, 298 s near 26). A recall of line 1 is woken at once in cycle 2 and ready from cycle 14. Tracker 1 is ready from cycle 10 and waits while trackers 2 to 7 and 0 are picked. A second recall of line 1 links behind the first in cycle 13, the first is picked in cycle 14, and its free in cycle 16 wakes the second as the wake of a recall of line 0, made in cycle 15 with no live member, arrives. That wake is held, nothing is picked in cycle 17, and tracker 1 is picked in cycle 18, 8 cycles after it became ready.
 
-The same run scales to the builds. ``make formal-gha_trk_close.sched32`` gives the harness a fixed schedule at 32 trackers, with the recall pool from tracker 4, and the solver confirms it against every assumption above. It fails 50 cycles from reset (283 s):
+The same run scales to the builds. ``make formal-gha_trk_close.sched32`` gives the harness a fixed schedule at 32 trackers, with the recall pool from tracker 4, and the solver confirms it against every assumption above. It fails 50 cycles from reset (45 s at a load average near 11, 283 s near 26):
 
 #. Cycle 1: recall H of line 0 takes tracker 12 and finds no live member. Its wake is pushed in cycle 2, so it may be ready from cycle 14.
 #. Cycles 2 to 5: recalls of lines 1 to 4 take the recall trackers 4 to 7 in the same way.

@@ -254,8 +254,8 @@ cycle after reset.
   the design can exceed the plain bound of N_TRK cycles. With the recall timing of the design, read from
   the tracker and the back-invalidation engine, the close harness finds a tracker picked to close 8
   cycles after it became ready at 8 trackers (`make formal-gha_trk_close.timed`, fails 20 cycles from
-  reset, 298 s), and confirms a fixed run in which one is picked 32 cycles after at 32 trackers
-  (`make formal-gha_trk_close.sched32`, 50 cycles, 283 s). The same schedule at 128 trackers
+  reset, 41 s), and confirms a fixed run in which one is picked 32 cycles after at 32 trackers
+  (`make formal-gha_trk_close.sched32`, 50 cycles, 45 s). The same schedule at 128 trackers
   (`make formal-gha_trk_close.sched128`) failed at step 146 in a run by hand with a 3,000 s limit, which
   then ran out while the trace was written. All three need the requests to become ready in the order of
   the close pick, which the harness leaves free, and no top-level case has shown one. The chain checker
