@@ -580,14 +580,14 @@ module gha_trk_chain_formal #(
   end
 
   // A line runs from the pick of its first atomic until the last member that was picked or took a
-  // passed line is freed. A recall made then must go behind the line's youngest member.
+  // passed line is picked to close. A recall made then must go behind the line's youngest member.
   reg run_line_busy;
   reg run_place_bad;
   always @(*) begin
     run_line_busy = 1'b0;
     run_place_bad = 1'b0;
     for (t = 0; t < N_TRK; t = t + 1) begin
-      if (member_reg[t] && line_reg[t] == rc_want_line && (exec_started_reg[t] || passed_in_reg[t]))
+      if (member_reg[t] && line_reg[t] == rc_want_line && (exec_started_reg[t] || passed_in_reg[t]) && !closing[t])
         run_line_busy = 1'b1;
       if (member_reg[t] && line_reg[t] == rc_want_line && before_reg[rc_member*N_TRK+t]) run_place_bad = 1'b1;
     end
