@@ -669,10 +669,10 @@ module gha_trk_chain #(
       assign has_next_save[e] = has_next_save_reg;
       assign next_save_flat[e*TRK_W+:TRK_W] = next_save_reg;
       // A predecessor that closed last cycle still shows in prev_valid_reg. An atomic that has
-      // been picked for execution is no place for a recall, because its entry is written
-      // already and it may pass its line.
+      // been picked for execution or holds a passed line is no place for a recall, because its
+      // entry is written already and it may pass its line on.
       assign first_live[e] = busy[e] && linked_reg && !closing_reg && !handed_off_reg &&
-          !exec_started[e] && (!prev_valid_reg || prev_closed);
+          !exec_started[e] && !pass_in_reg && (!prev_valid_reg || prev_closed);
     end
   endgenerate
 
