@@ -112,7 +112,7 @@ Far atomics add a third way for a waiting member to start, the passed line. Ever
 
 The head writes its final entry before it is picked, and that write removes the line from the snoop filter, so no victim recall of the line is made until the run has ended. One recall can still come. The exit walk rebuilds a line from a wildcard way and recalls it while a run of that line executes, and the chain links that recall behind the first live member or, when the run leaves none, behind the line's tail (see the microarchitecture page). The harness makes recalls of a line at any time, during a run too, and the order, once and lost checks apply to them as to any other. A recall that is linked behind the head before its pick is allowed. It then becomes the head's successor, and since a recall is no atomic, no pass follows. For example, atomics A0, A1 and A2 of one line wait in that order, with a ReadShared R behind them. A0 passes its line to A1 and A1 to A2. A0's free wakes nobody, A1 closes after A0 and A2 after A1, and A2's free wakes R. Had a recall been linked behind A0 before its pick, A0 would have passed nothing, and its free would have woken the recall. A recall made after A0's pick links behind R, the tail, and is woken by R's free.
 
-The place task (``make formal-gha_trk_chain.place``) checks the rule of the interface specification (section Runs of atomics) that a recall made after the first member has given up the line's entry goes behind the line's last request. While a member of the recall's line that was picked for execution or holds a passed line has not been picked to close, the recall must be linked behind the youngest member of the line (``a_run_recall_tail``). A member that is closing has ended its part of the run, and the member behind it is then the line's live head. It runs with the invariants of the order and once tasks and fails on the unit (see Findings).
+The place task (``make formal-gha_trk_chain.place``) checks the rule of the interface specification (section Runs of atomics) that a recall made after the first member has given up the line's entry goes behind the line's last request. While a member of the recall's line that was picked for execution or holds a passed line has not been picked to close, the recall must be linked behind the youngest member of the line (``a_run_recall_tail``). A member that is closing has ended its part of the run, and the member behind it is then the line's live head. It runs with the invariants of the order and once tasks, and its induction step fails (see Findings).
 
 The chain proofs use the same approach as ingress, with link invariants on the unit's successor and predecessor links, tail flags, close and free registers, the recall link registers and both index queues, and close at depth 3. A member's predecessor link is set exactly while a member of its line that has not closed points to it and has either not handed off or passed its line to it. In the cycle after a recall link, the recall's own links are still being copied from the saved successor of the member it follows, and the invariants take them as already done. The progress proof runs without recalls, but with passes, so it holds the predecessor links to the model as well. It also keeps the last four close picks and holds them to the waiting trackers, because a tracker picked to close cannot be ready again within four cycles. The close pick is round robin, so the proof also holds the pick's mask to a pointer and bounds the wait of every ready tracker by its distance from that pointer, which falls by at least one in every cycle that it waits. It closes at depth 5.
 
@@ -149,7 +149,7 @@ The recall link left a stale predecessor link in two cases, both found by the in
 
 In both cases the first-live flags of the line are wrong until M closes or is freed. A second recall of the same line in that window (a walk recall for a DomainExit, which is linked through the same logic) finds no live member and starts at once beside R, or finds two first-live members and links behind both. A directed run of ``gha_trk_chain`` alone with 4 trackers (written for this check and not kept) showed both. In the first case R was linked behind M in cycle 5, M handed off to R in cycle 6, and from cycle 7 R kept its predecessor flag and no tracker of the line showed as first live. A second recall in cycle 8 was woken at once (``link_wake_reg`` in cycle 9) while R was the head. In the second case M, with W behind it, was picked to close in cycle 7 as R was linked, and from cycle 9 both R and W showed as first live. A second recall in cycle 10 was linked behind both, so in cycle 11 R and W both pointed to it. The covers ``c_link_handoff``, ``c_link_close`` and ``c_stale_first`` of the reach task describe the same cases from reset, but at 11 cycles and more the bounded search did not reach them within 20 minutes. The directed run was repeated on the restructured unit, before the fix. The first case was unchanged, and in the second W now keeps R as its predecessor, so only R shows as first live and the second recall links behind R alone.
 
-A recall made during a run is not always placed behind the line's last member, and the place task fails on the unit. Atomics A0, A1 and A2 of one line wait in that order, and A0, picked for execution, passes its line to A1. A0 is then picked to close before A1 has been picked for execution, which the harness allows as a late operand would in the tracker. From the cycle of A0's close until A1 is picked, A1 counts as first live, because its predecessor is closing or gone and it is not a picked atomic, so a recall of the line made then links behind A1 and ahead of A2. The specification orders it behind A2. The tail link of the unit covers a run whose first member has been picked, but not one whose first member is a member that took a passed line. The induction step of the place task fails on ``a_run_recall_tail`` within 40 s with this case, once in the cycle of A0's close and once after A0 has been freed, when A0's tracker is already taken by the recall. Values stay right, since A1 then writes memory and A2 reads the line again after the recall, but the recall falls between two members of a run.
+A recall made during a run was not always placed behind the line's last member. Atomics A0, A1 and A2 of one line wait in that order, and A0, picked for execution, passes its line to A1. A0 is then picked to close before A1 has been picked for execution, which the harness allows as a late operand would in the tracker. From the cycle of A0's close until A1 was picked, A1 counted as first live, because its predecessor was closing or gone and it was not a picked atomic, so a recall of the line made then linked behind A1 and ahead of A2. The specification orders it behind A2. Values stayed right, since A1 then wrote memory and A2 read the line again after the recall, but the recall fell between two members of a run. The cover task ``make formal-gha_trk_chain.run_recall`` reached this case from reset in 16 cycles. The unit now leaves a member that holds a passed line out of the first live members, so such a recall takes the tail link. On that RTL the run_recall task checked every trace of up to 16 cycles without reaching the cover of a recall linked ahead of a run member, the order, once and progress proofs pass (234 s, 223 s and 189 s, run by hand with ``make formal-gha_trk_chain.<task>``), and the atomic, recall, exit and hot-line cases pass on both builds. The induction step of the place task still fails, now on a state in which a member that passed its line on is still busy while no member holds the line it passed, so the recall links behind the live head. We have not shown whether the design can reach that state from reset, and no invariant of the harness rules it out, so the task stays outside ``make formal``.
 
 The chain proofs found no other fault in the unit, and none in the pass. Planted faults were run against copies of the unit. With the wake on free changed to ignore the handoff flag, so that a member that has handed off wakes its successor a second time when it is freed, the once proof no longer passes, because its induction step fails on ``a_start_once``. With the head that passes its line no longer counted as handed off, so that its free wakes the member that took the line a second time, the induction step of the once proof fails within seconds on the link invariant that holds the handed-off flags to the model. A bounded check of that copy from reset was stopped at step 11, after 7 minutes, before it reached the free of a head that had passed its line. In simulation (the tracker unit test, small build), the wake on free taken out fires ``a_nothing_lost``, and appends taken out fire the existing ``a_one_head`` and ``a_one_tail``.
 

@@ -18,7 +18,7 @@ FORMAL_PROOFS = gha_trk_chain.once gha_dbuf.exec gha_trk_close.n128 gha_trk_chai
 # check has reached 20 cycles from reset of its bound of 40
 FORMAL_UNDECIDED = gha_handoff.prove
 
-# checks that fail on the RTL, run by hand until it is fixed
+# checks whose induction step fails, run by hand
 FORMAL_FAILING = gha_trk_chain.place
 
 # cover traces of the harnesses, run by hand
