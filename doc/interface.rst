@@ -38,19 +38,21 @@ rst_n  in   1      synchronous reset, active low
 
 Request class, requester to home:
 
-===============  ===  =====  ======================================================================
-Port             Dir  Width  Meaning
-===============  ===  =====  ======================================================================
-s_req_valid      in   1      a request flit is present
-s_req_opcode     in   4      request opcode
-s_req_src        in   4      requester id
-s_req_txn_id     in   8      requester's transaction id, returned in every answer to it
-s_req_qos        in   2      QoS class, 3 is the highest
-s_req_addr       in   48     byte address, bits 5:0 are ignored except for an atomic
-s_req_atomic_op  in   3      atomic operation of an AtomicStore or AtomicLoad, 0 for other requests
-s_req_size       in   3      atomic operand size, log2 of the bytes, 0 for other requests
-s_req_crd_rtn    out  N_REQ  bit r pulses once for each request credit returned to requester r
-===============  ===  =====  ======================================================================
+=================  ===  =====  ==============================================================================
+Port               Dir  Width  Meaning
+=================  ===  =====  ==============================================================================
+s_req_valid        in   1      a request flit is present
+s_req_opcode       in   5      request opcode
+s_req_src          in   4      requester id
+s_req_txn_id       in   8      requester's transaction id, returned in every answer to it
+s_req_qos          in   2      QoS class, 3 is the highest
+s_req_addr         in   48     byte address, bits 5:0 are ignored except for an atomic
+s_req_atomic_op    in   3      atomic operation of an AtomicStore or AtomicLoad, 0 for other requests
+s_req_size         in   3      atomic operand size, log2 of the bytes, 0 for other requests
+s_req_stash_valid  in   1      a WriteUniqueFull or WriteUniquePtl carries a stash (cache stashing)
+s_req_stash_tgt    in   4      stash target (a requester id) of a write with a stash or of a StashOnce
+s_req_crd_rtn      out  N_REQ  bit r pulses once for each request credit returned to requester r
+=================  ===  =====  ==============================================================================
 
 Snoop class, home to requester:
 
@@ -74,9 +76,10 @@ Response class, requester to home:
 Port              Dir  Width  Meaning
 ================  ===  =====  =======================================================
 s_rsp_valid       in   1      a response flit is present
-s_rsp_opcode      in   3      SnpResp or CompAck
+s_rsp_opcode      in   3      SnpResp, SnpRespPull or CompAck
 s_rsp_src         in   4      answering requester
 s_rsp_htid        in   7      home transaction id of the snoop or completion answered
+s_rsp_txn_id      in   8      SnpRespPull: target's transaction id for the CompData
 s_rsp_state       in   3      SnpResp: state the cache keeps (I, S or O)
 s_rsp_with_data   in   1      SnpResp: SnpRespData follows on the data class
 s_rsp_pass_dirty  in   1      SnpResp: the FwdData sent granted O or M
@@ -217,9 +220,9 @@ Every message of one class uses the same flit fields. The home's ports carry the
 Opcodes
 ~~~~~~~
 
-========  ======  ===============  =====================  =========
+========  ======  ===============  =====================  ============
 Class     Opcode  Message          From                   To
-========  ======  ===============  =====================  =========
+========  ======  ===============  =====================  ============
 request   0x0     ReadShared       requester              home
 request   0x1     ReadUnique       requester              home
 request   0x2     Upgrade          requester              home
@@ -234,54 +237,61 @@ request   0xA     AtomicStore      requester              home
 request   0xB     AtomicLoad       requester              home
 request   0xC     AtomicSwap       requester              home
 request   0xD     AtomicCompare    requester              home
+request   0xE     StashOnceShared  requester              home
+request   0xF     StashOnceUnique  requester              home
 snoop     0x0     SnpFwdShared     home                   owner
 snoop     0x1     SnpFwdUnique     home                   owner
 snoop     0x2     SnpInv           home                   holder
 snoop     0x3     SnpCleanInv      home                   holder
 snoop     0x4     SnpCleanShared   home                   owner
+snoop     0x5     SnpStashUnique   home                   stash target
+snoop     0x6     SnpStashShared   home                   stash target
 response  0x0     Comp             home                   requester
 response  0x1     DBIDResp         home                   requester
 response  0x2     CompStale        home                   requester
 response  0x3     SnpResp          snooped requester      home
 response  0x4     CompAck          requester              home
 response  0x5     InvAck           invalidated requester  requester
+response  0x6     SnpRespPull      stash target           home
 data      0x0     CompData         home                   requester
 data      0x1     WrData           requester              home
 data      0x2     SnpRespData      snooped requester      home
 data      0x3     FwdData          owner                  requester
-========  ======  ===============  =====================  =========
+========  ======  ===============  =====================  ============
 
-Request opcodes 0xE and 0xF are illegal, and so are the unused snoop and response opcodes. The four opcodes 0xA to 0xD are the atomics. The state encoding is I = 0, S = 1, E = 2, O = 3, M = 4. The error code is OK = 0, DATA = 1 (poisoned data, in a CompData or in the WrData of a WriteUnique, a failed memory write, or an atomic that was not applied) and PROTOCOL = 2 (the request was not served).
+The request opcode is 5 bits wide. It was widened from 4 bits when cache stashing took the last two free codes, because the persistent-memory flush planned next needs codes of its own. Every code below 0x0E kept its meaning. Request opcodes 0x10 to 0x1F are illegal, and so are the unused snoop and response opcodes. The four opcodes 0xA to 0xD are the atomics and 0xE and 0xF the stash requests. The snoop opcode field keeps its 3 bits, because the two stash snoops fit in its free codes. The state encoding is I = 0, S = 1, E = 2, O = 3, M = 4. The error code is OK = 0, DATA = 1 (poisoned data, in a CompData or in the WrData of a WriteUnique, a failed memory write, or an atomic that was not applied) and PROTOCOL = 2 (the request was not served).
 
 Identifiers
 ~~~~~~~~~~~
 
-The requester's transaction id (``txn_id``) is chosen by the requester and returned unchanged in every Comp, DBIDResp, CompStale, CompData, FwdData and InvAck for that request. The home does not check it. The home transaction id (HTID) is the index of the tracker that serves the transaction, 0 to N_TRK - 1. Every snoop, Comp, DBIDResp, CompStale and CompData carries it, and every SnpResp, SnpRespData, CompAck and WrData sent for that transaction must return it. An HTID names one transaction from its first message to its last, and the home reuses it afterwards. HTIDs 0 to N_REQ - 1 are each requester's reserved tracker, N_REQ to N_REQ + 3 belong to recalls (victim recalls and the recalls of the exit walk), and the rest form the shared pool.
+The requester's transaction id (``txn_id``) is chosen by the requester and returned unchanged in every Comp, DBIDResp, CompStale, CompData, FwdData and InvAck for that request. The home does not check it. A stash target chooses the ``txn_id`` of its SnpRespPull in the same way, and the home returns it in the CompData of the stash. The home transaction id (HTID) is the index of the tracker that serves the transaction, 0 to N_TRK - 1. Every snoop, Comp, DBIDResp, CompStale and CompData carries it, and every SnpResp, SnpRespPull, SnpRespData, CompAck and WrData sent for that transaction must return it. An HTID names one transaction from its first message to its last, and the home reuses it afterwards. HTIDs 0 to N_REQ - 1 are each requester's reserved tracker, N_REQ to N_REQ + 3 belong to recalls (victim recalls and the recalls of the exit walk), and the rest form the shared pool.
 
 Fields of each message
 ~~~~~~~~~~~~~~~~~~~~~~
 
 A field not listed for a message is 0, and a receiver ignores it.
 
-===========================  ==============================================================================================================================
-Message                      Fields
-===========================  ==============================================================================================================================
-request                      src, txn_id, qos, addr (ignored for DomainExit), atomic_op and size (atomics only)
-SnpFwdShared, SnpFwdUnique   tgt (the owner), htid, addr, fwd_id (the requester), fwd_txn_id (its txn_id)
-SnpInv                       tgt, htid, addr, ack_to_req, and fwd_id and fwd_txn_id when ack_to_req is set
-SnpCleanInv, SnpCleanShared  tgt, htid, addr
-Comp                         tgt, txn_id, htid, state, ack_cnt, fwd, err
-DBIDResp, CompStale          tgt, txn_id, htid
-SnpResp                      src, htid, state, with_data, pass_dirty, from_buf
-CompAck                      src, htid
-InvAck                       src (the invalidated requester), tgt (the snoop's fwd_id), txn_id (the snoop's fwd_txn_id), htid (the snoop's htid)
-CompData                     tgt, txn_id, htid, beat, data, poison, state, ack_cnt, err
-WrData                       src, htid (from the DBIDResp), beat, data, be, poison
-SnpRespData                  src, htid (from the snoop), beat, data, poison
-FwdData                      src (the owner), tgt (the snoop's fwd_id), txn_id (the snoop's fwd_txn_id), htid (the snoop's htid), beat, data, poison, state
-===========================  ==============================================================================================================================
+==============================  ==========================================================================================================================================================================================
+Message                         Fields
+==============================  ==========================================================================================================================================================================================
+request                         src, txn_id, qos, addr (ignored for DomainExit), atomic_op and size (atomics only), stash_valid (WriteUniqueFull and WriteUniquePtl only) and stash_tgt (when the request carries a stash)
+SnpFwdShared, SnpFwdUnique      tgt (the owner), htid, addr, fwd_id (the requester), fwd_txn_id (its txn_id)
+SnpInv                          tgt, htid, addr, ack_to_req, and fwd_id and fwd_txn_id when ack_to_req is set
+SnpCleanInv, SnpCleanShared     tgt, htid, addr
+SnpStashUnique, SnpStashShared  tgt (the stash target), htid, addr
+Comp                            tgt, txn_id, htid, state, ack_cnt, fwd, err
+DBIDResp, CompStale             tgt, txn_id, htid
+SnpResp                         src, htid, state, with_data, pass_dirty, from_buf
+SnpRespPull                     src (the stash target), htid (from the stash snoop), txn_id (chosen by the target)
+CompAck                         src, htid
+InvAck                          src (the invalidated requester), tgt (the snoop's fwd_id), txn_id (the snoop's fwd_txn_id), htid (the snoop's htid)
+CompData                        tgt, txn_id, htid, beat, data, poison, state, ack_cnt, err
+WrData                          src, htid (from the DBIDResp), beat, data, be, poison
+SnpRespData                     src, htid (from the snoop), beat, data, poison
+FwdData                         src (the owner), tgt (the snoop's fwd_id), txn_id (the snoop's fwd_txn_id), htid (the snoop's htid), beat, data, poison, state
+==============================  ==========================================================================================================================================================================================
 
-Comp carries the granted state only for an Upgrade (M). Every other Comp grants nothing and carries I, whether it is sent at once or after snoops and a memory write (a WriteUnique, CleanShared or CleanInvalid). When ``fwd`` is set the state comes with FwdData, and the requester ignores the state field of the Comp. ``ack_cnt`` is the number of SnpInv with ``ack_to_req`` that the home sent for the transaction, 0 to 15. The CompData of a read grants E or S, and that of an atomic carries I with ``ack_cnt`` 0. FwdData grants S or O for SnpFwdShared and E or M for SnpFwdUnique.
+Comp carries the granted state only for an Upgrade (M). Every other Comp grants nothing and carries I, whether it is sent at once or after snoops and a memory write (a WriteUnique, CleanShared or CleanInvalid). When ``fwd`` is set the state comes with FwdData, and the requester ignores the state field of the Comp. ``ack_cnt`` is the number of SnpInv with ``ack_to_req`` that the home sent for the transaction, 0 to 15. The CompData of a read or of a stash grants E or S, and that of an atomic carries I with ``ack_cnt`` 0. FwdData grants S or O for SnpFwdShared and E or M for SnpFwdUnique.
 
 A data message is two flits, beat 0 (bytes 0 to 31) and beat 1 (bytes 32 to 63), and byte i of a beat sits in data bits 8i+7:8i. The two exceptions are the operand of an atomic (WrData) and the old value that an atomic returns (CompData), which are one flit each (see the next section). The home sends beat 0 of a CompData first and beat 1 after it, and a testbench must accept beats of other CompData messages between them. Inbound beats may come in either order and mixed with beats of other messages, because the home places each by its HTID and beat number. ``be`` matters only for the WrData of a WriteUniquePtl. The home treats every other inbound data message as a full line, apart from an atomic's operand.
 
@@ -341,6 +351,8 @@ The home relies on the requesters to keep these rules, and the cache models of a
 5. A read (ReadShared, ReadUnique or Upgrade) completes when the requester has its data, the home's completion and as many InvAcks as the completion's ``ack_cnt``. Only then does it send CompAck. InvAcks can arrive before the completion and are counted from the start. More InvAcks than ``ack_cnt`` is a protocol error, which the testbench reports. An Upgrade can complete with data (CompData, or Comp with ``fwd`` and then FwdData), and the requester must then take that data. A completion with ``err`` = PROTOCOL needs no CompAck.
 6. Before leaving, a requester writes back or evicts every E, M and O line it holds, then sends DomainExit as its last request. It comes back online with an empty cache.
 7. A requester sends the operand of a well-formed atomic as one WrData beat after the atomic's DBIDResp, and sends no CompAck for an atomic. It answers every snoop while its atomic is outstanding, as rule 1 says, because the home may snoop the requester's own copy before it can execute the atomic.
+8. A stash target pulls only when it holds no copy of the line, has no request of its own for the line outstanding, whatever the opcode, and has a buffer for the data. Otherwise it declines, and it may decline at any time. From the pull until it sends its CompAck it sends no request for the line. A WriteUnique of its own waiting behind the stash would otherwise be overtaken by the stashed data.
+9. A requester that is leaving the domain declines every stash. It sends DomainExit only after every stash it pulled has completed and the line has left its cache again under rule 6.
 
 A requester with an Upgrade outstanding keeps its S or O copy until the Comp arrives, unless a snoop invalidates it, and never drops it silently. Its presence bit is still set, so the home answers with a Comp without data, and a requester that had dropped the line would have nothing to complete with. The home cannot detect this.
 
@@ -419,6 +431,7 @@ CleanShared       owner X                   SnpCleanShared to X with ack to home
 CleanInvalid      no entry                  Comp                                                                                                                                                      no entry                                               nothing
 CleanInvalid      entry                     SnpCleanInv to the owner, SnpInv to the other requesters in P, acks to home, full-line memory write if data comes, Comp after every SnpResp and B         no entry                                               nothing
 DomainExit        any                       see the domain exit section                                                                                                                               see that section                                       nothing
+StashOnce         any                       see the cache stashing section                                                                                                                            see that section                                       nothing
 atomic            no entry                  DBIDResp, AR, completion once the operand and both R beats are in                                                                                         no entry                                               WrData
 atomic            sharers, R in P or not    DBIDResp, AR, SnpInv to every requester in P with acks to home, completion once the operand, both R beats and every SnpResp are in                        no entry                                               WrData
 atomic            owner X, X may be R       DBIDResp, AR, SnpCleanInv to X and SnpInv to P - X with acks to home, completion once the operand, both R beats and every SnpResp and SnpRespData are in  no entry                                               WrData
@@ -436,6 +449,8 @@ For a WriteUniquePtl whose owner sends dirty data, the home merges R's bytes ove
 In the atomic rows, "atomic" stands for any of AtomicStore, AtomicLoad, AtomicSwap and AtomicCompare, and the completion is a CompData with the old value, or a Comp for AtomicStore. The home reads memory even when there is an owner, because it cannot tell E from M. When X sends dirty data, each beat of it replaces the memory data of the same beat, in either arrival order. The atomic executes only when everything its row waits for is in. Until then a sharer may still be reading its old copy, or an E owner may still turn its copy into M and answer with dirty data. After the completion the home writes the full new line to memory with all strobes set, unless it passes the line to the next atomic (see runs of atomics below). The final entry is written once every SnpResp is in, and it removes the line's entry. An atomic never creates an entry and never recalls a victim, and after it no cache holds the line.
 
 An atomic from the recorded owner is served by the owner row with X = R, unlike a ReadShared or ReadUnique, because the requester rules let R become the owner through its own earlier request. R then answers SnpCleanInv with its dirty data if it has written the line.
+
+StashOnce stands for StashOnceShared and StashOnceUnique. A WriteUniqueFull or WriteUniquePtl that carries a stash is served by its own row, with the additions that the cache stashing section gives.
 
 Forward rules
 ~~~~~~~~~~~~~
@@ -571,7 +586,7 @@ The request port serves requesters through one buffer of four entries each. Amon
 Memory
 ------
 
-The home reads and writes whole lines, atomics included. A read is one AR with two R beats. A write is one AW with two W beats, and AW and W may come in either order. WSTRB is all ones except for a WriteUniquePtl written without owner data, where it carries R's byte enables (a beat without any written byte has WSTRB 0). Memory may reorder reads across IDs, and the home may hold RREADY low while its data buffer is busy. BREADY may stay high. At most N_RD reads are in flight, counted from the AR handshake to the last R beat. Writes are bounded only by the trackers. EXOKAY counts as OKAY.
+The home reads and writes whole lines, atomics included. A read is one AR with two R beats. A write is one AW with two W beats, and AW and W may come in either order. WSTRB is all ones except for a WriteUniquePtl written without owner data, where it carries R's byte enables (a beat without any written byte has WSTRB 0), and for a partial write with a stash whose memory read failed (see cache stashing). Memory may reorder reads across IDs, and the home may hold RREADY low while its data buffer is busy. BREADY may stay high. At most N_RD reads are in flight, counted from the AR handshake to the last R beat. Writes are bounded only by the trackers. EXOKAY counts as OKAY.
 
 A line has at most one memory access in flight. A run of atomics keeps this rule because only its first member reads memory and only its last member writes it. A read is in flight from its AR handshake to its last R handshake and a write from its first AW or W handshake to its B handshake, both cycles included. The next access of the line therefore handshakes no earlier than the cycle after that last R or B, never in the same cycle. The latency section gives the bound from a B to the next request of the line.
 
@@ -634,6 +649,7 @@ Offset          Name                  Access  Reset       Contents
 0x0C4           WI_SNOOP              RW      0           force broadcast of invalidations
 0x0C8           WI_THROTTLE           RW      0x00000400  request credit throttle
 0x0CC           QOS_AGE               RW      0x00000040  age promotion limit
+0x0D0           STASH_CTRL            RW      0x00000001  stash enable
 0x100           SF_INJECT             RW      0           ECC error injection
 0x140           DOM_ONLINE            RO      0           online requesters
 0x144           DOM_EXIT              RO      0           requesters with an exit running
@@ -688,7 +704,7 @@ Error log
 
 Every error event increments ERR_COUNT, which saturates at 0xFFFFFFFF. The first event after the log is cleared is captured in ERR_INFO, ERR_SET and ERR_ADDR_LO/HI and sets VALID. Every event that is not captured sets OVERFLOW and changes no captured field. When several events arrive in one cycle, each of them is counted, one of them is captured if the log is open, and which one is not specified.
 
-An error event happens in the cycle after the one in which the error is found. An error of a port is found in the cycle of its flit or handshake: the request for REQ_OFFLINE and REQ_CREDIT, the response or data beat for UNEXPECTED_RSP and UNEXPECTED_DAT, the R beat for AXI_READ and the B for AXI_WRITE. A snoop filter error is found at the S4 of the op that reads the way, and ILLEGAL_OPCODE, READ_FROM_OWNER and ATOMIC_MALFORMED at the S5 of the request's decision. For example, an unexpected SnpResp on ``s_rsp`` in cycle t and an unexpected data beat on ``s_dat`` in the same cycle are two error events of cycle t + 1. ERR_COUNT adds 2, the ERROR event counts that cycle once, and ``irq`` rises by cycle t + 5 when PROTOCOL_ERROR is enabled. An AXI_READ error on both R beats of a read is two events in two cycles.
+An error event happens in the cycle after the one in which the error is found. An error of a port is found in the cycle of its flit or handshake: the request for REQ_OFFLINE and REQ_CREDIT, the response or data beat for UNEXPECTED_RSP and UNEXPECTED_DAT, the R beat for AXI_READ and the B for AXI_WRITE. A snoop filter error is found at the S4 of the op that reads the way, and ILLEGAL_OPCODE, READ_FROM_OWNER, ATOMIC_MALFORMED and STASH_TARGET at the S5 of the request's decision. For example, an unexpected SnpResp on ``s_rsp`` in cycle t and an unexpected data beat on ``s_dat`` in the same cycle are two error events of cycle t + 1. ERR_COUNT adds 2, the ERROR event counts that cycle once, and ``irq`` rises by cycle t + 5 when PROTOCOL_ERROR is enabled. An AXI_READ error on both R beats of a read is two events in two cycles.
 
 ===========  =====  =========  ======  ========================================================================================================
 Register     Bits   Field      Access  Meaning
@@ -717,11 +733,12 @@ Class  Name              Event                                                  
 0x4    AXI_WRITE         B with SLVERR or DECERR                                   REQ, LINE
 0x5    REQ_OFFLINE       request from a requester not online or after DomainExit   REQ, LINE
 0x6    REQ_CREDIT        request from an online requester holding no credit        REQ, LINE
-0x7    ILLEGAL_OPCODE    request opcode 0xE or 0xF                                 REQ, LINE
+0x7    ILLEGAL_OPCODE    request opcode 0x10 to 0x1F                               REQ, LINE
 0x8    READ_FROM_OWNER   ReadShared or ReadUnique from the recorded owner          REQ, LINE
 0x9    UNEXPECTED_RSP    response that no tracker expects                          REQ (the source), LINE not specified
 0xA    UNEXPECTED_DAT    data beat that no tracker expects                         REQ (the source), LINE not specified
 0xB    ATOMIC_MALFORMED  atomic with a bad size, alignment or operation            REQ, LINE
+0xC    STASH_TARGET      stash naming a target at or above N_REQ                   REQ, LINE
 =====  ================  ========================================================  ====================================
 
 An op that finds errors in two ways of one row reports one of them. A wildcard way can be reported again by later ops that read its set, so a test checks that at least one SF_UNCORRECTABLE event was counted rather than an exact number.
@@ -737,7 +754,7 @@ Bit  Name              Set by
 0    SF_UNCORRECTABLE  an error event of class 0x2
 1    SF_CORRECTED      an error event of class 0x1
 2    AXI_ERROR         an error event of class 0x3 or 0x4
-3    PROTOCOL_ERROR    an error event of class 0x5 to 0xB
+3    PROTOCOL_ERROR    an error event of class 0x5 to 0xC
 4    TRIGGER           a taken trigger branch with the TRIGGER action
 5    CHECKER_FAIL      a taken trigger branch with the FAIL action
 6    TRACE_DONE        the trace buffer stopping, for any reason
@@ -762,6 +779,17 @@ QOS_AGE         7:0   LIMIT        64     cycles a buffered request waits before
 ==============  ====  ===========  =====  ===============================================================================================
 
 A disabled way is still looked up, so a line in it is found and served as usual. When every good way of a set is disabled, the mask is ignored for that set. With FORCE_BCAST set, every transaction whose row of the outcome table sends SnpInv, and every victim recall, sends it to every online requester except the requester of a ReadUnique or Upgrade and the owner that gets a forwarding or cleaning snoop. A requester whose own bit is set is still snooped by a WriteUnique or CleanInvalid, and the requester of an atomic is snooped whether its bit is set or not. ``ack_cnt`` counts every SnpInv sent with acks to the requester, and each online requester that does not hold the line answers from state I. The throttle counts the credits that the requester holds plus its buffered requests. It withholds credit returns while that count is at LIMIT and never takes back a credit already returned, so lowering LIMIT takes effect as the requester spends its credits. Raising LIMIT, or clearing EN, returns the withheld credits at once. The home pulses ``s_req_crd_rtn[r]`` once a cycle, starting within 4 cycles after the write completes, until the count reaches the new limit (four with the throttle off). For example, a requester that has spent every credit under a LIMIT of 0 gets three pulses in a row when LIMIT is raised to 3. A throttled requester that enters the domain gets LIMIT credits rather than four.
+
+Stash control
+~~~~~~~~~~~~~
+
+==========  ====  =====  =====  ===================================================================
+Register    Bits  Field  Reset  Meaning
+==========  ====  =====  =====  ===================================================================
+STASH_CTRL  0     EN     1      stashes are served, and 0 makes the home drop every stash it decides
+==========  ====  =====  =====  ===================================================================
+
+A change applies, as for the overrides, to the decisions of ops that issue after the APB write completes, and a stash decided before the change runs to its end. The request that carried a dropped stash is served as if it had none.
 
 ECC error injection
 ~~~~~~~~~~~~~~~~~~~
@@ -799,15 +827,15 @@ HWM_EGRQ  response and data messages waiting in egress
 Event counters
 ~~~~~~~~~~~~~~
 
-Counter n adds one in every cycle in which the event chosen by EVC_SEL(n) bits 4:0 occurs, and wraps to 0 after 2^48 - 1. EVC_SEL values 26 to 31 count nothing. EVC_CTRL bit 0 (FREEZE, RW) stops every counter, and bit 1 (CLEAR, WO) zeroes all sixteen in the cycle after the write, frozen or not. EVC_HI returns the live upper bits, so software freezes the counters, or reads high, low and high again, to get a consistent 48-bit value.
+Counter n adds one in every cycle in which the event chosen by EVC_SEL(n) bits 4:0 occurs, and wraps to 0 after 2^48 - 1. EVC_SEL values 30 and 31 count nothing. EVC_CTRL bit 0 (FREEZE, RW) stops every counter, and bit 1 (CLEAR, WO) zeroes all sixteen in the cycle after the write, frozen or not. EVC_HI returns the live upper bits, so software freezes the counters, or reads high, low and high again, to get a consistent 48-bit value.
 
 A counter adds each event in the cycle after the event, so a CLEAR whose access completes in cycle c leaves the counters holding every event from cycle c on. An event in the cycle of the clear counts, and so does one in cycle c itself. A FREEZE that completes in cycle c keeps the events up to cycle c - 1. The trigger engine sees every event in the cycle in which it happens (see the trigger engine section), and the counters count it in the same way whatever the event. ERROR is the one event that comes a cycle after the port flit that causes it, because an error event happens in the cycle after the error is found.
 
 SF_VICTIM counts once for each miss that reserves a victim's way, in the S4 cycle of the lookup that reserves it. A miss that finds every way reserved and waits for a retry counts it only in the lookup that finally reserves a way, and the fill op that writes the miss's entry counts nothing. A miss that takes a free way is not counted.
 
-=====  =================  ==================================================
+=====  =================  ========================================================
 Event  Name               Counted in a cycle with
-=====  =================  ==================================================
+=====  =================  ========================================================
 0      CYCLE              every cycle after reset, the reset sweep included
 1      REQ_ACCEPT         a request flit accepted on ``s_req`` (not dropped)
 2      OP_ISSUE           an op issued into the pipeline
@@ -834,11 +862,17 @@ Event  Name               Counted in a cycle with
 23     TRK_FULL           no free shared tracker
 24     ATOMIC_EXEC        a well-formed atomic executed (below)
 25     LINE_PASS          a line passed from an atomic to the next one
-=====  =================  ==================================================
+26     STASH_SNP          a SnpStashUnique or SnpStashShared flit on ``m_snp``
+27     STASH_PULL         a SnpRespPull taken on ``s_rsp``
+28     STASH_DECLINE      a SnpResp taken on ``s_rsp`` that answers a stash snoop
+29     STASH_DROP         a stash dropped by the home at its decision
+=====  =================  ========================================================
 
-Events 2 to 8 and 22 to 25 are internal and can only be bounded by a testbench, for example SF_HIT plus SF_MISS never exceeds OP_ISSUE.
+Events 2 to 8, 22 to 25 and 29 are internal and can only be bounded by a testbench, for example SF_HIT plus SF_MISS never exceeds OP_ISSUE.
 
 ATOMIC_EXEC counts every well-formed atomic once, when its new value is computed or left unchanged by an error. A malformed atomic never executes. LINE_PASS counts one for each member that takes a passed line. Both happen after the last message that the atomic waits for has arrived and before its completion leaves (for LINE_PASS, the completion of the member that takes the line). Every executed atomic has either read memory or taken a passed line, so in a test where only atomics use a line, the AR handshakes for that line plus the LINE_PASS count equal the ATOMIC_EXEC count.
+
+SNP_SENT counts the stash snoops too, and SNP_RESP counts a decline but not a SnpRespPull. STASH_DROP counts every dropped stash once, whatever the reason, in the S5 cycle of its decision. Once every stash has ended, STASH_PULL plus STASH_DECLINE equals STASH_SNP, and STASH_SNP plus STASH_DROP equals the number of accepted requests that carried a stash (every StashOnce and every WriteUnique with ``stash_valid`` set).
 
 Debug unit
 ~~~~~~~~~~
@@ -856,7 +890,7 @@ Four lanes of 64 bits each carry one probe group, chosen by DBG_LANE_SEL(k) bits
 Bits   Field   Contents
 =====  ======  ===================================================================================
 0      VALID   a message, handshake or op is present in this sample
-4:1    OPCODE  opcode of the message, zero-extended, or the op type
+4:1    OPCODE  opcode of the message, zero-extended (bits 3:0 of a request opcode), or the op type
 8:5    NODE    requester of a request or op, target of an outbound flit, source of an inbound flit
 15:9   HTID    home transaction id (tracker index), or the AXI ID
 57:16  LINE    line address
@@ -867,7 +901,7 @@ Bits   Field   Contents
 Group  Name         VALID when                                    EXTRA and notes
 =====  ===========  ============================================  ====================================================================================
 0      OFF          never                                         lane reads 0
-1      REQ_IN       ``s_req_valid``                               59:58 QoS, HTID 0
+1      REQ_IN       ``s_req_valid``                               59:58 QoS, 60 opcode bit 4, 61 stash_valid, HTID bits 3:0 stash_tgt and 6:4 zero
 2      SNP_OUT      ``m_snp_valid``                               58 ack_to_req, 62:59 forward target
 3      RSP_IN       ``s_rsp_valid``                               60:58 state, 61 with_data, 62 pass_dirty, 63 from_buf, LINE 0
 4      RSP_OUT      ``m_rsp_valid``                               60:58 state, 61 fwd, 63:62 err, LINE 0
@@ -896,6 +930,7 @@ For the port groups (1 to 10) the sample is the cycle in which the flit or hands
 - An atomic that takes a passed line issues no op, so it has no PIPE_ISSUE, PIPE_DECIDE or SF_LOOKUP sample. The DBIDResp of an atomic that was appended to a chain is no decision and has no PIPE_DECIDE sample either.
 - TRK_FREE in the cycle in which the tracker is freed, one cycle after it closes. A recall's tracker shows OPCODE 0x8 (CleanInvalid), NODE 0 and bit 58 set. The line is not carried, and for a request the TRK_ALLOC sample with the same HTID gives it.
 - SF_LOOKUP in the op's S5 cycle, so it shares its sample with the op's PIPE_DECIDE. The way is the hit way on a hit, the way chosen for a miss, or 0 when none was chosen. Bit 63 is set when the op found a correctable or an uncorrectable error in its set.
+- A stash target shows as NODE in the SNP_OUT sample of its stash snoop, in the RSP_IN sample of its answer and in the DAT_OUT samples of its CompData, so a comparator can look for it there. REQ_IN carries it in the HTID field as the port gives it.
 
 Comparators
 ^^^^^^^^^^^
@@ -919,7 +954,7 @@ DBG_CMP_CFG      17:16  LANE      lane compared
 Trigger engine
 ^^^^^^^^^^^^^^
 
-The engine sees eight inputs in every sample: the four comparator matches (bits 0 to 3), the hits of counters 0 and 1 (bits 4 and 5), and the two events chosen by DBG_TRIG_EVT (bits 6 and 7, event numbers as for the event counters, and 26 to 31 never occur). An event is seen in the sample of the cycle in which it happens, so an event and a port flit of the same cycle are seen in one sample. A port event (REQ_ACCEPT, SNP_SENT, SNP_RESP, FWD, the AXI events, RSP_SENT, DAT_SENT and COMP_STALE) happens in the cycle of its flit or handshake. OP_ISSUE, HANDOFF and BANK_BLOCK happen in the op's S1 cycle, CHAIN_APPEND at S3, SF_HIT, SF_MISS, SF_VICTIM, ECC_CORRECTED and ECC_UNCORRECTABLE at S4, and RECALL at S5. ERROR happens in the cycle of the error event (see the error log section), TRK_FULL in every cycle in which no shared tracker is free, and CYCLE in every sample. ATOMIC_EXEC and LINE_PASS happen in data buffer cycles that the event counter section bounds. The decision-side events therefore share the samples of the probe groups of their stage with no offset. A HANDOFF is seen in the sample of the handoff op's PIPE_ISSUE, which is the cycle of the answer that started it, a CHAIN_APPEND in that of the chained TRK_ALLOC, and a RECALL in the PIPE_DECIDE sample of the op that starts it. Only ERROR falls one sample after the flit, lookup or decision that found it.
+The engine sees eight inputs in every sample: the four comparator matches (bits 0 to 3), the hits of counters 0 and 1 (bits 4 and 5), and the two events chosen by DBG_TRIG_EVT (bits 6 and 7, event numbers as for the event counters, and 30 and 31 never occur). An event is seen in the sample of the cycle in which it happens, so an event and a port flit of the same cycle are seen in one sample. A port event (REQ_ACCEPT, SNP_SENT, SNP_RESP, FWD, the AXI events, RSP_SENT, DAT_SENT, COMP_STALE, STASH_SNP, STASH_PULL and STASH_DECLINE) happens in the cycle of its flit or handshake. OP_ISSUE, HANDOFF and BANK_BLOCK happen in the op's S1 cycle, CHAIN_APPEND at S3, SF_HIT, SF_MISS, SF_VICTIM, ECC_CORRECTED and ECC_UNCORRECTABLE at S4, and RECALL and STASH_DROP at S5. ERROR happens in the cycle of the error event (see the error log section), TRK_FULL in every cycle in which no shared tracker is free, and CYCLE in every sample. ATOMIC_EXEC and LINE_PASS happen in data buffer cycles that the event counter section bounds. The decision-side events therefore share the samples of the probe groups of their stage with no offset. A HANDOFF is seen in the sample of the handoff op's PIPE_ISSUE, which is the cycle of the answer that started it, a CHAIN_APPEND in that of the chained TRK_ALLOC, and a RECALL in the PIPE_DECIDE sample of the op that starts it. Only ERROR falls one sample after the flit, lookup or decision that found it.
 
 While DBG_TRIG_CTRL.ARM is 0 the engine stays in state 0 with both counters at 0 and takes no action. Once armed, it evaluates in each sample the four branches of its current state in order, branch 0 first, and takes the first one that is enabled and whose condition holds. The condition is the AND, over every input i whose MASK bit is 1, of input i XOR INVERT bit i, so a branch with MASK 0 always holds. A taken branch moves to NEXT and performs its actions. When no branch is taken, the state and the counters hold.
 
