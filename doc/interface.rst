@@ -583,6 +583,139 @@ A CompAck and a new request for the same line in the same cycle never lose the n
 
 The request port serves requesters through one buffer of four entries each. Among the oldest buffered requests of the requesters that may issue, the home picks the highest QoS class and the oldest request within it. A request that has waited QOS_AGE cycles counts as the highest class. A request becomes eligible only after every older buffered request for the same line has issued. Each requester owns one reserved tracker, and recalls own four, so a full shared pool can starve neither.
 
+Cache stashing
+--------------
+
+The RTL does not implement this section yet, nor the stash fields, codes, register bit and events that other sections list for it, and it treats request opcodes 0x0E and 0x0F as illegal until it does.
+
+A stash places a line straight into the cache of the requester that will use it next, the stash target T. The usual case is a cluster that writes a descriptor or a packet header with WriteUnique and names the cluster that will process it, so that the consumer's first read hits in its own L2 instead of missing to memory. A stash is a hint. The home may drop it and T may decline it, and in both cases the request that carried it completes as it would have without it.
+
+Stash requests and messages
+~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+A request carries a stash in one of two ways. A WriteUniqueFull or WriteUniquePtl with ``stash_valid`` set asks the home to send the written line to T. StashOnceShared and StashOnceUnique are dataless requests that ask the home to bring the line into T's cache, in S or E for StashOnceShared and in E for StashOnceUnique. ``stash_tgt`` names T in both cases. A StashOnce always carries a stash, and the home ignores its ``stash_valid`` and its address bits 5:0. For every other opcode both stash fields must be 0, and the home ignores them.
+
+The home offers the line to T with SnpStashUnique or SnpStashShared. It sends a stash snoop only to a T whose bit is clear or that has already answered the write's own snoop of the line, so T holds the line in I when the snoop arrives. T declines with SnpResp (state I, no flags) or accepts with SnpRespPull, which carries a ``txn_id`` of T's choice. After a pull the home sends the line to T as CompData with that ``txn_id``, the stash's HTID, the granted state and ``ack_cnt`` 0, and T answers with CompAck as after a read. Requester rules 8 and 9 say when T may pull. A request counts as outstanding there from the cycle it is sent until the requester has the last message that the home owes it for that request. T answers every stash snoop without waiting for any request of its own, as rule 1 requires.
+
+For example, requester 2 writes line L with a WriteUniqueFull naming requester 5, and no cache holds L. In its decision the home sends DBIDResp to 2 and SnpStashUnique to 5, and writes an entry with 5's bit. Requester 5 has no request for L and a free buffer, so it answers SnpRespPull with ``txn_id`` 0x31. Once both WrData beats and the pull are in, the home sends the line to 5 as CompData with ``txn_id`` 0x31 and state E, and writes it to memory. Requester 2 gets its Comp after the B, requester 5 sends CompAck, and the line ends with P = {5} and owner 5.
+
+Flows
+~~~~~
+
+In the table a write stash is a WriteUniqueFull or WriteUniquePtl whose stash the home did not drop, and the write's own row is its row of the outcome table. The write's own snoops reach T when T's bit is set, when the line misses in a set that holds a wildcard (the broadcast of the uncorrectable entry section), or when FORCE_BCAST sends the write's SnpInv to every online requester. A WriteUniqueFull of a line with no entry sends no SnpInv, so FORCE_BCAST does not make it snoop T.
+
+===============  =====================================  ==============================================================================================================================  =====  ========================  ===========================
+Request          Directory                              Home sends                                                                                                                      Grant  Final entry after a pull  Final entry after a decline
+===============  =====================================  ==============================================================================================================================  =====  ========================  ===========================
+write stash      the write's own snoops do not reach T  the write's own row, SnpStashUnique to T in the decision, and for a WriteUniquePtl an AR in the decision                        E      P = {T}, owner T          no entry
+write stash      the write's own snoops reach T         the write's own row, SnpStashUnique to T after T's answer to the write's snoop, and for a WriteUniquePtl an AR in the decision  E      P = {T}, owner T          no entry
+StashOnceShared  no entry                               Comp, AR, SnpStashShared to T                                                                                                   E      P = {T}, owner T          no entry
+StashOnceShared  sharers, T not in P                    Comp, AR, SnpStashShared to T                                                                                                   S      P + T, no owner           unchanged
+StashOnceUnique  no entry, or sharers with T not in P   Comp, AR, SnpStashUnique to T, SnpInv to every requester in P (R included) with acks to home                                    E      P = {T}, owner T          no entry
+StashOnce        owner, T in P, or a wildcard set       Comp, stash dropped                                                                                                             none   unchanged                 unchanged
+===============  =====================================  ==============================================================================================================================  =====  ========================  ===========================
+
+Every row that sends a stash snoop sends T the CompData after a pull. The Comp of a StashOnce leaves in its decision with state I and ``err`` OK, and R sends nothing more for it. A StashOnceUnique invalidates the sharers whatever T answers, so after a decline no cache holds the line, but a dropped StashOnceUnique sends no SnpInv.
+
+In the decision the home sets T's bit in the line's entry, or in a new entry when the line has none. For a new entry it picks a way as for a read miss from T, with the victim choice, recall, busy ways and retries of the victim recall section, and it holds that way as a miss does. T's bit is set before T can have the line and is cleared only by the final entry write after T has answered, so the snoop filter stays inclusive. When the new entry must wait for a way, the stash snoop still leaves in the decision and only the CompData waits.
+
+A StashOnce and a WriteUniquePtl with a stash read memory in their decision, and the read counts against N_RD like any other. A WriteUniqueFull with a stash reads nothing, because its WrData is the whole line. The grant is E for a write stash, because memory is written with the same line, and for StashOnceUnique. StashOnceShared grants E when the line had no entry and S otherwise.
+
+The home sends the CompData to T once T has pulled, every snoop answer of the transaction (with its SnpRespData) is in, the line is whole in the data buffer and T's entry has been written. It does not wait for the B of the memory write. A beat of the CompData is poisoned when that beat of the line is, and ``err`` is DATA on both beats when either is poisoned.
+
+Dropped stashes
+~~~~~~~~~~~~~~~
+
+The home drops a stash in its decision in the cases below. It then sends no stash snoop, sets no bit for T and reads no memory for the stash, and it serves the request by its own row as if it carried no stash, so a StashOnce gets its Comp and nothing else. The drop itself never sets ``err``. STASH_DROP counts every drop.
+
+=========================================================  ============
+Condition in the decision                                  Logged as
+=========================================================  ============
+T is the requester itself                                  not logged
+T is not online, or its DomainExit has been accepted       not logged
+T is at or above N_REQ                                     STASH_TARGET
+STASH_CTRL.EN is 0                                         not logged
+a StashOnce finds an owner, T's bit set or a wildcard set  not logged
+=========================================================  ============
+
+A target at or above N_REQ is logged even when another condition would also drop the stash. It can occur only in the small build, because ``stash_tgt`` is 4 bits wide and the large build has 16 requesters.
+
+Partial write with a stash
+~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+A WriteUniquePtl with a stash reads memory in its decision, so that T can get a whole line. Each byte of the line is taken from R's WrData where R's byte enable is set, otherwise from X's SnpRespData when the owner sends data, and otherwise from memory. The result is the same in any arrival order of WrData, SnpRespData and R beats. The memory write is the merged line with every strobe set, and T's CompData carries the same line. The write leaves only after the last R beat, because the home must know first whether the read failed, so the line still has at most one memory access in flight.
+
+When the read fails (SLVERR or DECERR on either R beat), the memory write carries R's bytes and every beat that X returned, with WSTRB set on exactly those bytes, so memory ends as a WriteUniquePtl without a stash would leave it. A beat of T's CompData is poisoned when it needed the read, that is when some byte of it is written neither by R nor by X's data.
+
+For example, X holds L in M, and R writes bytes 0 to 7 of L with a stash to T. X answers SnpCleanInv with its dirty line, and the read fails. The memory write is R's bytes over X's line with every strobe set, and T's CompData is not poisoned. Had X held L in E and answered without data, the write would carry beat 0 with WSTRB 0x000000FF and beat 1 with WSTRB 0, and both beats of T's CompData would be poisoned.
+
+End of a stash
+~~~~~~~~~~~~~~
+
+A stash's transaction ends when everything that its request's own row waits for is in and, in addition, T has answered and, after a pull, the CompData has left and T's CompAck has arrived. That CompAck comes from T with the stash's HTID.
+
+The final entry is written once T has answered (its CompAck after a pull, its SnpResp after a decline), the B of the transaction's memory write and the last R beat of its memory read are in where it has them, and T's entry has been written, after the recall where one was needed. This holds whether T pulled or declined, and the line's next request is served only after that write. The rule matters in two cases. T's CompAck can arrive long before the B, and serving the next request then could start its memory access beside the write. A declined stash that ended before its recall had written T's entry would leave the set holding the line in two ways.
+
+The writer's own messages do not change. Its DBIDResp leaves in its decision, and its Comp leaves when the B and every answer to its own snoops are in. The Comp never waits for the stash snoop, T's answer, the CompData or the CompAck, and the writer's Comp and T's CompData may leave in either order.
+
+From its decision until it ends, a stash's transaction names T as a snoop target, so step 4 of T's domain exit waits for it.
+
+Errors of a stash
+~~~~~~~~~~~~~~~~~
+
+=====================================================  ====================================================================================================  ==============
+Event                                                  Seen at the ports                                                                                     Log class
+=====================================================  ====================================================================================================  ==============
+AXI read error of a WriteUniquePtl with a stash        memory written with R's bytes and X's beats alone, T's CompData poisoned where it needed the read      AXI_READ
+AXI read error of a StashOnce                          both beats of T's CompData poisoned                                                                   AXI_READ
+AXI write error of a write stash                       Comp to the writer with err DATA, T keeps the line, memory's copy of the line undefined               AXI_WRITE
+poisoned WrData of a write stash                       Comp to the writer with err DATA, memory written as sent, the same beats of T's CompData poisoned      not logged
+poisoned SnpRespData beat of a write stash             memory written as received, the same beat of T's CompData poisoned                                    not logged
+SnpRespPull to a snoop that is not a stash snoop       dropped, credit returned                                                                              UNEXPECTED_RSP
+CompAck for a stash from a requester other than T      dropped, credit returned                                                                              UNEXPECTED_RSP
+=====================================================  ====================================================================================================  ==============
+
+A failed read of a partial stash leaves ``err`` in the writer's Comp as it is, because the writer's bytes still reach memory. A write error is found only at the B, after T's CompData may have left, and the CompData is the same whether or not it leaves after the B. T keeps the line it was sent, and memory's copy of the line is undefined after the failed write, as after any failed write.
+
+Ordering of stashes
+~~~~~~~~~~~~~~~~~~~
+
+A stash takes its place in the order of its line on arrival at ``s_req``, like any request. The table gives the outcome where a stash meets another request or event. Anything not listed is free in order, as the ordering section says.
+
+===================================================================  =========================================================================================================================================================================
+Case                                                                 Outcome
+===================================================================  =========================================================================================================================================================================
+a request of T for the line, any opcode, ahead of the stash          served first, and the stash is decided on the entry it leaves, so a StashOnce is dropped while T's bit is set and a write stash snoops T before it offers the line
+a request of T for the line, any opcode, behind the stash            T declines under rule 8, because its request is outstanding, and the request is served after the stash has ended and sees the written line
+a request that T wants to send between its pull and its CompAck      held back by T under rule 8 and then served after the stash
+two stashes of one line                                              served in arrival order, the second decided on the first one's final entry (example below)
+stashes of different lines, to one T or to several                   free in order, and T answers each one on its own
+a stash behind a run of atomics                                      the member then holding the line takes case 2 of a run and writes memory, and the stash is served after the B
+an atomic behind a stash                                             DBIDResp at its first decision as always, served after the stash has ended, and T is snooped as the owner when it pulled
+a victim recall of the stash's line                                  ordered directly behind the stash, as for any line with a transaction in progress, so after a pull it recalls T's copy
+a stash whose entry for T needs a victim recall                      the CompData and the final entry write both wait until T's entry is written
+a walk recall of the stash's line                                    ordered directly behind the stash, as for any line with a transaction in progress
+T's DomainExit accepted before the stash's decision                  the stash is dropped
+T's DomainExit accepted after the stash's decision                   T declines under rule 9, or it had pulled and writes back or evicts the line after the CompAck and before its DomainExit, and the exit waits for the stash's transaction
+the writer's Comp and T's CompData                                   free in order
+a late answer from T                                                 delays the later requests of the stash's line only, never the writer's Comp or another line
+a write to STASH_CTRL                                                applies to decisions in ops that issue after the write completes, and a stash already decided runs to its end
+===================================================================  =========================================================================================================================================================================
+
+For example, two StashOnceShared to a line that no cache holds name requester 3 and then requester 7. Requester 3 pulls and gets the line in E, so the second finds an owner and is dropped, and only 3 holds the line. Had 3 declined, the second would find no entry and offer the line to 7 in E.
+
+Latency targets
+~~~~~~~~~~~~~~~
+
+These bounds are targets for the stashing RTL. They use the conditions of the latency section, and the figure tests that will measure them are still to be written.
+
+- A WriteUniqueFull with a stash or a StashOnceShared on ``s_req`` in cycle t, for a line that no cache holds, drives its stash snoop on ``m_snp`` by cycle t + 6. This also holds when T's new entry needs a victim recall in a full set, because the stash snoop goes ahead of the recall's snoop, which leaves later.
+- When T's entry needs no victim recall, the first beat of the CompData to T leaves by cycle t + 4, where t is the later of the SnpRespPull on ``s_rsp`` and the last beat of the line (WrData or SnpRespData on ``s_dat``, or R on the AXI port). Every other snoop answer of the transaction must be in by cycle t, and a data credit must be available.
+- When the last of T's answer, the B and the last R beat arrives in cycle t and T's entry needed no recall, the next request of the line sends its first message by cycle t + 16.
+- Four requesters send WriteUniqueFull with a stash to distinct lines, one request every 4 cycles in total, each naming another requester, and every target pulls at once, at the default memory latency. In the steady state the lines reach their targets at no less than 90% of the offered rate, both with a cold snoop filter and with full caches, where every stash recalls a victim. Every stashed line reaches its target once, with the written data.
+- A target that answers late delays neither the writer's Comp nor any other line.
+- The figures of the latency section do not change.
+
 Memory
 ------
 
