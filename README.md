@@ -268,3 +268,4 @@ cycle after reset.
   large-build proof was undecided after 30 minutes.
 - The protocol model of atomics leaves out recalls, the exit walk, the close order of a run, operations
   other than AtomicLoad ADD and poisoned snoop data (see the protocol models page).
+- Cache stashing is specified (interface specification, section Cache stashing) but not yet built in the RTL.
