@@ -295,7 +295,7 @@ Comp carries the granted state only for an Upgrade (M). Every other Comp grants 
 
 A data message is two flits, beat 0 (bytes 0 to 31) and beat 1 (bytes 32 to 63), and byte i of a beat sits in data bits 8i+7:8i. The two exceptions are the operand of an atomic (WrData) and the old value that an atomic returns (CompData), which are one flit each (see the next section). The home sends beat 0 of a CompData first and beat 1 after it, and a testbench must accept beats of other CompData messages between them. Inbound beats may come in either order and mixed with beats of other messages, because the home places each by its HTID and beat number. ``be`` matters only for the WrData of a WriteUniquePtl. The home treats every other inbound data message as a full line, apart from an atomic's operand.
 
-A transaction receives dirty data from at most one requester, so a second SnpRespData for one HTID is unexpected. The home sends Comp, DBIDResp, CompStale, CompData and snoops. It takes SnpResp, CompAck, WrData and SnpRespData. Any other opcode on an inbound port, and any SnpResp, CompAck or data beat that its HTID's tracker does not expect, is dropped and logged (class UNEXPECTED_RSP or UNEXPECTED_DAT) and still returns its credit.
+A transaction receives dirty data from at most one requester, so a second SnpRespData for one HTID is unexpected. The home sends Comp, DBIDResp, CompStale, CompData and snoops. It takes SnpResp, SnpRespPull, CompAck, WrData and SnpRespData. Any other opcode on an inbound port, and any SnpResp, SnpRespPull, CompAck or data beat that its HTID's tracker does not expect, is dropped and logged (class UNEXPECTED_RSP or UNEXPECTED_DAT) and still returns its credit.
 
 Atomic requests
 ~~~~~~~~~~~~~~~
@@ -392,7 +392,7 @@ SnpCleanShared  Evict buffer        answered   none               state I, from_
 SnpCleanShared  I                   I          none               state I
 ==============  ==================  =========  =================  ==========================================================
 
-Every snoop without ``ack_to_req`` gets exactly one SnpResp, and SnpRespData comes in addition when ``with_data`` is set. SnpInv never carries data. The home sends forwarding snoops and SnpCleanShared only to the recorded owner, so the rows for a forward to S or I do not occur. A requester that meets one anyway answers SnpResp with state I and no data, and the transaction then hangs, which the testbench reports.
+Every snoop without ``ack_to_req`` gets exactly one SnpResp, or for a stash snoop either one SnpResp or one SnpRespPull, and SnpRespData comes in addition when ``with_data`` is set. SnpInv never carries data. The home sends forwarding snoops and SnpCleanShared only to the recorded owner, so the rows for a forward to S or I do not occur. A requester that meets one anyway answers SnpResp with state I and no data, and the transaction then hangs, which the testbench reports.
 
 Home behaviour
 --------------
@@ -571,6 +571,7 @@ malformed atomic and the requests of its line                 order is free, bec
 atomic from the recorded owner                                served by the owner row with X = R, and R's dirty data, if any, is the old line
 completions of one run                                        may leave in any order among themselves, and their values follow the arrival order
 atomic and a recall of its line                               the recall is ordered behind the member that holds the entry, which then writes memory, and never between members that pass the line
+a stash and other requests                                    see the ordering of stashes in the cache stashing section
 ============================================================  =====================================================================================================================================
 
 Same-line order means that every message the home sends for the later request comes after every message the earlier one waits for has arrived. Requests dropped at the port take no place in the order. An atomic's DBIDResp is the one message that leaves early, so that its operand is at the home by its turn. A requester that has its atomic's completion and then sends another request for the line sees the atomic's result, because that request is later in the line's order than the whole run.
