@@ -100,15 +100,16 @@ procedure Progress();"""),
 }
 
 
-def main():
-    source = pathlib.Path(sys.argv[1]).read_text()
-    out = pathlib.Path(sys.argv[2])
+def write_copies(faults, model, out_dir):
+    """Write MODEL with each fault applied, and the message rumur must report."""
+    source = pathlib.Path(model).read_text()
+    out = pathlib.Path(out_dir)
     out.mkdir(parents=True, exist_ok=True)
-    for name, (message, edits) in FAULTS.items():
+    for name, (message, edits) in faults.items():
         text = source
         for old, new in edits:
             if text.count(old) != 1:
-                sys.exit(f"atomics_faults: {name} does not apply to {sys.argv[1]}")
+                sys.exit(f"{name} does not apply to {model}")
             text = text.replace(old, new)
 
         (out / f"{name}.m").write_text(text)
@@ -116,4 +117,4 @@ def main():
 
 
 if __name__ == "__main__":
-    main()
+    write_copies(FAULTS, sys.argv[1], sys.argv[2])

@@ -5,7 +5,7 @@ RUMUR ?= rumur
 MODEL_CC ?= cc
 MODEL_CFLAGS ?= -O2 -mcx16
 MODEL_BUILD := $(BUILD_DIR)/model
-MODEL_RUNS := gha_protocol gha_protocol_one_line gha_pipeline_one_set gha_atomics
+MODEL_RUNS := gha_protocol gha_protocol_one_line gha_pipeline_one_set gha_atomics gha_stash
 MODEL_FULL_RUNS := gha_pipeline
 
 define model_verifier
@@ -24,9 +24,12 @@ model_run = @for run in $(1); do \
 	  grep "rules fired in" $(MODEL_BUILD)/$$run.log; \
 	done
 
-.PHONY: model model-full
+.PHONY: model model-full model-stash
 model: $(MODEL_RUNS:%=$(MODEL_BUILD)/%.verifier)
 	$(call model_run,$(MODEL_RUNS))
+
+model-stash: $(MODEL_BUILD)/gha_stash.verifier
+	$(call model_run,gha_stash)
 
 # The pipeline model with both sets takes more than five minutes of CPU time, so make model runs it
 # with set 0 alone and this target runs it whole.
@@ -54,16 +57,23 @@ $(MODEL_BUILD)/gha_pipeline_one_set.m: model/gha_pipeline.m
 $(MODEL_BUILD)/gha_pipeline_one_set.verifier: $(MODEL_BUILD)/gha_pipeline_one_set.m
 	$(model_verifier)
 
-# Faulty copies of the atomics model, each of which rumur must fail with the message that the
-# copy's .expect file names. A fault that passes, or fails for another reason, fails the target.
-# The search runs on one thread, so that the first failure found is the same in every run.
-MODEL_FAULTS := sharer_answer_skipped owner_answer_skipped passing_member_writes \
+# Faulty copies of the atomics and stash models, each of which rumur must fail with the message
+# that the copy's .expect file names. A fault that passes, or fails for another reason, fails the
+# target. The search runs on one thread, so that the first failure found is the same in every run.
+ATOMICS_FAULTS := sharer_answer_skipped owner_answer_skipped passing_member_writes \
 	execute_before_read owner_atomic_refused failed_read_written
+STASH_FAULTS := final_before_write_b declined_before_entry pull_beside_own_request \
+	two_snoops_one_job data_before_entry shared_stash_grants_e
 
-.PHONY: model-faults
-model-faults: model/gha_atomics.m model/atomics_faults.py
+.PHONY: model-faults model-faults-stash
+model-faults: MODEL_FAULTS = $(ATOMICS_FAULTS) $(STASH_FAULTS)
+model-faults-stash: MODEL_FAULTS = $(STASH_FAULTS)
+
+model-faults model-faults-stash: model/gha_atomics.m model/atomics_faults.py model/gha_stash.m \
+		model/stash_faults.py
 	@command -v $(RUMUR) >/dev/null 2>&1 || { echo "model: rumur not found (Debian package rumur)" >&2; exit 1; }
 	python3 model/atomics_faults.py model/gha_atomics.m $(MODEL_BUILD)/faults
+	python3 model/stash_faults.py model/gha_stash.m $(MODEL_BUILD)/faults
 	@for fault in $(MODEL_FAULTS); do \
 	  base=$(MODEL_BUILD)/faults/$$fault; \
 	  $(RUMUR) --threads 1 --quiet --output $$base.c $$base.m && \
