@@ -17,12 +17,12 @@ FAULTS = {
         "B for an idle line",
         [
             (FINAL_WHEN, FINAL_WHEN.replace(
-                "!trk[a].wrWait", "(!trk[a].wrWait | trk[a].pulled)")),
+                "!trk[a].wrWait", "(!trk[a].wrWait | (trk[a].stash & trk[a].pulled))")),
         ],
     ),
     # a declined stash ends without waiting for the recall's entry write
     "declined_before_entry": (
-        "recall writes the entry of a transaction that has ended",
+        "miss finds no victim way",
         [
             (FINAL_WHEN, FINAL_WHEN.replace(
                 "!trk[a].recWait", "(!trk[a].recWait | (trk[a].stash & !trk[a].pulled))")),
