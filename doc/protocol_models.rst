@@ -4,7 +4,8 @@ Protocol models
 We model-check the coherence protocol with rumur before its RTL is written.
 The message-level model lives in ``model/gha_protocol.m``, the cycle-level
 model of the home pipeline in ``model/gha_pipeline.m``, and the far atomics
-have a message-level model of their own in ``model/gha_atomics.m``. ``make model``
+and cache stashing have message-level models of their own in
+``model/gha_atomics.m`` and ``model/gha_stash.m``. ``make model``
 builds every model into ``$(BUILD_DIR)/model``, compiles the generated C with
 ``-O2 -mcx16``, runs it with one thread a core and fails on any assertion,
 invariant, error statement, unreached cover, deadlock or missing rumur. It is
@@ -709,3 +710,293 @@ failed read.
 
 Directed test: ``atomic_errors``, whose run of two atomics on a failed read
 checks that every member gets err DATA and that no AW is sent.
+
+Stash model
+-----------
+
+Cache stashing has a message-level model of its own in ``model/gha_stash.m``,
+built from the protocol model in the same way as the atomics model. Three
+caches share two lines and a snoop filter of one way, so a stash into a line
+with no entry must recall the other line. Line 0 takes every request of the
+model. Line 1 is only read with ReadShared and evicted, one request at a time,
+which is enough for it to hold the way that a stash must recall, and for a miss
+on it to recall line 0 while a stash of line 0 is still live.
+
+The requests on line 0 are ReadShared, Upgrade (which becomes a ReadUnique when
+its copy is gone), WriteBack, Evict, WriteUniqueFull, WriteUniquePtl,
+StashOnceShared and StashOnceUnique. Every write names a stash target T. A write
+that names its own requester is the write without a stash, because the home
+drops such a stash and serves a plain WriteUnique. A StashOnce is sent from I and
+names another cache. A cache stores once, when it turns E into M, and every
+write stores the value that the line did not hold when the write was sent, so a
+stale copy always shows as a wrong value.
+
+The home follows the stash flows. A write sends its own row of snoops at its
+decision. When that row does not snoop T, SnpStashUnique goes to T in the same
+job, and otherwise it goes once T has answered the write's snoop. A StashOnce is
+answered with Comp at once and is dropped when the line has an owner or T's bit
+is set. Otherwise it sends SnpStashShared or SnpStashUnique to T and reads
+memory, and a StashOnceUnique also invalidates every holder with acks to the
+home. T's part is handled like a read miss from T. Its bit is set at the
+decision, in a way of its own when the line has no entry, and a full set first
+recalls the victim exactly as for a read (at once, or linked behind the head of
+the victim's queue).
+
+A target answers every stash snoop at once. It may pull (SnpRespPull) only when
+it holds no copy, has no request of its own for the line outstanding and has not
+pulled already. It may always decline (SnpResp), which also stands for a target
+without a buffer and for one that is going offline. From the pull until its
+CompAck the target sends no request for the line, and a snoop of the line that
+reaches it then stops the run.
+
+The memory accesses of the stash flows are messages in flight: the read of a
+StashOnce or of a WriteUniquePtl, and the write of every WriteUnique with its B.
+The plain flows read and write memory at once and assert that no access of the
+line is in flight, so a request started before the B of a write is caught. A
+write takes its place in the write order when its line is whole and every answer
+of its own snoops is in. From that point no cache can read the old value, and
+memory is written with the merged line. T's CompData leaves once T has pulled,
+the line is whole and T's entry has been written, without waiting for the B. The
+writer's Comp leaves with the B. The final op (the final entry and the start of
+the line's next request) waits for T's answer, T's CompAck after a pull, the
+last read data and B, and T's entry write.
+
+After a pull the final entry is P = {T} with owner T for an E grant, and P + T
+for an S grant. After a decline T's bit is cleared, which removes the entry of a
+write or of a StashOnceUnique, whose holders have all been invalidated.
+
+Checks
+~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - check
+     - how
+   * - single writer
+     - invariant: M or E excludes every other valid copy, and at most one O
+   * - data
+     - invariant: every valid copy holds the last written value, so every read
+       and every stashed line returns it. A second invariant asks that memory
+       holds the last write whenever the line is at rest.
+   * - own write
+     - invariant: a cache with a WriteUnique of its own outstanding holds no
+       copy, or its core could read a value older than its own store
+   * - inclusion
+     - invariant: every valid copy has its presence bit set, and a recorded
+       owner has its bit
+   * - memory
+     - assertion: at most one memory access of a line in flight, and read data
+       or a B that no tracker waits for is an error
+   * - stash offers
+     - error statements: a stash snoop reaches a cache that holds the line or an
+       eviction buffer that can still answer, a stash snoop goes to a target
+       that still owes the tracker an answer, a SnpRespPull answers another
+       snoop, a stash CompData reaches a cache that did not pull, a snoop of
+       the line reaches a target between its pull and its CompAck, a CompAck
+       comes from neither the requester nor a target that was sent its data
+   * - arrival order
+     - each queued request counts the older requests still waiting, and must
+       count none when it starts
+   * - no unexpected message
+     - error statements in every receive rule
+   * - deadlock
+     - rumur deadlock detection, and an invariant that some message or memory
+       access is in flight while any request, stash or pull is open
+   * - reachability
+     - covers: stash snoop held for T's answer to the write, stash answer
+       before the write's own answers, T declining with its own write, read,
+       WriteBack or Evict outstanding, T's own request waiting behind its
+       stash, stash data before the write's B, T's CompAck before the write's
+       B, writer's Comp before the stash answer and while T still owes its
+       CompAck, decline of a stash that waits for a recall, stash recall
+       linked behind a busy victim chain, recall that finds its victim gone,
+       drops for an owner, a present target and a target that is the
+       requester, StashOnceShared granted S, partial write keeping the owner's
+       dirty byte
+
+Size and results
+~~~~~~~~~~~~~~~~
+
+``make model`` runs the stash model with the others, and ``make model-stash``
+runs it alone. "Open" counts the requests that caches have sent and not yet seen
+completed, and a stash whose request has been answered counts until its tracker
+ends.
+
+.. list-table::
+   :header-rows: 1
+
+   * - run
+     - caches, lines, ways
+     - open requests
+     - states
+     - rules fired
+     - time
+   * - ``gha_stash``
+     - 3, 2, 1
+     - 2, at most 1 on line 1
+     - 1,624,630
+     - 5,896,235
+     - 193 s
+
+The model passes with no error, every cover reached. The time is that of
+``make model-stash`` with two threads (``RUMUR="rumur --threads 2"``) on an
+8-core machine at a load average of about 20. The whole target took 257 s and
+407 s of CPU time, compiles included. An earlier search of the same rules (one
+cover fewer), timed alone, took 235 s and 358 s of CPU time at a load average of
+about 21, so the search stays within five minutes of wall time but not of CPU
+time at that load.
+
+What the stash model leaves out
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+* A first version with line 1 taking every request, WriteUniquePtl with and
+  without the requester's byte, StashOnce from any state and stores in M as
+  well as E had more than 3.2 million states and was stopped after six
+  minutes. A version with two requests open on line 1 and the silent drop of S
+  lines passed (2,394,646 states, 413 s with two threads), which is past five
+  minutes, so the model was cut to the form above.
+* The silent drop of an S line. A bit without a copy makes the home snoop T or
+  drop a StashOnce exactly as a bit with a copy does.
+* A WriteUniquePtl always misses the modelled byte, so the merge of the
+  requester's bytes over an owner's data is left to the protocol model, which
+  checks it for the plain WriteUniquePtl. Here the byte comes from the owner's
+  dirty data or from the memory read.
+* Atomics, CleanShared and CleanInvalid. T's own requests are ReadShared,
+  Upgrade, ReadUnique through an Upgrade, WriteBack, Evict, WriteUnique and
+  StashOnce, and rule 7 treats every opcode alike.
+* Wildcard ways and forced broadcast. The write's own row reaches T only through
+  T's bit here, which exercises the same rule of one snoop a target a job.
+* Domain exit, the stash enable, a target that is offline or beyond the
+  requester count. They all drop the stash at the decision, which the model
+  covers with a target that is the requester.
+* Memory errors and poison, AXI write errors, and the read failure of a
+  WriteUniquePtl with a stash under an owner.
+* Trackers, credits, the snoop unit's jobs, egress sizing and all timing. The
+  snoop bypass and the 4-cycle CompData budget are not modelled.
+* WrData is folded into the DBIDResp, and the Comp of a StashOnce, an eviction
+  or a write reaches the cache at once.
+
+Decisions for the specification
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The stash model settles these points, and the RTL must follow them.
+
+1. A stashing write takes its place in the write order when its line is whole
+   (WrData, and the owner's data or the read data for a WriteUniquePtl) and
+   every answer of its own snoops is in. Memory is written from that line, and
+   T's CompData may leave from then on, before the B.
+2. The home tells T's two answers apart by order alone. T owes at most one
+   answer at a time, because the stash snoop goes only after T has answered
+   the write's own snoop. A SnpRespPull to a snoop that offers no stash, and a
+   stash answer with data, are unexpected.
+3. A CompAck from T is expected only after CompData has been sent to T. Any
+   other CompAck from T is unexpected.
+4. StashOnceUnique invalidates every holder in P with acks to the home,
+   whether T pulls or declines, and after a decline the line has no entry.
+   The model sends StashOnce from I only, so a requester that holds the line
+   itself is not checked.
+5. StashOnceShared grants E only when no requester other than T has its bit
+   set when CompData leaves. The home judges this from the presence bits, not
+   from the copies. After a decline only T's bit is cleared, and the entry is
+   removed if no bit is left.
+6. The home never offers a stash to a target that holds the line or has an
+   unanswered eviction buffer, because a StashOnce with T present is dropped
+   and a write invalidates T first. The home needs no state of T for this.
+7. The Comp of a StashOnce leaves at its decision even when T's entry waits
+   for a recall, and the StashOnce's tracker then lives on until T has
+   answered, T's entry is written and the read data is in.
+8. While a stash is live, the line's next request, a recall of the line and
+   T's own requests wait behind it. So no snoop of the line reaches T between
+   its pull and its CompAck.
+9. A write that names its own requester as target is served exactly as a
+   WriteUnique without a stash.
+
+Faults caught
+~~~~~~~~~~~~~
+
+With the flows above the model passed from its first complete run, so the
+counterexamples below come from faulty copies. ``model/stash_faults.py`` puts
+each fault into a copy of the model, and ``make model-faults-stash`` requires
+rumur to fail every copy with the message given here (``make model-faults`` runs
+these and the atomics faults). The traces are shortened to the steps that
+matter, and each names the directed test that the RTL phase must write for it.
+C0, C1 and C2 are caches, and L is line 0.
+
+**Final op before the write's B (review finding 20).** The final op issues on
+T's CompAck with the write's B still to come.
+
+1. C2 sends WriteUniqueFull to L, which no cache holds, with C1 as target.
+   SnpStashUnique goes to C1 in the write's own job, and the memory write
+   starts.
+2. C1 pulls, gets CompData (E) and sends CompAck.
+3. The tracker ends on the CompAck, and the B then arrives for a line with no
+   transaction ("B for an idle line"). In the RTL the handoff would have
+   started the next request's memory work beside the write.
+
+Directed test: ``stash_compack_before_b``, with the B held back, AXI reordering
+across IDs, and an atomic and a WriteUniqueFull of the line behind the stash.
+
+**Declined stash ending before its entry write (review finding 22).** A declined
+stash ends without waiting for the recall that writes T's entry.
+
+1. C1 reads line 1, which takes the only way, and its CompAck is still to
+   come.
+2. C0 sends WriteUniqueFull to L with C2 as target. L has no entry, so the
+   stash reserves the way and links the recall of line 1 behind C1's read,
+   and SnpStashUnique goes to C2.
+3. C2 declines, and the B of the write arrives. The tracker ends while the
+   recall still waits behind C1's read.
+4. C0's ReadShared of L finds the way reserved and no victim left ("miss finds
+   no victim way"). With more ways it would take another way, and the recall
+   would then write L into the reserved one, so the set would hold L twice.
+
+Directed test: ``stash_decline_full_set`` (small build, every way of the set
+busy, T declining, a read of the line right behind).
+
+**Pull beside the target's own request (review finding 23).** The target pulls
+while it has a request of its own for the line outstanding.
+
+1. C1 sends WriteUniqueFull to L without a stash. C2 sends WriteUniqueFull to L
+   with C1 as target, and it reaches the home first.
+2. C1 pulls and gets CompData (E) with C2's value while its own write is
+   still queued ("no copy beside the cache's own write"). Its core would read
+   C2's value after its own later store.
+
+Directed test: ``stash_target_own_request``, in which the cache model must
+decline with every opcode outstanding, a WriteUnique and an atomic among them.
+
+**Two snoops to T in one job (review finding 26).** The stash snoop goes in the
+write's own job even when that job snoops T.
+
+1. C1 reads L and holds it in E.
+2. C2 sends WriteUniqueFull to L with C1 as target. The write's row sends
+   SnpInv to C1, and the stash snoop to C1 would follow in the same job ("stash
+   snoop to a target that still owes an answer"). The home could not tell the
+   two answers apart, and in the RTL one of them would be lost.
+
+Directed tests: ``stash_target_present``, and ``stash_broadcast`` with forced
+broadcast on and T not present.
+
+**CompData before T's entry.** CompData to T leaves before the recall has
+written T's entry.
+
+1. C1 reads line 1, which takes the only way, and its CompAck is still to
+   come.
+2. C0 sends WriteUniqueFull to L with C2 as target, and the recall of line 1
+   is linked behind C1's read.
+3. C2 pulls and receives CompData while the recall still waits, so C2 holds L
+   with no presence bit ("inclusion").
+
+Directed test: ``stash_pull_full_set``, which also measures the CompData
+latency with and without a recall.
+
+**StashOnceShared granting E beside sharers.** StashOnceShared grants E
+whatever the presence vector holds.
+
+1. C1 reads L (E) and evicts it, and C2's ReadShared is answered from C1's
+   Evict buffer, so C2 holds L in S as the only sharer.
+2. C0 sends StashOnceShared with C1 as target. C1 pulls and gets E while C2
+   still holds S ("single writer").
+
+Directed test: ``stash_once_shared_sharers``.

@@ -214,8 +214,8 @@ begin
   return cache[c][a].op = NoReq & !cache[c][a].pull;
 end;
 
--- Rule 7. A target that has no buffer declines, which the decline rule
--- covers, so only the copy and the request are checked here.
+-- Rule 7. A target without a buffer declines, and a decline is always
+-- allowed, so only the copy and the requests are checked here.
 function CanPull(c: Cache; a: Line): boolean;
 begin
   return cache[c][a].st = I & cache[c][a].op = NoReq & !cache[c][a].pull;
@@ -955,7 +955,7 @@ begin
       endif;
     endif;
 
-  -- Comp to the requester at S5 whatever happens to the stash.
+  -- Comp to the requester at its decision, whatever happens to the stash.
   case StashOnceShared, StashOnceUnique:
     t := queue[a].e[0].target;
     CloseRequest(r, a);
@@ -1372,6 +1372,7 @@ ruleset c: Cache; a: Line do
         rspCh[c][a].pull := true;
       else
         cover "target declines with its Evict outstanding" cache[c][a].op = Evict;
+        cover "target declines with its WriteBack outstanding" cache[c][a].op = WriteBack;
         cover "target declines with its own write outstanding" IsWrite(cache[c][a].op);
         cover "target declines with its own read outstanding" IsRead(cache[c][a].op);
         SendResp(c, a, I, false);
