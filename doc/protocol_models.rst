@@ -866,12 +866,15 @@ What the stash model leaves out
   Upgrade, ReadUnique through an Upgrade, WriteBack, Evict, WriteUnique and
   StashOnce, and rule 7 treats every opcode alike.
 * Wildcard ways and forced broadcast. The write's own row reaches T only through
-  T's bit here, which exercises the same rule of one snoop a target a job.
+  T's bit here, which exercises the same rule that a job sends a target one
+  snoop at most.
 * Domain exit, the stash enable, a target that is offline or beyond the
   requester count. They all drop the stash at the decision, which the model
   covers with a target that is the requester.
 * Memory errors and poison, AXI write errors, and the read failure of a
   WriteUniquePtl with a stash under an owner.
+* The memory write of a WriteUnique starts only once the write is ordered. An
+  AW sent earlier, with snoop answers still to come, is not modelled.
 * Trackers, credits, the snoop unit's jobs, egress sizing and all timing. The
   snoop bypass and the 4-cycle CompData budget are not modelled.
 * WrData is folded into the DBIDResp, and the Comp of a StashOnce, an eviction
@@ -919,8 +922,10 @@ With the flows above the model passed from its first complete run, so the
 counterexamples below come from faulty copies. ``model/stash_faults.py`` puts
 each fault into a copy of the model, and ``make model-faults-stash`` requires
 rumur to fail every copy with the message given here (``make model-faults`` runs
-these and the atomics faults). The traces are shortened to the steps that
-matter, and each names the directed test that the RTL phase must write for it.
+these and the atomics faults). It caught all six in 8 min 8 s (471 s of CPU
+time, compiles included) at a load average of about 22. The traces are
+shortened to the steps that matter, and each names the directed test that the
+RTL phase must write for it.
 C0, C1 and C2 are caches, and L is line 0.
 
 **Final op before the write's B (review finding 20).** The final op issues on
