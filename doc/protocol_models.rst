@@ -918,8 +918,8 @@ The stash model settles these points, and the RTL must follow them.
 Faults caught
 ~~~~~~~~~~~~~
 
-With the flows above the model passed from its first complete run, so the
-counterexamples below come from faulty copies. ``model/stash_faults.py`` puts
+No run of the model with the flows above, complete or stopped, found an error
+in the protocol, so the counterexamples below come from faulty copies. ``model/stash_faults.py`` puts
 each fault into a copy of the model, and ``make model-faults-stash`` requires
 rumur to fail every copy with the message given here (``make model-faults`` runs
 these and the atomics faults). It caught all six in 8 min 8 s (471 s of CPU
@@ -965,7 +965,7 @@ while it has a request of its own for the line outstanding.
 1. C1 sends WriteUniqueFull to L without a stash. C2 sends WriteUniqueFull to L
    with C1 as target, and it reaches the home first.
 2. C1 pulls and gets CompData (E) with C2's value while its own write is
-   still queued ("no copy beside the cache's own write"). Its core would read
+   still outstanding ("no copy beside the cache's own write"). Its core would read
    C2's value after its own later store.
 
 Directed test: ``stash_target_own_request``, in which the cache model must
