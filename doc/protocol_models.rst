@@ -845,7 +845,9 @@ The model passes with no error, every cover reached. The time is that of
 407 s of CPU time, compiles included. An earlier search of the same rules (one
 cover fewer), timed alone, took 235 s and 358 s of CPU time at a load average of
 about 21, so the search stays within five minutes of wall time but not of CPU
-time at that load.
+time at that load. In a whole ``make model`` with two threads, which passed in
+12 min 55 s (1,225 s of CPU time, compiles included) at a load average of 15 to
+25, the stash search took 172 s.
 
 What the stash model leaves out
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
