@@ -674,6 +674,8 @@ poisoned WrData of a write stash                       Comp to the writer with e
 poisoned SnpRespData beat of a write stash             memory written as received, the same beat of T's CompData poisoned                                    not logged
 SnpRespPull to a snoop that is not a stash snoop       dropped, credit returned                                                                              UNEXPECTED_RSP
 CompAck for a stash from a requester other than T      dropped, credit returned                                                                              UNEXPECTED_RSP
+SnpResp with data to a stash snoop                     dropped, credit returned, the data beats dropped as UNEXPECTED_DAT                                    UNEXPECTED_RSP
+CompAck from T before CompData was sent to T           dropped, credit returned                                                                              UNEXPECTED_RSP
 =====================================================  ====================================================================================================  ==============
 
 A failed read of a partial stash leaves ``err`` in the writer's Comp as it is, because the writer's bytes still reach memory. A write error is found only at the B, after T's CompData may have left, and the CompData is the same whether or not it leaves after the B. T keeps the line it was sent, and memory's copy of the line is undefined after the failed write, as after any failed write.

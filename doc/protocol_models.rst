@@ -866,7 +866,7 @@ What the stash model leaves out
   dirty data or from the memory read.
 * Atomics, CleanShared and CleanInvalid. T's own requests are ReadShared,
   Upgrade, ReadUnique through an Upgrade, WriteBack, Evict, WriteUnique and
-  StashOnce, and rule 7 treats every opcode alike.
+  StashOnce, and requester rule 8 treats every opcode alike.
 * Wildcard ways and forced broadcast. The write's own row reaches T only through
   T's bit here, which exercises the same rule that a job sends a target one
   snoop at most.
