@@ -214,7 +214,7 @@ begin
   return cache[c][a].op = NoReq & !cache[c][a].pull;
 end;
 
--- Rule 7. A target without a buffer declines, and a decline is always
+-- Requester rule 8. A target without a buffer declines, and a decline is always
 -- allowed, so only the copy and the requests are checked here.
 function CanPull(c: Cache; a: Line): boolean;
 begin
