@@ -8,7 +8,8 @@ and reads and writes memory over AXI4. One RTL gives a large build (16 requester
 
 Release 1.1 is the current release: release 1.0 with far atomics executed at the home. Its figures
 below were measured on its final RTL, and its known issues, listed at the end, hold no data corruption,
-hang or missing feature.
+hang or missing feature. The main branch has since gained the specification and protocol model of
+cache stashing, which the RTL does not implement yet (see the section after the figures).
 
 ```
  requests ──► ingress ──► issue S1 ─► filter RAM S2..S4 ─► decision S5 ─┬─► snoop fan-out ──► snoops
@@ -248,6 +249,16 @@ cycle after reset.
 | the large build whole, in one job | synthesized, RTL before release 1.0's timing changes | proved in 2,432 s (`make equiv-large-flat`), not rerun since |
 | `smoke` and `random_traffic` (seed 11, 20,774 cycles) from all X | routed small build, release 1.1 RTL | both pass, every control output known after reset (`make gls`) |
 
+## After release 1.1: cache stashing, specified
+
+The main branch also holds the specification of cache stashing (interface specification, section
+Cache stashing), its rows in the design review and its Murphi model (`make model-stash`, with
+`make model-faults-stash` requiring rumur to catch six faulty copies, described on the protocol
+models page). The RTL does not implement it yet. Opcodes 0x0E and 0x0F are still illegal, the request
+opcode is still 4 bits wide, and the new ports, register, error class and events of the specification
+are not there. The tests named in the review rows are still to be written. The figures and checks
+above are those of release 1.1.
+
 ## Known issues
 
 None of these corrupts data or hangs the home, and no feature of release 1.1 is missing.
@@ -292,4 +303,3 @@ None of these corrupts data or hangs the home, and no feature of release 1.1 is 
   compare join of the ALU's insert stage spans several lines and cannot be drawn as a mutant.
 - The protocol model of atomics leaves out recalls, the exit walk, the close order of a run, operations
   other than AtomicLoad ADD and poisoned snoop data (see the protocol models page).
-- Cache stashing is specified (interface specification, section Cache stashing) but not yet built in the RTL.
