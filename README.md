@@ -64,7 +64,10 @@ kept off them), was stopped after 73.5 minutes: it had finished the proofs (abou
 mutants (578 s of the pool) and 69 of the large build's coverage runs, but only 34 of the 286
 simulator results, so it would have run well past two hours. The same check on d4f65de, before the
 new proofs, checkers and cases, passed in 73.7 minutes. The two-core target is therefore not met on
-this release (see known issues).
+this release (see known issues). A second `.ci/run` of the release RTL on all eight cores was stopped
+after 34.8 minutes, when the proofs (20 of 20, 7 minutes), the mutants (82 rows, 77 killed, 4
+equivalent, 1 waived), 71 simulator results and 46 coverage runs had passed and none had failed, so
+the eight-core target of 45 minutes is not shown on this release either.
 
 Four changes brought the CPU time down from 15,495 s: the coverage binaries are compiled at -Og
 instead of -O0, the tracker checker's close bound is kept in a shift register instead of a ranged
@@ -117,9 +120,9 @@ tools that run each step and their versions are listed in `tools/README.rst`.
 
 ## Measured results
 
-Figures come from the tests of `make figures` (top-level testbench in the simulator, fixed seeds), read
-from their logs in the last whole CI run, which runs them within `make test`. Every release 1.0 figure
-is unchanged with far atomics in the RTL.
+Figures come from the tests of `make figures` (top-level testbench in the simulator, fixed seeds), run
+on the release 1.1 RTL together with `dom_exit_idle` and the two non-intrusion tests. Every release 1.0
+figure is unchanged with far atomics in the RTL.
 
 | Figure | Requirement | Large build | Small build |
 |---|---|---|---|
@@ -147,8 +150,8 @@ small build's R-channel figures are bounded by its 24 reads in flight against a 
 
 | Check | Make target | Result |
 |---|---|---|
-| unit and top-level tests, both builds, with assertions on | `make test` | every unit testbench and 284 top-level results (122 cases on both builds, some on several seeds) passed, 0 failed, 0 known issues |
-| line and branch coverage, every case of both builds and every unit testbench under Verilator | `make coverage` | lines 99.8% and branches 99.8% over all runs (large cases 99.8% and 99.4%, small 99.8% and 99.3%, unit testbenches 99.4% and 99.1%), every one of the 115 cover points hit (CI run of d4f65de on two cores) |
+| unit and top-level tests, both builds, with assertions on | `make test` | no whole run on the release RTL finished in one go (the CI runs were stopped, see Running the checks). On the release RTL, every unit testbench, 20 figure and non-intrusion results, 104 atomic, recall, exit and hot-line results and 71 more results of the stopped eight-core CI run passed, none failed. The last whole `make test-top`, on the RTL before the recall place fix, the ALU change and the handoff checker, passed 286 results (123 cases on both builds, some on several seeds) |
+| line and branch coverage, every case of both builds and every unit testbench under Verilator | `make coverage` | lines 99.8% and branches 99.8% over all runs (large cases 99.8% and 99.4%, small 99.8% and 99.3%, unit testbenches 99.4% and 99.1%), every one of the 115 cover points hit (CI run of d4f65de on two cores, not rerun whole on the release RTL, where 46 coverage runs of the stopped CI run passed) |
 | proofs, all unbounded (k-induction or PDR) | `make formal` | 20 proofs: FIFO at two depths, ingress order, credits, offers and throttle, the filter's issue rules, the data buffer merge (two byte lanes) with atomics in the other slot, the data buffer's execute path (operand, result against the ALU reference, line pass, old value), the atomic ALU against its reference for every operation and size (five proofs), the tracker chains' arrival order, exactly-once start and progress with recall links, recalls during a run and the line pass, the close bound at 32 and 128 trackers with held recall wakes counted out; the 13 chain, close, data buffer and ALU proofs passed one by one with `make formal-<proof>` on the final RTL, the other 7 in the last whole run, and their files are unchanged since |
 | handoff budget, five cycles from the last answer to the successor's snoop or AR, every top-level case of both builds | `make test-top` | none late in 284 results: 111,227 handoffs watched, 63,644 met, 14,966 late on a path that was busy at the decision, 32,614 freed without a snoop or AR (the checker is described on the verification page) |
 | one-line RTL faults | `make mutants` | 82 rows in every unit, 77 killed, 4 equivalent (proved in both builds), 1 waived (M43), every proof recorded by file hash |
@@ -295,7 +298,8 @@ None of these corrupts data or hangs the home, and no feature of release 1.1 is 
 - The data buffer's execute proof covers two slots, so runs of two members, fields of one and two
   bytes and no poison, and it has no simulation twin. The chain, close and execute proofs come within
   100 s of their 600 s limit on a heavily loaded machine.
-- CI on two cores does not finish within two hours on the release 1.1 RTL (see Running the checks).
+- CI on two cores does not finish within two hours on the release 1.1 RTL, and no run on eight cores
+  finished within its 45 minutes (see Running the checks).
   The cause has not been traced. The proofs took about 20 minutes on two cores against 8.5 before,
   with the new execute proof and the chain proofs with recalls during a run among the slowest.
 - Mutant M43 is waived, the one waiver of the two allowed. Its proof holds in the small build, the
