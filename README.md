@@ -298,8 +298,9 @@ None of these corrupts data or hangs the home, and no feature of release 1.1 is 
 - The data buffer's execute proof covers two slots, so runs of two members, fields of one and two
   bytes and no poison, and it has no simulation twin. The chain, close and execute proofs come within
   100 s of their 600 s limit on a heavily loaded machine.
-- CI on two cores does not finish within two hours on the release 1.1 RTL, and no run on eight cores
-  finished within its 45 minutes (see Running the checks).
+- CI on two cores does not finish within two hours on the release 1.1 RTL, and the run on eight cores
+  was stopped at 34.8 minutes before it finished, so its 45-minute target is not shown (see Running
+  the checks).
   The cause has not been traced. The proofs took about 20 minutes on two cores against 8.5 before,
   with the new execute proof and the chain proofs with recalls during a run among the slowest.
 - Mutant M43 is waived, the one waiver of the two allowed. Its proof holds in the small build, the
