@@ -324,3 +324,35 @@ function automatic void dump_line_events(line_t line, longint from, longint to);
     end
   end
 endfunction
+
+// Corrupts the way of line with a double-bit error and exits leaving once with
+// no traffic, so the walk shows which line of the set it rebuilds from the way.
+task automatic rebuild_wildcard_line(int reader, int leaving, line_t line, line_t other,
+                                     output line_t rebuilt);
+  int set;
+  int way;
+  logic [31:0] value;
+  bit found[line_t];
+  set = set_of(line);
+
+  // corrupt the way of a line with a double-bit error
+  read_line(reader, line);
+  way = gha_tb.u_inclusion.way_of(line);
+  if (way < 0) tb_error($sformatf("line %h not found in set %0d", line, set));
+  sf_wildcard_sets[set] = 1'b1;
+  gha_tb.u_apb.write(REG_SF_INJECT, sf_inject_value(set, way, 1));
+  read_line(2, other);
+  gha_tb.u_apb.read(REG_SF_INJECT, value);
+  expect_equal("injection applied", value[0], 0);
+
+  // The flipped tag bit decides which line the walk rebuilds.
+  clear_logs();
+  exit_domain(leaving, 0);
+  foreach (snoop_log[k]) begin
+    if (snoop_log[k].tgt == leaving && set_of(snoop_log[k].line) == set) found[snoop_log[k].line] = 1;
+  end
+  expect_equal("lines of the set recalled by the quiet walk", found.num(), 1);
+  rebuilt = line;
+  foreach (found[l]) rebuilt = l;
+  note($sformatf("walk rebuilds line %h from the wildcard way of set %0d", rebuilt, set));
+endtask

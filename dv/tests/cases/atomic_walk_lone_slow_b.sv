@@ -199,12 +199,9 @@ module gha_tb_test;
 
   task automatic run();
     int set;
-    int way;
     line_t line;
     line_t other;
     line_t rebuilt;
-    logic [31:0] value;
-    bit found[line_t];
     longint recall_to_exec;
     longint exit_to_recall;
     longint recall_delay;
@@ -220,27 +217,7 @@ module gha_tb_test;
     set = set_of(line);
     other = same_set_line(line, 2);
 
-    // corrupt the way of a line with a double-bit error
-    read_line(SENDER, line);
-    way = gha_tb.u_inclusion.way_of(line);
-    if (way < 0) tb_error($sformatf("line %h not found in set %0d", line, set));
-    sf_wildcard_sets[set] = 1'b1;
-    gha_tb.u_apb.write(REG_SF_INJECT, sf_inject_value(set, way, 1));
-    read_line(2, other);
-    gha_tb.u_apb.read(REG_SF_INJECT, value);
-    expect_equal("injection applied", value[0], 0);
-
-    // A quiet exit shows which line the walk rebuilds from the way, because
-    // the flipped tag bit decides it.
-    clear_logs();
-    exit_domain(LEAVING, 0);
-    foreach (snoop_log[k]) begin
-      if (snoop_log[k].tgt == LEAVING && set_of(snoop_log[k].line) == set) found[snoop_log[k].line] = 1;
-    end
-    expect_equal("lines of the set recalled by the quiet walk", found.num(), 1);
-    rebuilt = line;
-    foreach (found[l]) rebuilt = l;
-    note($sformatf("walk rebuilds line %h from the wildcard way of set %0d", rebuilt, set));
+    rebuild_wildcard_line(SENDER, LEAVING, line, other, rebuilt);
     if (rebuilt == other) tb_error($sformatf("rebuilt line %h is a line in a good way", rebuilt));
     enter_domain(LEAVING);
 

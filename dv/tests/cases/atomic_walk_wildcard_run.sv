@@ -25,7 +25,6 @@ module gha_tb_test;
   task automatic run();
     int leaving;
     int set;
-    int way;
     int met;
     int broadcasts;
     line_t line;
@@ -33,8 +32,6 @@ module gha_tb_test;
     line_t shared;
     line_t rebuilt;
     longint from;
-    logic [31:0] value;
-    bit found[line_t];
     leaving = 0;
     quiet_mesh(4);
     cfg.miss_queue = 8;
@@ -48,27 +45,7 @@ module gha_tb_test;
     other = same_set_line(line, 2);
     shared = same_set_line(line, 3);
 
-    // corrupt the way of a line with a double-bit error
-    read_line(1, line);
-    way = gha_tb.u_inclusion.way_of(line);
-    if (way < 0) tb_error($sformatf("line %h not found in set %0d", line, set));
-    sf_wildcard_sets[set] = 1'b1;
-    gha_tb.u_apb.write(REG_SF_INJECT, sf_inject_value(set, way, 1));
-    read_line(2, other);
-    gha_tb.u_apb.read(REG_SF_INJECT, value);
-    expect_equal("injection applied", value[0], 0);
-
-    // A quiet exit shows which line the walk rebuilds from the way, because
-    // the flipped tag bit decides it.
-    clear_logs();
-    exit_domain(leaving, 0);
-    foreach (snoop_log[k]) begin
-      if (snoop_log[k].tgt == leaving && set_of(snoop_log[k].line) == set) found[snoop_log[k].line] = 1;
-    end
-    expect_equal("lines of the set recalled by the quiet walk", found.num(), 1);
-    rebuilt = line;
-    foreach (found[l]) rebuilt = l;
-    note($sformatf("walk rebuilds line %h from the wildcard way of set %0d", rebuilt, set));
+    rebuild_wildcard_line(1, leaving, line, other, rebuilt);
     if (rebuilt == other || rebuilt == shared) tb_error($sformatf("rebuilt line %h is a line in a good way", rebuilt));
     enter_domain(leaving);
 
