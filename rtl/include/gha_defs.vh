@@ -68,6 +68,8 @@
 `define GHA_SNP_INV 3'h2
 `define GHA_SNP_CLEAN_INV 3'h3
 `define GHA_SNP_CLEAN_SHARED 3'h4
+`define GHA_SNP_STASH_UNIQUE 3'h5
+`define GHA_SNP_STASH_SHARED 3'h6
 
 // response opcodes; InvAck travels between requesters only
 `define GHA_RSP_COMP 3'h0
@@ -76,6 +78,7 @@
 `define GHA_RSP_SNP_RESP 3'h3
 `define GHA_RSP_COMP_ACK 3'h4
 `define GHA_RSP_INV_ACK 3'h5
+`define GHA_RSP_SNP_RESP_PULL 3'h6
 
 // data opcodes; FwdData travels between requesters only
 `define GHA_DAT_COMP_DATA 2'h0
@@ -141,6 +144,7 @@
 `define GHA_ERRC_UNEXPECTED_RSP 4'h9
 `define GHA_ERRC_UNEXPECTED_DAT 4'hA
 `define GHA_ERRC_ATOMIC_MALFORMED 4'hB
+`define GHA_ERRC_STASH_TARGET 4'hC
 
 // event numbers for the event counters
 `define GHA_EVT_W 5
@@ -171,6 +175,10 @@
 `define GHA_EVT_TRK_FULL 5'd23
 `define GHA_EVT_ATOMIC_EXEC 5'd24
 `define GHA_EVT_LINE_PASS 5'd25
+`define GHA_EVT_STASH_SNP 5'd26
+`define GHA_EVT_STASH_PULL 5'd27
+`define GHA_EVT_STASH_DECLINE 5'd28
+`define GHA_EVT_STASH_DROP 5'd29
 
 // debug unit sizes
 `define GHA_DBG_LANES 4
