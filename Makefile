@@ -10,7 +10,7 @@ RTL_MODELS = $(sort $(wildcard rtl/lib/models/*.v))
 
 export BUILD_DIR
 
-.PHONY: all ci ci-checks lint test elab model clean $(addprefix lint-verilator-,$(BUILDS)) \
+.PHONY: all ci ci-checks ci-summary lint test elab model clean $(addprefix lint-verilator-,$(BUILDS)) \
 	$(addprefix lint-slang-,$(BUILDS)) $(addprefix elab-,$(BUILDS))
 
 all: ci
@@ -18,19 +18,6 @@ all: ci
 include tools/synth.mk
 include tools/pnr.mk
 include tools/eq.mk
-
-# The proofs run first and alone, because their time limit is wall-clock and a proof that shares
-# its core with other jobs can run past it. Every other check then shares one job pool of a job a
-# core, which the coverage runs and the mutant rows take their slots from, and the stages that take
-# longest come first. Every stage runs to its end, and CI fails if any of them failed.
-CI_JOBS ?= $(shell nproc)
-
-ci:
-	@$(MAKE) --no-print-directory formal; formal=$$?; \
-	$(MAKE) --no-print-directory -k -j $(CI_JOBS) --output-sync=target ci-checks; checks=$$?; \
-	[ $$formal -eq 0 ] && [ $$checks -eq 0 ]
-
-ci-checks: coverage mutants test lint elab
 
 # lint: Verilator and slang on each shipped build, waivers in rtl/lint/waivers.vlt
 lint: $(addprefix lint-verilator-,$(BUILDS)) $(addprefix lint-slang-,$(BUILDS))
@@ -65,6 +52,27 @@ include tools/gls.mk
 include model/model.mk
 include dv/mutants/mutants.mk
 include formal/formal.mk
+
+# The proofs run first and alone, because their time limit is wall-clock and a proof that shares
+# its core with other jobs can run past it. Every other check then shares one job pool of a job a
+# core, which the mutant rows take their slots from, and the jobs that take longest come first.
+# Each top-level run is made once, in the simulator or under Verilator with coverage (dv/dv.mk),
+# and the test summary counts the results of both. Every stage runs to its end, and CI fails if
+# any of them failed.
+CI_JOBS ?= $(shell nproc)
+
+ci:
+	@$(MAKE) --no-print-directory formal; formal=$$?; \
+	rm -f $(DV_OUT)/*/*.result $(COV_OUT)/*/*.dat $(COV_OUT)/*/*.result; \
+	$(MAKE) --no-print-directory -k -j $(CI_JOBS) --output-sync=target ci-checks; checks=$$?; \
+	$(MAKE) --no-print-directory ci-summary; summary=$$?; \
+	$(MAKE) --no-print-directory coverage-report; report=$$?; \
+	[ $$formal -eq 0 ] && [ $$checks -eq 0 ] && [ $$summary -eq 0 ] && [ $$report -eq 0 ]
+
+ci-checks: $(COV_TOP_BINARIES) $(CI_RUNS) mutants $(COV_UNIT_DATA) test-unit-rest lint elab
+
+ci-summary:
+	@$(call dv_summary,$(CI_RESULTS))
 
 clean:
 	rm -rf $(BUILD_DIR)

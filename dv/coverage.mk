@@ -22,15 +22,24 @@ COV_VERILATOR_FLAGS = --binary --timing --assert --coverage-line --coverage-user
 COV_TOP_CXX_OPT = -MAKEFLAGS OPT_FAST=-Og
 COV_UNIT_CXX_OPT = -MAKEFLAGS OPT_FAST=-O0
 
-# Every case is a module named gha_tb_test. One binary a build holds them all, each renamed, behind
-# a gha_tb_test that runs the one named by +test. A case that needs testbench defines of its own
-# (DV_DEFINES_<test>) gets a binary of its own.
-COV_OWN_TESTS = $(foreach t,$(DV_TESTS),$(if $(DV_DEFINES_$(t)),$(t)))
-COV_SHARED_TESTS = $(filter-out $(COV_OWN_TESTS),$(DV_TESTS))
+# Top-level runs: every test on its coverage build (dv_cov_builds) with every seed, as stems such
+# as small/random_recall.seed37.
+COV_TOP_RUNS = $(foreach t,$(DV_ORDER),$(foreach b,$(call dv_cov_builds,$(t)),$(addprefix $(b)/,$(call dv_runs,$(t)))))
+COV_BUILDS = $(sort $(foreach r,$(COV_TOP_RUNS),$(call dv_stem_build,$(r))))
+
+# Every case is a module named gha_tb_test. One binary a build and set of testbench defines
+# (DV_DEFINES_<test>) holds every case that runs on it, each renamed, behind a gha_tb_test that
+# runs the one named by +test. The binary of a test is in a folder named after its defines, or
+# plain.
+empty =
+space = $(empty) $(empty)
+cov_variant = $(or $(subst $(space),+,$(strip $(DV_DEFINES_$(1)))),plain)
+cov_cases = $(foreach t,$(DV_TESTS),$(if $(and $(filter $(1),$(call dv_cov_builds,$(t))),$(filter $(2),$(call cov_variant,$(t)))),$(t)))
+COV_VARIANTS = $(foreach b,$(COV_BUILDS),$(addprefix $(b)/,$(sort $(foreach t,$(call cov_cases,$(b),%),$(call cov_variant,$(t))))))
 
 # unit runs: file list, top, defines and plusargs of each
 COV_UNIT_RUNS = sf_large sf_small snp_small snp_large dbuf_small dbuf_large regs_small regs_large \
-	regs_narrow trk_small trk_large trk_recall bie dec_small dec_large
+	regs_narrow regs_small_narrow trk_small trk_large trk_recall bie dec_small dec_large
 cov_unit_f = dv/unit/$(word 1,$(subst _, ,$(1)))/$(word 1,$(subst _, ,$(1))).f
 COV_UNIT_TOP_sf = tb_gha_sf
 COV_UNIT_TOP_snp = tb_snp
@@ -45,6 +54,7 @@ COV_UNIT_ARGS_snp_large = +define+GHA_LARGE
 COV_UNIT_ARGS_dbuf_large = +define+GHA_LARGE
 COV_UNIT_ARGS_regs_large = +define+GHA_LARGE
 COV_UNIT_ARGS_regs_narrow = +define+GHA_LARGE +define+TB_EVC_LOW_W=4
+COV_UNIT_ARGS_regs_small_narrow = +define+TB_EVC_LOW_W=4
 COV_UNIT_ARGS_trk_large = +define+TB_LARGE
 COV_UNIT_ARGS_dec_small = -Idv/unit/dec
 COV_UNIT_ARGS_dec_large = -Idv/unit/dec +define+GHA_LARGE
@@ -59,10 +69,9 @@ cov_unit_name = $(word 1,$(subst _, ,$(1)))
 # pass line of every unit testbench
 COV_UNIT_PASS = [1-9][0-9]* passed, 0 failed$$|^TEST PASSED$$
 
-COV_TOP_DATA = $(foreach b,$(DV_BUILDS),$(foreach t,$(DV_TESTS),$(COV_OUT)/$(b)/$(t).dat))
+COV_TOP_DATA = $(patsubst %,$(COV_OUT)/%.dat,$(COV_TOP_RUNS))
 COV_UNIT_DATA = $(foreach u,$(COV_UNIT_RUNS),$(COV_OUT)/unit/$(u).dat)
-COV_TOP_BINARIES = $(foreach b,$(DV_BUILDS),$(COV_OUT)/$(b)/obj/gha_tb \
-	$(foreach t,$(COV_OWN_TESTS),$(COV_OUT)/$(b)/$(t)/obj/gha_tb))
+COV_TOP_BINARIES = $(patsubst %,$(COV_OUT)/%/obj/gha_tb,$(COV_VARIANTS))
 
 .PHONY: coverage coverage-runs coverage-report
 
@@ -79,7 +88,9 @@ coverage:
 # the top-level builds take longest, so they start first
 coverage-runs: $(COV_TOP_BINARIES) $(COV_TOP_DATA) $(COV_UNIT_DATA)
 
-COV_TOP_INPUTS = $(COV_EXCLUSIONS) $(COV_SOURCES) dv/coverage/gha_cover.sv dv/coverage/cases.sh
+# The binaries are rebuilt when the split of the tests changes, since that changes their cases.
+COV_TOP_INPUTS = $(COV_EXCLUSIONS) $(COV_SOURCES) dv/coverage/gha_cover.sv dv/coverage/cases.sh dv/dv.mk \
+	dv/coverage.mk
 
 # $(1) build, $(2) binary folder, $(3) extra Verilator arguments
 cov_top_build = \
@@ -88,46 +99,35 @@ cov_top_build = \
 		-f rtl/gha_$(1).f $(DV_TB_FILES) dv/coverage/gha_cover.sv $(3) > $(2)/build.log 2>&1 || \
 		{ tail -n 20 $(2)/build.log; exit 1; }
 
-# The cases file is written in the recipe of the build, not by a rule of its own, so that make
-# starts both top-level builds before any unit build.
-$(COV_OUT)/%/obj/gha_tb: $(COV_TOP_INPUTS) $(addprefix $(DV_CASE_DIR)/,$(addsuffix .sv,$(COV_SHARED_TESTS)))
-	@mkdir -p $(COV_OUT)/$*/obj
-	@sh dv/coverage/cases.sh $(DV_CASE_DIR) $(COV_SHARED_TESTS) > $(COV_OUT)/$*/gha_tb_cases.sv
-	@$(call cov_top_build,$*,$(COV_OUT)/$*,$(COV_OUT)/$*/gha_tb_cases.sv)
-
-# $(1) build, $(2) test with defines of its own
-define cov_own_rules
-$(COV_OUT)/$(1)/$(2)/obj/gha_tb: $(COV_TOP_INPUTS) $(DV_CASE_DIR)/$(2).sv
-	@mkdir -p $(COV_OUT)/$(1)/$(2)/obj
-	@$$(call cov_top_build,$(1),$(COV_OUT)/$(1)/$(2),$(addprefix +define+,$(DV_DEFINES_$(2))) $(DV_CASE_DIR)/$(2).sv)
-
-$(COV_OUT)/$(1)/$(2).dat: $(COV_OUT)/$(1)/$(2)/obj/gha_tb
-	@$$(call cov_top_run,$(1),$(2),$(COV_OUT)/$(1)/$(2)/obj/gha_tb)
-endef
-$(foreach b,$(DV_BUILDS),$(foreach t,$(COV_OWN_TESTS),$(eval $(call cov_own_rules,$(b),$(t)))))
-
-$(addprefix $(COV_OUT)/large/,$(addsuffix .dat,$(COV_SHARED_TESTS))): $(COV_OUT)/large/%.dat: \
-		$(COV_OUT)/large/obj/gha_tb
-	@$(call cov_top_run,large,$*,$<)
-
-$(addprefix $(COV_OUT)/small/,$(addsuffix .dat,$(COV_SHARED_TESTS))): $(COV_OUT)/small/%.dat: \
-		$(COV_OUT)/small/obj/gha_tb
-	@$(call cov_top_run,small,$*,$<)
-
-# A run passes when it ends by $finish with TEST PASSED and no error line. Its result is kept for
-# the report, which counts the figures of passing runs only and fails on any failure that the
-# known-issue list does not name.
-# $(1) build, $(2) test, $(3) binary
+# A run passes when it ends by $$finish with TEST PASSED and no error line. Its result is kept for
+# the report and the test summary, which count the figures of passing runs only and fail on any
+# failure that the known-issue list does not name.
+# $(1) build, $(2) run (TEST or TEST.seedN), $(3) binary
 cov_top_run = \
-	if $(3) +test=$(2) +verilator+seed+$(call dv_seed,$(2)) \
-		$(if $(filter $(2),$(DV_RANDOM_INIT_TESTS)),+verilator+rand+reset+2) \
+	if $(3) +test=$(call dv_stem_test,$(2)) +verilator+seed+$(call dv_stem_seed,$(1)/$(2)) \
+		$(if $(filter $(call dv_stem_test,$(2)),$(DV_RANDOM_INIT_TESTS)),+verilator+rand+reset+2) \
 		+verilator+coverage+file+$(COV_OUT)/$(1)/$(2).dat > $(COV_OUT)/$(1)/$(2).log 2>&1 && \
 		grep -q "^TEST PASSED" $(COV_OUT)/$(1)/$(2).log && ! grep -Eq "^ERROR|%Error" $(COV_OUT)/$(1)/$(2).log; then \
 		echo PASS > $(COV_OUT)/$(1)/$(2).result; echo "coverage: PASS $(1) $(2)"; \
 	else \
-		echo FAIL > $(COV_OUT)/$(1)/$(2).result; echo "coverage: FAIL $(1) $(2)"; \
+		echo FAIL > $(COV_OUT)/$(1)/$(2).result; echo "coverage: FAIL $(1) $(2) (log $(COV_OUT)/$(1)/$(2).log)"; \
 	fi; \
 	touch $(COV_OUT)/$(1)/$(2).dat
+
+# Binary and runs of one build and set of defines. The cases file is written in the recipe of the
+# build, not by a rule of its own, so that make starts the top-level builds before any unit build.
+# $(1) build, $(2) defines joined by +, or plain
+define cov_top_rules
+$(COV_OUT)/$(1)/$(2)/obj/gha_tb: $(COV_TOP_INPUTS) $(patsubst %,$(DV_CASE_DIR)/%.sv,$(call cov_cases,$(1),$(2)))
+	@mkdir -p $(COV_OUT)/$(1)/$(2)/obj
+	@sh dv/coverage/cases.sh $(DV_CASE_DIR) $(call cov_cases,$(1),$(2)) > $(COV_OUT)/$(1)/$(2)/gha_tb_cases.sv
+	@$$(call cov_top_build,$(1),$(COV_OUT)/$(1)/$(2),$(addprefix +define+,$(filter-out plain,$(subst +, ,$(2)))) $(COV_OUT)/$(1)/$(2)/gha_tb_cases.sv)
+
+$(foreach t,$(call cov_cases,$(1),$(2)),$(patsubst %,$(COV_OUT)/$(1)/%.dat,$(call dv_runs,$(t)))): \
+		$(COV_OUT)/$(1)/%.dat: $(COV_OUT)/$(1)/$(2)/obj/gha_tb
+	@$$(call cov_top_run,$(1),$$*,$$<)
+endef
+$(foreach v,$(COV_VARIANTS),$(eval $(call cov_top_rules,$(call dv_stem_build,$(v)),$(notdir $(v)))))
 
 $(COV_OUT)/unit/%/obj/tb: $(COV_EXCLUSIONS) $(COV_SOURCES) $(wildcard dv/unit/*/*)
 	@mkdir -p $(dir $@)
@@ -152,6 +152,8 @@ cov_unit_run = \
 $(foreach u,$(COV_UNIT_RUNS),$(eval $(COV_OUT)/unit/$(u).dat: $(COV_OUT)/unit/$(call cov_unit_bin,$(u))/obj/tb ; \
 	@$$(call cov_unit_run,$(u),$$<)))
 
+# The report expects the top-level runs of COV_TOP_RUNS and the unit runs, and fails on a
+# missing one.
 coverage-report:
-	@COV_MIN=$(COV_MIN) KNOWN_ISSUES=$(DV_KNOWN_ISSUES) COV_TESTS="$(DV_TESTS)" COV_UNITS="$(COV_UNIT_RUNS)" \
-		COV_POINTS=dv/coverage/gha_cover.sv python3 dv/coverage/report.py $(COV_OUT) $(DV_BUILDS)
+	@COV_MIN=$(COV_MIN) KNOWN_ISSUES=$(DV_KNOWN_ISSUES) COV_RUNS="$(COV_TOP_RUNS)" COV_UNITS="$(COV_UNIT_RUNS)" \
+		COV_POINTS=dv/coverage/gha_cover.sv python3 dv/coverage/report.py $(COV_OUT) $(COV_BUILDS)

@@ -62,13 +62,27 @@ dv_sim = $(SIM) $(SIM_INCDIR) rtl/include $(SIM_INCDIR) $(DV_TB_DIR) \
 	$(addprefix $(SIM_DEFINE),$(DV_DEFINES_$(2))) \
 	$(SIM_TOP) gha_tb $(SIM_SEED) $(3)
 
-dv_results = $(if $(DV_SEEDS_$(2)),$(foreach s,$(DV_SEEDS_$(2)),$(DV_OUT)/$(1)/$(2).seed$(s).result),$(DV_OUT)/$(1)/$(2).result)
+# runs of a test, TEST or TEST.seedN for each of its seeds
+dv_runs = $(if $(DV_SEEDS_$(1)),$(addprefix $(1).seed,$(DV_SEEDS_$(1))),$(1))
+dv_results = $(patsubst %,$(DV_OUT)/$(1)/%.result,$(call dv_runs,$(2)))
 
 # The longest runs are listed first so that a parallel make starts them first and they do not
 # finish last. Every test still runs once a build and seed.
 DV_LONG_TESTS = $(filter dom_exit_traffic dom_exit_two dbg_trace random_recall random_traffic,$(DV_TESTS))
 DV_ORDER = $(DV_LONG_TESTS) $(filter-out $(DV_LONG_TESTS),$(DV_TESTS))
 DV_RESULTS = $(foreach t,$(DV_ORDER),$(foreach b,$(DV_BUILDS),$(call dv_results,$(b),$(t))))
+
+# Split of the top-level runs in CI. A test runs in the simulator on its simulator build, and
+# under Verilator with coverage on the other build, every seed of it (dv/coverage.mk). A test can
+# name both builds here to stay out of Verilator.
+DV_SIM_BUILD = large
+dv_sim_builds = $(or $(DV_SIM_BUILD_$(1)),$(DV_SIM_BUILD))
+dv_cov_builds = $(filter-out $(call dv_sim_builds,$(1)),$(DV_BUILDS))
+
+# results of CI in the order of DV_ORDER, and the files that make them (coverage data under Verilator)
+CI_RESULTS = $(foreach t,$(DV_ORDER),$(foreach b,$(call dv_sim_builds,$(t)),$(call dv_results,$(b),$(t))) \
+	$(foreach b,$(call dv_cov_builds,$(t)),$(patsubst %,$(COV_OUT)/$(b)/%.result,$(call dv_runs,$(t)))))
+CI_RUNS = $(patsubst $(COV_OUT)/%.result,$(COV_OUT)/%.dat,$(CI_RESULTS))
 
 # build, test and seed of a result stem such as large/random_recall.seed37
 dv_stem_build = $(word 1,$(subst /, ,$(1)))
@@ -91,24 +105,30 @@ $(DV_OUT)/%.result: dv-force
 		echo FAIL > $@; echo "FAIL $$build $$test (log $(DV_OUT)/$*.log)"; \
 	fi
 
+# Summary of a list of result files, from either tool. A missing result counts as a failure.
 # Known issues are listed as "test build reason", build being large, small or both.
-test-top: $(DV_RESULTS)
-	@passed=0; failed=0; known=0; \
-	for result in $(DV_RESULTS); do \
+dv_summary = \
+	passed=0; failed=0; known=0; \
+	for result in $(1); do \
 		run=$$(basename $$result .result); \
 		test=$${run%%.seed*}; \
 		build=$$(basename $$(dirname $$result)); \
-		if grep -q PASS $$result; then \
+		case $$result in $(COV_OUT)/*) tool=Verilator;; *) tool=simulator;; esac; \
+		if [ -f $$result ] && grep -q PASS $$result; then \
 			passed=$$((passed + 1)); \
 		elif [ -f $(DV_KNOWN_ISSUES) ] && grep -Eq "^$$test +($$build|both) " $(DV_KNOWN_ISSUES); then \
-			known=$$((known + 1)); echo "known issue: $$build $$run"; \
+			known=$$((known + 1)); echo "known issue: $$build $$run ($$tool)"; \
 		else \
-			failed=$$((failed + 1)); echo "failed: $$build $$run"; \
+			failed=$$((failed + 1)); \
+			echo "failed: $$build $$run ($$tool, $$([ -f $$result ] && echo log $${result%.result}.log || echo no result))"; \
 		fi; \
 	done; \
 	echo "$$known known issues"; \
 	echo "$$passed passed, $$failed failed"; \
 	[ $$failed -eq 0 ]
+
+test-top: $(DV_RESULTS)
+	@$(call dv_summary,$(DV_RESULTS))
 
 test-top-one:
 	@mkdir -p $(DV_OUT)/$(BUILD)

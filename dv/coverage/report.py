@@ -72,8 +72,12 @@ def main():
             if len(words) < 3 or words[1] not in ("large", "small", "both"):
                 raise ValueError(f"known issues line {number} is not 'test build reason': {line!r}")
             known.append((words[0], words[1]))
-    expected = {"unit": os.environ["COV_UNITS"].split(), "top": os.environ["COV_TESTS"].split()}
-    failed = not expected["unit"] or not expected["top"]
+    # top-level runs as BUILD/TEST or BUILD/TEST.seedN
+    expected = {"unit": os.environ["COV_UNITS"].split()}
+    for run in os.environ["COV_RUNS"].split():
+        build, _, name = run.partition("/")
+        expected.setdefault(build, []).append(name)
+    failed = not expected["unit"] or not builds or any(not expected.get(b) for b in builds)
     if failed:
         print("coverage: no list of the runs to expect")
 
@@ -82,11 +86,15 @@ def main():
     for group in builds + ["unit"]:
         folder, data[group] = out / group, []
         names = {r.stem: r.read_text().strip() for r in sorted(folder.glob("*.result"))}
-        for name in sorted(set(expected["unit" if group == "unit" else "top"]) - set(names)):
+        for name in sorted(set(expected.get(group, [])) - set(names)):
             print(f"coverage: {group} {name} did not run")
             failed = True
+        for name in sorted(set(names) - set(expected.get(group, []))):
+            print(f"coverage: {group} {name} is not an expected run")
+            failed = True
         for name, verdict in sorted(names.items()):
-            listed = group != "unit" and any(t == name and b in (group, "both") for t, b in known)
+            test = re.sub(r"\.seed\d+$", "", name)
+            listed = group != "unit" and any(t == test and b in (group, "both") for t, b in known)
             log = folder / (name + ".log")
             if verdict == "PASS" and listed:
                 print(f"coverage: {group} {name} passes but is listed as a known issue")

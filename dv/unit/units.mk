@@ -11,3 +11,13 @@ include dv/unit/dbg/dbg.mk
 
 .PHONY: test-unit
 test-unit: test-unit-sf test-unit-snp test-unit-dbuf test-unit-regs test-unit-trk test-unit-dec
+
+# The unit runs of CI that are not made under Verilator for coverage. Seed 1 of every unit
+# testbench and variant runs there (COV_UNIT_RUNS in dv/coverage.mk), and the other seeds and the
+# long carry run of the register block run here.
+.PHONY: test-unit-rest
+test-unit-rest:
+	$(MAKE) --no-print-directory test-unit-snp SNP_SEEDS=2
+	$(MAKE) --no-print-directory test-unit-dbuf DBUF_SEEDS="2 3"
+	$(MAKE) --no-print-directory test-unit-regs REGS_SEEDS=2
+	$(MAKE) --no-print-directory test-unit-dec DEC_SEEDS=2
