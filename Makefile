@@ -10,7 +10,7 @@ RTL_MODELS = $(sort $(wildcard rtl/lib/models/*.v))
 
 export BUILD_DIR
 
-.PHONY: all ci ci-checks ci-summary lint test elab model clean $(addprefix lint-verilator-,$(BUILDS)) \
+.PHONY: all ci ci-checks ci-runs ci-summary lint test elab model clean $(addprefix lint-verilator-,$(BUILDS)) \
 	$(addprefix lint-slang-,$(BUILDS)) $(addprefix elab-,$(BUILDS))
 
 all: ci
@@ -69,7 +69,10 @@ ci:
 	$(MAKE) --no-print-directory coverage-report; report=$$?; \
 	[ $$formal -eq 0 ] && [ $$checks -eq 0 ] && [ $$summary -eq 0 ] && [ $$report -eq 0 ]
 
-ci-checks: $(COV_TOP_BINARIES) $(CI_RUNS) mutants $(COV_UNIT_DATA) test-unit-rest lint elab
+ci-checks: ci-runs mutants $(COV_UNIT_DATA) test-unit-rest lint elab
+
+# the coverage binaries first, then every top-level run
+ci-runs: $(COV_TOP_BINARIES) $(CI_RUNS)
 
 ci-summary:
 	@$(call dv_summary,$(CI_RESULTS))

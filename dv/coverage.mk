@@ -35,7 +35,10 @@ empty =
 space = $(empty) $(empty)
 cov_variant = $(or $(subst $(space),+,$(strip $(DV_DEFINES_$(1)))),plain)
 cov_cases = $(foreach t,$(DV_TESTS),$(if $(and $(filter $(1),$(call dv_cov_builds,$(t))),$(filter $(2),$(call cov_variant,$(t)))),$(t)))
-COV_VARIANTS = $(foreach b,$(COV_BUILDS),$(addprefix $(b)/,$(sort $(foreach t,$(call cov_cases,$(b),%),$(call cov_variant,$(t))))))
+cov_build_variants = $(sort $(foreach t,$(call cov_cases,$(1),%),$(call cov_variant,$(t))))
+# the plain binaries hold the most cases, so they are built first
+COV_VARIANTS = $(foreach b,$(COV_BUILDS),$(addprefix $(b)/,$(filter plain,$(call cov_build_variants,$(b))))) \
+	$(foreach b,$(COV_BUILDS),$(addprefix $(b)/,$(filter-out plain,$(call cov_build_variants,$(b)))))
 
 # unit runs: file list, top, defines and plusargs of each
 COV_UNIT_RUNS = sf_large sf_small snp_small snp_large dbuf_small dbuf_large regs_small regs_large \
