@@ -24,7 +24,7 @@ COV_UNIT_CXX_OPT = -MAKEFLAGS OPT_FAST=-O0
 
 # Top-level runs: every test on its coverage build (dv_cov_builds) with every seed, as stems such
 # as small/random_recall.seed37.
-COV_TOP_RUNS = $(foreach t,$(DV_ORDER),$(foreach b,$(call dv_cov_builds,$(t)),$(addprefix $(b)/,$(call dv_runs,$(t)))))
+COV_TOP_RUNS = $(foreach t,$(DV_ORDER),$(foreach b,$(call dv_cov_builds,$(t)),$(addprefix $(b)/,$(call dv_ci_runs,$(t)))))
 COV_BUILDS = $(sort $(foreach r,$(COV_TOP_RUNS),$(call dv_stem_build,$(r))))
 
 # Every case is a module named gha_tb_test. One binary a build and set of testbench defines
@@ -126,7 +126,7 @@ $(COV_OUT)/$(1)/$(2)/obj/gha_tb: $(COV_TOP_INPUTS) $(patsubst %,$(DV_CASE_DIR)/%
 	@sh dv/coverage/cases.sh $(DV_CASE_DIR) $(call cov_cases,$(1),$(2)) > $(COV_OUT)/$(1)/$(2)/gha_tb_cases.sv
 	@$$(call cov_top_build,$(1),$(COV_OUT)/$(1)/$(2),$(addprefix +define+,$(filter-out plain,$(subst +, ,$(2)))) $(COV_OUT)/$(1)/$(2)/gha_tb_cases.sv)
 
-$(foreach t,$(call cov_cases,$(1),$(2)),$(patsubst %,$(COV_OUT)/$(1)/%.dat,$(call dv_runs,$(t)))): \
+$(foreach t,$(call cov_cases,$(1),$(2)),$(patsubst %,$(COV_OUT)/$(1)/%.dat,$(call dv_ci_runs,$(t)))): \
 		$(COV_OUT)/$(1)/%.dat: $(COV_OUT)/$(1)/$(2)/obj/gha_tb
 	@$$(call cov_top_run,$(1),$$*,$$<)
 endef

@@ -67,8 +67,11 @@ dv_runs = $(if $(DV_SEEDS_$(1)),$(addprefix $(1).seed,$(DV_SEEDS_$(1))),$(1))
 dv_results = $(patsubst %,$(DV_OUT)/$(1)/%.result,$(call dv_runs,$(2)))
 
 # The longest runs are listed first so that a parallel make starts them first and they do not
-# finish last. Every test still runs once a build and seed.
-DV_LONG_TESTS = $(filter dom_exit_traffic dom_exit_two dbg_trace random_recall random_traffic,$(DV_TESTS))
+# finish last, by the CPU time of one run in either tool (verification page, Run time). Every
+# test still runs once a build and seed.
+DV_LONG_TESTS = $(filter dbg_trace dbg_random_programs dom_exit_two dom_exit_traffic axi_error_retry \
+	dbg_non_intrusion dbg_non_intrusion_atomics atomic_walk_lone_slow_b busy_victim_chains random_recall \
+	atomic_contention atomic_recall_mix random_traffic,$(DV_TESTS))
 DV_ORDER = $(DV_LONG_TESTS) $(filter-out $(DV_LONG_TESTS),$(DV_TESTS))
 DV_RESULTS = $(foreach t,$(DV_ORDER),$(foreach b,$(DV_BUILDS),$(call dv_results,$(b),$(t))))
 
@@ -79,9 +82,23 @@ DV_SIM_BUILD = large
 dv_sim_builds = $(or $(DV_SIM_BUILD_$(1)),$(DV_SIM_BUILD))
 dv_cov_builds = $(filter-out $(call dv_sim_builds,$(1)),$(DV_BUILDS))
 
+# Short cases that run under Verilator on the large build, so that its coverage binary reaches every
+# cover point of the test plan. The simulator is the cheaper tool on the large build for nearly every
+# case, so the rest run there.
+DV_SIM_BUILD_atomic_errors = small
+DV_SIM_BUILD_atomic_malformed = small
+DV_SIM_BUILD_atomic_reset_mid_run = small
+DV_SIM_BUILD_axi_error_fill = small
+DV_SIM_BUILD_dom_exit_ecc = small
+DV_SIM_BUILD_ecc_inject_bits = small
+
+# runs of a test in CI: a test with several seeds also runs its fixed seed, which the coverage
+# runs have always used
+dv_ci_runs = $(call dv_runs,$(1)) $(if $(DV_SEEDS_$(1)),$(if $(filter $(call dv_seed,$(1)),$(DV_SEEDS_$(1))),,$(1).seed$(call dv_seed,$(1))))
+
 # results of CI in the order of DV_ORDER, and the files that make them (coverage data under Verilator)
-CI_RESULTS = $(foreach t,$(DV_ORDER),$(foreach b,$(call dv_sim_builds,$(t)),$(call dv_results,$(b),$(t))) \
-	$(foreach b,$(call dv_cov_builds,$(t)),$(patsubst %,$(COV_OUT)/$(b)/%.result,$(call dv_runs,$(t)))))
+CI_RESULTS = $(foreach t,$(DV_ORDER),$(foreach b,$(call dv_sim_builds,$(t)),$(patsubst %,$(DV_OUT)/$(b)/%.result,$(call dv_ci_runs,$(t)))) \
+	$(foreach b,$(call dv_cov_builds,$(t)),$(patsubst %,$(COV_OUT)/$(b)/%.result,$(call dv_ci_runs,$(t)))))
 CI_RUNS = $(patsubst $(COV_OUT)/%.result,$(COV_OUT)/%.dat,$(CI_RESULTS))
 
 # build, test and seed of a result stem such as large/random_recall.seed37
