@@ -1,16 +1,18 @@
 Verification
 ============
 
-Every unit is checked at the top level by the testbench in ``dv/tb`` and the cases in ``dv/tests/cases``, which run in the simulator on both builds with assertions on (``make test``). The hardest units also have a testbench of their own under ``dv/unit``. This page covers what the simulator cannot measure, which is line and branch coverage, and the cover points of the test plan. The formal proofs are described in the Formal proofs page.
+Every unit is checked at the top level by the testbench in ``dv/tb`` and the cases in ``dv/tests/cases``, with assertions on. ``make test`` runs every case in the simulator on both builds. The hardest units also have a testbench of their own under ``dv/unit``. This page covers what the simulator cannot measure, which is line and branch coverage, and the cover points of the test plan, and how CI shares the runs between the simulator and Verilator. The formal proofs are described in the Formal proofs page.
 
 Coverage
 --------
 
-The simulator counts no line or branch coverage, so ``make coverage`` runs the tests again under Verilator with line and user coverage on. It builds the top-level testbench once a build with every case in it, and runs each case with its usual seed. Each case module is renamed, and a small dispatcher starts the case named by ``+test``. Every case is started from an ``initial`` block of its own, because Verilator inlines each task into the process that calls it. A single process that called every case gave one C++ function of 375,000 lines, and the first build of the small testbench took about 80 minutes on a heavily loaded machine. A case that needs testbench defines of its own gets a binary of its own (``dbg_non_intrusion``, which is built with the second home). The C++ of the top-level binaries is compiled at ``-Og`` and that of the unit testbenches at ``-O0`` (see Run time). Only the speed changes with the optimization level: every run's coverage data at ``-Og`` matched that of ``-O0`` point for point.
+The simulator counts no line or branch coverage, so coverage is measured under Verilator with line and user coverage on. CI makes each top-level run once (see Run time). A case runs under Verilator on one build, with every seed it has, and in the simulator on the other build. ``make coverage`` makes the Verilator share of these runs and the unit runs, and prints the report. The split is set in ``dv/dv.mk``: a case runs in the simulator on ``DV_SIM_BUILD`` (large) unless ``DV_SIM_BUILD_<case>`` names another build, and under Verilator on the build that is left. A new case therefore runs in the simulator on the large build and under Verilator on the small one.
 
-Every unit testbench is built and run once, with the first seed of ``make test-unit`` and in the same variants (the register unit in its small, large and narrow-counter builds, the tracker in its small, large and recall runs). The recall run uses the binary of the small tracker run, since both are built from the same sources. The case ``random_init`` runs with every variable of the model started from a random value, because Verilator cannot limit this to the design as the simulator does. The data files are merged with ``verilator_coverage`` by build and over all runs, and ``dv/coverage/report.py`` prints a table of lines and branches for every module, the totals and the cover points.
+The top-level testbench is built once a build and set of testbench defines, with every case that runs on that binary. Each case module is renamed, and a small dispatcher starts the case named by ``+test``. Every case is started from an ``initial`` block of its own, because Verilator inlines each task into the process that calls it. A single process that called every case gave one C++ function of 375,000 lines, and the first build of the small testbench took about 80 minutes on a heavily loaded machine. The cases make up most of the compile time, so a binary holds only the cases that run on it. The cases that need testbench defines (``DV_DEFINES_<case>``) share a binary of their own, as ``dbg_non_intrusion`` and ``dbg_non_intrusion_atomics`` do with the second home (``GHA_TB_TWIN``). The binaries depend on ``dv/dv.mk``, so a change of the split rebuilds them. The C++ of the top-level binaries is compiled at ``-Og`` and that of the unit testbenches at ``-O0`` (see Run time). Only the speed changes with the optimization level: every run's coverage data at ``-Og`` matched that of ``-O0`` point for point.
 
-The bound checkers of ``rtl/checkers`` are built into every coverage binary, so every assertion runs under both simulators. An assertion should read only signals, and not registers that a function called from it reads, because those reads are not sampled and the two simulators make them on different sides of the clock edge. The order checks of ``gha_trk_chain_checker`` once did so, and a false firing of its recall model showed under Verilator alone (see the Formal proofs page). They now read flags that the checker computes for the cycle.
+Seed 1 of every unit testbench runs under Verilator, in every variant of ``make test-unit`` (the snoop filter, snoop fan-out, data buffer and decision units in both builds, the register unit in its small, large and both narrow-counter builds, the tracker in its small, large and recall runs, and the back-invalidation engine). The recall run uses the binary of the small tracker run, since both are built from the same sources. The other seeds and the long carry run of the register unit run in the simulator (``make test-unit-rest``). The case ``random_init`` runs with every variable of the model started from a random value, because Verilator cannot limit this to the design as the simulator does. The data files are merged with ``verilator_coverage`` by build and over all runs, and ``dv/coverage/report.py`` prints a table of lines and branches for every module, the totals and the cover points.
+
+The bound checkers of ``rtl/checkers`` are built into every coverage binary, so every assertion runs in the runs of both tools. An assertion should read only signals, and not registers that a function called from it reads, because those reads are not sampled and the two simulators make them on different sides of the clock edge. The order checks of ``gha_trk_chain_checker`` once did so, and a false firing of its recall model showed under Verilator alone (see the Formal proofs page). They now read flags that the checker computes for the cycle.
 
 A bound checker should not put a ranged delay such as ``##[0:N]`` on many instances. Verilator builds such a sequence into one state for every cycle of the range, and the close bound of ``gha_trk_chain_checker`` (128 trackers, a range of 128 cycles) was the largest single cost of a large coverage run that way. That bound now keeps its open attempts in a shift register and fires in the same cycle for the same tracker as the sequence did.
 
@@ -18,10 +20,10 @@ A testbench variable must get at most one nonblocking write in a time step from 
 
 Only ``rtl/core`` and ``rtl/lib`` are measured. A point of a module that has several instances or parameter sets counts once and is covered when any of them reaches it. Verilator counts a line point for every block of statements, which includes each arm of an ``if`` or ``case``, and a branch point for each outcome of a ``?:`` and of an ``if`` that has no ``else``. Continuous assignments without a condition have no point.
 
-A top-level run passes when the binary exits with status 0 after ``TEST PASSED`` and has printed no error. A unit run passes when it exits with status 0, prints its own pass line (``1 passed, 0 failed`` or ``TEST PASSED``) and prints no error. Only passing runs count towards the figures. The report fails in any of these cases:
+A top-level run passes when the binary exits with status 0 after ``TEST PASSED`` and has printed no error. Its result counts in the test summary of CI as the result of that case, build and seed, next to the results of the simulator. A unit run passes when it exits with status 0, prints its own pass line (``1 passed, 0 failed`` or ``TEST PASSED``) and prints no error. Only passing runs count towards the figures. The report fails in any of these cases:
 
 - A run fails and is not listed as a known issue in ``dv/known_issues.txt``.
-- An expected run has no result, or a passing run left no data.
+- An expected run has no result, a run that is not expected has one, or a passing run left no data.
 - A data file or a known-issue line cannot be parsed.
 - The total of lines or of branches over all runs is below 90%, or nothing was measured.
 - A cover point of ``dv/coverage/gha_cover.sv`` is never hit or is missing from the data.
@@ -70,7 +72,7 @@ events             filter hit, miss and victim, recall, chain append, handoff, f
 Results
 ~~~~~~~
 
-The figures below are from the coverage stage of the CI run of d4f65de (``.ci/run`` on a fresh clone, held to two cores). Every case of both builds and every unit run passed, and all 115 cover points of the test plan were hit, the atomic ones included. The data buffer's two unit runs failed under Verilator alone until their execute task was mended (see Coverage), and they now count, which is why the unit figures differ from earlier runs. The cover points of the second home in the ``dbg_non_intrusion`` binaries count together with those of the first, as for any module with several instances.
+The figures below are from the coverage stage of the CI run of d4f65de (``.ci/run`` on a fresh clone, held to two cores), before CI made each run once, when every case ran under Verilator on both builds with its fixed seed. Every case of both builds and every unit run passed, and all 115 cover points of the test plan were hit, the atomic ones included. The data buffer's two unit runs failed under Verilator alone until their execute task was mended (see Coverage), and they now count, which is why the unit figures differ from earlier runs. The cover points of the second home in the ``dbg_non_intrusion`` binaries count together with those of the first, as for any module with several instances. With the runs split between the tools, the large build's top-level figures come from the few cases that run under Verilator there (see Run time).
 
 ======================  ====================  ====================
 Runs                    Lines                 Branches

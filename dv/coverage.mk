@@ -102,7 +102,7 @@ cov_top_build = \
 		-f rtl/gha_$(1).f $(DV_TB_FILES) dv/coverage/gha_cover.sv $(3) > $(2)/build.log 2>&1 || \
 		{ tail -n 20 $(2)/build.log; exit 1; }
 
-# A run passes when it ends by $$finish with TEST PASSED and no error line. Its result is kept for
+# A run passes when it ends by $finish with TEST PASSED and no error line. Its result is kept for
 # the report and the test summary, which count the figures of passing runs only and fail on any
 # failure that the known-issue list does not name.
 # $(1) build, $(2) run (TEST or TEST.seedN), $(3) binary

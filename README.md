@@ -29,9 +29,11 @@ header for software is `sw/gha_regs.h`.
 ## Running the checks
 
 ```
-make ci                       # the CI command: lint, design read-in check, unit and top-level
-                              # tests, one-line RTL faults against their tests, the proofs, and
-                              # line and branch coverage with every case run again under Verilator
+make ci                       # the CI command: lint, design read-in check, proofs, one-line RTL
+                              # faults, unit and top-level tests, line and branch coverage
+make test                     # every unit testbench and every top-level case in the simulator, both builds
+make test-top-one TEST=smoke BUILD=small   # one case in the simulator (SEED=N for another seed)
+make coverage                 # the Verilator runs of CI with coverage on, and the coverage report
 make mutants-equiv            # the proofs of the equivalent and waived mutants (ID=M05 for one), outside CI
 make figures                  # the performance figures
 make model                    # the Murphi protocol models (rumur), outside CI
@@ -46,9 +48,25 @@ make gls                      # gate-level runs of the small build's netlist fro
 
 `.ci/run` installs what it needs and runs the CI command. `make ci` runs the proofs first, on their
 own, because each has a wall-clock limit of 600 s that a proof sharing its core could run past. It
-then runs `coverage`, `mutants`, `test`, `lint` and `elab` side by side in one job pool of a job a
-core (`CI_JOBS`, `nproc` by default), so that a machine with fewer cores takes longer but runs the
-same checks. Every stage runs to its end, and CI fails if any of them failed.
+then runs every other check in one job pool of a job a core (`CI_JOBS`, `nproc` by default), so that
+a machine with fewer cores takes longer but runs the same checks. The coverage binaries start first
+and the longest runs next. Every stage runs to its end, and CI fails if any of them failed.
+
+CI makes each top-level run (case, build and seed) once. The simulator and Verilator check the same
+assertions, so a case that runs under Verilator with coverage on one build runs in the simulator on
+the other, with every seed in both. The split was chosen by the CPU time of each run, which is given
+on the verification page (section Run time).
+
+| Runs in CI | Simulator | Verilator with coverage |
+|---|---|---|
+| top-level cases, and every new case | large build | small build |
+| the cases that `dv/dv.mk` gives `DV_SIM_BUILD_<case> = small` (six short cases, chosen so that the large build still reaches every cover point) | small build | large build |
+| unit testbenches | seeds 2 and 3, and the register block's long carry run (`make test-unit-rest`) | seed 1 of every build and variant |
+
+The test summary of CI (`ci-summary`) counts the results of both tools, names the tool of each
+failure and counts a missing result as a failure. Its last line is `N passed, N failed`, and a
+failure that `dv/known_issues.txt` does not list fails CI. `make test` still runs every case in the
+simulator on both builds, and `make coverage` makes the Verilator runs of CI alone.
 
 A surviving mutant is an equivalent row when its proof passed in both builds, and such rows have no
 limit. Any other survivor must be waived with a reason, and at most two rows can be. The proofs run
@@ -58,19 +76,19 @@ changed since. An RTL change under a proof must therefore come with a new run of
 updated record. In the last `make mutants-equiv` the small-build proof of M43 took 905 s on a loaded
 machine, and M05, M18, M42 and M82 took 129 s together for both builds.
 
-CI must finish within 45 minutes on eight cores and within two hours on two. On the release 1.1 RTL,
-a `.ci/run` on a fresh clone with an empty HOME, held to two cores (`taskset -c 6,7`, every other job
-kept off them), was stopped after 73.5 minutes: it had finished the proofs (about 20 minutes), the
-mutants (578 s of the pool) and 69 of the large build's coverage runs, but only 34 of the 286
-simulator results, so it would have run well past two hours. The same check on d4f65de, before the
-new proofs, checkers and cases, passed in 73.7 minutes. The two-core target is therefore not met on
-this release (see known issues). A second `.ci/run` of the release RTL on all eight cores was stopped
-after 34.8 minutes, when the proofs (20 of 20, 7 minutes), the mutants (82 rows, 77 killed, 4
-equivalent, 1 waived), 71 simulator results and 46 coverage runs had passed and none had failed, so
-the eight-core target of 45 minutes is not shown on this release either.
+CI must finish within 45 minutes on eight cores and within two hours on two. Before each run was
+made once, every case ran in the simulator and again under Verilator on both builds. On that
+arrangement and the release 1.1 RTL, a `.ci/run` on a fresh clone with an empty HOME, held to two
+cores (`taskset -c 6,7`, every other job kept off them), was stopped after 73.5 minutes with only 34
+of the 286 simulator results made, and a run on all eight cores was stopped after 34.8 minutes. The
+CPU time of `make ci` falls from BASE_CPU s to about NEW_CPU s (estimate from the parts measured on
+commit f9f197b, see the verification page).
 
-Four changes brought the CPU time down from 15,495 s: the coverage binaries are compiled at -Og
-instead of -O0, the tracker checker's close bound is kept in a shift register instead of a ranged
+CI TIME FIGURES: `.ci/run` on eight cores and on two, on the arrangement above, to be filled in from
+the timing runs.
+
+Four earlier changes brought the CPU time down from 15,495 s: the coverage binaries are compiled at
+-Og instead of -O0, the tracker checker's close bound is kept in a shift register instead of a ranged
 sequence that Verilator expands per cycle and tracker, the simulator runs on one thread in the job
 pool, and a mutant row stops at its first failed check. The mutant runner also no longer leaves its
 job slot idle while it waits for a second one, which with two jobs kept one core unused.
@@ -150,8 +168,8 @@ small build's R-channel figures are bounded by its 24 reads in flight against a 
 
 | Check | Make target | Result |
 |---|---|---|
-| unit and top-level tests, both builds, with assertions on | `make test` | no whole run on the release RTL finished in one go (the CI runs were stopped, see Running the checks). On the release RTL, every unit testbench, 20 figure and non-intrusion results, 104 atomic, recall, exit and hot-line results and 71 more results of the stopped eight-core CI run passed, none failed. The last whole `make test-top`, on the RTL before the recall place fix, the ALU change and the handoff checker, passed 286 results (123 cases on both builds, some on several seeds) |
-| line and branch coverage, every case of both builds and every unit testbench under Verilator | `make coverage` | lines 99.8% and branches 99.8% over all runs (large cases 99.8% and 99.4%, small 99.8% and 99.3%, unit testbenches 99.4% and 99.1%), every one of the 115 cover points hit (CI run of d4f65de on two cores, not rerun whole on the release RTL, where 46 coverage runs of the stopped CI run passed) |
+| unit and top-level tests, both builds, with assertions on (in CI each run is made once, in the simulator or under Verilator, see Running the checks) | `make test` | no whole run on the release RTL finished in one go (the CI runs were stopped, see Running the checks). On the release RTL, every unit testbench, 20 figure and non-intrusion results, 104 atomic, recall, exit and hot-line results and 71 more results of the stopped eight-core CI run passed, none failed. The last whole `make test-top`, on the RTL before the recall place fix, the ALU change and the handoff checker, passed 286 results (123 cases on both builds, some on several seeds) |
+| line and branch coverage and the cover points under Verilator, each case on its coverage build with every seed, and seed 1 of every unit testbench | `make coverage` | lines 99.8% and branches 99.8% over all runs (large cases 99.8% and 99.4%, small 99.8% and 99.3%, unit testbenches 99.4% and 99.1%), every one of the 115 cover points hit (CI run of d4f65de on two cores, not rerun whole on the release RTL, where 46 coverage runs of the stopped CI run passed) |
 | proofs, all unbounded (k-induction or PDR) | `make formal` | 20 proofs: FIFO at two depths, ingress order, credits, offers and throttle, the filter's issue rules, the data buffer merge (two byte lanes) with atomics in the other slot, the data buffer's execute path (operand, result against the ALU reference, line pass, old value), the atomic ALU against its reference for every operation and size (five proofs), the tracker chains' arrival order, exactly-once start and progress with recall links, recalls during a run and the line pass, the close bound at 32 and 128 trackers with held recall wakes counted out; the 13 chain, close, data buffer and ALU proofs passed one by one with `make formal-<proof>` on the final RTL, the other 7 in the last whole run, and their files are unchanged since |
 | handoff budget, five cycles from the last answer to the successor's snoop or AR, every top-level case of both builds | `make test-top` | none late in 284 results: 111,227 handoffs watched, 63,644 met, 14,966 late on a path that was busy at the decision, 32,614 freed without a snoop or AR (the checker is described on the verification page) |
 | one-line RTL faults | `make mutants` | 82 rows in every unit, 77 killed, 4 equivalent (proved in both builds), 1 waived (M43), every proof recorded by file hash |
