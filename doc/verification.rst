@@ -106,9 +106,16 @@ Two faults planted in copies of ``gha_trk_chain`` in the build folder make the c
 Run time
 --------
 
-The runs of the large build take most of the time, and the compile of the top-level binaries most of
-the rest. We compared optimization levels of the generated C++ on the large binary, with the runs of
-some long and some short cases, and every level gave the same coverage data.
+CI makes each top-level run once, in one of the two tools, so the split between them sets most of its time. The simulator compiles and runs a case in one step, while a Verilator binary is compiled once for every case that runs on it. On the large build the simulator is the cheaper tool for nearly every case, and Verilator costs most there. So every case runs in the simulator on the large build and under Verilator on the small build, except six short cases that run the other way round. These six keep a coverage binary on the large build and together reach every cover point of the test plan there.
+
+The table gives the CPU time of each part of ``make ci``, as measured on commit f9f197b and as estimated for the split. The measurement was a ``make ci`` on a fresh clone with an empty HOME and all eight cores, with a make ``SHELL`` wrapper that logs the wall, user and system time of every recipe line. Only the lines that run a tool are counted, and the compiler runs inside a Verilator build count with the build. Other jobs shared the machine during that run, which stretched the wall time of many runs but changes their CPU time little. The estimate keeps the measured time of every run that stays, takes the time of the fixed seed for each other seed of a Verilator run, and takes the binaries from builds made by hand (a large binary with one case took 173 s, a small one with two cases 79 s, and the binary of the second home with one case 125 s, so the cases make up most of a full binary's compile).
+
+CPU_TABLE
+
+WALL_TEXT
+
+We compared optimization levels of the generated C++ on the large binary, with the runs of some long
+and some short cases, and every level gave the same coverage data.
 
 ======  ============================  ==========================================================
 Level   Compile of the large binary   Runs (CPU time)
@@ -123,8 +130,9 @@ as fast as ``-O0`` and the small ones about one and a half times, for little mor
 top-level binaries use it. ``-O1`` runs no faster and takes nearly three times as long to compile,
 because Verilator inlines the tasks of a case into the process that runs it and the optimizer spends
 its time on these huge functions. The unit testbenches stay at ``-O0``, where the runs are short
-beside the compile. A whole ``make coverage`` at ``-Og`` with three jobs used 6,152 s of CPU time
-(2,144 s wall), against about 10,000 s at ``-O0`` in the CI run before it.
+beside the compile. When it still ran every case on both builds, a whole ``make coverage`` at ``-Og``
+with three jobs used 6,152 s of CPU time (2,144 s wall), against about 10,000 s at ``-O0`` in the CI
+run before it.
 
 The close bound of ``gha_trk_chain_checker`` took about a fifth of every large run until it was
 rewritten with a shift register (see Coverage). After that, ``axi_error_retry`` of the large build took
