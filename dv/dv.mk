@@ -75,22 +75,19 @@ DV_LONG_TESTS = $(filter dbg_trace dbg_random_programs dom_exit_two dom_exit_tra
 DV_ORDER = $(DV_LONG_TESTS) $(filter-out $(DV_LONG_TESTS),$(DV_TESTS))
 DV_RESULTS = $(foreach t,$(DV_ORDER),$(foreach b,$(DV_BUILDS),$(call dv_results,$(b),$(t))))
 
-# Split of the top-level runs in CI. A test runs in the simulator on its simulator build, and
-# under Verilator with coverage on the other build, every seed of it (dv/coverage.mk). A test can
-# name both builds here to stay out of Verilator.
-DV_SIM_BUILD = large
-dv_sim_builds = $(or $(DV_SIM_BUILD_$(1)),$(DV_SIM_BUILD))
+# Split of the top-level runs in CI. A test runs in the simulator on one build and under Verilator
+# with coverage on the other, with every seed in both (dv/coverage.mk). Most cases are short, and the
+# simulator's compile of each run then costs more than a Verilator run of the large build, so a case
+# runs in the simulator on the small build unless it is listed in DV_SIM_LARGE_TESTS. Those cost less
+# the other way round, by the CPU time of their runs (verification page, Run time), and the two with
+# the second home keep its binary on the small build, where it compiles in half the time. A test can
+# name both builds in DV_SIM_BUILD_<test> to stay out of Verilator.
+DV_SIM_BUILD = small
+DV_SIM_LARGE_TESTS = atomic_walk_lone_slow_b atomic_walk_wildcard_run axi_error_retry busy_victim_chains \
+	dbg_non_intrusion dbg_non_intrusion_atomics dbg_random_programs dbg_trace dom_exit_idle dom_exit_reset \
+	evc_clear_cycle mem_order_random random_atomics random_contention random_init random_recall random_traffic
+dv_sim_builds = $(or $(DV_SIM_BUILD_$(1)),$(if $(filter $(1),$(DV_SIM_LARGE_TESTS)),large),$(DV_SIM_BUILD))
 dv_cov_builds = $(filter-out $(call dv_sim_builds,$(1)),$(DV_BUILDS))
-
-# Short cases that run under Verilator on the large build, so that its coverage binary reaches every
-# cover point of the test plan. The simulator is the cheaper tool on the large build for nearly every
-# case, so the rest run there.
-DV_SIM_BUILD_atomic_errors = small
-DV_SIM_BUILD_atomic_malformed = small
-DV_SIM_BUILD_atomic_reset_mid_run = small
-DV_SIM_BUILD_axi_error_fill = small
-DV_SIM_BUILD_dom_exit_ecc = small
-DV_SIM_BUILD_ecc_inject_bits = small
 
 # runs of a test in CI: a test with several seeds also runs its fixed seed, which the coverage
 # runs have always used
