@@ -6,7 +6,7 @@ Every unit is checked at the top level by the testbench in ``dv/tb`` and the cas
 Coverage
 --------
 
-The simulator counts no line or branch coverage, so coverage is measured under Verilator with line and user coverage on. CI makes each top-level run once (see Run time). A case runs under Verilator on one build, with every seed it has, and in the simulator on the other build. ``make coverage`` makes the Verilator share of these runs and the unit runs, and prints the report. The split is set in ``dv/dv.mk``: a case runs in the simulator on ``DV_SIM_BUILD`` (large) unless ``DV_SIM_BUILD_<case>`` names another build, and under Verilator on the build that is left. A new case therefore runs in the simulator on the large build and under Verilator on the small one.
+The simulator counts no line or branch coverage, so coverage is measured under Verilator with line and user coverage on. CI makes each top-level run once (see Run time). A case runs under Verilator on one build, with every seed it has, and in the simulator on the other build. ``make coverage`` makes the Verilator share of these runs and the unit runs, and prints the report. The split is set in ``dv/dv.mk``. A case runs in the simulator on the small build and under Verilator on the large one, unless ``DV_SIM_LARGE_TESTS`` lists it, and then the other way round. A new case therefore runs under Verilator on the large build.
 
 The top-level testbench is built once a build and set of testbench defines, with every case that runs on that binary. Each case module is renamed, and a small dispatcher starts the case named by ``+test``. Every case is started from an ``initial`` block of its own, because Verilator inlines each task into the process that calls it. A single process that called every case gave one C++ function of 375,000 lines, and the first build of the small testbench took about 80 minutes on a heavily loaded machine. The cases make up most of the compile time, so a binary holds only the cases that run on it. The cases that need testbench defines (``DV_DEFINES_<case>``) share a binary of their own, as ``dbg_non_intrusion`` and ``dbg_non_intrusion_atomics`` do with the second home (``GHA_TB_TWIN``). The binaries depend on ``dv/dv.mk``, so a change of the split rebuilds them. The C++ of the top-level binaries is compiled at ``-Og`` and that of the unit testbenches at ``-O0`` (see Run time). Only the speed changes with the optimization level: every run's coverage data at ``-Og`` matched that of ``-O0`` point for point.
 
@@ -106,7 +106,7 @@ Two faults planted in copies of ``gha_trk_chain`` in the build folder make the c
 Run time
 --------
 
-CI makes each top-level run once, in one of the two tools, so the split between them sets most of its time. The simulator compiles and runs a case in one step, while a Verilator binary is compiled once for every case that runs on it. On the large build the simulator is the cheaper tool for nearly every case, and Verilator costs most there. So every case runs in the simulator on the large build and under Verilator on the small build, except six short cases that run the other way round. These six keep a coverage binary on the large build and together reach every cover point of the test plan there.
+CI makes each top-level run once, in one of the two tools, so the split between them sets most of its time. The simulator compiles and runs a case in one step, while a Verilator binary is compiled once for every case that runs on it (at about 2 s of CPU time a case). The shortest cases take about 3.5 s in the simulator on the large build and about 1.5 s under Verilator, and most cases are short, so a short case costs least in the simulator on the small build and under Verilator on the large one. Longer cases run faster in the simulator than under Verilator on the large build, and they go the other way round. We chose the build of each case by the sum of its measured runs both ways. The two cases with the second home would also be cheaper under Verilator on the large build, but their binary compiles in half the time on the small build, which outweighs that.
 
 The table gives the CPU time of each part of ``make ci``, as measured on commit f9f197b and as estimated for the split. The measurement was a ``make ci`` on a fresh clone with an empty HOME and all eight cores, with a make ``SHELL`` wrapper that logs the wall, user and system time of every recipe line. Only the lines that run a tool are counted, and the compiler runs inside a Verilator build count with the build. Other jobs shared the machine during that run, which stretched the wall time of many runs but changes their CPU time little. The estimate keeps the measured time of every run that stays, takes the time of the fixed seed for each other seed of a Verilator run, and takes the binaries from builds made by hand (a large binary with one case took 173 s, a small one with two cases 79 s, and the binary of the second home with one case 125 s, so the cases make up most of a full binary's compile).
 

@@ -59,8 +59,8 @@ on the verification page (section Run time).
 
 | Runs in CI | Simulator | Verilator with coverage |
 |---|---|---|
-| top-level cases, and every new case | large build | small build |
-| the cases that `dv/dv.mk` gives `DV_SIM_BUILD_<case> = small` (six short cases, chosen so that the large build still reaches every cover point) | small build | large build |
+| top-level cases, and every new case | small build | large build |
+| the cases listed in `DV_SIM_LARGE_TESTS` in `dv/dv.mk` (17 longer cases, and the two with the second home) | large build | small build |
 | unit testbenches | seeds 2 and 3, and the register block's long carry run (`make test-unit-rest`) | seed 1 of every build and variant |
 
 The test summary of CI (`ci-summary`) counts the results of both tools, names the tool of each
