@@ -17,7 +17,9 @@ test-unit: test-unit-sf test-unit-snp test-unit-dbuf test-unit-regs test-unit-tr
 # long carry run of the register block run here.
 .PHONY: test-unit-rest
 test-unit-rest:
-	$(MAKE) --no-print-directory test-unit-snp SNP_SEEDS=2
-	$(MAKE) --no-print-directory test-unit-dbuf DBUF_SEEDS="2 3"
-	$(MAKE) --no-print-directory test-unit-regs REGS_SEEDS=2
-	$(MAKE) --no-print-directory test-unit-dec DEC_SEEDS=2
+	@status=0; \
+	$(MAKE) --no-print-directory test-unit-snp SNP_SEEDS=2 || status=1; \
+	$(MAKE) --no-print-directory test-unit-dbuf DBUF_SEEDS="2 3" || status=1; \
+	$(MAKE) --no-print-directory test-unit-regs REGS_SEEDS=2 || status=1; \
+	$(MAKE) --no-print-directory test-unit-dec DEC_SEEDS=2 || status=1; \
+	exit $$status
