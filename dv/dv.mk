@@ -67,11 +67,13 @@ dv_runs = $(if $(DV_SEEDS_$(1)),$(addprefix $(1).seed,$(DV_SEEDS_$(1))),$(1))
 dv_results = $(patsubst %,$(DV_OUT)/$(1)/%.result,$(call dv_runs,$(2)))
 
 # The longest runs are listed first so that a parallel make starts them first and they do not
-# finish last, by the CPU time of one run in either tool (verification page, Run time). Every
-# test still runs once a build and seed.
-DV_LONG_TESTS = $(filter dbg_trace dbg_random_programs dom_exit_two dom_exit_traffic axi_error_retry \
-	dbg_non_intrusion dbg_non_intrusion_atomics atomic_walk_lone_slow_b busy_victim_chains random_recall \
-	atomic_contention atomic_recall_mix random_traffic,$(DV_TESTS))
+# finish last, by the CPU time of one run in the tool that makes it in CI (verification page, Run
+# time). Every test still runs once a build and seed.
+DV_LONG_TESTS = $(filter dbg_trace dbg_random_programs dom_exit_two atomic_walk_lone_slow_b axi_error_retry \
+	atomic_walk_wildcard_run dom_exit_traffic dbg_non_intrusion throughput_full_sf dbg_non_intrusion_atomics \
+	dom_exit_late_activity busy_victim_chains dom_exit_reset mem_order_random recall_tracker_reuse atomic_ops_edges \
+	dbg_events atomic_recall_mix evc_clear_cycle recall_wake_held atomic_contention dom_exit_tracker_wait \
+	dom_exit_idle,$(DV_TESTS))
 DV_ORDER = $(DV_LONG_TESTS) $(filter-out $(DV_LONG_TESTS),$(DV_TESTS))
 DV_RESULTS = $(foreach t,$(DV_ORDER),$(foreach b,$(DV_BUILDS),$(call dv_results,$(b),$(t))))
 
@@ -84,8 +86,9 @@ DV_RESULTS = $(foreach t,$(DV_ORDER),$(foreach b,$(DV_BUILDS),$(call dv_results,
 # name both builds in DV_SIM_BUILD_<test> to stay out of Verilator.
 DV_SIM_BUILD = small
 DV_SIM_LARGE_TESTS = atomic_walk_lone_slow_b atomic_walk_wildcard_run axi_error_retry busy_victim_chains \
-	dbg_non_intrusion dbg_non_intrusion_atomics dbg_random_programs dbg_trace dom_exit_idle dom_exit_reset \
-	evc_clear_cycle mem_order_random random_atomics random_contention random_init random_recall random_traffic
+	dbg_non_intrusion dbg_non_intrusion_atomics dbg_random_programs dbg_trace dom_exit_idle \
+	dom_exit_late_activity dom_exit_reset dom_exit_traffic dom_exit_two evc_clear_cycle recall_tracker_reuse \
+	recall_wake_held throughput_full_sf
 dv_sim_builds = $(or $(DV_SIM_BUILD_$(1)),$(if $(filter $(1),$(DV_SIM_LARGE_TESTS)),large),$(DV_SIM_BUILD))
 dv_cov_builds = $(filter-out $(call dv_sim_builds,$(1)),$(DV_BUILDS))
 
