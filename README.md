@@ -60,7 +60,7 @@ on the verification page (section Run time).
 | Runs in CI | Simulator | Verilator with coverage |
 |---|---|---|
 | top-level cases, and every new case | small build | large build |
-| the cases listed in `DV_SIM_LARGE_TESTS` in `dv/dv.mk` (17 longer cases, and the two with the second home) | large build | small build |
+| the cases listed in `DV_SIM_LARGE_TESTS` in `dv/dv.mk` (17 cases: the longer ones, and the two with the second home) | large build | small build |
 | unit testbenches | seeds 2 and 3, and the register block's long carry run (`make test-unit-rest`) | seed 1 of every build and variant |
 
 The test summary of CI (`ci-summary`) counts the results of both tools, names the tool of each
@@ -80,9 +80,10 @@ CI must finish within 45 minutes on eight cores and within two hours on two. Bef
 made once, every case ran in the simulator and again under Verilator on both builds. On that
 arrangement and the release 1.1 RTL, a `.ci/run` on a fresh clone with an empty HOME, held to two
 cores (`taskset -c 6,7`, every other job kept off them), was stopped after 73.5 minutes with only 34
-of the 286 simulator results made, and a run on all eight cores was stopped after 34.8 minutes. The
-CPU time of `make ci` falls from BASE_CPU s to about NEW_CPU s (estimate from the parts measured on
-commit f9f197b, see the verification page).
+of the 286 simulator results made, and a run on all eight cores was stopped after 34.8 minutes. A
+`make ci` of commit f9f197b on a fresh clone, on all eight cores of a machine shared with other jobs,
+passed in 41.6 minutes and used 7,615 s of CPU time. Making each run once brings that to about
+4,640 s (estimated from the parts of that run, see the verification page).
 
 CI TIME FIGURES: `.ci/run` on eight cores and on two, on the arrangement above, to be filled in from
 the timing runs.
