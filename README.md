@@ -79,8 +79,9 @@ machine, and M05, M18, M42 and M82 took 129 s together for both builds.
 CI must finish within 45 minutes on eight cores and within two hours on two. Before each run was
 made once, every case ran in the simulator and again under Verilator on both builds. On that
 arrangement and the release 1.1 RTL, a `.ci/run` on a fresh clone with an empty HOME, held to two
-cores (`taskset -c 6,7`, every other job kept off them), was stopped after 73.5 minutes with only 34
-of the 286 simulator results made, and a run on all eight cores was stopped after 34.8 minutes. A
+cores (`taskset -c 6,7`, every other job kept off them), was stopped after 73.5 minutes. It had
+finished the proofs (about 20 minutes) and the mutants but made only 34 of the 286 simulator
+results. A run on all eight cores was stopped after 34.8 minutes, with none failed. A
 `make ci` of commit f9f197b on a fresh clone, on all eight cores of a machine shared with other jobs,
 passed in 41.6 minutes and used 7,615 s of CPU time. Making each run once brings that to about
 4,640 s (estimated from the parts of that run, see the verification page).
