@@ -10,7 +10,7 @@ The simulator counts no line or branch coverage, so coverage is measured under V
 
 The top-level testbench is built once a build and set of testbench defines, with every case that runs on that binary. Each case module is renamed, and a small dispatcher starts the case named by ``+test``. Every case is started from an ``initial`` block of its own, because Verilator inlines each task into the process that calls it. A single process that called every case gave one C++ function of 375,000 lines, and the first build of the small testbench took about 80 minutes on a heavily loaded machine. The cases make up most of the compile time, so a binary holds only the cases that run on it. The cases that need testbench defines (``DV_DEFINES_<case>``) share a binary of their own, as ``dbg_non_intrusion`` and ``dbg_non_intrusion_atomics`` do with the second home (``GHA_TB_TWIN``). The binaries depend on ``dv/dv.mk``, so a change of the split rebuilds them. The C++ of the top-level binaries is compiled at ``-Og`` and that of the unit testbenches at ``-O0`` (see Run time). Only the speed changes with the optimization level: every run's coverage data at ``-Og`` matched that of ``-O0`` point for point.
 
-Seed 1 of every unit testbench runs under Verilator, in every variant of ``make test-unit`` (the snoop filter, snoop fan-out, data buffer and decision units in both builds, the register unit in its small, large and both narrow-counter builds, the tracker in its small, large and recall runs, and the back-invalidation engine). The recall run uses the binary of the small tracker run, since both are built from the same sources. The other seeds and the long carry run of the register unit run in the simulator (``make test-unit-rest``). The case ``random_init`` runs with every variable of the model started from a random value, because Verilator cannot limit this to the design as the simulator does. The data files are merged with ``verilator_coverage`` by build and over all runs, and ``dv/coverage/report.py`` prints a table of lines and branches for every module, the totals and the cover points.
+The first seed of every unit testbench runs under Verilator (seed 1, and 11 for the tracker's recall run), in every variant of ``make test-unit`` (the snoop filter, snoop fan-out, data buffer and decision units in both builds, the register unit in its small, large and both narrow-counter builds, the tracker in its small, large and recall runs, and the back-invalidation engine). The recall run uses the binary of the small tracker run, since both are built from the same sources. The other seeds and the long carry run of the register unit run in the simulator (``make test-unit-rest``). The case ``random_init`` runs with every variable of the model started from a random value, because Verilator cannot limit this to the design as the simulator does. The data files are merged with ``verilator_coverage`` by build and over all runs, and ``dv/coverage/report.py`` prints a table of lines and branches for every module, the totals and the cover points.
 
 The bound checkers of ``rtl/checkers`` are built into every coverage binary, so every assertion runs in the runs of both tools. An assertion should read only signals, and not registers that a function called from it reads, because those reads are not sampled and the two simulators make them on different sides of the clock edge. The order checks of ``gha_trk_chain_checker`` once did so, and a false firing of its recall model showed under Verilator alone (see the Formal proofs page). They now read flags that the checker computes for the cycle.
 

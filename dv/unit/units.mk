@@ -12,7 +12,7 @@ include dv/unit/dbg/dbg.mk
 .PHONY: test-unit
 test-unit: test-unit-sf test-unit-snp test-unit-dbuf test-unit-regs test-unit-trk test-unit-dec
 
-# The unit runs of CI that are not made under Verilator for coverage. Seed 1 of every unit
+# The unit runs of CI that are not made under Verilator for coverage. The first seed of every unit
 # testbench and variant runs there (COV_UNIT_RUNS in dv/coverage.mk), and the other seeds and the
 # long carry run of the register block run here.
 .PHONY: test-unit-rest
