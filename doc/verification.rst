@@ -1,16 +1,18 @@
 Verification
 ============
 
-Every unit is checked at the top level by the testbench in ``dv/tb`` and the cases in ``dv/tests/cases``, which run in the simulator on both builds with assertions on (``make test``). The hardest units also have a testbench of their own under ``dv/unit``. This page covers what the simulator cannot measure, which is line and branch coverage, and the cover points of the test plan. The formal proofs are described in the Formal proofs page.
+Every unit is checked at the top level by the testbench in ``dv/tb`` and the cases in ``dv/tests/cases``, with assertions on. ``make test`` runs every case in the simulator on both builds. The hardest units also have a testbench of their own under ``dv/unit``. This page covers what the simulator cannot measure, which is line and branch coverage, and the cover points of the test plan, and how CI shares the runs between the simulator and Verilator. The formal proofs are described in the Formal proofs page.
 
 Coverage
 --------
 
-The simulator counts no line or branch coverage, so ``make coverage`` runs the tests again under Verilator with line and user coverage on. It builds the top-level testbench once a build with every case in it, and runs each case with its usual seed. Each case module is renamed, and a small dispatcher starts the case named by ``+test``. Every case is started from an ``initial`` block of its own, because Verilator inlines each task into the process that calls it. A single process that called every case gave one C++ function of 375,000 lines, and the first build of the small testbench took about 80 minutes on a heavily loaded machine. A case that needs testbench defines of its own gets a binary of its own (``dbg_non_intrusion``, which is built with the second home). The C++ of the top-level binaries is compiled at ``-Og`` and that of the unit testbenches at ``-O0`` (see Run time). Only the speed changes with the optimization level: every run's coverage data at ``-Og`` matched that of ``-O0`` point for point.
+The simulator counts no line or branch coverage, so coverage is measured under Verilator with line and user coverage on. CI makes each top-level run once (see Run time). A case runs under Verilator on one build, with every seed it has, and in the simulator on the other build. ``make coverage`` makes the Verilator share of these runs and the unit runs, and prints the report. The split is set in ``dv/dv.mk``. A case runs in the simulator on the small build and under Verilator on the large one, unless ``DV_SIM_LARGE_TESTS`` lists it, and then the other way round. A new case therefore runs under Verilator on the large build.
 
-Every unit testbench is built and run once, with the first seed of ``make test-unit`` and in the same variants (the register unit in its small, large and narrow-counter builds, the tracker in its small, large and recall runs). The recall run uses the binary of the small tracker run, since both are built from the same sources. The case ``random_init`` runs with every variable of the model started from a random value, because Verilator cannot limit this to the design as the simulator does. The data files are merged with ``verilator_coverage`` by build and over all runs, and ``dv/coverage/report.py`` prints a table of lines and branches for every module, the totals and the cover points.
+The top-level testbench is built once a build and set of testbench defines, with every case that runs on that binary. Each case module is renamed, and a small dispatcher starts the case named by ``+test``. Every case is started from an ``initial`` block of its own, because Verilator inlines each task into the process that calls it. A single process that called every case gave one C++ function of 375,000 lines, and the first build of the small testbench took about 80 minutes on a heavily loaded machine. The cases make up most of the compile time, so a binary holds only the cases that run on it. The cases that need testbench defines (``DV_DEFINES_<case>``) share a binary of their own, as ``dbg_non_intrusion`` and ``dbg_non_intrusion_atomics`` do with the second home (``GHA_TB_TWIN``). The binaries depend on ``dv/dv.mk``, so a change of the split rebuilds them. The C++ of the top-level binaries is compiled at ``-Og`` and that of the unit testbenches at ``-O0`` (see Run time). Only the speed changes with the optimization level: every run's coverage data at ``-Og`` matched that of ``-O0`` point for point.
 
-The bound checkers of ``rtl/checkers`` are built into every coverage binary, so every assertion runs under both simulators. An assertion should read only signals, and not registers that a function called from it reads, because those reads are not sampled and the two simulators make them on different sides of the clock edge. The order checks of ``gha_trk_chain_checker`` once did so, and a false firing of its recall model showed under Verilator alone (see the Formal proofs page). They now read flags that the checker computes for the cycle.
+The first seed of every unit testbench runs under Verilator (seed 1, and 11 for the tracker's recall run), in every variant of ``make test-unit`` (the snoop filter, snoop fan-out, data buffer and decision units in both builds, the register unit in its small, large and both narrow-counter builds, the tracker in its small, large and recall runs, and the back-invalidation engine). The recall run uses the binary of the small tracker run, since both are built from the same sources. The other seeds and the long carry run of the register unit run in the simulator (``make test-unit-rest``). The case ``random_init`` runs with every variable of the model started from a random value, because Verilator cannot limit this to the design as the simulator does. The data files are merged with ``verilator_coverage`` by build and over all runs, and ``dv/coverage/report.py`` prints a table of lines and branches for every module, the totals and the cover points.
+
+The bound checkers of ``rtl/checkers`` are built into every coverage binary, so every assertion runs in the runs of both tools. An assertion should read only signals, and not registers that a function called from it reads, because those reads are not sampled and the two simulators make them on different sides of the clock edge. The order checks of ``gha_trk_chain_checker`` once did so, and a false firing of its recall model showed under Verilator alone (see the Formal proofs page). They now read flags that the checker computes for the cycle.
 
 A bound checker should not put a ranged delay such as ``##[0:N]`` on many instances. Verilator builds such a sequence into one state for every cycle of the range, and the close bound of ``gha_trk_chain_checker`` (128 trackers, a range of 128 cycles) was the largest single cost of a large coverage run that way. That bound now keeps its open attempts in a shift register and fires in the same cycle for the same tracker as the sequence did.
 
@@ -18,10 +20,10 @@ A testbench variable must get at most one nonblocking write in a time step from 
 
 Only ``rtl/core`` and ``rtl/lib`` are measured. A point of a module that has several instances or parameter sets counts once and is covered when any of them reaches it. Verilator counts a line point for every block of statements, which includes each arm of an ``if`` or ``case``, and a branch point for each outcome of a ``?:`` and of an ``if`` that has no ``else``. Continuous assignments without a condition have no point.
 
-A top-level run passes when the binary exits with status 0 after ``TEST PASSED`` and has printed no error. A unit run passes when it exits with status 0, prints its own pass line (``1 passed, 0 failed`` or ``TEST PASSED``) and prints no error. Only passing runs count towards the figures. The report fails in any of these cases:
+A top-level run passes when the binary exits with status 0 after ``TEST PASSED`` and has printed no error. Its result counts in the test summary of CI as the result of that case, build and seed, next to the results of the simulator. A unit run passes when it exits with status 0, prints its own pass line (``1 passed, 0 failed`` or ``TEST PASSED``) and prints no error. Only passing runs count towards the figures. The report fails in any of these cases:
 
 - A run fails and is not listed as a known issue in ``dv/known_issues.txt``.
-- An expected run has no result, or a passing run left no data.
+- An expected run has no result, a run that is not expected has one, or a passing run left no data.
 - A data file or a known-issue line cannot be parsed.
 - The total of lines or of branches over all runs is below 90%, or nothing was measured.
 - A cover point of ``dv/coverage/gha_cover.sv`` is never hit or is missing from the data.
@@ -70,7 +72,7 @@ events             filter hit, miss and victim, recall, chain append, handoff, f
 Results
 ~~~~~~~
 
-The figures below are from the coverage stage of the CI run of d4f65de (``.ci/run`` on a fresh clone, held to two cores). Every case of both builds and every unit run passed, and all 115 cover points of the test plan were hit, the atomic ones included. The data buffer's two unit runs failed under Verilator alone until their execute task was mended (see Coverage), and they now count, which is why the unit figures differ from earlier runs. The cover points of the second home in the ``dbg_non_intrusion`` binaries count together with those of the first, as for any module with several instances.
+The figures below are from the coverage stage of the CI run of d4f65de (``.ci/run`` on a fresh clone, held to two cores), before CI made each run once, when every case ran under Verilator on both builds with its fixed seed. Every case of both builds and every unit run passed, and all 115 cover points of the test plan were hit, the atomic ones included. The data buffer's two unit runs failed under Verilator alone until their execute task was mended (see Coverage), and they now count, which is why the unit figures differ from earlier runs. The cover points of the second home in the ``dbg_non_intrusion`` binaries count together with those of the first, as for any module with several instances. With the runs split between the tools, the large build's top-level figures come from the few cases that run under Verilator there (see Run time).
 
 ======================  ====================  ====================
 Runs                    Lines                 Branches
@@ -80,6 +82,8 @@ small build, top level  481 of 482 (99.8%)    1,102 of 1,110 (99.3%)
 unit testbenches        313 of 315 (99.4%)    807 of 814 (99.1%)
 all runs                481 of 482 (99.8%)    1,108 of 1,110 (99.8%)
 ======================  ====================  ====================
+
+We checked the split against the per-case data of the run of commit f9f197b described under Run time, by running the report on the data files of the runs that CI now makes under Verilator, with their fixed seeds only. They reach 481 of 482 lines (99.8%) and 1,106 of 1,108 branches (99.8%) over all runs, with 479 of 480 lines and 1,096 of 1,104 branches in the large build's top level and 464 of 482 lines and 1,084 of 1,108 branches in the small build's, and every cover bin is hit.
 
 The points that no run reaches are listed by the report in ``uncovered.txt`` in the coverage build folder.
 
@@ -104,9 +108,54 @@ Two faults planted in copies of ``gha_trk_chain`` in the build folder make the c
 Run time
 --------
 
-The runs of the large build take most of the time, and the compile of the top-level binaries most of
-the rest. We compared optimization levels of the generated C++ on the large binary, with the runs of
-some long and some short cases, and every level gave the same coverage data.
+CI makes each top-level run once, in one of the two tools, so the split between them sets most of its time. The simulator compiles and runs a case in one step, while a Verilator binary is compiled once for every case that runs on it (at about 2 s of CPU time a case). The shortest cases take about 3.5 s in the simulator on the large build and about 1.5 s under Verilator, and most cases are short, so a short case costs least in the simulator on the small build and under Verilator on the large one. Longer cases run faster in the simulator than under Verilator on the large build, and they go the other way round. We chose the build of each case by the sum of its measured runs both ways. The two cases with the second home would also be cheaper under Verilator on the large build, but their binary compiles in half the time on the small build, which outweighs that.
+
+The figures below come from a measurement on commit f9f197b, and the second table also gives the estimate for the split. The measurement was a ``make ci`` on a fresh clone with an empty HOME and all eight cores, with a make ``SHELL`` wrapper that logs the wall, user and system time of every recipe line. Only the lines that run a tool are counted, and the compiler runs inside a Verilator build count with the build. Other jobs shared the machine during that run, so its wall times are long and its CPU times may be somewhat high. The estimate keeps the measured time of every run that stays, takes the time of the fixed seed for each other seed of a Verilator run, and takes the binaries from builds made by hand (a large binary with one case took 173 s, a small one with two cases 79 s, and the binary of the second home with one case 125 s, so the cases make up most of a full binary's compile).
+
+Examples of the CPU time of one run, in seconds (``random_recall`` as the mean over its ten seeds in the simulator and with seed 37 under Verilator, the others with their fixed seed):
+
+========================  ===============  ===============  ===============  ===============  ===========
+Case                      Simulator large  Simulator small  Verilator large  Verilator small  CI runs it
+========================  ===============  ===============  ===============  ===============  ===========
+``ack_count_zero``        3.6              1.2              1.4              0.4              small, large
+``hot_line``              3.4              0.9              1.6              0.5              small, large
+``random_traffic``        17.1             5.3              14.0             8.9              small, large
+``random_recall``         17.3             4.9              14.1             9.0              small, large
+``dom_exit_two``          46.6             4.2              73.6             7.8              large, small
+``axi_error_retry``       39.9             8.1              114.7            44.1             large, small
+``dbg_trace``             30.2             7.3              93.4             64.3             large, small
+``dbg_non_intrusion``     37.4             8.8              13.3             5.0              large, small
+========================  ===============  ===============  ===============  ===============  ===========
+
+The last column gives the build of the simulator run first and that of the Verilator run second. The CPU time of each part of ``make ci``:
+
+====================================  ==========  ==========  ==========  ==========
+Part                                  Runs        CPU (s)     Runs        CPU (s)
+                                      before      before      after       after
+====================================  ==========  ==========  ==========  ==========
+Proofs                                20          620         20          620
+Simulator, large build                143         1,737       20          684
+Simulator, small build                143         390         127         300
+Verilator binaries, large build       3           914         1           383
+Verilator binaries, small build       3           550         2           232
+Verilator runs, large build           123         1,641       127         835
+Verilator runs, small build           123         599         20          376
+Unit testbench builds, Verilator      14          753         15          807
+Unit testbench runs, Verilator        15          98          16          104
+Unit testbench runs, simulator        29          26          13          12
+Mutants                               82 rows     243         82 rows     243
+Lint                                  4           33          4           33
+Design read-in check                  2           2           2           2
+Coverage report and test summary      2           9           2           9
+Total                                             7,615                   4,640
+====================================  ==========  ==========  ==========  ==========
+
+The before column took 41.6 minutes of wall time, 122 s of it for the proofs, and every result and the report passed (286 simulator results, 246 coverage runs, every one of the 117 cover bins that the report lists hit). The binaries before were one with every case and two for the cases with the second home on each build. The runs after count 147 results on each build, since the fixed seed of the four cases with several seeds that do not list it (``atomic_contention``, ``atomic_recall_mix``, ``dom_exit_traffic`` and ``random_atomics``) stays in CI as a run of its own, as it was the seed of their coverage runs. The mutant runner's CPU time leaves out the rows that it stopped at their first failed check, whose processes it kills.
+
+The pool after the proofs falls from about 6,990 s to about 4,020 s of CPU time. On two cores the proofs take at least 310 s and the pool about 2,010 s, about 39 minutes in all. By the work it had done when it was stopped, the earlier two-core run of the release RTL ran its pool about 1.7 times slower than this measurement, and it took about 20 minutes for the proofs. At that pace the run would take about 77 minutes. On eight cores the pool is bound by its longest chain: the large binary (about 383 s of CPU time, which Verilator's own make spreads over every core) and then its runs (835 s), about 10 minutes with the proofs' 2 to 3 minutes ahead of it. A new short case adds about 5 s of CPU time (its runs and its share of a binary). These are estimates, and the timing runs of ``.ci/run`` on eight and on two cores give the figures that count.
+
+We compared optimization levels of the generated C++ on the large binary, with the runs of some long
+and some short cases, and every level gave the same coverage data.
 
 ======  ============================  ==========================================================
 Level   Compile of the large binary   Runs (CPU time)
@@ -121,8 +170,9 @@ as fast as ``-O0`` and the small ones about one and a half times, for little mor
 top-level binaries use it. ``-O1`` runs no faster and takes nearly three times as long to compile,
 because Verilator inlines the tasks of a case into the process that runs it and the optimizer spends
 its time on these huge functions. The unit testbenches stay at ``-O0``, where the runs are short
-beside the compile. A whole ``make coverage`` at ``-Og`` with three jobs used 6,152 s of CPU time
-(2,144 s wall), against about 10,000 s at ``-O0`` in the CI run before it.
+beside the compile. When it still ran every case on both builds, a whole ``make coverage`` at ``-Og``
+with three jobs used 6,152 s of CPU time (2,144 s wall), against about 10,000 s at ``-O0`` in the CI
+run before it.
 
 The close bound of ``gha_trk_chain_checker`` took about a fifth of every large run until it was
 rewritten with a shift register (see Coverage). After that, ``axi_error_retry`` of the large build took

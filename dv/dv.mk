@@ -62,13 +62,44 @@ dv_sim = $(SIM) $(SIM_INCDIR) rtl/include $(SIM_INCDIR) $(DV_TB_DIR) \
 	$(addprefix $(SIM_DEFINE),$(DV_DEFINES_$(2))) \
 	$(SIM_TOP) gha_tb $(SIM_SEED) $(3)
 
-dv_results = $(if $(DV_SEEDS_$(2)),$(foreach s,$(DV_SEEDS_$(2)),$(DV_OUT)/$(1)/$(2).seed$(s).result),$(DV_OUT)/$(1)/$(2).result)
+# runs of a test, TEST or TEST.seedN for each of its seeds
+dv_runs = $(if $(DV_SEEDS_$(1)),$(addprefix $(1).seed,$(DV_SEEDS_$(1))),$(1))
+dv_results = $(patsubst %,$(DV_OUT)/$(1)/%.result,$(call dv_runs,$(2)))
 
 # The longest runs are listed first so that a parallel make starts them first and they do not
-# finish last. Every test still runs once a build and seed.
-DV_LONG_TESTS = $(filter dom_exit_traffic dom_exit_two dbg_trace random_recall random_traffic,$(DV_TESTS))
+# finish last, by the CPU time of one run in the tool that makes it in CI (verification page, Run
+# time). Every test still runs once a build and seed.
+DV_LONG_TESTS = $(filter dbg_trace dbg_random_programs dom_exit_two atomic_walk_lone_slow_b axi_error_retry \
+	atomic_walk_wildcard_run dom_exit_traffic dbg_non_intrusion throughput_full_sf dbg_non_intrusion_atomics \
+	dom_exit_late_activity busy_victim_chains dom_exit_reset mem_order_random recall_tracker_reuse atomic_ops_edges \
+	dbg_events atomic_recall_mix evc_clear_cycle recall_wake_held atomic_contention dom_exit_tracker_wait \
+	dom_exit_idle,$(DV_TESTS))
 DV_ORDER = $(DV_LONG_TESTS) $(filter-out $(DV_LONG_TESTS),$(DV_TESTS))
 DV_RESULTS = $(foreach t,$(DV_ORDER),$(foreach b,$(DV_BUILDS),$(call dv_results,$(b),$(t))))
+
+# Split of the top-level runs in CI. A test runs in the simulator on one build and under Verilator
+# with coverage on the other, with every seed in both (dv/coverage.mk). Most cases are short, and the
+# simulator's compile of each run then costs more than a Verilator run of the large build, so a case
+# runs in the simulator on the small build unless it is listed in DV_SIM_LARGE_TESTS. Those cost less
+# the other way round, by the CPU time of their runs (verification page, Run time), and the two with
+# the second home keep its binary on the small build, where it compiles in half the time. A test can
+# name both builds in DV_SIM_BUILD_<test> to stay out of Verilator.
+DV_SIM_BUILD = small
+DV_SIM_LARGE_TESTS = atomic_walk_lone_slow_b atomic_walk_wildcard_run axi_error_retry busy_victim_chains \
+	dbg_non_intrusion dbg_non_intrusion_atomics dbg_random_programs dbg_trace dom_exit_idle \
+	dom_exit_late_activity dom_exit_reset dom_exit_traffic dom_exit_two evc_clear_cycle recall_tracker_reuse \
+	recall_wake_held throughput_full_sf
+dv_sim_builds = $(or $(DV_SIM_BUILD_$(1)),$(if $(filter $(1),$(DV_SIM_LARGE_TESTS)),large),$(DV_SIM_BUILD))
+dv_cov_builds = $(filter-out $(call dv_sim_builds,$(1)),$(DV_BUILDS))
+
+# runs of a test in CI: a test with several seeds also runs its fixed seed, which the coverage
+# runs have always used
+dv_ci_runs = $(call dv_runs,$(1)) $(if $(DV_SEEDS_$(1)),$(if $(filter $(call dv_seed,$(1)),$(DV_SEEDS_$(1))),,$(1).seed$(call dv_seed,$(1))))
+
+# results of CI in the order of DV_ORDER, and the files that make them (coverage data under Verilator)
+CI_RESULTS = $(foreach t,$(DV_ORDER),$(foreach b,$(call dv_sim_builds,$(t)),$(patsubst %,$(DV_OUT)/$(b)/%.result,$(call dv_ci_runs,$(t)))) \
+	$(foreach b,$(call dv_cov_builds,$(t)),$(patsubst %,$(COV_OUT)/$(b)/%.result,$(call dv_ci_runs,$(t)))))
+CI_RUNS = $(patsubst $(COV_OUT)/%.result,$(COV_OUT)/%.dat,$(CI_RESULTS))
 
 # build, test and seed of a result stem such as large/random_recall.seed37
 dv_stem_build = $(word 1,$(subst /, ,$(1)))
@@ -91,24 +122,30 @@ $(DV_OUT)/%.result: dv-force
 		echo FAIL > $@; echo "FAIL $$build $$test (log $(DV_OUT)/$*.log)"; \
 	fi
 
+# Summary of a list of result files, from either tool. A missing result counts as a failure.
 # Known issues are listed as "test build reason", build being large, small or both.
-test-top: $(DV_RESULTS)
-	@passed=0; failed=0; known=0; \
-	for result in $(DV_RESULTS); do \
+dv_summary = \
+	passed=0; failed=0; known=0; \
+	for result in $(1); do \
 		run=$$(basename $$result .result); \
 		test=$${run%%.seed*}; \
 		build=$$(basename $$(dirname $$result)); \
-		if grep -q PASS $$result; then \
+		case $$result in $(COV_OUT)/*) tool=Verilator;; *) tool=simulator;; esac; \
+		if [ -f $$result ] && grep -q PASS $$result; then \
 			passed=$$((passed + 1)); \
 		elif [ -f $(DV_KNOWN_ISSUES) ] && grep -Eq "^$$test +($$build|both) " $(DV_KNOWN_ISSUES); then \
-			known=$$((known + 1)); echo "known issue: $$build $$run"; \
+			known=$$((known + 1)); echo "known issue: $$build $$run ($$tool)"; \
 		else \
-			failed=$$((failed + 1)); echo "failed: $$build $$run"; \
+			failed=$$((failed + 1)); \
+			echo "failed: $$build $$run ($$tool, $$([ -f $$result ] && echo log $${result%.result}.log || echo no result))"; \
 		fi; \
 	done; \
 	echo "$$known known issues"; \
 	echo "$$passed passed, $$failed failed"; \
 	[ $$failed -eq 0 ]
+
+test-top: $(DV_RESULTS)
+	@$(call dv_summary,$(DV_RESULTS))
 
 test-top-one:
 	@mkdir -p $(DV_OUT)/$(BUILD)
