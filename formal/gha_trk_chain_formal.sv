@@ -655,7 +655,7 @@ module gha_trk_chain_formal #(
     end
   endgenerate
 
-  reg [50:0] link_fail;
+  reg [51:0] link_fail;
   reg [3*N_TRK-1:0] place_counts;
   reg [QUEUE_W+1:0] queued_wakes;
   reg [2:0] place_count;
@@ -823,6 +823,9 @@ module gha_trk_chain_formal #(
         link_fail[49] = 1'b1;
       if (passed_out_reg[t] && !(member_reg[t] && handed_reg[t] && exec_started_reg[t])) link_fail[49] = 1'b1;
       if (exec_started_reg[t] && !(atomic_reg[t] && decided_reg[t] && !final_pend_reg[t])) link_fail[49] = 1'b1;
+
+      // An atomic expects no CompAck, so its handoff op is a finalize and it hands off only by a pass.
+      if (GROUP == PLACE && atomic_reg[t] && handed_reg[t] && !passed_out_reg[t]) link_fail[51] = 1'b1;
       if (passed_out_reg[t] && !closing[t] && !(eff_has_next[t] && member_reg[eff_next[t]] &&
           pass_open_reg[eff_next[t]] && pass_pred_reg[eff_next[t]] == t && line_reg[eff_next[t]] == line_reg[t] &&
           before_reg[t*N_TRK+eff_next[t]]))
