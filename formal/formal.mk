@@ -10,7 +10,7 @@ FORMAL_JOBS ?= $(shell nproc)
 # unit.task, or the unit alone for a file without tasks; the longest first, so that on few cores
 # the last proof to start is a short one
 FORMAL_PROOFS = gha_trk_chain.once gha_dbuf.exec gha_trk_close.n128 gha_trk_chain.progress gha_trk_chain.order \
-	gha_ingress.order gha_dbuf_alu.minmax gha_ingress.offer gha_ingress.throttle gha_ingress.credit \
+	gha_ingress.order gha_dbuf_alu.minmax gha_trk_chain.place gha_ingress.offer gha_ingress.throttle gha_ingress.credit \
 	gha_dbuf_alu.compare gha_fifo.depth4 gha_dbuf_alu.add gha_dbuf_alu.logic gha_dbuf_alu.swap \
 	gha_trk_close.n32 gha_sf gha_dbuf.beat1 gha_dbuf.beat0 gha_fifo.depth3
 
@@ -19,7 +19,7 @@ FORMAL_PROOFS = gha_trk_chain.once gha_dbuf.exec gha_trk_close.n128 gha_trk_chai
 FORMAL_UNDECIDED = gha_handoff.prove
 
 # checks whose induction step fails, run by hand
-FORMAL_FAILING = gha_trk_chain.place
+FORMAL_FAILING =
 
 # cover traces of the harnesses, run by hand
 FORMAL_REACH = gha_trk_chain.reach gha_trk_chain.link gha_trk_chain.run gha_trk_chain.pass_append gha_trk_chain.run_recall \
