@@ -55,7 +55,7 @@ compare)              for every operation of the task, every    offset
                       size and offset and an old beat taken
                       from the slot or forwarded from the last
                       result, which holds until the next one
-gha_trk_chain         members of a line, recalls and passed     N_TRK 4,           k-induction,  216 s
+gha_trk_chain         members of a line, recalls and passed     N_TRK 4,           k-induction,  100 s
 (order)               lines included, start in arrival order,   2 lines            depth 3
                       a line has at most one live head, a
                       request appended as a recall links
@@ -63,19 +63,23 @@ gha_trk_chain         members of a line, recalls and passed     N_TRK 4,        
                       recall's successor, and a member that
                       takes a passed line closes after the
                       member that passed it
-gha_trk_chain (once)  every member starts exactly once (never   as above           k-induction,  314 s
+gha_trk_chain (once)  every member starts exactly once (never   as above           k-induction,  91 s
                       both passed and woken or handed off), is                     depth 3
                       freed only after it started, and while
                       it waits has an older member of its line
                       that has not handed off
-gha_trk_chain         a ready tracker is picked to close        N_TRK 4, 2 lines,  k-induction,  348 s
+gha_trk_chain         a ready tracker is picked to close        N_TRK 4, 2 lines,  k-induction,  113 s
 (progress)            within 4 cycles                           no recalls         depth 5
+gha_trk_chain         a recall linked while a member of its     N_TRK 4,           k-induction,  89 s
+(place)               line is picked for execution or holds a   2 lines            depth 3
+                      passed line, and is not picked to close,
+                      goes behind the line's youngest member
 gha_trk_close (n32,   a ready tracker is picked to close        N_TRK 32 and 128,  k-induction,  15 s, 515 s
 n128)                 within N_TRK cycles in which no recall    with recalls       depth 2
                       wake is held
 ====================  ========================================  =================  ============  ==========
 
-The times are those of one ``make formal`` run with ``FORMAL_JOBS=2`` on 8 cores shared with other work, at a one-minute load average between 30 and 47. The whole run took 11 min 47 s (985 s of CPU time by the proof tool's count). The slowest proof, the close bound at 128 trackers, used 269 s of its 600 s limit, and an earlier run of the chain once proof at a load average of 46 used 374 s. After the tracker's timing restructure was merged, ``make formal`` ran again with ``FORMAL_JOBS=2``, at a load average between 23 and 49, and all 14 proofs passed in 23 min 35 s. The slowest were the chain once proof (452 s), the chain order proof (422 s), the ingress order proof (401 s) and the close bound at 128 trackers (333 s), so on a machine this heavily loaded the chain proofs come within 150 s of their limit. The chain and close rows of the table were measured again after recalls were added to the close harness and appends beside recall links to the chain harness, each proof started alone with ``make formal-<proof>`` and at most three running at a time, at a one-minute load average between 56 and 78. The close bound at 128 trackers then used 593 s of its 600 s limit, so on a machine loaded like this it can time out, and a second run at a load average between 39 and 63 took 249 s. With the pass in the chain harness, the three chain rows were measured again in the same way, at most two proofs at a time, at a one-minute load average between 9 and 40. Earlier runs of the same harness logic at a load average between 35 and 71 took 499 s (order), 448 s (once) and 544 s (progress), so under such a load the progress proof can time out as well. After recalls during a run were allowed in the chain harness and atomics in the data buffer harness, the three chain rows and the data buffer rows were measured again in the same way, at a one-minute load average between 23 and 30. The once proof then used 574 s, the progress proof 564 s and the data buffer's execute proof 513 s of their 600 s limit, so each of them can time out on a machine loaded like this. The progress proof runs without recalls, so its harness logic did not change. The chain proofs ran again on the final chain RTL, whose last change was to a comment, at a load average between 19 and 26 (order 310 s, once 246 s, progress 463 s). The close proofs read the same unit and ran again then too, in 15 s at 32 trackers and 515 s at 128. The chain rows of the table were measured once more after the last change to the place check of the harness, which leaves the other tasks as they were, at a load average between 14 and 16 (order 216 s, once 314 s, progress 348 s). After the ALU's 64-bit add was rebuilt as a carry tree, the five ALU proofs and the data buffer proofs ran again in the same way, at a load average between 21 and 25: add 48 s, logic 14 s, minmax 102 s, swap 11 s and compare 34 s, and the ALU cover task reached its covers in 4 s. The data buffer's merge proofs took 12 s and 20 s and its execute proof 352 s. A bounded check of the execute harness from reset reached step 9 after 4 minutes with yices and after 44 s with bitwuzla, which is why the execute proof runs on bitwuzla. A run with boolector in place of yices did not finish within the limit, PDR did not finish within 300 s at 32 trackers, and at an induction depth of 1 the link invariants are not inductive. After the timing parameters of the Findings were added to the close harness (left out at their zero defaults, so the proofs read the same model), the 32-tracker proof passed in 31 s and the 128-tracker proof in 326 s, run alone at a one-minute load average near 15. At a load average of 20 to 26 the 128-tracker proof ran out of its limit, with this harness and with the one before the change alike. The depth of a k-induction proof is the number of cycles over which the induction step assumes the properties, and the base case checks every trace of that length from reset.
+The times are those of one ``make formal`` run with ``FORMAL_JOBS=2`` on 8 cores shared with other work, at a one-minute load average between 30 and 47. The whole run took 11 min 47 s (985 s of CPU time by the proof tool's count). The slowest proof, the close bound at 128 trackers, used 269 s of its 600 s limit, and an earlier run of the chain once proof at a load average of 46 used 374 s. After the tracker's timing restructure was merged, ``make formal`` ran again with ``FORMAL_JOBS=2``, at a load average between 23 and 49, and all 14 proofs passed in 23 min 35 s. The slowest were the chain once proof (452 s), the chain order proof (422 s), the ingress order proof (401 s) and the close bound at 128 trackers (333 s), so on a machine this heavily loaded the chain proofs come within 150 s of their limit. The chain and close rows of the table were measured again after recalls were added to the close harness and appends beside recall links to the chain harness, each proof started alone with ``make formal-<proof>`` and at most three running at a time, at a one-minute load average between 56 and 78. The close bound at 128 trackers then used 593 s of its 600 s limit, so on a machine loaded like this it can time out, and a second run at a load average between 39 and 63 took 249 s. With the pass in the chain harness, the three chain rows were measured again in the same way, at most two proofs at a time, at a one-minute load average between 9 and 40. Earlier runs of the same harness logic at a load average between 35 and 71 took 499 s (order), 448 s (once) and 544 s (progress), so under such a load the progress proof can time out as well. After recalls during a run were allowed in the chain harness and atomics in the data buffer harness, the three chain rows and the data buffer rows were measured again in the same way, at a one-minute load average between 23 and 30. The once proof then used 574 s, the progress proof 564 s and the data buffer's execute proof 513 s of their 600 s limit, so each of them can time out on a machine loaded like this. The progress proof runs without recalls, so its harness logic did not change. The chain proofs ran again on the final chain RTL, whose last change was to a comment, at a load average between 19 and 26 (order 310 s, once 246 s, progress 463 s). The close proofs read the same unit and ran again then too, in 15 s at 32 trackers and 515 s at 128. The chain rows of the table were measured once more after the last change to the place check of the harness, which leaves the other tasks as they were, at a load average between 14 and 16 (order 216 s, once 314 s, progress 348 s). After the place task gained its own invariant (see Findings), the four chain rows were measured again with ``make formal-gha_trk_chain.<task>``, at most two proofs at a time, at a one-minute load average between 9 and 20 (order 100 s, once 91 s, progress 113 s, place 89 s). A second run of the place proof at a load average between 20 and 30 took 226 s. After the ALU's 64-bit add was rebuilt as a carry tree, the five ALU proofs and the data buffer proofs ran again in the same way, at a load average between 21 and 25: add 48 s, logic 14 s, minmax 102 s, swap 11 s and compare 34 s, and the ALU cover task reached its covers in 4 s. The data buffer's merge proofs took 12 s and 20 s and its execute proof 352 s. A bounded check of the execute harness from reset reached step 9 after 4 minutes with yices and after 44 s with bitwuzla, which is why the execute proof runs on bitwuzla. A run with boolector in place of yices did not finish within the limit, PDR did not finish within 300 s at 32 trackers, and at an induction depth of 1 the link invariants are not inductive. After the timing parameters of the Findings were added to the close harness (left out at their zero defaults, so the proofs read the same model), the 32-tracker proof passed in 31 s and the 128-tracker proof in 326 s, run alone at a one-minute load average near 15. At a load average of 20 to 26 the 128-tracker proof ran out of its limit, with this harness and with the one before the change alike. The depth of a k-induction proof is the number of cycles over which the induction step assumes the properties, and the base case checks every trace of that length from reset.
 
 The cover tasks show that the harnesses are not vacuous. ``make formal-gha_dbuf.reach`` reaches a read of a beat with WrData alone in 10 cycles and a read of a merged beat in 12 (owner's byte) and 13 (requester's byte). With atomics in the other slot it also reaches a beat of the watched slot sent round the merge queue by an execute write to its bank in 5 cycles, and a merge write of the watched beat held back by an execute write in 8 (9 s for all five). ``make formal-gha_dbuf.exec_reach`` reaches an execute write, a pass write and a member three cycles behind its predecessor that takes the line from the insert stage in 14 cycles, a CompData read of an old value in 17 and a memory write read of a line that was passed in and executed in 20 (115 s). ``make formal-gha_trk_chain.reach`` reaches a recall woken at once in 7 cycles, an S3 append in 9, and a start by handoff and a start by the free of a predecessor in 10. Its covers of a recall linked ahead of a waiting member, a recall started by handoff or by a free, three members of one line and the stale predecessor cases lie at 11 cycles or more, and they were not reached in 20 minutes at a load average above 40. ``make formal-gha_trk_chain.link`` reaches a request appended behind the same member that a recall links behind, in the same cycle, in 11 cycles (20 s). ``make formal-gha_trk_chain.run`` reaches a run of three, in which the member that took the first pass passes the line on, in 13 cycles (33 s), and ``make formal-gha_trk_chain.pass_append`` reaches a pass in the cycle in which a new request is appended behind the member that takes the line, in 12 cycles (19 s). Both run without recalls. ``make formal-gha_trk_chain.run_recall`` reaches a recall linked behind a run's tail and one linked behind a lone picked atomic in 8 cycles, and one linked behind a tail that holds a passed line in 13 (110 s on the final RTL). Its fourth cover, a recall linked ahead of a member of a run, which is the failure of the place task, is reached in 16 cycles (430 s). In that trace atomic A0 in tracker 3 is picked in cycle 8, A1 (tracker 0) and A2 (tracker 1) are appended behind it in cycles 8 and 11, A0 passes its line to A1 in cycle 12 and is freed in cycle 14, and in cycle 15 a recall in tracker 3 links behind A1, which has not been picked, ahead of A2. An earlier form of the check also counted a member that was picked to close as part of the run, and its cover was then reached by a recall linked behind another recall whose predecessor, a lone atomic, was closing, which is no failure of the rule. ``make formal-gha_trk_close.reach`` reaches a held recall wake at 32 trackers in 6 cycles, and in the same cycle a ready tracker whose close is stopped by it (10 s). None of the cover tasks is part of ``make formal``.
 
@@ -112,7 +116,7 @@ Far atomics add a third way for a waiting member to start, the passed line. Ever
 
 The head writes its final entry before it is picked, and that write removes the line from the snoop filter, so no victim recall of the line is made until the run has ended. One recall can still come. The exit walk rebuilds a line from a wildcard way and recalls it while a run of that line executes, and the chain links that recall behind the first live member or, when the run leaves none, behind the line's tail (see the microarchitecture page). The harness makes recalls of a line at any time, during a run too, and the order, once and lost checks apply to them as to any other. A recall that is linked behind the head before its pick is allowed. It then becomes the head's successor, and since a recall is no atomic, no pass follows. For example, atomics A0, A1 and A2 of one line wait in that order, with a ReadShared R behind them. A0 passes its line to A1 and A1 to A2. A0's free wakes nobody, A1 closes after A0 and A2 after A1, and A2's free wakes R. Had a recall been linked behind A0 before its pick, A0 would have passed nothing, and its free would have woken the recall. A recall made after A0's pick links behind R, the tail, and is woken by R's free.
 
-The place task (``make formal-gha_trk_chain.place``) checks the rule of the interface specification (section Runs of atomics) that a recall made after the first member has given up the line's entry goes behind the line's last request. While a member of the recall's line that was picked for execution or holds a passed line has not been picked to close, the recall must be linked behind the youngest member of the line (``a_run_recall_tail``). A member that is closing has ended its part of the run, and the member behind it is then the line's live head. It runs with the invariants of the order and once tasks, and its induction step fails (see Findings).
+The place task (``make formal-gha_trk_chain.place``) checks the rule of the interface specification (section Runs of atomics) that a recall made after the first member has given up the line's entry goes behind the line's last request. While a member of the recall's line that was picked for execution or holds a passed line has not been picked to close, the recall must be linked behind the youngest member of the line (``a_run_recall_tail``). A member that is closing has ended its part of the run, and the member behind it is then the line's live head. It runs with the invariants of the order and once tasks and one of its own: an atomic hands off only by passing its line. An atomic is decided without a CompAck wait, and the unit makes a handoff op only for a tracker that expects a CompAck, so an atomic's handoff or finalize op is always a finalize. The invariant is checked in the place task alone, so the order, once and progress tasks are as they were. With it the place task closes at depth 3 and is part of ``make formal`` (see Findings for the state that it rules out).
 
 The chain proofs use the same approach as ingress, with link invariants on the unit's successor and predecessor links, tail flags, close and free registers, the recall link registers and both index queues, and close at depth 3. A member's predecessor link is set exactly while a member of its line that has not closed points to it and has either not handed off or passed its line to it. In the cycle after a recall link, the recall's own links are still being copied from the saved successor of the member it follows, and the invariants take them as already done. The progress proof runs without recalls, but with passes, so it holds the predecessor links to the model as well. It also keeps the last four close picks and holds them to the waiting trackers, because a tracker picked to close cannot be ready again within four cycles. The close pick is round robin, so the proof also holds the pick's mask to a pointer and bounds the wait of every ready tracker by its distance from that pointer, which falls by at least one in every cycle that it waits. It closes at depth 5.
 
@@ -149,7 +153,7 @@ The recall link left a stale predecessor link in two cases, both found by the in
 
 In both cases the first-live flags of the line are wrong until M closes or is freed. A second recall of the same line in that window (a walk recall for a DomainExit, which is linked through the same logic) finds no live member and starts at once beside R, or finds two first-live members and links behind both. A directed run of ``gha_trk_chain`` alone with 4 trackers (written for this check and not kept) showed both. In the first case R was linked behind M in cycle 5, M handed off to R in cycle 6, and from cycle 7 R kept its predecessor flag and no tracker of the line showed as first live. A second recall in cycle 8 was woken at once (``link_wake_reg`` in cycle 9) while R was the head. In the second case M, with W behind it, was picked to close in cycle 7 as R was linked, and from cycle 9 both R and W showed as first live. A second recall in cycle 10 was linked behind both, so in cycle 11 R and W both pointed to it. The covers ``c_link_handoff``, ``c_link_close`` and ``c_stale_first`` of the reach task describe the same cases from reset, but at 11 cycles and more the bounded search did not reach them within 20 minutes. The directed run was repeated on the restructured unit, before the fix. The first case was unchanged, and in the second W now keeps R as its predecessor, so only R shows as first live and the second recall links behind R alone.
 
-A recall made during a run was not always placed behind the line's last member. Atomics A0, A1 and A2 of one line wait in that order, and A0, picked for execution, passes its line to A1. A0 is then picked to close before A1 has been picked for execution, which the harness allows as a late operand would in the tracker. From the cycle of A0's close until A1 was picked, A1 counted as first live, because its predecessor was closing or gone and it was not a picked atomic, so a recall of the line made then linked behind A1 and ahead of A2. The specification orders it behind A2. Values stayed right, since A1 then wrote memory and A2 read the line again after the recall, but the recall fell between two members of a run. The cover task ``make formal-gha_trk_chain.run_recall`` reached this case from reset in 16 cycles. The unit now leaves a member that holds a passed line out of the first live members, so such a recall takes the tail link. On that RTL the run_recall task checked every trace of up to 16 cycles without reaching the cover of a recall linked ahead of a run member, the order, once and progress proofs pass (234 s, 223 s and 189 s, run by hand with ``make formal-gha_trk_chain.<task>``), and the atomic, recall, exit and hot-line cases pass on both builds. The induction step of the place task still fails, now on a state in which a member that passed its line on is still busy while no member holds the line it passed, so the recall links behind the live head. We have not shown whether the design can reach that state from reset, and no invariant of the harness rules it out, so the task stays outside ``make formal``.
+A recall made during a run was not always placed behind the line's last member. Atomics A0, A1 and A2 of one line wait in that order, and A0, picked for execution, passes its line to A1. A0 is then picked to close before A1 has been picked for execution, which the harness allows as a late operand would in the tracker. From the cycle of A0's close until A1 was picked, A1 counted as first live, because its predecessor was closing or gone and it was not a picked atomic, so a recall of the line made then linked behind A1 and ahead of A2. The specification orders it behind A2. Values stayed right, since A1 then wrote memory and A2 read the line again after the recall, but the recall fell between two members of a run. The cover task ``make formal-gha_trk_chain.run_recall`` reached this case from reset in 16 cycles. The unit now leaves a member that holds a passed line out of the first live members, so such a recall takes the tail link. On that RTL the run_recall task checked every trace of up to 16 cycles without reaching the cover of a recall linked ahead of a run member, the order, once and progress proofs pass (234 s, 223 s and 189 s, run by hand with ``make formal-gha_trk_chain.<task>``), and the atomic, recall, exit and hot-line cases pass on both builds. The induction step of the place task still failed after the fix, within seconds, on a state that the design cannot reach. Trackers 3, 1 and 2 were members of one line in that order. Tracker 3, an atomic that held a passed line, counted as handed off in the unit and in the model, but it had not been picked for execution and had passed nothing on, so it was the line's tail with no successor. Tracker 1 had started as a new head behind it, because the S2 compare skips members that have handed off, and tracker 2 waited behind tracker 1. A recall of the line then linked behind tracker 1, the first live member, ahead of tracker 2, while tracker 3 still made the line a run. An atomic cannot reach that state, because it hands off only by a pass and a pass leaves it pointing to the member that took its line. The place task now holds this as an invariant (see the place task above), and it passes in 89 s (``make formal-gha_trk_chain.place``).
 
 The chain proofs found no other fault in the unit, and none in the pass. Planted faults were run against copies of the unit. With the wake on free changed to ignore the handoff flag, so that a member that has handed off wakes its successor a second time when it is freed, the once proof no longer passes, because its induction step fails on ``a_start_once``. With the head that passes its line no longer counted as handed off, so that its free wakes the member that took the line a second time, the induction step of the once proof fails within seconds on the link invariant that holds the handed-off flags to the model. A bounded check of that copy from reset was stopped at step 11, after 7 minutes, before it reached the free of a head that had passed its line. In simulation (the tracker unit test, small build), the wake on free taken out fires ``a_nothing_lost``, and appends taken out fire the existing ``a_one_head`` and ``a_one_tail``.
 
@@ -222,7 +226,7 @@ The close bound is proved on the close pick alone at 32 and 128 trackers with he
 
 The simulation twin of the order proof places a linked recall right after the member it follows, as the proof does, in every case under both simulators, as described above. DomainExit requests and walk recalls of a requester's lines in the real exit walk are not modelled beyond a free walk op. The time from a wake to its wake op is not bounded, because it depends on the issue pick.
 
-The pass is proved inside the chain model, not with ``gha_trk_atomic`` itself. The rules the harness keeps for the pick and the pass are read from that unit and from the tracker, and neither has a simulation check of its own. A recall of a line may come during its run in the chain proofs, which covers the exit walk's recall of a wildcard line, but the place of such a recall fails its check (see Findings), and in simulation only the top-level case ``atomic_walk_wildcard_run`` reaches it. The chain checker sees no execute pick, so it cannot check where such a recall goes, and a check of it would have to name ``exec_started`` in the checker's binding. The checker does assert, in simulation, that a pass starts the oldest waiting member of its line and that the run closes in chain order (``a_start_order_pass`` and ``a_pass_close_order``).
+The pass is proved inside the chain model, not with ``gha_trk_atomic`` itself. The rules the harness keeps for the pick and the pass are read from that unit and from the tracker, and neither has a simulation check of its own. A recall of a line may come during its run in the chain proofs, which covers the exit walk's recall of a wildcard line, and the place task proves where such a recall goes. In simulation only the top-level case ``atomic_walk_wildcard_run`` reaches it. The chain checker sees no execute pick, so it cannot check where such a recall goes, and a check of it would have to name ``exec_started`` in the checker's binding. The checker does assert, in simulation, that a pass starts the oldest waiting member of its line and that the run closes in chain order (``a_start_order_pass`` and ``a_pass_close_order``).
 
 The data buffer's execute proof has two slots, so a run has two members and the member three cycles behind that takes the line from the insert stage never passes it on. Runs of three or more, fields wider than two bytes inside the buffer, and the poison, dirty and failure flags of an executed or passed line are not proved, and the execute checks have no simulation twin. The unit's checker asserts that an accepted execute reports done five cycles later (``a_execute_done``), but not what it wrote. The merge proofs let the execute commands of the other slot be anything that does not name the watched slot, so they say nothing about the execute itself.
 
