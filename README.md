@@ -276,14 +276,13 @@ None of these corrupts data or hangs the home, and no feature of release 1.1 is 
   -611.0 ps overall in `make synth-large` and cost up to 1.1 points of the full-cache R-channel figures,
   so it was not kept. A second attempt has not been made. `make synth-unit` also fails the ideal-clock
   figure in gha_ingress, gha_sf and gha_trk (table above).
-- The induction step of the chain harness's place check (`make formal-gha_trk_chain.place`) fails. A
-  recall made during a run of atomics used to link behind a member that had taken the passed line but
-  not yet been picked, ahead of the rest of the run. The unit now leaves such a member out of the
-  line's first live members, so the recall takes the tail link, and the cover of that case was not
-  reached in the traces of up to 16 cycles from reset. The induction step still fails on a state in
-  which a member that passed its line on is busy while no member holds the line it passed. Whether the
-  design can reach it is not shown. Values stay right in that case too, since the member ahead of the
-  recall then writes memory and the members behind it read it again.
+- The place of a recall made during a run of atomics is proved but has no simulation check. The place
+  check of the chain harness (`make formal-gha_trk_chain.place`) now passes and is part of `make formal`
+  (89 s at a load average near 9, 226 s at one between 20 and 30). Its induction step used to fail on a
+  state that the design cannot reach, an atomic counted as handed off without having passed its line,
+  and the harness now holds as an invariant, proved in the same task, that an atomic hands off only by
+  a pass. The chain checker sees no execute pick, so in simulation nothing checks where such a recall
+  goes, and only `atomic_walk_wildcard_run` reaches one.
 - The design can exceed the plain close bound of N_TRK cycles. With the design's recall timing in the
   close harness, a tracker is picked to close 8 cycles after it became ready at 8 trackers
   (`make formal-gha_trk_close.timed`) and 32 cycles after at 32 trackers
