@@ -157,6 +157,24 @@ A recall made during a run was not always placed behind the line's last member. 
 
 The chain proofs found no other fault in the unit, and none in the pass. Planted faults were run against copies of the unit. With the wake on free changed to ignore the handoff flag, so that a member that has handed off wakes its successor a second time when it is freed, the once proof no longer passes, because its induction step fails on ``a_start_once``. With the head that passes its line no longer counted as handed off, so that its free wakes the member that took the line a second time, the induction step of the once proof fails within seconds on the link invariant that holds the handed-off flags to the model. A bounded check of that copy from reset was stopped at step 11, after 7 minutes, before it reached the free of a head that had passed its line. In simulation (the tracker unit test, small build), the wake on free taken out fires ``a_nothing_lost``, and appends taken out fire the existing ``a_one_head`` and ``a_one_tail``.
 
+The place task was checked against a deliberate test bug as well. A copy of ``gha_trk_chain`` in the build folder was given back the first-live rule from before the fix, under which a member that holds a passed line counts as first live, and the tasks below were run on it with sby. Each of them finds the fault.
+
+============================  ============================================================  ========
+Task on the copy              Result                                                        Time
+============================  ============================================================  ========
+place (k-induction, depth 3)  induction step fails ``a_run_recall_tail``: a member that     13 s
+                              holds a passed line shows as first live, with a member of
+                              its run behind it, and a recall links between them
+place, bounded, 18 steps      ``a_run_recall_tail`` fails at step 16 from reset. A0 in      2,988 s
+                              tracker 0 passes its line to A1 in tracker 2 in cycle 10 and
+                              is freed in cycle 13, and a recall in tracker 0 links behind
+                              A1, ahead of A2 in tracker 3
+run_recall (cover)            ``c_run_ahead`` reached at step 16 from reset, in the trace   268 s
+                              described above
+============================  ============================================================  ========
+
+The bounded check ran with a limit of 3,000 s instead of 600 s, at a load average between 9 and 30, and the other two at a load average between 10 and 20.
+
 The simulation twin of the order proof places a linked recall right after the member it follows, as the proof does. Before this fix, it fired ``a_start_order_handoff`` and ``a_start_order_wake`` under Verilator in ``busy_victim_chains``, ``random_recall``, ``recall_behind_head``, ``dom_exit_late_activity``, ``mem_order_random`` and the tracker unit runs, and never in the simulator. The fault was in the checker and not in the unit. A linked recall's row of older members is copied from the row of the member it follows, and that row could still hold the recall's own tracker index from an earlier use, when the member had arrived while the same tracker served another recall. The recall then counted itself as an older member that waits, and its start fired. For example, in ``busy_victim_chains`` on the small build, recall tracker 4 served the first victim while tracker 18 joined the chain of another line. Tracker 4 was freed, taken by the next recall and linked behind 18, and the handoff from 18 to 4 fired. The row copy now clears the recall's own bit.
 
 The simulator hid the firing because the order assertions called functions that read the model's registers. Those reads are not sampled, and the simulator made them after the clock edge, where the member that starts already shows as begun, while Verilator made them before it. The assertions now read flags that the checker computes on the values of the cycle. With the row fault alone put back into a copy of the checker, the simulator fires the same two assertions in every case of the list above, so the one fault explains all of the firings. The case ``recall_tracker_reuse`` counts recalls started by a member that arrived during the earlier use of their tracker and fails without one, and on that copy it fires ``a_start_order_handoff`` on both builds. With the fixed checker, both simulators pass the cases of the list and the tracker unit runs.
