@@ -153,7 +153,7 @@ The recall link left a stale predecessor link in two cases, both found by the in
 
 In both cases the first-live flags of the line are wrong until M closes or is freed. A second recall of the same line in that window (a walk recall for a DomainExit, which is linked through the same logic) finds no live member and starts at once beside R, or finds two first-live members and links behind both. A directed run of ``gha_trk_chain`` alone with 4 trackers (written for this check and not kept) showed both. In the first case R was linked behind M in cycle 5, M handed off to R in cycle 6, and from cycle 7 R kept its predecessor flag and no tracker of the line showed as first live. A second recall in cycle 8 was woken at once (``link_wake_reg`` in cycle 9) while R was the head. In the second case M, with W behind it, was picked to close in cycle 7 as R was linked, and from cycle 9 both R and W showed as first live. A second recall in cycle 10 was linked behind both, so in cycle 11 R and W both pointed to it. The covers ``c_link_handoff``, ``c_link_close`` and ``c_stale_first`` of the reach task describe the same cases from reset, but at 11 cycles and more the bounded search did not reach them within 20 minutes. The directed run was repeated on the restructured unit, before the fix. The first case was unchanged, and in the second W now keeps R as its predecessor, so only R shows as first live and the second recall links behind R alone.
 
-A recall made during a run was not always placed behind the line's last member. Atomics A0, A1 and A2 of one line wait in that order, and A0, picked for execution, passes its line to A1. A0 is then picked to close before A1 has been picked for execution, which the harness allows as a late operand would in the tracker. From the cycle of A0's close until A1 was picked, A1 counted as first live, because its predecessor was closing or gone and it was not a picked atomic, so a recall of the line made then linked behind A1 and ahead of A2. The specification orders it behind A2. Values stayed right, since A1 then wrote memory and A2 read the line again after the recall, but the recall fell between two members of a run. The cover task ``make formal-gha_trk_chain.run_recall`` reached this case from reset in 16 cycles. The unit now leaves a member that holds a passed line out of the first live members, so such a recall takes the tail link. On that RTL the run_recall task checked every trace of up to 16 cycles without reaching the cover of a recall linked ahead of a run member, the order, once and progress proofs pass (234 s, 223 s and 189 s, run by hand with ``make formal-gha_trk_chain.<task>``), and the atomic, recall, exit and hot-line cases pass on both builds. The induction step of the place task still failed after the fix, within seconds, on a state that the design cannot reach. Trackers 3, 1 and 2 were members of one line in that order. Tracker 3, an atomic that held a passed line, counted as handed off in the unit and in the model, but it had not been picked for execution and had passed nothing on, so it was the line's tail with no successor. Tracker 1 had started as a new head behind it, because the S2 compare skips members that have handed off, and tracker 2 waited behind tracker 1. A recall of the line then linked behind tracker 1, the first live member, ahead of tracker 2, while tracker 3 still made the line a run. An atomic cannot reach that state, because it hands off only by a pass and a pass leaves it pointing to the member that took its line. The place task now holds this as an invariant (see the place task above), and it passes in 89 s (``make formal-gha_trk_chain.place``).
+A recall made during a run was not always placed behind the line's last member. Atomics A0, A1 and A2 of one line wait in that order, and A0, picked for execution, passes its line to A1. A0 is then picked to close before A1 has been picked for execution, which the harness allows as a late operand would in the tracker. From the cycle of A0's close until A1 was picked, A1 counted as first live, because its predecessor was closing or gone and it was not a picked atomic, so a recall of the line made then linked behind A1 and ahead of A2. The specification orders it behind A2. Values stayed right, since A1 then wrote memory and A2 read the line again after the recall, but the recall fell between two members of a run. The cover task ``make formal-gha_trk_chain.run_recall`` reached this case from reset in 16 cycles. The unit now leaves a member that holds a passed line out of the first live members, so such a recall takes the tail link. On that RTL the run_recall task checked every trace of up to 16 cycles without reaching the cover of a recall linked ahead of a run member, the order, once and progress proofs pass (234 s, 223 s and 189 s, run by hand with ``make formal-gha_trk_chain.<task>``), and the atomic, recall, exit and hot-line cases pass on both builds. The induction step of the place task still failed after the fix, within seconds, on a state that the design cannot reach. Trackers 3, 1 and 2 were members of one line in that order. Tracker 3, an atomic that held a passed line, counted as handed off in the unit and in the model, but it had not been picked for execution and had passed nothing on, so it was the line's tail with no successor. Tracker 1 behind it had started, and tracker 2 waited behind tracker 1. A recall of the line then linked behind tracker 1, the first live member, ahead of tracker 2, while tracker 3 still made the line a run. An atomic cannot reach that state, because it hands off only by a pass and a pass leaves it pointing to the member that took its line. The place task now holds this as an invariant (see the place task above), and it passes in 89 s (``make formal-gha_trk_chain.place``).
 
 The chain proofs found no other fault in the unit, and none in the pass. Planted faults were run against copies of the unit. With the wake on free changed to ignore the handoff flag, so that a member that has handed off wakes its successor a second time when it is freed, the once proof no longer passes, because its induction step fails on ``a_start_once``. With the head that passes its line no longer counted as handed off, so that its free wakes the member that took the line a second time, the induction step of the once proof fails within seconds on the link invariant that holds the handed-off flags to the model. A bounded check of that copy from reset was stopped at step 11, after 7 minutes, before it reached the free of a head that had passed its line. In simulation (the tracker unit test, small build), the wake on free taken out fires ``a_nothing_lost``, and appends taken out fire the existing ``a_one_head`` and ``a_one_tail``.
 
