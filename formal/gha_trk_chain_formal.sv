@@ -452,7 +452,7 @@ module gha_trk_chain_formal #(
 
       // passed line: the head counts as handed off, and its successor stays open behind it
       for (t = 0; t < N_TRK; t = t + 1) begin
-        if (dut.close_valid_reg && pass_open_reg[t] && pass_pred_reg[t] == dut.close_trk_reg) pass_open_reg[t] <= 1'b0;
+        if (dut.close_valid_reg && pass_open_reg[t] && pass_pred_reg[t] == dut.close_trk) pass_open_reg[t] <= 1'b0;
       end
       if (pass_go) begin
         began_reg[pass_to] <= 1'b1;
@@ -669,9 +669,12 @@ module gha_trk_chain_formal #(
     if (hf_count > N_TRK || wake_count > N_TRK) link_fail[1] = 1'b1;
     if (dut.u_hf_queue.wr_ptr_reg[TRK_W-1:0] != hf_rd_ptr + hf_count[TRK_W-1:0]) link_fail[1] = 1'b1;
     if (dut.u_wake_queue.wr_ptr_reg[TRK_W-1:0] != wake_rd_ptr + wake_count[TRK_W-1:0]) link_fail[1] = 1'b1;
-    if (dut.close_valid_reg && !closing[dut.close_trk_reg]) link_fail[2] = 1'b1;
+    if (dut.close_valid_reg && !closing[dut.close_trk]) link_fail[2] = 1'b1;
     if (free_valid && !closing[free_trk]) link_fail[3] = 1'b1;
-    if (dut.close_valid_reg && free_valid && dut.close_trk_reg == free_trk) link_fail[4] = 1'b1;
+    if (dut.close_valid_reg && free_valid && dut.close_trk == free_trk) link_fail[4] = 1'b1;
+    if (dut.close_onehot_reg != ({{(N_TRK - 1) {1'b0}}, dut.close_valid_reg} << dut.close_trk) ||
+        dut.free_onehot_reg != ({{(N_TRK - 1) {1'b0}}, free_valid} << free_trk))
+      link_fail[10] = 1'b1;
 
     for (int t = 0; t < N_TRK; t = t + 1) begin
       // tracker state
@@ -681,7 +684,7 @@ module gha_trk_chain_formal #(
         link_fail[7] = 1'b1;
       if (dut.handed_off[t] != handed_reg[t]) link_fail[8] = 1'b1;
       if (closing[t] && !decided_reg[t]) link_fail[9] = 1'b1;
-      if (closing[t] != ((dut.close_valid_reg && dut.close_trk_reg == t) || (free_valid && free_trk == t)))
+      if (closing[t] != ((dut.close_valid_reg && dut.close_trk == t) || (free_valid && free_trk == t)))
         link_fail[10] = 1'b1;
       if (handed_reg[t] && !decided_reg[t]) link_fail[11] = 1'b1;
       if ((handed_reg[t] || hf_wait_reg[t]) && ack_pend_reg[t]) link_fail[34] = 1'b1;
@@ -727,7 +730,7 @@ module gha_trk_chain_formal #(
       for (int other = 0; other < N_TRK; other = other + 1) begin
         if (member_reg[other] && eff_has_next[other] && eff_next[other] == t &&
             (!handed_reg[other] || passed_out_reg[other]) &&
-            (!closing[other] || (dut.close_valid_reg && dut.close_trk_reg == other))) begin
+            (!closing[other] || (dut.close_valid_reg && dut.close_trk == other))) begin
           pred_live = 1'b1;
           pred_index = other[TRK_W-1:0];
         end
@@ -927,7 +930,7 @@ module gha_trk_chain_formal #(
   // the member that takes a passed line closes after the one that passed it
   a_pass_close_order :
   assert property (@(posedge clk) !rst_n || GROUP != ORDER || !dut.close_valid_reg ||
-      !pass_open_reg[dut.close_trk_reg]);
+      !pass_open_reg[dut.close_trk]);
 
   // a recall made during a run goes behind the line's last member
   a_run_recall_tail :

@@ -315,10 +315,14 @@ module gha_trk_close_formal #(
       if (!dut.close_above_reg[entry]) close_ptr = entry[TRK_W-1:0] + 1'b1;
     end
 
-    // A tracker closes for exactly the two cycles from its pick to its free.
-    if (dut.close_valid_reg && free_valid && dut.close_trk_reg == free_trk) link_fail = 1'b1;
+    // A tracker closes for exactly the two cycles from its pick to its free, and the close and free
+    // registers hold it one-hot.
+    if (dut.close_valid_reg && free_valid && dut.close_trk == free_trk) link_fail = 1'b1;
+    if (dut.close_onehot_reg != ({{(N_TRK - 1) {1'b0}}, dut.close_valid_reg} << dut.close_trk) ||
+        dut.free_onehot_reg != ({{(N_TRK - 1) {1'b0}}, free_valid} << free_trk))
+      link_fail = 1'b1;
     for (t = 0; t < N_TRK; t = t + 1) begin
-      if (closing[t] != ((dut.close_valid_reg && dut.close_trk_reg == t) || (free_valid && free_trk == t)))
+      if (closing[t] != ((dut.close_valid_reg && dut.close_trk == t) || (free_valid && free_trk == t)))
         link_fail = 1'b1;
     end
 
@@ -342,7 +346,7 @@ module gha_trk_close_formal #(
   c_held :
   cover property (@(posedge clk) rst_n && CHECK == COVER && dut.link_held_reg != 0);
   c_held_stop :
-  cover property (@(posedge clk) rst_n && CHECK == COVER && close_stop && dut.lowest_valid);
+  cover property (@(posedge clk) rst_n && CHECK == COVER && close_stop && dut.ready_any);
 
   // every cycle counted, stops included
   a_close_bound_all :

@@ -27,7 +27,7 @@ module gha_trk_chain_checker #(
     input wire link_wake_reg,
     input wire [$clog2(N_TRK)-1:0] link_rc_reg,
     input wire close_valid_reg,
-    input wire [$clog2(N_TRK)-1:0] close_trk_reg,
+    input wire [$clog2(N_TRK)-1:0] close_trk,
     input wire free_valid,
     input wire [$clog2(N_TRK)-1:0] free_trk,
     input wire free_wake,
@@ -69,11 +69,11 @@ module gha_trk_chain_checker #(
 
   // two-step end
   a_close_free :
-  assert property (close_valid_reg |=> free_valid && (free_trk == $past(close_trk_reg)));
+  assert property (close_valid_reg |=> free_valid && (free_trk == $past(close_trk)));
   a_free_closing :
   assert property (free_valid |-> closing[free_trk] && busy[free_trk]);
   a_close_live :
-  assert property (close_valid_reg |-> busy[close_trk_reg]);
+  assert property (close_valid_reg |-> busy[close_trk]);
 
   // The free wake is worked out in the close cycle, so a closing entry
   // must not hand off.
@@ -353,7 +353,7 @@ module gha_trk_chain_checker #(
       pred_open_reg <= '0;
     end else begin
       for (int trk = 0; trk < N_TRK; trk++) begin
-        if (close_valid_reg && pred_open_reg[trk] && (pred_reg[trk] == close_trk_reg)) pred_open_reg[trk] <= 1'b0;
+        if (close_valid_reg && pred_open_reg[trk] && (pred_reg[trk] == close_trk)) pred_open_reg[trk] <= 1'b0;
       end
       if (pass_go) begin
         pred_open_reg[pass_to] <= 1'b1;
@@ -363,7 +363,7 @@ module gha_trk_chain_checker #(
   end
 
   a_pass_close_order :
-  assert property (close_valid_reg |-> !pred_open_reg[close_trk_reg]);
+  assert property (close_valid_reg |-> !pred_open_reg[close_trk]);
 
   // Every member that has not started has an older member of its line that has not handed off.
   // The scan is kept to the small build, as for the head check above.
@@ -471,7 +471,7 @@ bind gha_trk_chain gha_trk_chain_checker #(
     .link_wake_reg(link_wake_reg),
     .link_rc_reg(link_rc_reg),
     .close_valid_reg(close_valid_reg),
-    .close_trk_reg(close_trk_reg),
+    .close_trk(close_trk),
     .free_valid(free_valid),
     .free_trk(free_trk),
     .free_wake(free_wake),

@@ -159,68 +159,92 @@ module gha_trk_chain #(
   // the lowest one when none is above it. A plain lowest-first pick let
   // low entries that keep becoming ready hold a high one back without bound,
   // while this way every ready entry closes within N_TRK cycles.
+  //
+  // We search the ready entries twice over, masked above the last pick and
+  // then whole, so that one prefix OR gives both cases and no select follows
+  // it. The pick is registered one-hot, and the closing entry's index is
+  // encoded from that register in the close cycle.
+  localparam PICK_W = 2 * N_TRK;
+  localparam PICK_LEVELS = TRK_W + 1;
+
   wire close_pick_valid;
   wire [N_TRK-1:0] close_pick_onehot;
-  wire [TRK_W-1:0] close_pick_index;
   reg close_valid_reg;
-  reg [TRK_W-1:0] close_trk_reg;
+  reg [N_TRK-1:0] close_onehot_reg;
+  reg [N_TRK-1:0] free_onehot_reg;
   reg [N_TRK-1:0] close_above_reg;
+  reg [TRK_W-1:0] close_trk;
+  // verilator lint_off UNUSEDSIGNAL
+  reg [TRK_W-1:0] close_pick_index;
+  // verilator lint_on UNUSEDSIGNAL
 
-  wire above_valid;
-  wire [N_TRK-1:0] above_onehot;
-  wire [N_TRK-1:0] above_mask;
-  wire [TRK_W-1:0] above_index;
-  wire lowest_valid;
-  wire [N_TRK-1:0] lowest_onehot;
-  wire [N_TRK-1:0] lowest_mask;
-  wire [TRK_W-1:0] lowest_index;
+  // Every level of the prefix is kept as a net. Left free, synthesis folds the
+  // tree into a chain of single bits whenever its own estimate has time for it,
+  // and the ideal-clock figure then fails on some 20 cells of that chain.
+  wire [PICK_W-1:0] close_req = {ready, ready & close_above_reg};
+  (* keep *) wire [(PICK_LEVELS+1)*PICK_W-1:0] close_seen;
+  assign close_seen[PICK_W-1:0] = close_req;
+  genvar level;
+  generate
+    for (level = 0; level < PICK_LEVELS; level = level + 1) begin : g_close_prefix
+      wire [PICK_W-1:0] seen_in = close_seen[level*PICK_W+:PICK_W];
+      assign close_seen[(level+1)*PICK_W+:PICK_W] = seen_in | (seen_in << (1 << level));
+    end
+  endgenerate
 
-  gha_trk_pick #(
-      .N(N_TRK)
-  ) u_close_pick_above (
-      .req(ready & close_above_reg),
-      .valid(above_valid),
-      .onehot(above_onehot),
-      .above(above_mask),
-      .index(above_index)
-  );
+  wire [PICK_W-1:0] close_seen_all = close_seen[PICK_LEVELS*PICK_W+:PICK_W];
+  wire [PICK_W-1:0] close_above_wide = close_seen_all << 1;
+  wire [PICK_W-1:0] close_pick_wide = close_req & ~close_above_wide;
 
-  gha_trk_pick #(
-      .N(N_TRK)
-  ) u_close_pick_lowest (
-      .req(ready),
-      .valid(lowest_valid),
-      .onehot(lowest_onehot),
-      .above(lowest_mask),
-      .index(lowest_index)
-  );
+  // bit N_TRK of the wide mask: some entry above the last pick was ready
+  wire close_masked_any = close_above_wide[N_TRK];
+  wire ready_any = close_seen_all[PICK_W-1];
+  wire [N_TRK-1:0] close_above_next = close_above_wide[N_TRK-1:0] |
+      (close_above_wide[PICK_W-1:N_TRK] & {N_TRK{!close_masked_any}});
 
   // A held recall wake stops the closes, so that the frees behind them
   // leave the wake queue's push port to it within two cycles.
   wire link_held_any;
-  assign close_pick_valid  = lowest_valid && !link_held_any;
-  assign close_pick_onehot = link_held_any ? {N_TRK{1'b0}} : (above_valid ? above_onehot : lowest_onehot);
-  assign close_pick_index  = above_valid ? above_index : lowest_index;
+  assign close_pick_valid  = ready_any && !link_held_any;
+  assign close_pick_onehot = (close_pick_wide[N_TRK-1:0] | close_pick_wide[PICK_W-1:N_TRK]) &
+      {N_TRK{!link_held_any}};
 
   always @(posedge clk) begin
     if (!rst_n) begin
       close_above_reg <= {N_TRK{1'b1}};
     end else if (close_pick_valid) begin
-      close_above_reg <= above_valid ? above_mask : lowest_mask;
+      close_above_reg <= close_above_next;
     end
   end
 
   always @(posedge clk) begin
     if (!rst_n) begin
       close_valid_reg <= 1'b0;
-      close_trk_reg <= {TRK_W{1'b0}};
+      close_onehot_reg <= {N_TRK{1'b0}};
+      free_onehot_reg <= {N_TRK{1'b0}};
       free_valid <= 1'b0;
       free_trk <= {TRK_W{1'b0}};
     end else begin
       close_valid_reg <= close_pick_valid;
-      close_trk_reg <= close_pick_index;
+      close_onehot_reg <= close_pick_onehot;
+      free_onehot_reg <= close_onehot_reg;
       free_valid <= close_valid_reg;
-      free_trk <= close_trk_reg;
+      free_trk <= close_trk;
+    end
+  end
+
+  // index of the closing entry, and of the pick for the proofs
+  integer c;
+  always @(*) begin
+    close_trk = {TRK_W{1'b0}};
+    close_pick_index = {TRK_W{1'b0}};
+    for (c = 0; c < N_TRK; c = c + 1) begin
+      if (close_onehot_reg[c]) begin
+        close_trk = close_trk | c[TRK_W-1:0];
+      end
+      if (close_pick_onehot[c]) begin
+        close_pick_index = close_pick_index | c[TRK_W-1:0];
+      end
     end
   end
 
@@ -293,7 +317,7 @@ module gha_trk_chain #(
   end
   wire link_has_next = |(link_sel_reg & has_next_save);
   wire link_tail = |(link_sel_reg & tail);
-  wire link_pred_closing = close_valid_reg && (close_trk_reg == link_index);
+  wire link_pred_closing = close_valid_reg && (close_trk == link_index);
 
   // handoff and finalize requests
   // A CompAck, or the last SnpResp, to an armed entry raises its request.
@@ -399,7 +423,7 @@ module gha_trk_chain #(
   // The wake of a free is worked out a cycle ahead from the closing entry,
   // so the free cycle reads registers. Only an S3 append to that entry can
   // still change its successor in the close cycle, and it is taken here.
-  wire close_append = append && tail_hit[close_trk_reg];
+  wire close_append = append && |(tail_hit & close_onehot_reg);
   reg free_wake_reg;
   reg [TRK_W-1:0] free_next_reg;
   reg [LINE_W-1:0] free_line_reg;
@@ -409,15 +433,16 @@ module gha_trk_chain #(
     if (!rst_n) begin
       free_wake_reg <= 1'b0;
     end else begin
-      free_wake_reg <= close_valid_reg && (has_next[close_trk_reg] || close_append) && !handed_off[close_trk_reg];
+      free_wake_reg <= close_valid_reg && (|(has_next & close_onehot_reg) || close_append) &&
+          !(|(handed_off & close_onehot_reg));
     end
   end
 
   always @(posedge clk) begin
     if (close_valid_reg) begin
-      free_next_reg <= close_append ? s3_trk : next_arr[close_trk_reg];
-      free_line_reg <= line_arr[close_trk_reg];
-      free_set_reg  <= set_arr[close_trk_reg];
+      free_next_reg <= close_append ? s3_trk : next_arr[close_trk];
+      free_line_reg <= line_arr[close_trk];
+      free_set_reg  <= set_arr[close_trk];
     end
   end
 
@@ -550,13 +575,12 @@ module gha_trk_chain #(
       reg prev_valid_reg;
       reg [TRK_W-1:0] prev_reg;
       reg handed_off_reg;
-      reg closing_reg;
       reg has_next_save_reg;
       reg [TRK_W-1:0] next_save_reg;
       reg pass_in_reg;
 
       // predecessor closed last cycle or handed off now
-      wire prev_closed = close_valid_reg && (prev_reg == close_trk_reg);
+      wire prev_closed = close_valid_reg && (prev_reg == close_trk);
       wire prev_handoff = handoff_go && (hf_trk2 == index);
       wire prev_relink = link_valid_reg && (prev_reg == link_index) && !link_rc_hit;
 
@@ -567,14 +591,9 @@ module gha_trk_chain #(
           has_next_reg <= 1'b0;
           prev_valid_reg <= 1'b0;
           handed_off_reg <= 1'b0;
-          closing_reg <= 1'b0;
           has_next_save_reg <= 1'b0;
           pass_in_reg <= 1'b0;
         end else begin
-          if (close_pick_onehot[e]) begin
-            closing_reg <= 1'b1;
-          end
-
           // A head that passes its line counts as handed off, so its free wakes nobody. The
           // member that takes the line keeps its link, so it closes after its predecessor.
           if (handoff_hit || pass_from_hit) begin
@@ -665,13 +684,13 @@ module gha_trk_chain #(
       assign line_arr[e] = line_flat[e*LINE_W+:LINE_W];
       assign set_arr[e] = set_flat[e*SET_W+:SET_W];
       assign handed_off[e] = handed_off_reg;
-      assign closing[e] = closing_reg;
+      assign closing[e] = close_onehot_reg[e] || free_onehot_reg[e];
       assign has_next_save[e] = has_next_save_reg;
       assign next_save_flat[e*TRK_W+:TRK_W] = next_save_reg;
       // A predecessor that closed last cycle still shows in prev_valid_reg. An atomic that has
       // been picked for execution or holds a passed line is no place for a recall, because its
       // entry is written already and it may pass its line on.
-      assign first_live[e] = busy[e] && linked_reg && !closing_reg && !handed_off_reg &&
+      assign first_live[e] = busy[e] && linked_reg && !closing[e] && !handed_off_reg &&
           !exec_started[e] && !pass_in_reg && (!prev_valid_reg || prev_closed);
     end
   endgenerate
