@@ -12,7 +12,7 @@ FORMAL_JOBS ?= $(shell nproc)
 FORMAL_PROOFS = gha_trk_chain.once gha_dbuf.exec gha_trk_close.n128 gha_trk_chain.progress gha_trk_chain.order \
 	gha_ingress.order gha_dbuf_alu.minmax gha_ingress.offer gha_ingress.throttle gha_ingress.credit \
 	gha_dbuf_alu.compare gha_fifo.depth4 gha_dbuf_alu.add gha_dbuf_alu.logic gha_dbuf_alu.swap \
-	gha_trk_close.n32 gha_sf gha_dbuf.beat1 gha_dbuf.beat0 gha_fifo.depth3
+	gha_trk_close.n32 gha_trk_close.hold128 gha_trk_close.hold32 gha_sf gha_dbuf.beat1 gha_dbuf.beat0 gha_fifo.depth3
 
 # written but undecided within their limit so far, so left out of the formal target; the handoff
 # check has reached 20 cycles from reset of its bound of 40

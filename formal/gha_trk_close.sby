@@ -1,6 +1,8 @@
 [tasks]
 n32
 n128
+hold32
+hold128
 reach
 plain
 delay
@@ -13,6 +15,10 @@ n32: mode prove
 n32: depth 2
 n128: mode prove
 n128: depth 2
+hold32: mode prove
+hold32: depth 3
+hold128: mode prove
+hold128: depth 3
 reach: mode cover
 reach: depth 12
 plain: mode bmc
@@ -33,6 +39,8 @@ smtbmc yices
 [script]
 n32: read_slang -I . --top gha_trk_close_formal -G N_TRK=32 gha_trk_close_formal.sv gha_trk_chain.v gha_trk_match.v gha_trk_pick.v gha_trk_queue.v
 n128: read_slang -I . --top gha_trk_close_formal -G N_TRK=128 gha_trk_close_formal.sv gha_trk_chain.v gha_trk_match.v gha_trk_pick.v gha_trk_queue.v
+hold32: read_slang -I . --top gha_trk_close_formal -G N_TRK=32 -G CHECK=3 gha_trk_close_formal.sv gha_trk_chain.v gha_trk_match.v gha_trk_pick.v gha_trk_queue.v
+hold128: read_slang -I . --top gha_trk_close_formal -G N_TRK=128 -G CHECK=3 gha_trk_close_formal.sv gha_trk_chain.v gha_trk_match.v gha_trk_pick.v gha_trk_queue.v
 reach: read_slang -I . --top gha_trk_close_formal -G N_TRK=32 -G CHECK=1 gha_trk_close_formal.sv gha_trk_chain.v gha_trk_match.v gha_trk_pick.v gha_trk_queue.v
 plain: read_slang -I . --top gha_trk_close_formal -G N_TRK=4 -G CHECK=2 gha_trk_close_formal.sv gha_trk_chain.v gha_trk_match.v gha_trk_pick.v gha_trk_queue.v
 delay: read_slang -I . --top gha_trk_close_formal -G N_TRK=4 -G CHECK=2 -G READY_DELAY=6 gha_trk_close_formal.sv gha_trk_chain.v gha_trk_match.v gha_trk_pick.v gha_trk_queue.v

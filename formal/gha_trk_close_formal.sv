@@ -37,6 +37,7 @@ module gha_trk_close_formal #(
   localparam PROOF = 0;
   localparam COVER = 1;
   localparam PLAIN = 2;
+  localparam HOLD = 3;
 
   wire [N_TRK-1:0] closing;
   wire free_valid;
@@ -351,5 +352,20 @@ module gha_trk_close_formal #(
   // every cycle counted, stops included
   a_close_bound_all :
   assert property (@(posedge clk) !rst_n || !started || CHECK != PLAIN || !close_late_all);
+
+  // cycles of the present stop before this one, up to two
+  reg [1:0] hold_run;
+  always @(posedge clk) begin
+    if (!rst_n || !close_stop) hold_run <= 2'd0;
+    else if (hold_run != 2'd2) hold_run <= hold_run + 2'd1;
+  end
+
+  // From the third cycle of a stop on, a held recall wake is pushed in every cycle.
+  a_hold_push :
+  assert property (@(posedge clk) !rst_n || !started || CHECK != HOLD || !(close_stop && hold_run == 2'd2 && !dut.link_held_push));
+
+  // a stop that reaches its third cycle
+  c_hold_third :
+  cover property (@(posedge clk) rst_n && CHECK == COVER && close_stop && hold_run == 2'd2);
 
 endmodule

@@ -42,6 +42,7 @@ module gha_trk_chain_checker #(
     input wire [$clog2(N_TRK)-1:0] pass_to,
     input wire [N_TRK-1:0] ready,
     input wire link_held_any,
+    input wire link_held_push,
     input wire link_has_next,
     input wire [$clog2(N_TRK)-1:0] link_next
 );
@@ -387,40 +388,12 @@ module gha_trk_chain_checker #(
   a_nothing_lost :
   assert property (!lost);
 
-  // A ready tracker is closing within N_TRK cycles. The proof of this plain bound covers runs
-  // without held recall wakes only, and the bound that counts the held cycles out is below.
-  // The check is ready |-> ##[0:N_TRK] closing, with its open attempts kept in a shift register:
-  // row age holds the trackers whose attempt started age + 1 cycles ago and has not seen a close.
-  // We do not write the sequence itself, because Verilator builds it into one state for every
-  // cycle of delay of every tracker, and in the large build those were the largest single cost
-  // of a coverage run.
-  reg [N_TRK-1:0] close_due[N_TRK];
-  always @(posedge clk) begin
-    logic [N_TRK-1:0] ready_now;
-    logic [N_TRK-1:0] open_now;
-    for (int trk = 0; trk < N_TRK; trk++) begin
-      ready_now[trk] = ready[trk] === 1'b1;
-      open_now[trk]  = closing[trk] !== 1'b1;
-    end
-    if (!rst_n) begin
-      for (int age = 0; age < N_TRK; age++) close_due[age] <= '0;
-    end else begin
-      close_due[0] <= ready_now & open_now;
-      for (int age = 1; age < N_TRK; age++) close_due[age] <= close_due[age-1] & open_now;
-    end
-  end
-
-  genvar trk_index;
-  generate
-    for (trk_index = 0; trk_index < N_TRK; trk_index++) begin : g_close_bound
-      a_close_bound :
-      assert property (!(close_due[N_TRK-1][trk_index] && closing[trk_index] !== 1'b1));
-    end
-  endgenerate
-
   // close and recall link proofs, simulation twins
 
-  // A held recall wake stops the close pick, so those cycles are not counted against the bound.
+  // A ready tracker is closing within N_TRK cycles in which no recall wake is held. A held wake
+  // stops the close pick, so those cycles are not counted. The wait is kept as a counter a
+  // tracker rather than as a sequence, which Verilator would build into one state for every
+  // cycle of delay of every tracker.
   localparam CLOSE_WAIT_W = $clog2(N_TRK + 2);
   reg [CLOSE_WAIT_W-1:0] close_wait[N_TRK];
   always @(posedge clk) begin
@@ -430,12 +403,24 @@ module gha_trk_chain_checker #(
     end
   end
 
+  genvar trk_index;
   generate
     for (trk_index = 0; trk_index < N_TRK; trk_index++) begin : g_close_run
       a_close_bound_run :
       assert property (close_wait[trk_index] <= N_TRK[CLOSE_WAIT_W-1:0]);
     end
   endgenerate
+
+  // A stop of the close pick by held recall wakes pushes one of them in every cycle from its
+  // third on. Only the frees of the two picks before the stop can still take the push port.
+  reg [1:0] hold_run;
+  always @(posedge clk) begin
+    if (!rst_n || !link_held_any) hold_run <= 2'd0;
+    else if (hold_run != 2'd2) hold_run <= hold_run + 2'd1;
+  end
+
+  a_hold_push :
+  assert property (link_held_any && hold_run == 2'd2 |-> link_held_push);
 
   // An append and a recall link on the same member in one cycle: the request becomes the recall's successor.
   a_append_link_next :
@@ -486,6 +471,7 @@ bind gha_trk_chain gha_trk_chain_checker #(
     .pass_to(pass_to),
     .ready(ready),
     .link_held_any(link_held_any),
+    .link_held_push(link_held_push),
     .link_has_next(link_has_next),
     .link_next(link_next)
 );
