@@ -54,7 +54,7 @@ define synth_run
 	@cat $(3)/summary.txt
 endef
 
-.PHONY: synth synth-large synth-small synth-unit
+.PHONY: synth synth-large synth-small synth-unit synth-paths-large
 
 synth: synth-large
 
@@ -66,3 +66,17 @@ synth-unit:
 	@mkdir -p $(BUILD_DIR)/synth-$(UNIT)
 	@printf '%s\n' '+incdir+rtl/include' $(SYNTH_UNIT_SOURCES) > $(BUILD_DIR)/synth-$(UNIT)/sources.f
 	$(call synth_run,$(UNIT),$(BUILD_DIR)/synth-$(UNIT)/sources.f,$(BUILD_DIR)/synth-$(UNIT))
+
+# Path list of the last `make synth-large`: its failing ideal-clock endpoints grouped by unit and
+# start, with the worst path of each group timed again and its wide nets counted out.
+SYNTH_PATHS_DIR = $(BUILD_DIR)/synth-large
+
+synth-paths-large:
+	@test -f $(SYNTH_PATHS_DIR)/failing.rpt || { echo "no synthesis run in $(SYNTH_PATHS_DIR)" >&2; exit 1; }
+	python3 tools/synth_paths.py groups $(SYNTH_PATHS_DIR)/failing.rpt $(SYNTH_PATHS_DIR)/path_ends.txt
+	$(SYNTH) tools/synth_paths.tcl netlist=$(SYNTH_PATHS_DIR)/gha_top.v top=gha_top sdc=$(SYNTH_SDC) \
+		libs="$(SYNTH_LIBS)" lefs="$(SYNTH_LEFS)" ends=$(SYNTH_PATHS_DIR)/path_ends.txt \
+		out=$(SYNTH_PATHS_DIR)/paths.rpt > $(SYNTH_PATHS_DIR)/paths.log 2>&1 \
+		|| { tail -n 20 $(SYNTH_PATHS_DIR)/paths.log >&2; exit 1; }
+	python3 tools/synth_paths.py rows $(SYNTH_PATHS_DIR)/failing.rpt $(SYNTH_PATHS_DIR)/paths.rpt \
+		| tee $(SYNTH_PATHS_DIR)/path_list.tsv
