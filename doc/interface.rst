@@ -759,6 +759,10 @@ The budget is on the successor's first snoop or AR, whichever leaves first. A su
 
 A transaction whose last answer is the B of its memory write (a WriteBack, a WriteUnique, a clean request that wrote data, a recall, or the atomic that ends a run) does not hand off. It closes after the B, and any Comp it owes after the B leaves first. When that B is in cycle t, the next request of the line sends its first message (snoop, AR or DBIDResp) by cycle t + 16 under the same conditions. For example, a ReadShared that waits behind a WriteBack sends its AR 10 cycles after the WriteBack's B, and one behind a WriteUniqueFull 16 cycles after it.
 
+A transaction closes once it waits for nothing more: every answer it expects, its data, its memory read or write with the B, its last snoop filter write and every message it owes. Its tracker is freed in the cycle after the close, and a successor that the line was not handed to starts then. The home closes at most one transaction a cycle and takes them in turn, from the tracker above the one closed last. A transaction that can close is therefore closed within N_TRK cycles, not counting the cycles in which a recall start is held back, as described next.
+
+A recall that finds no transaction of its line to wait behind starts at once. When it would start in the same cycle as the successor woken by a free, the successor goes first and the recall is held back. No transaction closes while a recall is held back. Such a stop begins with at most two cycles in which the successors of the two transactions closed just before it still start, and in each later cycle of the stop one held-back recall starts. A stop therefore lasts at most two cycles more than the number of recalls it holds back, and a transaction that can close in cycle t is closed by cycle t + N_TRK + 3W, where W is the number of recalls held back until then. For example, with 128 trackers, a transaction that can close while one recall is held back once is closed within 131 cycles.
+
 A run of atomics on a hot line executes one atomic at least every 8 cycles once its first member has executed. At the ports, consecutive completions of the run leave at most 8 cycles apart, as long as every member's operand is in by the time the member before it executes, no outbound credit is missing and no other traffic uses the pipeline or the data buffer. For example, when each of the 16 requesters (4 in the small build) sends one AtomicLoad ADD to one line at the same time at the default memory latency, the old values returned are distinct and follow the arrival order, the line ends with the sum of the operands, and the run makes one AR and one AW.
 
 Register map

@@ -55,11 +55,11 @@ Requests for one line form a chain through the tracker, in arrival order, and on
 
 Ending takes two steps. The entry first closes, which takes it out of the address match, and it is freed in the next cycle, when it wakes any successor appended up to and including the closing cycle. A new request that arrives as the head closes is therefore either woken as a successor or misses the match and starts as head with a fresh read of its set. A head that hands off leaves the address match in the handoff cycle, because from then on its successor serves the line and may close first. Were the handed-off entry still matched, a request arriving after its successor closed would find a chain with no tail.
 
-The close pick takes the lowest ready entry above the one closed last and sets only that entry's closing flag. Its successor drops the link to it one cycle later, from the registered close, which is still a cycle before the free, so the index cannot have been reused. In that cycle the successor already counts as first live through the same compare. Everything the free will do is worked out in the close cycle from registers: whether it wakes a successor, which one, and the line and set of the wake. The only late change there is an S3 append to the closing tail in that cycle, which is taken in, and a closing entry never hands off, which the bound checker asserts.
+The close pick takes the lowest ready entry above the one closed last and sets only that entry's closing flag. It runs in the cycle in which the entry becomes ready, behind each entry's ready term, so we keep it to one prefix OR. Its input is the ready vector twice, first masked to the entries above the last pick and then whole, so the lowest set bit of the 256 is the round-robin pick, and the two halves of its one-hot are ORed with no select behind them. The mask for the next pick comes from the same prefix. Every level of the prefix is marked ``keep``, because synthesis otherwise folds it into a chain of single bits whenever its own estimate has time for that, and the ideal-clock figure then failed on it (see Budgets). The pick is registered one-hot, and the closing flags are that register and its copy a cycle later, for the free. The index of the closing entry is encoded from the register in the close cycle, where the free's registers and the predecessor compares have the time for it. Its successor drops the link to it one cycle later, from the registered close, which is still a cycle before the free, so the index cannot have been reused. In that cycle the successor already counts as first live through the same compare. Everything the free will do is worked out in the close cycle from registers: whether it wakes a successor, which one, and the line and set of the wake. The only late change there is an S3 append to the closing tail in that cycle, which is taken in, and a closing entry never hands off, which the bound checker asserts.
 
 Each entry keeps the way it holds under the busy-way rule of the interface specification (section Victim recall). The decision at S5 writes the way, a recall gets its victim's way when it is allocated, and a successor woken by a free takes over its predecessor's way when it has none. At S3 the tracker ORs the ways of every busy entry of the op's set into a busy mask, except those of misses waiting for a fill, which go into the reserved mask, and S4 picks the victim from both. Between the masks and the decision a way can stop being busy but never become busy, because a new holder appears only at an S5 decision in the same set, which the set interlock keeps out, or takes over a way that was already held. A miss whose victim way is busy links its recall at S5 behind the first live member of the victim's chain. When the way is busy only because of an entry that has handed off, closed or written another line, the compare finds no live member and the recall is queued as a wake op at once. A run of atomics that is under way is the exception (section Passing the line).
 
-The wake queue takes one push a cycle. A free's wake goes first. A recall wake that meets one is held as a bit of its tracker and pushed, lowest tracker first, in a later cycle with no free wake. While a recall wake is held no entry closes, so the frees already on their way leave the push port to it within two cycles. The bound checker's close bound (a ready tracker closes within N_TRK cycles) still held with this pause in ``make test-unit-trk`` and in the top-level tests of both builds. The unit test counts the recall wakes held this way, one in its small-build run.
+The wake queue takes one push a cycle. A free's wake goes first. A recall wake that meets one is held as a bit of its tracker and pushed, lowest tracker first, in a later cycle with no free wake. While a recall wake is held no entry closes, so the frees already on their way leave the push port to it within two cycles. The pick of the cycle before the stop and the one before that can still free an entry with a successor in the first two cycles of the stop, and from the third cycle on a held wake is pushed in every cycle. A stop therefore lasts at most two cycles more than the number of wakes it holds. The close bound of the interface specification (section Latency) counts the stopped cycles out, and the bound checker asserts both the counted bound (``a_close_bound_run``) and the push from the third cycle (``a_hold_push``). The unit test counts the recall wakes held this way, one in its small-build run.
 
 The decision at S5 writes the final entry whenever the flow sends no snoop. Otherwise it only adds the requester's presence bit, and one later op writes the rest. When a head with a successor gets the last answer it waits for, the tracker raises a HANDOFF request in the same cycle, and the op can issue in that cycle. For a forwarded read that is the later of the CompAck and the owner's SnpResp, which can come in either order, and the protocol model showed that a handoff on CompAck alone loses the owner's answer. The op writes the head's final entry and decides for the successor, so the successor's snoop leaves at most 5 cycles after that answer was on the port. A hot line therefore costs one op a handoff. A head whose last answer finds no successor raises a FINAL op in the same way.
 
@@ -317,32 +317,31 @@ Budgets
 
 Cycle time. The target is 480 MHz on ASAP7 at the slow corner (2,083 ps), which holds about 12 logic levels or two fast 32-bit adds. Synthesis builds a written ``+`` as small as its estimate allows, though, and a ripple chain of 32 full adders takes most of the cycle, so a wide add that has to be fast is written out as a carry tree (the ALU's sum, see Atomic execution in the data buffer). The widest jobs are split across stages: the address compare against every tracker at S2 with its reduction at S3, the syndromes and correction at S3 on the RAM outputs, and tag match with victim choice at S4. The 48-bit event counters are built as two 24-bit halves with a registered carry. Each counter registers the event it selects and shows its count plus that registered event, and each half keeps its successor in flops beside it, so the shown value is a choice between registers and a read sees every event up to the cycle before its access phase. The events that come from decision logic (RECALL, CHAIN_APPEND, HANDOFF and ERROR) get one flop in ``gha_top`` before the counters, so that the counters take them in the same cycle relation as the port events.
 
-Ideal-clock paths. The ideal-clock figure of ``make synth-large`` times the netlist as synthesis leaves it, with every wide net unbuffered, so many of its failing paths only need the buffers that layout adds. To tell these from paths whose logic is too deep, we count every stage that drives 16 loads or more at 100 ps (about one cell and one level of buffers) and the stage behind it at no more than 60 ps. A path that still misses the period is logic depth, and the others are limited by wide nets. The table lists the ten worst paths of ``make synth-large`` on the RTL with the ALU's carry tree. A row gathers the failing endpoints in one unit that start from one register group or port, and gives the figures of its worst endpoint.
+Ideal-clock paths. The ideal-clock figure of ``make synth-large`` times the netlist as synthesis leaves it, with every wide net unbuffered, so many of its failing paths only need the buffers that layout adds. To tell these from paths whose logic is too deep, we count every stage that drives 16 loads or more at 100 ps (about one cell and one level of buffers) and the stage behind it at no more than 60 ps. A path that still misses the period is logic depth, and the others are limited by wide nets. The table lists every path that fails the ideal-clock figure in ``make synth-large`` on the RTL with the one-prefix close pick, nine in all. A row gathers the failing endpoints in one unit that start from one register group or port, and gives the figures of its worst endpoint. The cells and wide nets were read from that endpoint's path in the synthesized netlist, and ``make synth-paths-large`` writes the rows from the last ``make synth-large``.
 
-==  ==============================  ==================================================  =========  =========  =====  ========================  ==========================  ===========
-#   From                            To                                                  Slack      Endpoints  Cells  Nets of 16 loads or more  Slack, wide nets at 100 ps  Cause
-==  ==============================  ==================================================  =========  =========  =====  ========================  ==========================  ===========
-1   ``u_dbuf.m_slot_reg``           ``u_dbuf``: ``beat_poison_reg``, ``full_reg``,      -553.5 ps  587        29     43, 46, 20, 16, 116, 51   +312.3 ps                   wide nets
-                                    ``written_snp_reg``, the bank write enables
-2   ``u_dbuf.m_slot_reg``           ``u_axi``: the R skid buffer, ``r_beat_reg``,       -293.5 ps  268        24     43, 46, 20, 16, 116, 51   +572.3 ps                   wide nets
-                                    ``r_err_reg``, ``rd_done_*``
-3   ``s_apb_psel``                  ``u_evc``: counter halves and their successors      -155.4 ps  1,219      9      47, 95, 36                +359.4 ps                   wide nets
-4   ``u_trk.g_field[].opcode_reg``  ``u_trk.u_chain``: ``close_trk_reg``,               -136.1 ps  207        40     none                      -136.1 ps                   logic depth
-                                    ``close_above_reg``, ``closing_reg``
-5   ``u_ingress.read_ptr_reg``      ``u_ingress``: ``count_reg``, ``entry_valid_reg``,  -128.1 ps  144        32     78, 16                    +115.5 ps                   wide nets
-                                    ``read_ptr_reg``
-6   ``u_ingress.read_ptr_reg``      ``u_walk``: the redo queue, ``flight_reg``,         -101.7 ps  15         34     78, 16, 16                +141.9 ps                   wide nets
-                                    ``set_next_reg``
-7   ``s_apb_psel``                  ``u_dbg.u_regs``: branch and comparator settings    -98.0 ps   992        10     32, 27, 26                +242.6 ps                   wide nets
-8   ``s_rsp_htid``                  ``u_trk.u_chain``: the entries' ``prev_valid_reg``  -91.6 ps   71         24     19, 23, 34                +72.7 ps                    wide nets
-9   ``u_bie.dom_ack_reg``           ``u_snp``: the job queue and ``cur_valid_reg``      -76.8 ps   415        38     16, 29, 38, 59            +28.1 ps                    wide nets
-10  ``u_ingress.read_ptr_reg``      ``u_sf``: ``s2_set_reg``, ``s2_line_reg``,          -52.2 ps   55         31     78, 16, 16, 53            +225.8 ps                   wide nets
-                                    ``s2_txn_id_reg``
-==  ==============================  ==================================================  =========  =========  =====  ========================  ==========================  ===========
+==  ===============================================  ====================================================  =========  =========  =====  ========================  ==========================  ===========
+#   From                                             To                                                    Slack      Endpoints  Cells  Nets of 16 loads or more  Slack, wide nets at 100 ps  Cause
+==  ===============================================  ====================================================  =========  =========  =====  ========================  ==========================  ===========
+1   ``s_apb_pstrb``                                  ``u_evc``: counter halves and their successors        -184.5 ps  530        9      66, 18, 69, 62, 44        +621.1 ps                   wide nets
+2   ``u_ingress.read_ptr_reg``                       ``u_walk``: the redo queue, ``set_next_reg``,         -142.9 ps  17         35     73, 26, 21                +171.8 ps                   wide nets
+                                                     ``flight_reg``
+3   ``u_ingress.read_ptr_reg``                       ``u_ingress``: ``count_reg``, ``entry_valid_reg``,    -131.7 ps  132        36     73, 26, 21                +183.0 ps                   wide nets
+                                                     ``read_ptr_reg``
+4   ``u_ingress.read_ptr_reg``                       ``u_sf``: ``s2_set_reg``, ``s2_line_reg``             -116.6 ps  42         35     73, 26, 21, 18, 18        +213.5 ps                   wide nets
+5   ``u_sf.s5_valid_reg``                            ``u_trk.u_chain``: the entries' ``next_reg``,         -88.6 ps   200        32     19, 136, 130, 52, 52, 25  +620.0 ps                   wide nets
+                                                     ``next_save_reg`` and ``has_next_reg``
+6   ``s_rsp_htid``                                   ``u_bie``: the fill queue's store and pointers        -64.1 ps   479        22     17, 16                    +2.6 ps                     wide nets
+7   ``s_rsp_htid``                                   ``u_trk.u_chain``: the wake queue's read pointer      -61.8 ps   5          21     17, 16, 57, 77            +313.7 ps                   wide nets
+8   ``u_sf.s5_owner_reg``                            ``u_snp``: ``expect_cnt_reg``, ``credit_reg``,        -55.7 ps   12         33     16, 57, 19                +74.6 ps                    wide nets
+                                                     ``cur_valid_reg``
+9   ``u_dbuf.u_exec.u_alu.align_operand_field_reg``  ``u_dbuf.u_exec.u_alu``: ``operate_sum_reg``          -5.6 ps    1          36     none                      -5.6 ps                     logic depth
+==  ===============================================  ====================================================  =========  =========  =====  ========================  ==========================  ===========
 
-Only row 4 is logic depth. The close pick of the tracker chains runs 40 cells from an entry's opcode register through its ready term, the two lowest-entry picks over 128 entries and the index select into ``close_trk_reg``, and no net on it drives more than six loads. Its fix belongs in the chain's close pick and is still open. Of the others, row 9 comes closest, with 38 cells and 28.1 ps to spare once its wide nets are counted. No ALU path fails.
+The close pick of the tracker chains has left the list. Before the one-prefix pick it was the one path too deep in logic alone, at -136.1 ps over 207 endpoints (``close_trk_reg``, ``close_above_reg`` and the closing flags): 40 cells from an entry's opcode register through its ready term, the two lowest-entry picks over 128 entries and the index select, with no net on it driving more than six loads. In ``make synth-unit UNIT=gha_trk_chain``, with the unit's ports at the mesh budget, the pick from the ``ready`` port of the release RTL took some 20 AND cells in a row and missed by 237.4 ps, and with the kept prefix and the one-hot register no path of the pick fails there. An earlier attempt to pick from ``ready`` registered a cycle earlier also removed the path, but it adds a cycle to every close, and with it to the start of every successor woken by a free. A request behind a WriteUniqueFull already sends its first message 16 cycles after the B, the limit of the interface specification (section Latency), so by our reading that attempt would miss it, although no run of it on that case is recorded. It also cost up to 1.1 points of the full-cache R-channel figures and was not kept. The one-prefix pick keeps the close in the cycle after ready.
 
-The run before the carry tree failed the ideal clock at 1,601 endpoints, worst -348.6 ps (``s_apb_pstrb`` into the event counters), with the ALU's sum at -73.2 ps (six endpoints). With the carry tree the ALU leaves the list, but synthesis spends the time it frees on area elsewhere. The whole design has 8,446 fewer cells, although the data buffer alone has 826 more in its unit run, and the paths from the slot of the data buffer's merge queue head (``m_slot_reg``), which passed before, now lead the list in rows 1 and 2. Both runs are ``make synth-large``, and both meet the estimate with wires (+2.1 ps before, +3.0 ps after).
+Row 9 is now the only one that is logic depth. The ALU's 64-bit sum misses by 5.6 ps at a single endpoint, where the release 1.1 run of the same data buffer RTL had no failing ALU path, so this is the run-to-run spread of synthesis rather than a change of the ALU. Row 6 passes by only 2.6 ps once its wide nets are counted.
+
+The run before the carry tree failed the ideal clock at 1,601 endpoints, worst -348.6 ps (``s_apb_pstrb`` into the event counters), with the ALU's sum at -73.2 ps (six endpoints). With the carry tree the ALU left the list, but synthesis spends the time it frees on area elsewhere. The whole design then had 8,446 fewer cells, although the data buffer alone had 826 more in its unit run, and the paths from the slot of the data buffer's merge queue head (``m_slot_reg``), which passed before, led the list at -553.5 ps. In the run above they do not fail.
 
 Snoop filter stages. Most of S3 goes into choosing the row and checking it. The S2 read leaves a one-hot flag for its bank, and each RAM wrapper keeps the tile row of its last read one-hot, so the row select at S3 starts from registers and has no decode in front of its wide fan-out. A way's corrected and uncorrectable flags are read from its 7-bit syndrome in a table of the syndromes that name a single bit (the data columns and the seven check bits), rather than ORed from every column compare. At S4 the victim choice makes one pseudo-LRU pick for each class of candidate (free, clean, idle and live ways) in parallel, and the class order then only chooses among finished picks. The victim's line, presence and owner are selected by the picks of the three held classes alone, so a free way or an empty pick gives zero fields without a gate behind the select. The issue stage builds the op's fields as an AND-OR of its grants, which exclude each other, and takes the bank of the promised write slot from each source's own set. The decision's write command is registered at S5 as it arrives, and the entry's valid bit clears its other fields at S6, just before the check bits are computed. That gate is the one piece of the write that sits at S6 rather than S5. ``make synth-unit UNIT=gha_sf`` meets the clock by both figures (+13 ps by the estimate, +9 ps by the ideal clock with no failing endpoint), and in ``make synth-large`` no path that fails the ideal-clock figure starts or ends in the filter.
 
