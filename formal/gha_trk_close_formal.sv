@@ -319,10 +319,9 @@ module gha_trk_close_formal #(
     // A tracker closes for exactly the two cycles from its pick to its free, and the close and free
     // registers hold it one-hot.
     if (dut.close_valid_reg && free_valid && dut.close_trk == free_trk) link_fail = 1'b1;
-    if (dut.close_onehot_reg != ({{(N_TRK - 1) {1'b0}}, dut.close_valid_reg} << dut.close_trk) ||
-        dut.free_onehot_reg != ({{(N_TRK - 1) {1'b0}}, free_valid} << free_trk))
-      link_fail = 1'b1;
     for (t = 0; t < N_TRK; t = t + 1) begin
+      if (dut.close_onehot_reg[t] != (dut.close_valid_reg && dut.close_trk == t)) link_fail = 1'b1;
+      if (dut.free_onehot_reg[t] != (free_valid && free_trk == t)) link_fail = 1'b1;
       if (closing[t] != ((dut.close_valid_reg && dut.close_trk == t) || (free_valid && free_trk == t)))
         link_fail = 1'b1;
     end
