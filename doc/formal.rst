@@ -55,7 +55,7 @@ compare)              for every operation of the task, every    offset
                       size and offset and an old beat taken
                       from the slot or forwarded from the last
                       result, which holds until the next one
-gha_trk_chain         members of a line, recalls and passed     N_TRK 4,           k-induction,  216 s
+gha_trk_chain         members of a line, recalls and passed     N_TRK 4,           k-induction,  185 s
 (order)               lines included, start in arrival order,   2 lines            depth 3
                       a line has at most one live head, a
                       request appended as a recall links
@@ -63,19 +63,22 @@ gha_trk_chain         members of a line, recalls and passed     N_TRK 4,        
                       recall's successor, and a member that
                       takes a passed line closes after the
                       member that passed it
-gha_trk_chain (once)  every member starts exactly once (never   as above           k-induction,  314 s
+gha_trk_chain (once)  every member starts exactly once (never   as above           k-induction,  364 s
                       both passed and woken or handed off), is                     depth 3
                       freed only after it started, and while
                       it waits has an older member of its line
                       that has not handed off
-gha_trk_chain         a ready tracker is picked to close        N_TRK 4, 2 lines,  k-induction,  348 s
+gha_trk_chain         a ready tracker is picked to close        N_TRK 4, 2 lines,  k-induction,  578 s
 (progress)            within 4 cycles                           no recalls         depth 5
-gha_trk_close (n32,   a ready tracker is picked to close        N_TRK 32 and 128,  k-induction,  15 s, 515 s
+gha_trk_close (n32,   a ready tracker is picked to close        N_TRK 32 and 128,  k-induction,  15 s, 385 s
 n128)                 within N_TRK cycles in which no recall    with recalls       depth 2
                       wake is held
+gha_trk_close         from the third cycle of a stop of the     N_TRK 32 and 128,  k-induction,  5 s, 10 s
+(hold32, hold128)     close pick by held recall wakes, one of   with recalls       depth 3
+                      them is pushed in every cycle
 ====================  ========================================  =================  ============  ==========
 
-The times are those of one ``make formal`` run with ``FORMAL_JOBS=2`` on 8 cores shared with other work, at a one-minute load average between 30 and 47. The whole run took 11 min 47 s (985 s of CPU time by the proof tool's count). The slowest proof, the close bound at 128 trackers, used 269 s of its 600 s limit, and an earlier run of the chain once proof at a load average of 46 used 374 s. After the tracker's timing restructure was merged, ``make formal`` ran again with ``FORMAL_JOBS=2``, at a load average between 23 and 49, and all 14 proofs passed in 23 min 35 s. The slowest were the chain once proof (452 s), the chain order proof (422 s), the ingress order proof (401 s) and the close bound at 128 trackers (333 s), so on a machine this heavily loaded the chain proofs come within 150 s of their limit. The chain and close rows of the table were measured again after recalls were added to the close harness and appends beside recall links to the chain harness, each proof started alone with ``make formal-<proof>`` and at most three running at a time, at a one-minute load average between 56 and 78. The close bound at 128 trackers then used 593 s of its 600 s limit, so on a machine loaded like this it can time out, and a second run at a load average between 39 and 63 took 249 s. With the pass in the chain harness, the three chain rows were measured again in the same way, at most two proofs at a time, at a one-minute load average between 9 and 40. Earlier runs of the same harness logic at a load average between 35 and 71 took 499 s (order), 448 s (once) and 544 s (progress), so under such a load the progress proof can time out as well. After recalls during a run were allowed in the chain harness and atomics in the data buffer harness, the three chain rows and the data buffer rows were measured again in the same way, at a one-minute load average between 23 and 30. The once proof then used 574 s, the progress proof 564 s and the data buffer's execute proof 513 s of their 600 s limit, so each of them can time out on a machine loaded like this. The progress proof runs without recalls, so its harness logic did not change. The chain proofs ran again on the final chain RTL, whose last change was to a comment, at a load average between 19 and 26 (order 310 s, once 246 s, progress 463 s). The close proofs read the same unit and ran again then too, in 15 s at 32 trackers and 515 s at 128. The chain rows of the table were measured once more after the last change to the place check of the harness, which leaves the other tasks as they were, at a load average between 14 and 16 (order 216 s, once 314 s, progress 348 s). After the ALU's 64-bit add was rebuilt as a carry tree, the five ALU proofs and the data buffer proofs ran again in the same way, at a load average between 21 and 25: add 48 s, logic 14 s, minmax 102 s, swap 11 s and compare 34 s, and the ALU cover task reached its covers in 4 s. The data buffer's merge proofs took 12 s and 20 s and its execute proof 352 s. A bounded check of the execute harness from reset reached step 9 after 4 minutes with yices and after 44 s with bitwuzla, which is why the execute proof runs on bitwuzla. A run with boolector in place of yices did not finish within the limit, PDR did not finish within 300 s at 32 trackers, and at an induction depth of 1 the link invariants are not inductive. After the timing parameters of the Findings were added to the close harness (left out at their zero defaults, so the proofs read the same model), the 32-tracker proof passed in 31 s and the 128-tracker proof in 326 s, run alone at a one-minute load average near 15. At a load average of 20 to 26 the 128-tracker proof ran out of its limit, with this harness and with the one before the change alike. The depth of a k-induction proof is the number of cycles over which the induction step assumes the properties, and the base case checks every trace of that length from reset.
+The times are those of one ``make formal`` run with ``FORMAL_JOBS=2`` on 8 cores shared with other work, at a one-minute load average between 30 and 47. The whole run took 11 min 47 s (985 s of CPU time by the proof tool's count). The slowest proof, the close bound at 128 trackers, used 269 s of its 600 s limit, and an earlier run of the chain once proof at a load average of 46 used 374 s. After the tracker's timing restructure was merged, ``make formal`` ran again with ``FORMAL_JOBS=2``, at a load average between 23 and 49, and all 14 proofs passed in 23 min 35 s. The slowest were the chain once proof (452 s), the chain order proof (422 s), the ingress order proof (401 s) and the close bound at 128 trackers (333 s), so on a machine this heavily loaded the chain proofs come within 150 s of their limit. The chain and close rows of the table were measured again after recalls were added to the close harness and appends beside recall links to the chain harness, each proof started alone with ``make formal-<proof>`` and at most three running at a time, at a one-minute load average between 56 and 78. The close bound at 128 trackers then used 593 s of its 600 s limit, so on a machine loaded like this it can time out, and a second run at a load average between 39 and 63 took 249 s. With the pass in the chain harness, the three chain rows were measured again in the same way, at most two proofs at a time, at a one-minute load average between 9 and 40. Earlier runs of the same harness logic at a load average between 35 and 71 took 499 s (order), 448 s (once) and 544 s (progress), so under such a load the progress proof can time out as well. After recalls during a run were allowed in the chain harness and atomics in the data buffer harness, the three chain rows and the data buffer rows were measured again in the same way, at a one-minute load average between 23 and 30. The once proof then used 574 s, the progress proof 564 s and the data buffer's execute proof 513 s of their 600 s limit, so each of them can time out on a machine loaded like this. The progress proof runs without recalls, so its harness logic did not change. The chain proofs ran again on the final chain RTL, whose last change was to a comment, at a load average between 19 and 26 (order 310 s, once 246 s, progress 463 s). The close proofs read the same unit and ran again then too, in 15 s at 32 trackers and 515 s at 128. The chain rows of the table were measured once more after the last change to the place check of the harness, which leaves the other tasks as they were, at a load average between 14 and 16 (order 216 s, once 314 s, progress 348 s). After the ALU's 64-bit add was rebuilt as a carry tree, the five ALU proofs and the data buffer proofs ran again in the same way, at a load average between 21 and 25: add 48 s, logic 14 s, minmax 102 s, swap 11 s and compare 34 s, and the ALU cover task reached its covers in 4 s. The data buffer's merge proofs took 12 s and 20 s and its execute proof 352 s. A bounded check of the execute harness from reset reached step 9 after 4 minutes with yices and after 44 s with bitwuzla, which is why the execute proof runs on bitwuzla. A run with boolector in place of yices did not finish within the limit, PDR did not finish within 300 s at 32 trackers, and at an induction depth of 1 the link invariants are not inductive. After the timing parameters of the Findings were added to the close harness (left out at their zero defaults, so the proofs read the same model), the 32-tracker proof passed in 31 s and the 128-tracker proof in 326 s, run alone at a one-minute load average near 15. At a load average of 20 to 26 the 128-tracker proof ran out of its limit, with this harness and with the one before the change alike. The close pick is now one prefix over the ready entries, registered one-hot (see the microarchitecture page). It picks the same entry in the same cycle as before, so no property of the chain or close harness changed its timing. Both harnesses gained an invariant that holds the close and free registers one-hot to the close index and the free index, and they read the index that the unit encodes from the close register. The chain and close rows were measured again on that RTL, each proof started with ``make formal-<proof>`` and at most two at a time, at a one-minute load average between 15 and 33. The first runs of the order and progress proofs timed out at 600 s at a load average near 30, and their reruns passed in 185 s and 578 s. The 128-tracker close proof timed out twice while its one-hot invariant compared the whole close register with a shifted bit, and it passed in 385 s once the invariant was written per tracker, the form the table's time is for. The once proof took 364 s and the hold tasks 5 s and 10 s. The progress proof then came within 22 s of its limit, so on a loaded machine it can time out. The depth of a k-induction proof is the number of cycles over which the induction step assumes the properties, and the base case checks every trace of that length from reset.
 
 The cover tasks show that the harnesses are not vacuous. ``make formal-gha_dbuf.reach`` reaches a read of a beat with WrData alone in 10 cycles and a read of a merged beat in 12 (owner's byte) and 13 (requester's byte). With atomics in the other slot it also reaches a beat of the watched slot sent round the merge queue by an execute write to its bank in 5 cycles, and a merge write of the watched beat held back by an execute write in 8 (9 s for all five). ``make formal-gha_dbuf.exec_reach`` reaches an execute write, a pass write and a member three cycles behind its predecessor that takes the line from the insert stage in 14 cycles, a CompData read of an old value in 17 and a memory write read of a line that was passed in and executed in 20 (115 s). ``make formal-gha_trk_chain.reach`` reaches a recall woken at once in 7 cycles, an S3 append in 9, and a start by handoff and a start by the free of a predecessor in 10. Its covers of a recall linked ahead of a waiting member, a recall started by handoff or by a free, three members of one line and the stale predecessor cases lie at 11 cycles or more, and they were not reached in 20 minutes at a load average above 40. ``make formal-gha_trk_chain.link`` reaches a request appended behind the same member that a recall links behind, in the same cycle, in 11 cycles (20 s). ``make formal-gha_trk_chain.run`` reaches a run of three, in which the member that took the first pass passes the line on, in 13 cycles (33 s), and ``make formal-gha_trk_chain.pass_append`` reaches a pass in the cycle in which a new request is appended behind the member that takes the line, in 12 cycles (19 s). Both run without recalls. ``make formal-gha_trk_chain.run_recall`` reaches a recall linked behind a run's tail and one linked behind a lone picked atomic in 8 cycles, and one linked behind a tail that holds a passed line in 13 (110 s on the final RTL). Its fourth cover, a recall linked ahead of a member of a run, which is the failure of the place task, is reached in 16 cycles (430 s). In that trace atomic A0 in tracker 3 is picked in cycle 8, A1 (tracker 0) and A2 (tracker 1) are appended behind it in cycles 8 and 11, A0 passes its line to A1 in cycle 12 and is freed in cycle 14, and in cycle 15 a recall in tracker 3 links behind A1, which has not been picked, ahead of A2. An earlier form of the check also counted a member that was picked to close as part of the run, and its cover was then reached by a recall linked behind another recall whose predecessor, a lone atomic, was closing, which is no failure of the rule. ``make formal-gha_trk_close.reach`` reaches a held recall wake at 32 trackers in 6 cycles, and in the same cycle a ready tracker whose close is stopped by it (10 s). None of the cover tasks is part of ``make formal``.
 
@@ -120,7 +123,9 @@ Four more invariants hold the pass. The unit's pass flag of every entry matches 
 
 The close pick harness proves the same bound at the builds' 32 and 128 trackers. The close pick and the closing flags of ``gha_trk_chain`` depend on ``ready``, reset and the recall wakes that are held back from the wake queue. A recall wake that meets the wake of a free is held a cycle as a bit of its tracker, and while any is held no tracker is picked to close. The harness therefore makes recalls, which are its only members. A recall takes a tracker that holds nothing and is neither ready nor closing, for one of two lines, and keeps it until it is freed. It is linked or not at will, and an unlinked one is made only when no tracker holds its line. A recall linked behind a recall of its line is woken by that recall's free, and a recall that finds no live member wants its wake pushed at once, so the two can meet. A linked recall starts when its wake is pushed, and a recall may be ready only once it has started. Any other tracker stands for a request, which the harness does not model, and may be ready at will as before. Requests, handoffs and wake grants are tied off at the unit. For example, recall R1 is linked behind R0, R0 closes, and its free wakes R1 in the cycle in which recall R2 of the other line, which found no live member, wants its wake pushed. R2's wake is held for a cycle, and in that cycle no tracker is picked to close.
 
-A held wake does not move the pick's pointer, so the harness counts only the cycles in which no recall wake is held, and the bound is on that count. The induction closes at depth 2 with three link invariants: the pick's mask holds the entries from a pointer up, a tracker is closing for exactly the two cycles from its pick to its free, and the counted wait of every ready tracker plus its distance from the pointer is at most N_TRK - 1. Other assumptions are as before: a closing tracker is not ready, and a ready tracker stays ready until it closes. The harness keeps the wait counts in one flat vector rather than an array, because with an array the solver had not finished after 300 s at 16 trackers, where the flat vector takes seconds. The plain bound of N_TRK cycles, with the held cycles counted, does not hold in this harness (see Findings).
+A held wake does not move the pick's pointer, so the harness counts only the cycles in which no recall wake is held, and the bound is on that count. The induction closes at depth 2 with three link invariants: the pick's mask holds the entries from a pointer up, a tracker is closing for exactly the two cycles from its pick to its free (the close and free registers hold it one-hot, and the index is the one they encode), and the counted wait of every ready tracker plus its distance from the pointer is at most N_TRK - 1. Other assumptions are as before: a closing tracker is not ready, and a ready tracker stays ready until it closes. The harness keeps the wait counts in one flat vector rather than an array, because with an array the solver had not finished after 300 s at 16 trackers, where the flat vector takes seconds. The plain bound of N_TRK cycles, with the held cycles counted, does not hold in this harness (see Findings).
+
+The hold tasks bound the stopped cycles themselves. A stop is a run of cycles in which some recall wake is held, and the property is that from the third cycle of a stop on a held wake is pushed in every cycle (``a_hold_push``). A free wake can only come from a pick two cycles earlier, and no tracker is picked during a stop, so only the picks of the two cycles before the stop can still take the push port. The harness counts the cycles of the present stop up to two, and the induction closes at depth 3 without link invariants. A stop therefore lasts at most two cycles more than the number of wakes it pushes, and since each stop ends with a push, the stopped cycles in any wait of a ready tracker are at most three times the held wakes pushed in that wait. With the counted bound this gives the close bound in cycles of the interface specification (section Latency).
 
 The snoop filter proof reads the stage occupancy from the ports. S3 is S2 a cycle later and S6 is S5 a cycle later, and every op at S5 is taken to write its row at S6, which is stricter than the design needs.
 
@@ -206,7 +211,20 @@ The same run scales to the builds. ``make formal-gha_trk_close.sched32`` gives t
 
 ``make formal-gha_trk_close.sched128`` is the same schedule at 128 trackers, with the recall pool from tracker 16 and H in tracker 24. It needs 146 steps, far more than its 600 s limit allows. Run by hand with a limit of 3,000 s, the solver found the failure at step 146 after 45 minutes, 128 cycles after the last tracker became ready, but writing the trace ran past the limit, so the run closed as a time-out with an incomplete trace file.
 
-The design can therefore keep a ready tracker waiting longer than N_TRK cycles, and the close bound holds only with the held cycles counted out, as proved. All three traces rest on the requests, which the harness does not model. Every tracker that stands for a request has to become ready in time for the pick, one or a few a cycle in the order of the pointer. The design allows that order: a read whose only wait is its CompAck is ready in the cycle after the CompAck, and the requesters choose when to send them. We have not built such a run in a top-level case. The bound checker still asserts the plain bound (``a_close_bound``) next to the counted one (``a_close_bound_run``). Neither has fired in any case so far, but by these traces ``a_close_bound`` can fire on a correct design.
+The design can therefore keep a ready tracker waiting longer than N_TRK cycles, and the close bound holds only with the held cycles counted out, as proved. All three traces rest on the requests, which the harness does not model. Every tracker that stands for a request has to become ready in time for the pick, one or a few a cycle in the order of the pointer. The design allows that order: a read whose only wait is its CompAck is ready in the cycle after the CompAck, and the requesters choose when to send them. We have not built such a run in a top-level case. The plain bound has therefore been taken out of the bound checker, where it could fire on a correct design. The checker asserts the counted bound (``a_close_bound_run``), which the n32 and n128 tasks prove, and the push of a held wake from the third cycle of a stop (``a_hold_push``), which the hold32 and hold128 tasks prove. Together they give the close bound in cycles of the interface specification (section Latency).
+
+Two deliberate test bugs show that the hold check can fail. Both are test bugs only, each applied to a copy of ``gha_trk_chain`` in the build folder and never to the RTL, and each copy ran the hold task at 32 trackers, a bounded check of the same harness from reset (20 cycles, 600 s limit) and the top-level case ``recall_wake_held`` of the small build in the simulator.
+
+==================================================  ======================  ========================  =================================================
+Deliberate test bug in the copy                     hold task, 32 trackers  bounded check from reset  ``recall_wake_held``, small build
+==================================================  ======================  ========================  =================================================
+a held wake is never pushed                         induction fails on      ``a_hold_push`` fails in  ``a_hold_push`` fires at time 1905, and the exit
+(``link_held_push`` tied low)                       ``a_hold_push`` (18 s)  step 8 (20 s)             never completes
+a held wake waits while a new recall wake comes     induction fails on      no failure up to step 9,  ``a_hold_push`` fires at times 1905 and 9011, and
+(``link_held_push`` also needs ``!link_wake_reg``)  ``a_hold_push`` (20 s)  time-out at step 10       the case's own checks pass
+==================================================  ======================  ========================  =================================================
+
+The second bug leaves the case's own checks passing, so only the new assertion catches it. The bounded check of the harness did not reach it. With two lines, a held recall counts as its line's first live member, so a stop there holds at most one recall wake of each line, which by our reading makes this bug hard to reach in the harness. The cover of a stop that reaches its third cycle (``c_hold_third`` in ``make formal-gha_trk_close.reach``) was not reached either: the reach task reached a held wake and a stopped pick in 6 cycles as before and had searched step 10 for 7.5 minutes when we stopped it.
 
 A planted fault confirms the new check of an append beside a recall link. With the recall's saved successor taken from the member's old successor even when a request appends in the same cycle (``next_save_reg <= next_reg``), ``a_append_link_next`` fires in the tracker unit test (small build, seed 1) at simulation time 204925, before ``a_nothing_lost`` and the drain check fail. A bounded check of the order task on the same copy fails ``a_append_link_next`` 12 cycles from reset. It needed 800 s, so it ran by hand with a longer limit than the proofs have.
 
@@ -215,10 +233,12 @@ Simulation
 
 The bound checker's new assertions (``a_close_bound_run`` and ``a_append_link_next``) passed in ``make test-unit-trk-small``, ``make test-unit-trk-large``, ``make test-unit-trk-recall`` and the top-level tests ``busy_victim_chains`` (small and large), ``random_recall`` and ``recall_behind_head`` (small), run in the simulator. The small unit run includes appends beside recall links on the same member.
 
+On the RTL with the one-prefix close pick, the checker without the plain bound and with ``a_hold_push`` passed in ``make test-unit-trk`` (small, large, recall and the back-invalidation unit) and in these top-level cases of both builds, each run by its result target of the simulator: ``smoke``, ``hot_line``, ``hot_line_modified``, ``hot_line_mixed``, ``random_traffic``, ``random_contention``, ``random_recall`` (seed 37), ``recall_wake_held``, ``recall_tracker_reuse``, ``busy_victim_chains``, ``recall_behind_head``, ``atomic_contention`` (seed 127), ``atomic_walk_lone_slow_b``, ``dom_exit_traffic`` (seed 61), ``throughput_cold``, ``throughput_full``, ``throughput_full_sf``, ``latency_figure``, ``atomic_hot_counter`` and ``mem_order_follow_up``. The rest of ``make test-top`` and the coverage runs under Verilator were not run on it.
+
 Not proved yet
 --------------
 
-The close bound is proved on the close pick alone at 32 and 128 trackers with held recall wakes counted out, and inside the full chain model at four trackers without recalls. The plain bound of N_TRK cycles does not hold in the design with held recall wakes (see Findings), and no top-level case has shown it, because none makes the requests ready in the order of the pick around a held wake. The simulation checker still asserts the plain bound on both builds, and a run that fires it would be no fault of the design. The top-level case ``recall_wake_held`` holds recall wakes behind free wakes on both builds, and it checks that no close is picked while a wake is held and that every held wake is pushed in a later cycle.
+The close bound is proved on the close pick alone at 32 and 128 trackers with held recall wakes counted out, and inside the full chain model at four trackers without recalls. The hold tasks bound the stopped cycles by the held wakes that a stop pushes, but no proof bounds the number of recall wakes that can be held while one tracker waits, so that number stays a term of the close bound in cycles of the interface specification. The plain bound of N_TRK cycles does not hold in the design with held recall wakes (see Findings), and the checker no longer asserts it. The top-level case ``recall_wake_held`` holds recall wakes behind free wakes on both builds, and it checks that no close is picked while a wake is held and that every held wake is pushed in a later cycle.
 
 The simulation twin of the order proof places a linked recall right after the member it follows, as the proof does, in every case under both simulators, as described above. DomainExit requests and walk recalls of a requester's lines in the real exit walk are not modelled beyond a free walk op. The time from a wake to its wake op is not bounded, because it depends on the issue pick.
 
