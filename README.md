@@ -139,6 +139,11 @@ figure is unchanged with far atomics in the RTL.
 | 16 AtomicLoad ADD to one line at once (4 in the small build): memory reads and writes of the run | one each | 1 and 1 | 1 and 1 |
 | the same: worst cycles between atomics once the first has executed | at most 8 | 3 | 3 |
 
+On the RTL with the one-prefix close pick (ccd33f7), the cases `latency_figure`, `throughput_cold`,
+`throughput_full`, `throughput_full_sf`, `hot_line`, `hot_line_modified` and `atomic_hot_counter` were
+run on both builds by their result targets and gave every figure of the table above unchanged, since
+the close happens in the same cycle as before. The other cases of `make figures` were not run on it.
+
 `atomic_hot_counter` also checks that the old values are distinct, follow the arrival order and that the
 line ends with the sum. The test `dbg_non_intrusion` runs random traffic into two homes, one with the
 trigger engine armed and a capture running and one whose debug unit is never accessed, and finds every
@@ -152,7 +157,7 @@ small build's R-channel figures are bounded by its 24 reads in flight against a 
 |---|---|---|
 | unit and top-level tests, both builds, with assertions on | `make test` | no whole run on the release RTL finished in one go (the CI runs were stopped, see Running the checks). On the release RTL, every unit testbench, 20 figure and non-intrusion results, 104 atomic, recall, exit and hot-line results and 71 more results of the stopped eight-core CI run passed, none failed. The last whole `make test-top`, on the RTL before the recall place fix, the ALU change and the handoff checker, passed 286 results (123 cases on both builds, some on several seeds) |
 | line and branch coverage, every case of both builds and every unit testbench under Verilator | `make coverage` | lines 99.8% and branches 99.8% over all runs (large cases 99.8% and 99.4%, small 99.8% and 99.3%, unit testbenches 99.4% and 99.1%), every one of the 115 cover points hit (CI run of d4f65de on two cores, not rerun whole on the release RTL, where 46 coverage runs of the stopped CI run passed) |
-| proofs, all unbounded (k-induction or PDR) | `make formal` | 20 proofs: FIFO at two depths, ingress order, credits, offers and throttle, the filter's issue rules, the data buffer merge (two byte lanes) with atomics in the other slot, the data buffer's execute path (operand, result against the ALU reference, line pass, old value), the atomic ALU against its reference for every operation and size (five proofs), the tracker chains' arrival order, exactly-once start and progress with recall links, recalls during a run and the line pass, the close bound at 32 and 128 trackers with held recall wakes counted out; the 13 chain, close, data buffer and ALU proofs passed one by one with `make formal-<proof>` on the final RTL, the other 7 in the last whole run, and their files are unchanged since |
+| proofs, all unbounded (k-induction or PDR) | `make formal` | 22 proofs: FIFO at two depths, ingress order, credits, offers and throttle, the filter's issue rules, the data buffer merge (two byte lanes) with atomics in the other slot, the data buffer's execute path (operand, result against the ALU reference, line pass, old value), the atomic ALU against its reference for every operation and size (five proofs), the tracker chains' arrival order, exactly-once start and progress with recall links, recalls during a run and the line pass, the close bound at 32 and 128 trackers with held recall wakes counted out, and the push of a held recall wake in every cycle from the third of a stop at 32 and 128 trackers; on the RTL with the one-prefix close pick the 7 chain and close proofs passed one by one with `make formal-<proof>` (order and progress on their second run, after a time-out at 600 s on a heavily loaded machine), and on the release RTL the 13 chain, close, data buffer and ALU proofs passed one by one with `make formal-<proof>` on the final RTL, the other 7 in the last whole run, and their files are unchanged since |
 | handoff budget, five cycles from the last answer to the successor's snoop or AR, every top-level case of both builds | `make test-top` | none late in 284 results: 111,227 handoffs watched, 63,644 met, 14,966 late on a path that was busy at the decision, 32,614 freed without a snoop or AR (the checker is described on the verification page) |
 | one-line RTL faults | `make mutants` | 82 rows in every unit, 77 killed, 4 equivalent (proved in both builds), 1 waived (M43), every proof recorded by file hash |
 
@@ -174,12 +179,16 @@ fan-out nets, and it moves by a hundred picoseconds or more between runs of near
 | `make synth-large`, with far atomics | +2.1 ps | -348.6 ps, 1,601 | 419,163 | 78,158 | the same, and 4 more register files for the operands |
 | `make synth-large`, ALU sum as a carry tree | +3.0 ps | -553.5 ps, 3,975 | 410,717 | 78,165 | the same |
 | `make synth-large`, release 1.1 | +10.0 ps | -301.5 ps, 2,642 | 412,142 | 78,165 | the same |
+| `make synth-large`, one-prefix close pick (RTL of ccd33f7) | +6.9 ps | -184.5 ps, 1,418 | 415,570 | 78,285 | the same |
 
 With far atomics the worst path by the estimate was the ALU's 64-bit add, which synthesis built as a
 ripple chain some 36 cells deep, and by the ideal clock it missed by 73.2 ps. The ALU's sum is now a
 carry tree written out in gates, and no ALU path fails either figure. Synthesis spent the time this
 freed on area elsewhere, so the large build lost 8,446 cells and its ideal-clock figure got worse.
-The ten worst ideal-clock paths and their causes are listed on the microarchitecture page (Budgets).
+The close pick of the tracker chains, the one path too deep in logic alone in the path list of the run
+with the ALU's carry tree (-136.1 ps), is now one prefix over the ready entries with its levels kept, and its
+pick is registered one-hot. In the last run none of its paths fails, and the nine failing ideal-clock
+paths and their causes are listed on the microarchitecture page (Budgets).
 
 `make synth-unit UNIT=gha_<unit>` synthesizes one unit with the large build's parameters and the mesh
 budget on every port (30% of the period outside the unit on each side), so a path from an input port
@@ -212,20 +221,27 @@ between two M5 tracks, and blocks V4 just inside its pin edge. Without it the ro
 hundred spacing violations and shorts at the pins of the register files, which is what kept the large
 build from closing before. Timing is read after extraction of the routed wires.
 
-| Figure | Small build (`make pnr-small`) | Large build (`make pnr-large`) |
-|---|---|---|
-| setup worst slack, WC | +261.4 ps | +8.0 ps |
-| setup total negative slack, WC | 0 | 0 |
-| hold worst slack, BC | +10.4 ps | +10.8 ps |
-| core area, utilization | 104,714 um2, 52.2% | 419,624 um2, 62.1% |
-| cells, macros | 182,070, 38 | 510,990, 89 |
-| DRC violations after detailed route | 0 | 0 |
-| antenna violations, unrouted nets | 0, 0 | 0, 0 |
-| run time, peak memory of a step | 11.4 min (two threads), 3.0 GB | 30.0 min (three threads), 7.4 GB |
+| Figure | Small build (`make pnr-small`) | Large build (`make pnr-large`) | Large build, one-prefix close pick (`make pnr-large`, RTL of ccd33f7) |
+|---|---|---|---|
+| setup worst slack, WC | +261.4 ps | +8.0 ps | -12.6 ps |
+| setup total negative slack, WC | 0 | 0 | -41.3 ps (5 endpoints) |
+| hold worst slack, BC | +10.4 ps | +10.8 ps | +14.2 ps |
+| core area, utilization | 104,714 um2, 52.2% | 419,624 um2, 62.1% | 420,324 um2, 62.5% |
+| cells, macros | 182,070, 38 | 510,990, 89 | 531,760, 89 |
+| DRC violations after detailed route | 0 | 0 | 0 |
+| antenna violations, unrouted nets | 0, 0 | 0, 0 | 0, 0 |
+| run time, peak memory of a step | 11.4 min (two threads), 3.0 GB | 30.0 min (three threads), 7.4 GB | 41.7 min (three threads), 7.3 GB |
 
 The run times were measured while other jobs shared the machine. On the RTL before release 1.1's
 last changes the large build closed with +99.6 ps of setup slack and the small one with +216.4 ps,
 so the large build's margin now is small.
+
+With the one-prefix close pick the large build misses setup at WC by 12.6 ps. The five failing
+endpoints are APB register paths of the debug unit and the register block (`u_dbg.u_regs` comparator
+and branch settings, the trace read pointer, and `u_regs.prdata_reg`), which start at the APB port
+with half the period gone and reach registers some 500 ps down the clock tree through chains of hold
+buffers (36 on the worst path). The close pick's own registers pass with +263 ps (`close_above_reg`)
+and +460 ps (the one-hot pick) in the same layout. The small build was not laid out again.
 
 Both builds are laid out whole on the release 1.1 RTL, and the large build is closed whole, not by
 units. The unit layouts below are older and were not run again.
@@ -266,16 +282,15 @@ above are those of release 1.1.
 
 None of these corrupts data or hangs the home, and no feature of release 1.1 is missing.
 
-- Timing by the ideal-clock figure is not met. `make synth-large` on the release RTL meets 2,083 ps by
-  the estimate (+10.0 ps) but fails by the ideal-clock figure (-301.5 ps, 2,642 endpoints), a figure
-  that moves by a few hundred picoseconds between runs of nearly the same RTL (-553.5 ps and 3,975
-  endpoints on the RTL before the last tracker change). The ALU left the failing paths. Of the ten worst
-  paths listed on the microarchitecture page (Budgets), nine miss through unbuffered wide nets and one
-  is too deep in logic alone: the tracker chains' close pick (40 cells, -136.1 ps). One attempt to pick
-  from `ready` registered a cycle earlier removed that path, but the corrected version measured
-  -611.0 ps overall in `make synth-large` and cost up to 1.1 points of the full-cache R-channel figures,
-  so it was not kept. A second attempt has not been made. `make synth-unit` also fails the ideal-clock
-  figure in gha_ingress, gha_sf and gha_trk (table above).
+- Timing by the ideal-clock figure is not met. `make synth-large` on the RTL with the one-prefix close
+  pick meets 2,083 ps by the estimate (+6.9 ps) but fails by the ideal-clock figure (-184.5 ps, 1,418
+  endpoints), a figure that moves by a hundred picoseconds or more between runs of nearly the same RTL.
+  Of the nine failing paths listed on the microarchitecture page (Budgets), eight miss through
+  unbuffered wide nets. The tracker chains' close pick, before it the one path too deep in logic alone
+  (40 cells, -136.1 ps), no longer fails. The one logic-depth path left is the ALU's 64-bit sum, at
+  -5.6 ps and one endpoint, which did not fail on the same data buffer RTL in the release 1.1 run.
+  `make synth-unit` also fails the ideal-clock figure in gha_ingress, gha_sf and gha_trk (table above,
+  release 1.1 RTL, not rerun).
 - The induction step of the chain harness's place check (`make formal-gha_trk_chain.place`) fails. A
   recall made during a run of atomics used to link behind a member that had taken the passed line but
   not yet been picked, ahead of the rest of the run. The unit now leaves such a member out of the
@@ -288,9 +303,17 @@ None of these corrupts data or hangs the home, and no feature of release 1.1 is 
   close harness, a tracker is picked to close 8 cycles after it became ready at 8 trackers
   (`make formal-gha_trk_close.timed`) and 32 cycles after at 32 trackers
   (`make formal-gha_trk_close.sched32`), when requests become ready one a cycle in the order of the close
-  pick. No top-level case has shown such a schedule. The close bound is proved at 32 and 128 trackers
-  with the cycles of held recall wakes counted out, but the chain checker still asserts the plain bound
-  (`a_close_bound`), which such a schedule would fire on a correct design.
+  pick. The interface specification (section Latency) therefore bounds the close by N_TRK cycles with
+  the cycles of held recall wakes counted out, and bounds those cycles by the held wakes (at most two
+  cycles more than the wakes a stop holds). Both are proved at 32 and 128 trackers and asserted in
+  simulation by the chain checker (`a_close_bound_run`, `a_hold_push`), and the plain bound is no
+  longer asserted. The number of recall wakes that can be held while one tracker waits is not bounded
+  by a proof.
+- The large build's layout misses setup at WC on the RTL with the one-prefix close pick (-12.6 ps,
+  5 endpoints, `make pnr-large`), where the release RTL closed with +8.0 ps. Every failing endpoint is
+  an APB register path of the debug unit or the register block that reaches a register about 500 ps
+  down the clock tree through a chain of hold buffers. The close pick's own paths pass with +263 ps.
+  Those APB paths are not changed by the close pick, and they have not been reworked.
 - The five-cycle handoff budget is not proved. `make formal-gha_handoff.prove` checked every trace of up
   to 20 cycles from reset before its 600 s limit, too short for a successor's snoop. The budget is
   checked in simulation by `gha_handoff_checker` in every top-level case of both builds, under the
