@@ -55,7 +55,7 @@ Requests for one line form a chain through the tracker, in arrival order, and on
 
 Ending takes two steps. The entry first closes, which takes it out of the address match, and it is freed in the next cycle, when it wakes any successor appended up to and including the closing cycle. A new request that arrives as the head closes is therefore either woken as a successor or misses the match and starts as head with a fresh read of its set. A head that hands off leaves the address match in the handoff cycle, because from then on its successor serves the line and may close first. Were the handed-off entry still matched, a request arriving after its successor closed would find a chain with no tail.
 
-The close pick takes the lowest ready entry above the one closed last and sets only that entry's closing flag. It runs in the cycle in which the entry becomes ready, behind each entry's ready term, so we keep it to one prefix OR. Its input is the ready vector twice, first masked to the entries above the last pick and then whole, so the lowest set bit of the 256 is the round-robin pick, and the two halves of its one-hot are ORed with no select behind them. The mask for the next pick comes from the same prefix. Every level of the prefix is marked ``keep``, because synthesis otherwise folds it into a chain of single bits whenever its own estimate has time for that, and the ideal-clock figure then failed on it (see Budgets). The pick is registered one-hot, and the closing flags are that register and its copy a cycle later, for the free. The index of the closing entry is encoded from the register in the close cycle, where the free's registers and the predecessor compares have the time for it. Its successor drops the link to it one cycle later, from the registered close, which is still a cycle before the free, so the index cannot have been reused. In that cycle the successor already counts as first live through the same compare. Everything the free will do is worked out in the close cycle from registers: whether it wakes a successor, which one, and the line and set of the wake. The only late change there is an S3 append to the closing tail in that cycle, which is taken in, and a closing entry never hands off, which the bound checker asserts.
+The close pick takes the lowest ready entry above the one closed last and sets only that entry's closing flag. It runs in the cycle in which the entry becomes ready, behind each entry's ready term, so we keep it to one prefix OR. Its input is the ready vector twice, first masked to the entries above the last pick and then whole, so the lowest set bit of these 2 x N_TRK bits is the round-robin pick, and the two halves of its one-hot are ORed with no select behind them. For example, with 8 entries, entry 5 closed last and entries 2 and 6 ready, the masked half holds only entry 6, which is picked. With entry 2 alone ready the masked half is empty, and the lowest set bit is entry 2 of the whole half. The mask for the next pick comes from the same prefix. Every level of the prefix is marked ``keep``, because synthesis otherwise folds it into a chain of single bits whenever its own estimate has time for that, and the ideal-clock figure then failed on it (see Budgets). The pick is registered one-hot, and the closing flags are that register and its copy a cycle later, for the free. The index of the closing entry is encoded from the register in the close cycle, where the free's registers and the predecessor compares have the time for it. Its successor drops the link to it one cycle later, from the registered close, which is still a cycle before the free, so the index cannot have been reused. In that cycle the successor already counts as first live through the same compare. Everything the free will do is worked out in the close cycle from registers: whether it wakes a successor, which one, and the line and set of the wake. The only late change there is an S3 append to the closing tail in that cycle, which is taken in, and a closing entry never hands off, which the bound checker asserts.
 
 Each entry keeps the way it holds under the busy-way rule of the interface specification (section Victim recall). The decision at S5 writes the way, a recall gets its victim's way when it is allocated, and a successor woken by a free takes over its predecessor's way when it has none. At S3 the tracker ORs the ways of every busy entry of the op's set into a busy mask, except those of misses waiting for a fill, which go into the reserved mask, and S4 picks the victim from both. Between the masks and the decision a way can stop being busy but never become busy, because a new holder appears only at an S5 decision in the same set, which the set interlock keeps out, or takes over a way that was already held. A miss whose victim way is busy links its recall at S5 behind the first live member of the victim's chain. When the way is busy only because of an entry that has handed off, closed or written another line, the compare finds no live member and the recall is queued as a wake op at once. A run of atomics that is under way is the exception (section Passing the line).
 
