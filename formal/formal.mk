@@ -23,7 +23,8 @@ FORMAL_FAILING = gha_trk_chain.place
 
 # cover traces of the harnesses, run by hand
 FORMAL_REACH = gha_trk_chain.reach gha_trk_chain.link gha_trk_chain.run gha_trk_chain.pass_append gha_trk_chain.run_recall \
-	gha_dbuf.reach gha_dbuf.exec_reach gha_dbuf_alu.reach gha_trk_close.reach gha_handoff.reach
+	gha_dbuf.reach gha_dbuf.exec_reach gha_dbuf_alu.reach gha_trk_close.reach gha_trk_close.reach_hold \
+	gha_handoff.reach
 
 # bounded checks of the plain close bound with held recall wakes, run by hand; every one but
 # delay is expected to fail, and the schedules give a fixed run that the solver confirms
