@@ -45,7 +45,7 @@ n128: read_slang -I . --top gha_trk_close_formal -G N_TRK=128 gha_trk_close_form
 hold32: read_slang -I . --top gha_trk_close_formal -G N_TRK=32 -G CHECK=3 gha_trk_close_formal.sv gha_trk_chain.v gha_trk_match.v gha_trk_pick.v gha_trk_queue.v
 hold128: read_slang -I . --top gha_trk_close_formal -G N_TRK=128 -G CHECK=3 gha_trk_close_formal.sv gha_trk_chain.v gha_trk_match.v gha_trk_pick.v gha_trk_queue.v
 reach: read_slang -I . --top gha_trk_close_formal -G N_TRK=32 -G CHECK=1 gha_trk_close_formal.sv gha_trk_chain.v gha_trk_match.v gha_trk_pick.v gha_trk_queue.v
-reach_hold: read_slang -I . --top gha_trk_close_formal -G N_TRK=8 -G CHECK=1 -G LINE_BITS=2 gha_trk_close_formal.sv gha_trk_chain.v gha_trk_match.v gha_trk_pick.v gha_trk_queue.v
+reach_hold: read_slang -I . --top gha_trk_close_formal -G N_TRK=8 -G CHECK=1 -G LINE_BITS=2 -G COVER_HOLD=1 gha_trk_close_formal.sv gha_trk_chain.v gha_trk_match.v gha_trk_pick.v gha_trk_queue.v
 plain: read_slang -I . --top gha_trk_close_formal -G N_TRK=4 -G CHECK=2 gha_trk_close_formal.sv gha_trk_chain.v gha_trk_match.v gha_trk_pick.v gha_trk_queue.v
 delay: read_slang -I . --top gha_trk_close_formal -G N_TRK=4 -G CHECK=2 -G READY_DELAY=6 gha_trk_close_formal.sv gha_trk_chain.v gha_trk_match.v gha_trk_pick.v gha_trk_queue.v
 timed: read_slang -I . --top gha_trk_close_formal -G N_TRK=8 -G CHECK=2 -G READY_DELAY=5 -G WAKE_DELAY=11 -G UNLINKED_DELAY=12 -G LINE_GAP=5 -G REUSE_DELAY=6 -G RC_BASE=2 gha_trk_close_formal.sv gha_trk_chain.v gha_trk_match.v gha_trk_pick.v gha_trk_queue.v

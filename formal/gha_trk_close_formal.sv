@@ -15,7 +15,8 @@ module gha_trk_close_formal #(
     parameter LINE_BITS = 1,
     parameter SCHEDULE = 0,
     parameter SCHEDULE_START = 16,
-    parameter SCHEDULE_HEAD = 10
+    parameter SCHEDULE_HEAD = 10,
+    parameter COVER_HOLD = 0
 ) (
     input wire clk,
     input wire rst_n,
@@ -363,8 +364,13 @@ module gha_trk_close_formal #(
   a_hold_push :
   assert property (@(posedge clk) !rst_n || !started || CHECK != HOLD || !(close_stop && hold_run == 2'd2 && !dut.link_held_push));
 
-  // a stop that reaches its third cycle
-  c_hold_third :
-  cover property (@(posedge clk) rst_n && CHECK == COVER && close_stop && hold_run == 2'd2);
+  // A stop that reaches its third cycle. It has a task of its own at 8 trackers, because the search
+  // at 32 trackers does not reach it within the limit.
+  generate
+    if (COVER_HOLD != 0) begin : g_cover_hold
+      c_hold_third :
+      cover property (@(posedge clk) rst_n && CHECK == COVER && close_stop && hold_run == 2'd2);
+    end
+  endgenerate
 
 endmodule
