@@ -224,7 +224,7 @@ a held wake waits while a new recall wake comes     induction fails on      no f
 (``link_held_push`` also needs ``!link_wake_reg``)  ``a_hold_push`` (20 s)  time-out at step 10       the case's own checks pass
 ==================================================  ======================  ========================  =================================================
 
-The second bug leaves the case's own checks passing, so only the new assertion catches it. The bounded check of the harness did not reach it. With two lines, a held recall counts as its line's first live member, so a stop there holds at most one recall wake of each line, which by our reading makes this bug hard to reach in the harness. The hold check is not vacuous in the correct unit. ``make formal-gha_trk_close.reach_hold`` runs the close harness at 8 trackers with four lines and reaches a stop in its third cycle (``c_hold_third``) 8 cycles from reset, in 2 s. The reach task at 32 trackers and two lines reached a held wake and a stopped pick in 6 cycles as before, but not the third cycle of a stop, and had searched step 10 for 7.5 minutes when we stopped it. A run by hand at 8 trackers and two lines reached it in 12 cycles.
+The second bug leaves the case's own checks passing, so only the new assertion catches it. The bounded check of the harness did not reach it. With two lines, a held recall counts as its line's first live member, so a stop there holds at most one recall wake of each line, which by our reading makes this bug hard to reach in the harness. The hold check is not vacuous in the correct unit. ``make formal-gha_trk_close.reach_hold`` runs the close harness at 8 trackers with four lines and reaches a stop in its third cycle (``c_hold_third``) 8 cycles from reset, in 2 s. In the reach task at 32 trackers and two lines the same cover was not reached by step 10 after 7.5 minutes, when we stopped it, so the cover now has its own task and the reach task keeps its two covers. A run by hand at 8 trackers and two lines reached it in 12 cycles.
 
 A planted fault confirms the new check of an append beside a recall link. With the recall's saved successor taken from the member's old successor even when a request appends in the same cycle (``next_save_reg <= next_reg``), ``a_append_link_next`` fires in the tracker unit test (small build, seed 1) at simulation time 204925, before ``a_nothing_lost`` and the drain check fail. A bounded check of the order task on the same copy fails ``a_append_link_next`` 12 cycles from reset. It needed 800 s, so it ran by hand with a longer limit than the proofs have.
 
