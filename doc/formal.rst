@@ -213,18 +213,18 @@ The same run scales to the builds. ``make formal-gha_trk_close.sched32`` gives t
 
 The design can therefore keep a ready tracker waiting longer than N_TRK cycles, and the close bound holds only with the held cycles counted out, as proved. All three traces rest on the requests, which the harness does not model. Every tracker that stands for a request has to become ready in time for the pick, one or a few a cycle in the order of the pointer. The design allows that order: a read whose only wait is its CompAck is ready in the cycle after the CompAck, and the requesters choose when to send them. We have not built such a run in a top-level case. The plain bound has therefore been taken out of the bound checker, where it could fire on a correct design. The checker asserts the counted bound (``a_close_bound_run``), which the n32 and n128 tasks prove, and the push of a held wake from the third cycle of a stop (``a_hold_push``), which the hold32 and hold128 tasks prove. Together they give the close bound in cycles of the interface specification (section Latency).
 
-Two deliberate test bugs show that the hold check can fail. Both are test bugs only, each applied to a copy of ``gha_trk_chain`` in the build folder and never to the RTL, and each copy ran the hold task at 32 trackers, a bounded check of the same harness from reset (20 cycles, 600 s limit) and the top-level case ``recall_wake_held`` of the small build in the simulator.
+Two deliberate test bugs show that the hold check can fail. Both are test bugs only, each applied to a copy of ``gha_trk_chain`` in the build folder and never to the RTL. Each copy ran the hold task at 32 trackers, bounded checks of the same harness from reset (20 cycles at 32 trackers with two lines, 16 cycles at 8 trackers with four lines, 600 s limit) and the top-level case ``recall_wake_held`` of the small build in the simulator.
 
-==================================================  ======================  ========================  =================================================
-Deliberate test bug in the copy                     hold task, 32 trackers  bounded check from reset  ``recall_wake_held``, small build
-==================================================  ======================  ========================  =================================================
-a held wake is never pushed                         induction fails on      ``a_hold_push`` fails in  ``a_hold_push`` fires at time 1905, and the exit
-(``link_held_push`` tied low)                       ``a_hold_push`` (18 s)  step 8 (20 s)             never completes
-a held wake waits while a new recall wake comes     induction fails on      no failure up to step 9,  ``a_hold_push`` fires at times 1905 and 9011, and
-(``link_held_push`` also needs ``!link_wake_reg``)  ``a_hold_push`` (20 s)  time-out at step 10       the case's own checks pass
-==================================================  ======================  ========================  =================================================
+==================================================  ======================  ==========================  =========================  ====================================
+Deliberate test bug in the copy                     hold task, 32 trackers  bounded check, 32 trackers  bounded check, 8 trackers  ``recall_wake_held``, small build
+==================================================  ======================  ==========================  =========================  ====================================
+a held wake is never pushed                         induction fails on      ``a_hold_push`` fails       ``a_hold_push`` fails      ``a_hold_push`` fires at time 1905,
+(``link_held_push`` tied low)                       ``a_hold_push`` (6 s)   in step 8 (6 s)             in step 8 (2 s)            and the exit never completes
+a held wake waits while a new recall wake comes     induction fails on      no failure up to step 9,    ``a_hold_push`` fails      ``a_hold_push`` fires at times 1905
+(``link_held_push`` also needs ``!link_wake_reg``)  ``a_hold_push`` (3 s)   time-out at step 10         in step 8 (1 s)            and 9011, the case's own checks pass
+==================================================  ======================  ==========================  =========================  ====================================
 
-The second bug leaves the case's own checks passing, so only the new assertion catches it. The bounded check of the harness did not reach it. With two lines, a held recall counts as its line's first live member, so a stop there holds at most one recall wake of each line, which by our reading makes this bug hard to reach in the harness. The hold check is not vacuous in the correct unit. ``make formal-gha_trk_close.reach_hold`` runs the close harness at 8 trackers with four lines and reaches a stop in its third cycle (``c_hold_third``) 8 cycles from reset, in 2 s. In the reach task at 32 trackers and two lines the same cover was not reached by step 10 after 7.5 minutes, when we stopped it, so the cover now has its own task and the reach task keeps its two covers. A run by hand at 8 trackers and two lines reached it in 12 cycles.
+The second bug leaves the case's own checks passing, so only the new assertion catches it. Its bounded check at 32 trackers ran on the harness before the one-hot invariant was written per tracker, which changes nothing in the hold tasks, and it did not reach the failure. With two lines, a held recall counts as its line's first live member, so a stop there holds at most one recall wake of each line, and with four lines the failure comes 8 cycles from reset. The hold check is not vacuous in the correct unit. ``make formal-gha_trk_close.reach_hold`` runs the close harness at 8 trackers with four lines and reaches a stop in its third cycle (``c_hold_third``) 8 cycles from reset, in 2 s. In the reach task at 32 trackers and two lines the same cover was not reached by step 10 after 7.5 minutes, when we stopped it, so the cover now has its own task and the reach task keeps its two covers. A run by hand at 8 trackers and two lines reached it in 12 cycles.
 
 A planted fault confirms the new check of an append beside a recall link. With the recall's saved successor taken from the member's old successor even when a request appends in the same cycle (``next_save_reg <= next_reg``), ``a_append_link_next`` fires in the tracker unit test (small build, seed 1) at simulation time 204925, before ``a_nothing_lost`` and the drain check fail. A bounded check of the order task on the same copy fails ``a_append_link_next`` 12 cycles from reset. It needed 800 s, so it ran by hand with a longer limit than the proofs have.
 
