@@ -15,7 +15,8 @@ module gha_trk_close_formal #(
     parameter LINE_BITS = 1,
     parameter SCHEDULE = 0,
     parameter SCHEDULE_START = 16,
-    parameter SCHEDULE_HEAD = 10
+    parameter SCHEDULE_HEAD = 10,
+    parameter COVER_HOLD = 0
 ) (
     input wire clk,
     input wire rst_n,
@@ -37,6 +38,7 @@ module gha_trk_close_formal #(
   localparam PROOF = 0;
   localparam COVER = 1;
   localparam PLAIN = 2;
+  localparam HOLD = 3;
 
   wire [N_TRK-1:0] closing;
   wire free_valid;
@@ -315,10 +317,13 @@ module gha_trk_close_formal #(
       if (!dut.close_above_reg[entry]) close_ptr = entry[TRK_W-1:0] + 1'b1;
     end
 
-    // A tracker closes for exactly the two cycles from its pick to its free.
-    if (dut.close_valid_reg && free_valid && dut.close_trk_reg == free_trk) link_fail = 1'b1;
+    // A tracker closes for exactly the two cycles from its pick to its free, and the close and free
+    // registers hold it one-hot.
+    if (dut.close_valid_reg && free_valid && dut.close_trk == free_trk) link_fail = 1'b1;
     for (t = 0; t < N_TRK; t = t + 1) begin
-      if (closing[t] != ((dut.close_valid_reg && dut.close_trk_reg == t) || (free_valid && free_trk == t)))
+      if (dut.close_onehot_reg[t] != (dut.close_valid_reg && dut.close_trk == t)) link_fail = 1'b1;
+      if (dut.free_onehot_reg[t] != (free_valid && free_trk == t)) link_fail = 1'b1;
+      if (closing[t] != ((dut.close_valid_reg && dut.close_trk == t) || (free_valid && free_trk == t)))
         link_fail = 1'b1;
     end
 
@@ -342,10 +347,30 @@ module gha_trk_close_formal #(
   c_held :
   cover property (@(posedge clk) rst_n && CHECK == COVER && dut.link_held_reg != 0);
   c_held_stop :
-  cover property (@(posedge clk) rst_n && CHECK == COVER && close_stop && dut.lowest_valid);
+  cover property (@(posedge clk) rst_n && CHECK == COVER && close_stop && dut.ready_any);
 
   // every cycle counted, stops included
   a_close_bound_all :
   assert property (@(posedge clk) !rst_n || !started || CHECK != PLAIN || !close_late_all);
+
+  // cycles of the present stop before this one, up to two
+  reg [1:0] hold_run;
+  always @(posedge clk) begin
+    if (!rst_n || !close_stop) hold_run <= 2'd0;
+    else if (hold_run != 2'd2) hold_run <= hold_run + 2'd1;
+  end
+
+  // From the third cycle of a stop on, a held recall wake is pushed in every cycle.
+  a_hold_push :
+  assert property (@(posedge clk) !rst_n || !started || CHECK != HOLD || !(close_stop && hold_run == 2'd2 && !dut.link_held_push));
+
+  // A stop that reaches its third cycle. It has a task of its own at 8 trackers, because the search
+  // at 32 trackers does not reach it within the limit.
+  generate
+    if (COVER_HOLD != 0) begin : g_cover_hold
+      c_hold_third :
+      cover property (@(posedge clk) rst_n && CHECK == COVER && close_stop && hold_run == 2'd2);
+    end
+  endgenerate
 
 endmodule
