@@ -75,6 +75,8 @@ module gha_ingress_formal #(
       .s_req_addr(s_req_addr),
       .s_req_atomic_op(s_req_atomic_op),
       .s_req_size(s_req_size),
+      .s_req_stash_valid(1'b0),
+      .s_req_stash_tgt('0),
       .s_req_crd_rtn(s_req_crd_rtn),
       .sweep_done(sweep_done),
       .online(online),

@@ -33,6 +33,8 @@ module gha_dbg #(
     input wire [`GHA_NODE_W-1:0] s_req_src,
     input wire [`GHA_QOS_W-1:0] s_req_qos,
     input wire [`GHA_LINE_W-1:0] s_req_line,
+    input wire s_req_stash_valid,
+    input wire [`GHA_NODE_W-1:0] s_req_stash_tgt,
 
     // snoop class
     input wire m_snp_valid,
@@ -150,11 +152,14 @@ module gha_dbg #(
   localparam LANES = `GHA_DBG_LANES;
   localparam CMPS = `GHA_DBG_CMPS;
   localparam LINE_W = `GHA_LINE_W;
-  localparam OPC_W = `GHA_REQ_OP_W;
+  localparam OPC_W = `GHA_LANE_OPCODE_W;
   localparam NODE_W = `GHA_NODE_W;
   localparam STATE_W = `GHA_DBG_STATE_W;
   localparam CNT_W = `GHA_DBG_CNT_W;
   localparam PTR_W = `GHA_DBG_TRACE_PTR_W;
+
+  // The request lane does not show the stash fields yet.
+  wire unused_stash = ^{s_req_stash_valid, s_req_stash_tgt};
 
   // settings
   wire [LANES*`GHA_DBG_GROUP_W-1:0] lane_sel;

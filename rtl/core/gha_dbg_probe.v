@@ -522,7 +522,7 @@ module gha_dbg_probe #(
     end
 
     group[`GHA_PRB_REQ_IN][`GHA_LANE_VALID] = 1'b1;
-    group[`GHA_PRB_REQ_IN][`GHA_LANE_OPCODE] = req_opcode_tap;
+    group[`GHA_PRB_REQ_IN][`GHA_LANE_OPCODE] = req_opcode_tap[`GHA_LANE_OPCODE_W-1:0];
     group[`GHA_PRB_REQ_IN][`GHA_LANE_NODE] = req_src_tap;
     group[`GHA_PRB_REQ_IN][`GHA_LANE_LINE] = req_line_tap;
     group[`GHA_PRB_REQ_IN][59:58] = req_qos_tap;
@@ -591,7 +591,7 @@ module gha_dbg_probe #(
     group[`GHA_PRB_PIPE_ISSUE][`GHA_LANE_LINE] = issue_line;
 
     group[`GHA_PRB_PIPE_DECIDE][`GHA_LANE_VALID] = 1'b1;
-    group[`GHA_PRB_PIPE_DECIDE][`GHA_LANE_OPCODE] = decide_handoff ? s5_b_opcode_tap : s5_a_opcode_tap;
+    group[`GHA_PRB_PIPE_DECIDE][`GHA_LANE_OPCODE] = decide_handoff ? s5_b_opcode_tap[`GHA_LANE_OPCODE_W-1:0] : s5_a_opcode_tap[`GHA_LANE_OPCODE_W-1:0];
     group[`GHA_PRB_PIPE_DECIDE][NODE_LSB+:REQ_W] = decide_handoff ? s5_b_src_tap : s5_a_src_tap;
     group[`GHA_PRB_PIPE_DECIDE][HTID_LSB+:TRK_W] = upd_trk_tap;
     group[`GHA_PRB_PIPE_DECIDE][`GHA_LANE_LINE] = s5_line_tap;
@@ -600,14 +600,14 @@ module gha_dbg_probe #(
     group[`GHA_PRB_PIPE_DECIDE][60] = ar_valid_tap;
 
     group[`GHA_PRB_TRK_ALLOC][`GHA_LANE_VALID] = 1'b1;
-    group[`GHA_PRB_TRK_ALLOC][`GHA_LANE_OPCODE] = alloc_opcode_reg;
+    group[`GHA_PRB_TRK_ALLOC][`GHA_LANE_OPCODE] = alloc_opcode_reg[`GHA_LANE_OPCODE_W-1:0];
     group[`GHA_PRB_TRK_ALLOC][NODE_LSB+:REQ_W] = alloc_src_reg;
     group[`GHA_PRB_TRK_ALLOC][HTID_LSB+:TRK_W] = alloc_trk_reg;
     group[`GHA_PRB_TRK_ALLOC][`GHA_LANE_LINE] = alloc_line_reg;
     group[`GHA_PRB_TRK_ALLOC][58] = s3_chained_tap;
 
     group[`GHA_PRB_TRK_FREE][`GHA_LANE_VALID] = 1'b1;
-    group[`GHA_PRB_TRK_FREE][`GHA_LANE_OPCODE] = copy_opcode[free_trk_tap];
+    group[`GHA_PRB_TRK_FREE][`GHA_LANE_OPCODE] = copy_opcode[free_trk_tap][`GHA_LANE_OPCODE_W-1:0];
     group[`GHA_PRB_TRK_FREE][NODE_LSB+:REQ_W] = copy_src[free_trk_tap];
     group[`GHA_PRB_TRK_FREE][HTID_LSB+:TRK_W] = free_trk_tap;
     group[`GHA_PRB_TRK_FREE][58] = copy_recall[free_trk_tap];
@@ -673,6 +673,10 @@ module gha_dbg_probe #(
       assign lanes[lane*LANE_W+:LANE_W] = lane_reg;
     end
   endgenerate
+
+  // Lanes carry bits 3:0 of a request opcode.
+  wire unused_opcode_high = ^{req_opcode_tap[OPC_W-1], s5_a_opcode_tap[OPC_W-1],
+      s5_b_opcode_tap[OPC_W-1], alloc_opcode_reg[OPC_W-1]};
 
   // events, lined up and chosen
   reg [EVT_NUM-1:0] events_early_reg;

@@ -53,6 +53,8 @@ module gha_dec #(
     input wire s5_a_rd_issued,
     input wire s5_a_wildcard_done,
     input wire s5_a_malformed,
+    input wire s5_a_stash,
+    input wire [`GHA_NODE_W-1:0] s5_a_stash_tgt,
     // verilator lint_off UNUSEDSIGNAL
     // a FILL names both trackers in s5_trk and s5_trk2, so the cross links are not needed here
     input wire [$clog2(N_TRK)-1:0] s5_a_miss_trk,
@@ -65,12 +67,16 @@ module gha_dec #(
     input wire [$clog2(SF_WAYS)-1:0] s5_b_way,
     input wire s5_b_rd_issued,
     input wire s5_b_wildcard_done,
+    input wire s5_b_stash,
+    input wire [`GHA_NODE_W-1:0] s5_b_stash_tgt,
     input wire s5_set_retry_wait,
 
     input wire rc_avail,
     input wire [$clog2(N_TRK)-1:0] rc_trk,
     input wire [N_REQ-1:0] online,
+    input wire [N_REQ-1:0] exiting,
     input wire force_bcast,
+    input wire stash_en,
 
     // row write
     output wire wr_en,
@@ -148,11 +154,12 @@ module gha_dec #(
     output wire egr1_fwd,
     output wire [`GHA_ERR_W-1:0] egr1_err,
 
-    // error log
+    // error log and event
     output wire err_valid,
     output wire [`GHA_ERRC_W-1:0] err_class,
     output wire [$clog2(N_REQ)-1:0] err_src,
-    output wire [`GHA_LINE_W-1:0] err_line
+    output wire [`GHA_LINE_W-1:0] err_line,
+    output wire evt_stash_drop
 );
 
   localparam REQ_W = $clog2(N_REQ);
@@ -269,6 +276,8 @@ module gha_dec #(
   wire dec_wildcard_done = op_handoff ? s5_b_wildcard_done : s5_a_wildcard_done;
   wire dec_way_valid = op_handoff || s5_a_way_valid;
   wire [WAY_W-1:0] dec_way = op_handoff ? s5_b_way : s5_a_way;
+  wire dec_stash = op_handoff ? s5_b_stash : s5_a_stash;
+  wire [`GHA_NODE_W-1:0] dec_stash_tgt = op_handoff ? s5_b_stash_tgt : s5_a_stash_tgt;
 
   // A miss other than the retry leaves a new way to the older misses of its set that wait for one.
   wire dec_yield = s5_set_retry_wait && (s5_type != `GHA_OP_RETRY);
@@ -289,6 +298,13 @@ module gha_dec #(
   wire table_egr1_valid;
   wire table_err_valid;
   wire [`GHA_ERRC_W-1:0] table_err_class;
+  wire table_stash_drop;
+  wire table_stash_target_err;
+  // verilator lint_off UNUSEDSIGNAL
+  // Read by the bound checker. Every stash is dropped while no stash snoop is sent, so the
+  // refusal has no effect of its own yet.
+  wire table_stash_refused;
+  // verilator lint_on UNUSEDSIGNAL
 
   gha_dec_table #(
       .N_REQ  (N_REQ),
@@ -297,7 +313,9 @@ module gha_dec #(
       .SF_SETS(SF_SETS)
   ) u_table (
       .online(online),
+      .exiting(exiting),
       .force_bcast(force_bcast),
+      .stash_en(stash_en),
       .dec_trk(dec_trk),
       .dec_recall(dec_recall),
       .dec_first(dec_first),
@@ -310,6 +328,8 @@ module gha_dec #(
       .dec_way_valid(dec_way_valid),
       .dec_way(dec_way),
       .dec_yield(dec_yield),
+      .dec_stash(dec_stash),
+      .dec_stash_tgt(dec_stash_tgt),
       .ent_valid(|ent_presence),
       .ent_presence(ent_presence),
       .ent_owner_valid(ent_owner_valid),
@@ -385,6 +405,9 @@ module gha_dec #(
       .egr1_ack_cnt(egr1_ack_cnt),
       .egr1_fwd(egr1_fwd),
       .egr1_err(egr1_err),
+      .stash_drop(table_stash_drop),
+      .stash_refused(table_stash_refused),
+      .stash_target_err(table_stash_target_err),
       .err_valid(table_err_valid),
       .err_class(table_err_class)
   );
@@ -426,7 +449,12 @@ module gha_dec #(
   assign wr_owner_valid = op_fill || (head_write ? head_owner_valid : table_wr_owner_valid);
   assign wr_owner = (op_fill || head_write) ? (op_fill ? s5_a_src : final_owner) : table_wr_owner;
 
-  // error log, one cycle late
+  assign evt_stash_drop = op_decide && table_stash_drop;
+
+  // Error log, one cycle late. A stash is carried only by requests that have no protocol error of
+  // their own, so the two classes never meet in one decision.
+  wire dec_err = table_err_valid || table_stash_target_err;
+  wire [`GHA_ERRC_W-1:0] dec_err_class = table_err_valid ? table_err_class : `GHA_ERRC_STASH_TARGET;
   reg err_valid_reg;
   reg [`GHA_ERRC_W-1:0] err_class_reg;
   reg [REQ_W-1:0] err_src_reg;
@@ -436,13 +464,13 @@ module gha_dec #(
     if (!rst_n) begin
       err_valid_reg <= 1'b0;
     end else begin
-      err_valid_reg <= op_decide && table_err_valid;
+      err_valid_reg <= op_decide && dec_err;
     end
   end
 
   always @(posedge clk) begin
-    if (op_decide && table_err_valid) begin
-      err_class_reg <= table_err_class;
+    if (op_decide && dec_err) begin
+      err_class_reg <= dec_err_class;
       err_src_reg   <= dec_req;
       err_line_reg  <= s5_line;
     end

@@ -14,7 +14,9 @@ module gha_dec_table #(
     parameter SF_SETS = 4096
 ) (
     input wire [N_REQ-1:0] online,
+    input wire [N_REQ-1:0] exiting,
     input wire force_bcast,
+    input wire stash_en,
 
     // tracker to decide for
     input wire [$clog2(N_TRK)-1:0] dec_trk,
@@ -29,6 +31,8 @@ module gha_dec_table #(
     input wire dec_way_valid,
     input wire [$clog2(SF_WAYS)-1:0] dec_way,
     input wire dec_yield,
+    input wire dec_stash,
+    input wire [`GHA_NODE_W-1:0] dec_stash_tgt,
 
     // entry it sees, offline requesters already removed
     input wire ent_valid,
@@ -121,6 +125,11 @@ module gha_dec_table #(
     output wire egr1_fwd,
     output wire [`GHA_ERR_W-1:0] egr1_err,
 
+    // stash drop
+    output wire stash_drop,
+    output wire stash_refused,
+    output wire stash_target_err,
+
     // protocol error for the log
     output wire err_valid,
     output wire [`GHA_ERRC_W-1:0] err_class
@@ -150,7 +159,9 @@ module gha_dec_table #(
   wire op_store = (dec_opcode == `GHA_REQ_ATOMIC_STORE);
   wire op_atomic = op_store || (dec_opcode == `GHA_REQ_ATOMIC_LOAD)
       || (dec_opcode == `GHA_REQ_ATOMIC_SWAP) || (dec_opcode == `GHA_REQ_ATOMIC_COMPARE);
-  wire op_illegal = (dec_opcode > `GHA_REQ_ATOMIC_COMPARE);
+  wire op_stash_once = (dec_opcode == `GHA_REQ_STASH_ONCE_SHARED)
+      || (dec_opcode == `GHA_REQ_STASH_ONCE_UNIQUE);
+  wire op_illegal = (dec_opcode > `GHA_REQ_STASH_ONCE_UNIQUE);
   wire op_malformed = op_atomic && dec_malformed;
   wire op_bad = op_illegal || op_malformed;
 
@@ -159,11 +170,12 @@ module gha_dec_table #(
   wire read_any = op_rs || read_unique;
 
   // Flows. A recall of the exit walk carries the DomainExit opcode and the exiting requester, and
-  // it meets a wildcard like a request does. The DomainExit request itself only waits for its walk.
+  // it meets a wildcard like a request does. The DomainExit request itself only waits for its walk,
+  // and a StashOnce in a wildcard set drops its stash and sends no broadcast.
   wire recall_flow = dec_recall;
   wire walk_flow = dec_recall && op_exit;
   wire bad_flow = !dec_recall && op_bad;
-  wire wild_kind = dec_recall ? op_exit : !op_exit;
+  wire wild_kind = dec_recall ? op_exit : !(op_exit || op_stash_once);
   wire wild_flow = wild_kind && !op_bad && !in_way && uncorrectable && !dec_wildcard_done
       && (|online);
   wire request = !dec_recall && !op_bad && !wild_flow;
@@ -183,6 +195,28 @@ module gha_dec_table #(
   wire f_cs_now = request && op_cs && !ent_owner_valid;
   wire f_ci_snp = request && op_ci && ent_valid;
   wire f_ci_now = request && op_ci && !ent_valid;
+  wire f_stash_once = request && op_stash_once;
+
+  // Stash drop, in the decision of the request's own row. The reasons below refuse a stash, and
+  // every stash that passes them is dropped too, because the home sends no stash snoop yet. Only
+  // a target at or above N_REQ is seen outside, in the error log.
+  wire [N_REQ-1:0] target_bit = {{(N_REQ - 1) {1'b0}}, 1'b1} << dec_stash_tgt[REQ_W-1:0];
+  wire target_high;
+  generate
+    if (`GHA_NODE_W > REQ_W) begin : g_target_high
+      assign target_high = |dec_stash_tgt[`GHA_NODE_W-1:REQ_W];
+    end else begin : g_target_full
+      assign target_high = 1'b0;
+    end
+  endgenerate
+  wire target_self = !target_high && (dec_stash_tgt[REQ_W-1:0] == dec_req);
+  wire target_away = !(|(target_bit & online & ~exiting));
+  wire once_held = op_stash_once && (ent_owner_valid || (|(target_bit & ent_presence))
+      || (uncorrectable && !in_way));
+  wire stash_decided = request && dec_stash;
+  assign stash_drop = stash_decided;
+  assign stash_refused = target_high || target_self || target_away || !stash_en || once_held;
+  assign stash_target_err = stash_decided && target_high;
 
   // Atomics read memory in every row and take the line away from every cache. The owner, the
   // requester included, is cleaned to home because E and M look alike here. The entry is freed by
@@ -365,7 +399,7 @@ module gha_dec_table #(
   wire at_dbid = at_read && dec_first;
   wire dbid = f_wb_own || f_wu || at_dbid;
   assign egr1_valid = error_flow || f_fwd || f_upg || f_wb_own || f_wb_stale || f_ev || f_wu
-      || f_cs_now || f_ci_now || at_dbid;
+      || f_cs_now || f_ci_now || f_stash_once || at_dbid;
   assign egr1_kind = dbid ? `GHA_EGR_DBID : (f_wb_stale ? `GHA_EGR_COMP_STALE : `GHA_EGR_COMP);
   assign egr1_trk = dec_trk;
   assign egr1_tgt = dec_req;

@@ -26,6 +26,8 @@ module gha_ingress #(
     input wire [`GHA_ADDR_W-1:0] s_req_addr,
     input wire [`GHA_ATOP_W-1:0] s_req_atomic_op,
     input wire [`GHA_ATSIZE_W-1:0] s_req_size,
+    input wire s_req_stash_valid,
+    input wire [`GHA_NODE_W-1:0] s_req_stash_tgt,
     output wire [N_REQ-1:0] s_req_crd_rtn,
 
     // membership and overrides
@@ -55,6 +57,8 @@ module gha_ingress #(
     output reg [`GHA_ATSIZE_W-1:0] new_atomic_size,
     output reg [`GHA_OFFSET_W-1:0] new_atomic_offset,
     output reg new_malformed,
+    output reg new_stash,
+    output reg [`GHA_NODE_W-1:0] new_stash_tgt,
     input wire new_grant,
 
     // domain exit
@@ -93,6 +97,8 @@ module gha_ingress #(
   reg [`GHA_ATSIZE_W-1:0] entry_atomic_size_reg[0:N_ENTRY-1];
   reg [`GHA_OFFSET_W-1:0] entry_atomic_offset_reg[0:N_ENTRY-1];
   reg [N_ENTRY-1:0] entry_malformed_reg;
+  reg [N_ENTRY-1:0] entry_stash_reg;
+  reg [`GHA_NODE_W-1:0] entry_stash_tgt_reg[0:N_ENTRY-1];
 
   // buffer control
   reg [N_ENTRY-1:0] entry_valid_reg;
@@ -120,6 +126,8 @@ module gha_ingress #(
   reg [`GHA_ATSIZE_W-1:0] p0_atomic_size_reg;
   reg [`GHA_OFFSET_W-1:0] p0_atomic_offset_reg;
   reg p0_malformed_reg;
+  reg p0_stash_reg;
+  reg [`GHA_NODE_W-1:0] p0_stash_tgt_reg;
 
   // per-requester state
   reg [N_REQ*SLOT_W-1:0] read_ptr_reg;
@@ -172,6 +180,15 @@ module gha_ingress #(
   wire align_bad = |(arrival_offset & size_mask);
   wire operation_bad = (arrival_compare || arrival_swap) && (s_req_atomic_op != `GHA_ATOP_ADD);
   wire arrival_malformed = arrival_atomic && (size_bad || align_bad || operation_bad);
+
+  // A StashOnce always carries a stash and a WriteUnique carries one when stash_valid is set. The
+  // stash fields of every other request are ignored, and a request without a stash keeps a zero
+  // target. The target is checked at the decision, not here.
+  wire arrival_write_unique = (s_req_opcode == `GHA_REQ_WRITE_UNIQUE_FULL) ||
+      (s_req_opcode == `GHA_REQ_WRITE_UNIQUE_PTL);
+  wire arrival_stash_once = (s_req_opcode == `GHA_REQ_STASH_ONCE_SHARED) ||
+      (s_req_opcode == `GHA_REQ_STASH_ONCE_UNIQUE);
+  wire arrival_stash = arrival_stash_once || (arrival_write_unique && s_req_stash_valid);
   wire arrival_src_ok;
 
   generate
@@ -379,6 +396,8 @@ module gha_ingress #(
     new_atomic_size = {`GHA_ATSIZE_W{1'b0}};
     new_atomic_offset = {`GHA_OFFSET_W{1'b0}};
     new_malformed = 1'b0;
+    new_stash = 1'b0;
+    new_stash_tgt = {`GHA_NODE_W{1'b0}};
     if (!any_buffered) begin
       new_opcode = p0_opcode_reg;
       new_src = p0_src;
@@ -390,6 +409,8 @@ module gha_ingress #(
       new_atomic_size = p0_atomic_size_reg;
       new_atomic_offset = p0_atomic_offset_reg;
       new_malformed = p0_malformed_reg;
+      new_stash = p0_stash_reg;
+      new_stash_tgt = p0_stash_tgt_reg;
     end
     for (req = 0; req < N_REQ; req = req + 1) begin
       if (pick[req]) begin
@@ -403,6 +424,8 @@ module gha_ingress #(
         new_atomic_size = new_atomic_size | entry_atomic_size_reg[head_entry[req]];
         new_atomic_offset = new_atomic_offset | entry_atomic_offset_reg[head_entry[req]];
         new_malformed = new_malformed | entry_malformed_reg[head_entry[req]];
+        new_stash = new_stash | entry_stash_reg[head_entry[req]];
+        new_stash_tgt = new_stash_tgt | entry_stash_tgt_reg[head_entry[req]];
       end
     end
   end
@@ -567,6 +590,8 @@ module gha_ingress #(
     p0_atomic_size_reg <= arrival_atomic ? s_req_size : {`GHA_ATSIZE_W{1'b0}};
     p0_atomic_offset_reg <= arrival_atomic ? arrival_offset : {`GHA_OFFSET_W{1'b0}};
     p0_malformed_reg <= arrival_malformed;
+    p0_stash_reg <= arrival_stash;
+    p0_stash_tgt_reg <= arrival_stash ? s_req_stash_tgt : {`GHA_NODE_W{1'b0}};
   end
 
   // The fields are written even under a bypass, which leaves the slot invalid, so that the grant
@@ -582,6 +607,8 @@ module gha_ingress #(
       entry_atomic_size_reg[p0_entry_reg] <= p0_atomic_size_reg;
       entry_atomic_offset_reg[p0_entry_reg] <= p0_atomic_offset_reg;
       entry_malformed_reg[p0_entry_reg] <= p0_malformed_reg;
+      entry_stash_reg[p0_entry_reg] <= p0_stash_reg;
+      entry_stash_tgt_reg[p0_entry_reg] <= p0_stash_tgt_reg;
     end
   end
 

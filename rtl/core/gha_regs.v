@@ -44,13 +44,14 @@ module gha_regs #(
     input wire [N_REQ-1:0] online,
     input wire [N_REQ-1:0] exiting,
 
-    // overrides
+    // overrides and stash enable
     output wire [SF_WAYS-1:0] way_disable,
     output wire force_bcast,
     output wire throttle_en,
     output wire [$clog2(N_REQ)-1:0] throttle_req,
     output wire [2:0] throttle_limit,
     output wire [7:0] age_limit,
+    output wire stash_en,
 
     // ECC injection
     output wire inj_arm,
@@ -661,6 +662,8 @@ module gha_regs #(
   assign throttle_req = throttle_req_reg;
   assign throttle_limit = throttle_limit_reg;
   assign age_limit = age_limit_reg;
+  // STASH_CTRL is not mapped yet, so EN keeps its reset value.
+  assign stash_en = 1'b1;
   assign inj_arm = inj_arm_reg;
   assign inj_double = inj_double_reg;
   assign inj_set = inj_set_reg;

@@ -32,6 +32,8 @@ module gha_sf #(
     input  wire [  `GHA_ATSIZE_W-1:0] new_atomic_size,
     input  wire [  `GHA_OFFSET_W-1:0] new_atomic_offset,
     input  wire                       new_malformed,
+    input  wire                       new_stash,
+    input  wire [    `GHA_NODE_W-1:0] new_stash_tgt,
     output wire                       new_grant,
 
     // handoff and finalize
@@ -89,6 +91,8 @@ module gha_sf #(
     output wire [  `GHA_ATSIZE_W-1:0] s2_atomic_size,
     output wire [  `GHA_OFFSET_W-1:0] s2_atomic_offset,
     output wire                       s2_malformed,
+    output wire                       s2_stash,
+    output wire [    `GHA_NODE_W-1:0] s2_stash_tgt,
     input  wire [  $clog2(N_TRK)-1:0] s2_alloc_trk,
 
     // S3
@@ -104,6 +108,7 @@ module gha_sf #(
     input  wire [        SF_WAYS-1:0] s4_reserved_ways,
     input  wire [        SF_WAYS-1:0] way_disable,
     input  wire                       force_bcast,
+    input  wire                       stash_en,
 
     // error injection
     input  wire                       inj_arm,
@@ -139,6 +144,7 @@ module gha_sf #(
     output wire [$clog2(SF_WAYS)-1:0] s5_walk_way,
     output wire [    `GHA_LINE_W-1:0] s5_walk_line,
     output wire                       s5_force_bcast,
+    output wire                       s5_stash_en,
 
     // S5 write command
     input wire                       wr_en,
@@ -239,6 +245,8 @@ module gha_sf #(
   reg  [`GHA_ATSIZE_W-1:0] s2_atomic_size_reg;
   reg  [`GHA_OFFSET_W-1:0] s2_atomic_offset_reg;
   reg                      s2_malformed_reg;
+  reg                      s2_stash_reg;
+  reg  [  `GHA_NODE_W-1:0] s2_stash_tgt_reg;
 
   // what-if overrides, taken at issue and carried with the op
   reg  [      SF_WAYS-1:0] s2_way_disable_reg;
@@ -248,6 +256,10 @@ module gha_sf #(
   reg  [      SF_WAYS-1:0] s4_way_disable_reg;
   reg                      s4_force_bcast_reg;
   reg                      s5_force_bcast_reg;
+  reg                      s2_stash_en_reg;
+  reg                      s3_stash_en_reg;
+  reg                      s4_stash_en_reg;
+  reg                      s5_stash_en_reg;
 
   reg                      s3_valid_reg;
   reg  [       TYPE_W-1:0] s3_type_reg;
@@ -367,12 +379,15 @@ module gha_sf #(
     s2_qos_reg    <= issue_qos;
   end
 
-  // Atomic fields are taken from ingress without the grant, because only a NEW op reads them.
+  // Atomic and stash fields are taken from ingress without the grant, because only a NEW op
+  // reads them.
   always @(posedge clk) begin
     s2_atomic_op_reg     <= new_atomic_op;
     s2_atomic_size_reg   <= new_atomic_size;
     s2_atomic_offset_reg <= new_atomic_offset;
     s2_malformed_reg     <= new_malformed;
+    s2_stash_reg         <= new_stash;
+    s2_stash_tgt_reg     <= new_stash_tgt;
   end
 
   assign s2_valid = s2_valid_reg;
@@ -389,6 +404,8 @@ module gha_sf #(
   assign s2_atomic_size = s2_atomic_size_reg;
   assign s2_atomic_offset = s2_atomic_offset_reg;
   assign s2_malformed = s2_malformed_reg;
+  assign s2_stash = s2_stash_reg;
+  assign s2_stash_tgt = s2_stash_tgt_reg;
 
   // override copies
   always @(posedge clk) begin
@@ -400,6 +417,10 @@ module gha_sf #(
       s4_way_disable_reg <= {SF_WAYS{1'b0}};
       s4_force_bcast_reg <= 1'b0;
       s5_force_bcast_reg <= 1'b0;
+      s2_stash_en_reg <= 1'b1;
+      s3_stash_en_reg <= 1'b1;
+      s4_stash_en_reg <= 1'b1;
+      s5_stash_en_reg <= 1'b1;
     end else begin
       s2_way_disable_reg <= way_disable;
       s2_force_bcast_reg <= force_bcast;
@@ -408,10 +429,15 @@ module gha_sf #(
       s4_way_disable_reg <= s3_way_disable_reg;
       s4_force_bcast_reg <= s3_force_bcast_reg;
       s5_force_bcast_reg <= s4_force_bcast_reg;
+      s2_stash_en_reg <= stash_en;
+      s3_stash_en_reg <= s2_stash_en_reg;
+      s4_stash_en_reg <= s3_stash_en_reg;
+      s5_stash_en_reg <= s4_stash_en_reg;
     end
   end
 
   assign s5_force_bcast = s5_force_bcast_reg;
+  assign s5_stash_en = s5_stash_en_reg;
 
   // S3 syndromes and correction
   always @(posedge clk) begin

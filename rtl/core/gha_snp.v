@@ -81,6 +81,8 @@ module gha_snp #(
     output wire evt_snp_sent,
     output wire evt_snp_resp,
     output wire evt_fwd,
+    output wire evt_stash_snp,
+    output wire evt_stash_pull,
     output wire [$clog2(N_TRK*N_REQ+1)-1:0] queue_depth
 );
 
@@ -392,6 +394,8 @@ module gha_snp #(
   assign evt_snp_sent = m_snp_valid_reg;
   assign evt_fwd = m_snp_valid_reg
       && ((m_snp_opcode_reg == `GHA_SNP_FWD_SHARED) || (m_snp_opcode_reg == `GHA_SNP_FWD_UNIQUE));
+  assign evt_stash_snp = m_snp_valid_reg && ((m_snp_opcode_reg == `GHA_SNP_STASH_UNIQUE)
+      || (m_snp_opcode_reg == `GHA_SNP_STASH_SHARED));
 
   // response gather
 
@@ -409,6 +413,7 @@ module gha_snp #(
   reg err_valid_reg;
   reg [REQ_W-1:0] err_src_reg;
   reg resp_evt_reg;
+  reg pull_evt_reg;
 
 
   reg [RSP_CRD_W-1:0] rsp_crd_owed_reg;
@@ -427,6 +432,7 @@ module gha_snp #(
 
   wire is_snp_resp = (s_rsp_opcode == `GHA_RSP_SNP_RESP);
   wire is_comp_ack = (s_rsp_opcode == `GHA_RSP_COMP_ACK);
+  wire is_pull = (s_rsp_opcode == `GHA_RSP_SNP_RESP_PULL);
   wire [HOME_CNT_W-1:0] rsp_cnt = expect_cnt_reg[rsp_trk*HOME_CNT_W+:HOME_CNT_W];
   wire rsp_expected = rsp_trk_ok && (rsp_cnt != {HOME_CNT_W{1'b0}});
 
@@ -483,10 +489,12 @@ module gha_snp #(
       done_valid_reg <= 1'b0;
       err_valid_reg  <= 1'b0;
       resp_evt_reg   <= 1'b0;
+      pull_evt_reg   <= 1'b0;
     end else begin
       done_valid_reg <= resp_last;
       err_valid_reg  <= rsp_bad;
       resp_evt_reg   <= s_rsp_valid && is_snp_resp;
+      pull_evt_reg   <= s_rsp_valid && is_pull;
     end
   end
 
@@ -527,6 +535,7 @@ module gha_snp #(
   assign err_src = err_src_reg;
   assign err_line = {`GHA_LINE_W{1'b0}};
   assign evt_snp_resp = resp_evt_reg;
+  assign evt_stash_pull = pull_evt_reg;
 
   // Response credits. Every flit is consumed in its port cycle, so one credit goes back for each,
   // after the first grant of eight at the end of the reset sweep.

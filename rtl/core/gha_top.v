@@ -20,6 +20,8 @@ module gha_top #(
     input wire [`GHA_ADDR_W-1:0] s_req_addr,
     input wire [`GHA_ATOP_W-1:0] s_req_atomic_op,
     input wire [`GHA_ATSIZE_W-1:0] s_req_size,
+    input wire s_req_stash_valid,
+    input wire [`GHA_NODE_W-1:0] s_req_stash_tgt,
     output wire [N_REQ-1:0] s_req_crd_rtn,
 
     // snoop class
@@ -38,6 +40,7 @@ module gha_top #(
     input wire [`GHA_RSP_OP_W-1:0] s_rsp_opcode,
     input wire [`GHA_NODE_W-1:0] s_rsp_src,
     input wire [`GHA_HTID_W-1:0] s_rsp_htid,
+    input wire [`GHA_TXN_W-1:0] s_rsp_txn_id,
     input wire [`GHA_STATE_W-1:0] s_rsp_state,
     input wire s_rsp_with_data,
     input wire s_rsp_pass_dirty,
@@ -185,6 +188,7 @@ module gha_top #(
   wire [REQ_W-1:0] throttle_req;
   wire [2:0] throttle_limit;
   wire [7:0] age_limit;
+  wire stash_en;
   wire [SF_WAYS-1:0] way_disable;
   wire force_bcast;
   wire inj_arm;
@@ -205,6 +209,8 @@ module gha_top #(
   wire [`GHA_ATSIZE_W-1:0] new_atomic_size;
   wire [`GHA_OFFSET_W-1:0] new_atomic_offset;
   wire new_malformed;
+  wire new_stash;
+  wire [`GHA_NODE_W-1:0] new_stash_tgt;
   wire new_grant;
   wire [`GHA_SF_BANKS-1:0] issue_bank_ok;
   wire [`GHA_SF_BANKS-1:0] pipe_set_valid;
@@ -251,6 +257,8 @@ module gha_top #(
   wire [`GHA_ATSIZE_W-1:0] s2_atomic_size;
   wire [`GHA_OFFSET_W-1:0] s2_atomic_offset;
   wire s2_malformed;
+  wire s2_stash;
+  wire [`GHA_NODE_W-1:0] s2_stash_tgt;
   wire [TRK_W-1:0] s2_alloc_trk;
   wire s3_chained;
   wire s4_valid;
@@ -283,6 +291,7 @@ module gha_top #(
   wire [REQ_W-1:0] s5_victim_owner;
   wire s5_victim_busy;
   wire s5_force_bcast;
+  wire s5_stash_en;
 
   // tracker fields at S5
   wire s5_a_kind_recall;
@@ -296,6 +305,8 @@ module gha_top #(
   wire s5_a_rd_issued;
   wire s5_a_wildcard_done;
   wire s5_a_malformed;
+  wire s5_a_stash;
+  wire [`GHA_NODE_W-1:0] s5_a_stash_tgt;
   wire [TRK_W-1:0] s5_a_miss_trk;
   wire [TRK_W-1:0] s5_a_recall_trk;
   wire [`GHA_REQ_OP_W-1:0] s5_b_opcode;
@@ -303,6 +314,8 @@ module gha_top #(
   wire [`GHA_TXN_W-1:0] s5_b_txn_id;
   wire s5_b_rd_issued;
   wire s5_b_wildcard_done;
+  wire s5_b_stash;
+  wire [`GHA_NODE_W-1:0] s5_b_stash_tgt;
   wire s5_set_retry_wait;
   wire s5_b_kind_recall;
   wire [WAY_W-1:0] s5_b_way;
@@ -539,6 +552,9 @@ module gha_top #(
   wire evt_rsp_sent;
   wire evt_dat_sent;
   wire evt_comp_stale;
+  wire evt_stash_snp;
+  wire evt_stash_pull;
+  wire evt_stash_drop;
 
   // a miss that reserves its victim's way
   wire victim_taken = upd_valid && upd_fill_pend;
@@ -573,12 +589,17 @@ module gha_top #(
   assign events[`GHA_EVT_TRK_FULL] = trk_shared_full;
   assign events[`GHA_EVT_ATOMIC_EXEC] = evt_atomic_exec;
   assign events[`GHA_EVT_LINE_PASS] = evt_line_pass;
+  assign events[`GHA_EVT_STASH_SNP] = evt_stash_snp;
+  assign events[`GHA_EVT_STASH_PULL] = evt_stash_pull;
+  // No stash snoop is sent yet, so no SnpResp can answer one.
+  assign events[`GHA_EVT_STASH_DECLINE] = 1'b0;
+  assign events[`GHA_EVT_STASH_DROP] = evt_stash_drop;
 
   // The counters register the event they select, which adds it in its own cycle only when it
-  // comes from a flop. These four come from decision logic, so we register them here, which
+  // comes from a flop. These five come from decision logic, so we register them here, which
   // puts them in the same cycle relation as the port events.
   localparam [`GHA_EVT_NUM-1:0] LATE_EVENTS = (1 << `GHA_EVT_RECALL) | (1 << `GHA_EVT_CHAIN_APPEND) |
-      (1 << `GHA_EVT_HANDOFF) | (1 << `GHA_EVT_ERROR);
+      (1 << `GHA_EVT_HANDOFF) | (1 << `GHA_EVT_ERROR) | (1 << `GHA_EVT_STASH_DROP);
   reg [`GHA_EVT_NUM-1:0] late_events_reg;
 
   always @(posedge clk) begin
@@ -622,6 +643,8 @@ module gha_top #(
       .s_req_addr(s_req_addr),
       .s_req_atomic_op(s_req_atomic_op),
       .s_req_size(s_req_size),
+      .s_req_stash_valid(s_req_stash_valid),
+      .s_req_stash_tgt(s_req_stash_tgt),
       .s_req_crd_rtn(s_req_crd_rtn),
       .sweep_done(sweep_done),
       .online(online),
@@ -645,6 +668,8 @@ module gha_top #(
       .new_atomic_size(new_atomic_size),
       .new_atomic_offset(new_atomic_offset),
       .new_malformed(new_malformed),
+      .new_stash(new_stash),
+      .new_stash_tgt(new_stash_tgt),
       .new_grant(new_grant),
       .exit_accept(exit_accept),
       .exit_src(exit_src),
@@ -678,6 +703,8 @@ module gha_top #(
       .new_atomic_size(new_atomic_size),
       .new_atomic_offset(new_atomic_offset),
       .new_malformed(new_malformed),
+      .new_stash(new_stash),
+      .new_stash_tgt(new_stash_tgt),
       .new_grant(new_grant),
       .hf_valid(hf_valid),
       .hf_type(hf_type),
@@ -723,6 +750,8 @@ module gha_top #(
       .s2_atomic_size(s2_atomic_size),
       .s2_atomic_offset(s2_atomic_offset),
       .s2_malformed(s2_malformed),
+      .s2_stash(s2_stash),
+      .s2_stash_tgt(s2_stash_tgt),
       .s2_alloc_trk(s2_alloc_trk),
       .s3_chained(s3_chained),
       .s4_valid(s4_valid),
@@ -734,6 +763,7 @@ module gha_top #(
       .s4_reserved_ways(s4_reserved_ways),
       .way_disable(way_disable),
       .force_bcast(force_bcast),
+      .stash_en(stash_en),
       .inj_arm(inj_arm),
       .inj_double(inj_double),
       .inj_set(inj_set),
@@ -765,6 +795,7 @@ module gha_top #(
       .s5_walk_way(s5_walk_way),
       .s5_walk_line(s5_walk_line),
       .s5_force_bcast(s5_force_bcast),
+      .s5_stash_en(s5_stash_en),
       .wr_en(wr_en),
       .wr_way(wr_way),
       .wr_valid(wr_valid),
@@ -807,6 +838,8 @@ module gha_top #(
       .s2_atomic_size(s2_atomic_size),
       .s2_atomic_offset(s2_atomic_offset),
       .s2_malformed(s2_malformed),
+      .s2_stash(s2_stash),
+      .s2_stash_tgt(s2_stash_tgt),
       .s2_alloc_trk(s2_alloc_trk),
       .s3_chained(s3_chained),
       .s4_valid(s4_valid),
@@ -829,6 +862,8 @@ module gha_top #(
       .s5_a_rd_issued(s5_a_rd_issued),
       .s5_a_wildcard_done(s5_a_wildcard_done),
       .s5_a_malformed(s5_a_malformed),
+      .s5_a_stash(s5_a_stash),
+      .s5_a_stash_tgt(s5_a_stash_tgt),
       .s5_a_miss_trk(s5_a_miss_trk),
       .s5_a_recall_trk(s5_a_recall_trk),
       .s5_b_opcode(s5_b_opcode),
@@ -836,6 +871,8 @@ module gha_top #(
       .s5_b_txn_id(s5_b_txn_id),
       .s5_b_rd_issued(s5_b_rd_issued),
       .s5_b_wildcard_done(s5_b_wildcard_done),
+      .s5_b_stash(s5_b_stash),
+      .s5_b_stash_tgt(s5_b_stash_tgt),
       .s5_set_retry_wait(s5_set_retry_wait),
       .s5_b_kind_recall(s5_b_kind_recall),
       .s5_b_way(s5_b_way),
@@ -1020,6 +1057,8 @@ module gha_top #(
       .s5_a_rd_issued(s5_a_rd_issued),
       .s5_a_wildcard_done(s5_a_wildcard_done),
       .s5_a_malformed(s5_a_malformed),
+      .s5_a_stash(s5_a_stash),
+      .s5_a_stash_tgt(s5_a_stash_tgt),
       .s5_a_miss_trk(s5_a_miss_trk),
       .s5_a_recall_trk(s5_a_recall_trk),
       .s5_b_opcode(s5_b_opcode),
@@ -1027,13 +1066,17 @@ module gha_top #(
       .s5_b_txn_id(s5_b_txn_id),
       .s5_b_rd_issued(s5_b_rd_issued),
       .s5_b_wildcard_done(s5_b_wildcard_done),
+      .s5_b_stash(s5_b_stash),
+      .s5_b_stash_tgt(s5_b_stash_tgt),
       .s5_set_retry_wait(s5_set_retry_wait),
       .s5_b_kind_recall(s5_b_kind_recall),
       .s5_b_way(s5_b_way),
       .rc_avail(rc_avail),
       .rc_trk(rc_trk),
       .online(dec_online),
+      .exiting(exiting),
       .force_bcast(s5_force_bcast),
+      .stash_en(s5_stash_en),
       .wr_en(wr_en),
       .wr_way(wr_way),
       .wr_valid(wr_valid),
@@ -1101,8 +1144,13 @@ module gha_top #(
       .err_valid(dec_err_valid),
       .err_class(dec_err_class),
       .err_src(dec_err_src),
-      .err_line(dec_err_line)
+      .err_line(dec_err_line),
+      .evt_stash_drop(evt_stash_drop)
   );
+
+  // Every SnpRespPull is dropped as unexpected while no stash snoop is sent, so its txn_id is
+  // not read.
+  wire unused_pull_txn_id = ^s_rsp_txn_id;
 
   // snoop fan-out and response gather
   gha_snp #(
@@ -1159,6 +1207,8 @@ module gha_top #(
       .evt_snp_sent(evt_snp_sent),
       .evt_snp_resp(evt_snp_resp),
       .evt_fwd(evt_fwd),
+      .evt_stash_snp(evt_stash_snp),
+      .evt_stash_pull(evt_stash_pull),
       .queue_depth(snp_flits_waiting)
   );
 
@@ -1550,6 +1600,7 @@ module gha_top #(
       .throttle_req(throttle_req),
       .throttle_limit(throttle_limit),
       .age_limit(age_limit),
+      .stash_en(stash_en),
       .inj_arm(inj_arm),
       .inj_double(inj_double),
       .inj_set(inj_set),
@@ -1599,6 +1650,8 @@ module gha_top #(
       .s_req_src(s_req_src),
       .s_req_qos(s_req_qos),
       .s_req_line(s_req_addr[`GHA_ADDR_W-1:`GHA_OFFSET_W]),
+      .s_req_stash_valid(s_req_stash_valid),
+      .s_req_stash_tgt(s_req_stash_tgt),
       .m_snp_valid(m_snp_valid),
       .m_snp_opcode(m_snp_opcode),
       .m_snp_tgt(m_snp_tgt),

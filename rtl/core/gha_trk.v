@@ -40,6 +40,8 @@ module gha_trk #(
     input wire [`GHA_ATSIZE_W-1:0] s2_atomic_size,
     input wire [`GHA_OFFSET_W-1:0] s2_atomic_offset,
     input wire s2_malformed,
+    input wire s2_stash,
+    input wire [`GHA_NODE_W-1:0] s2_stash_tgt,
     output wire [$clog2(N_TRK)-1:0] s2_alloc_trk,
     output wire [N_REQ-1:0] trk_can_alloc,
     output wire trk_shared_full,
@@ -73,6 +75,8 @@ module gha_trk #(
     output reg s5_a_rd_issued,
     output reg s5_a_wildcard_done,
     output reg s5_a_malformed,
+    output reg s5_a_stash,
+    output reg [`GHA_NODE_W-1:0] s5_a_stash_tgt,
     output reg [$clog2(N_TRK)-1:0] s5_a_miss_trk,
     output reg [$clog2(N_TRK)-1:0] s5_a_recall_trk,
     output reg [`GHA_REQ_OP_W-1:0] s5_b_opcode,
@@ -80,6 +84,8 @@ module gha_trk #(
     output reg [`GHA_TXN_W-1:0] s5_b_txn_id,
     output reg s5_b_rd_issued,
     output reg s5_b_wildcard_done,
+    output reg s5_b_stash,
+    output reg [`GHA_NODE_W-1:0] s5_b_stash_tgt,
     output reg s5_set_retry_wait,
 
     // recall tracker for S5
@@ -258,6 +264,7 @@ module gha_trk #(
   localparam ATOP_W = `GHA_ATOP_W;
   localparam ATSIZE_W = `GHA_ATSIZE_W;
   localparam OFFSET_W = `GHA_OFFSET_W;
+  localparam NODE_W = `GHA_NODE_W;
 
   // allocation
   wire new_alloc = s2_valid && (s2_type == `GHA_OP_NEW);
@@ -299,6 +306,7 @@ module gha_trk #(
   wire [N_TRK-1:0] kind_recall;
   wire [N_TRK*TRK_W-1:0] miss_trk_flat;
   wire [N_TRK-1:0] malformed;
+  wire [N_TRK-1:0] stash;
   wire [N_TRK-1:0] atomic_beat;
   wire [N_TRK*ATOP_W-1:0] atomic_op_flat;
   wire [N_TRK*ATSIZE_W-1:0] atomic_size_flat;
@@ -313,6 +321,7 @@ module gha_trk #(
   wire [TXN_W-1:0] txn_arr[0:N_TRK-1];
   wire [TRK_W-1:0] miss_trk_arr[0:N_TRK-1];
   wire [TRK_W-1:0] recall_trk_arr[0:N_TRK-1];
+  wire [NODE_W-1:0] stash_tgt_arr[0:N_TRK-1];
 
   // way handed to a woken successor, from the chain
   wire inherit_valid;
@@ -349,6 +358,8 @@ module gha_trk #(
       reg [TRK_W-1:0] miss_trk_reg;
       reg [TRK_W-1:0] recall_trk_reg;
       reg malformed_reg;
+      reg stash_reg;
+      reg [NODE_W-1:0] stash_tgt_reg;
       reg [ATOP_W-1:0] atomic_op_reg;
       reg [ATSIZE_W-1:0] atomic_size_reg;
       reg [OFFSET_W-1:0] atomic_offset_reg;
@@ -381,6 +392,8 @@ module gha_trk #(
           txn_reg <= s2_txn_id;
           qos_reg <= s2_qos;
           malformed_reg <= s2_malformed;
+          stash_reg <= s2_stash;
+          stash_tgt_reg <= s2_stash_tgt;
           atomic_op_reg <= s2_atomic_op;
           atomic_size_reg <= s2_atomic_size;
           atomic_offset_reg <= s2_atomic_offset;
@@ -392,6 +405,8 @@ module gha_trk #(
           txn_reg <= {TXN_W{1'b0}};
           qos_reg <= {QOS_W{1'b0}};
           malformed_reg <= 1'b0;
+          stash_reg <= 1'b0;
+          stash_tgt_reg <= {NODE_W{1'b0}};
           atomic_op_reg <= {ATOP_W{1'b0}};
           atomic_size_reg <= {ATSIZE_W{1'b0}};
           atomic_offset_reg <= {OFFSET_W{1'b0}};
@@ -419,6 +434,8 @@ module gha_trk #(
       assign kind_recall[e] = kind_recall_reg;
       assign miss_trk_flat[e*TRK_W+:TRK_W] = miss_trk_reg;
       assign malformed[e] = malformed_reg;
+      assign stash[e] = stash_reg;
+      assign stash_tgt_arr[e] = stash_tgt_reg;
       assign atomic_beat[e] = atomic_offset_reg[OFFSET_W-1];
       assign atomic_op_flat[e*ATOP_W+:ATOP_W] = atomic_op_reg;
       assign atomic_size_flat[e*ATSIZE_W+:ATSIZE_W] = atomic_size_reg;
@@ -860,6 +877,8 @@ module gha_trk #(
       s5_a_rd_issued <= 1'b0;
       s5_a_wildcard_done <= 1'b0;
       s5_a_malformed <= 1'b0;
+      s5_a_stash <= 1'b0;
+      s5_a_stash_tgt <= {NODE_W{1'b0}};
       s5_a_miss_trk <= {TRK_W{1'b0}};
       s5_a_recall_trk <= {TRK_W{1'b0}};
       s5_b_opcode <= {OP_W{1'b0}};
@@ -867,6 +886,8 @@ module gha_trk #(
       s5_b_txn_id <= {TXN_W{1'b0}};
       s5_b_rd_issued <= 1'b0;
       s5_b_wildcard_done <= 1'b0;
+      s5_b_stash <= 1'b0;
+      s5_b_stash_tgt <= {NODE_W{1'b0}};
       s5_set_retry_wait <= 1'b0;
     end else if (s4_valid) begin
       s5_a_kind_recall <= kind_recall[s4_trk];
@@ -882,6 +903,8 @@ module gha_trk #(
       s5_a_rd_issued <= rd_issued[s4_trk];
       s5_a_wildcard_done <= wildcard_done[s4_trk];
       s5_a_malformed <= malformed[s4_trk];
+      s5_a_stash <= stash[s4_trk];
+      s5_a_stash_tgt <= stash_tgt_arr[s4_trk];
       s5_a_miss_trk <= miss_trk_arr[s4_trk];
       s5_a_recall_trk <= recall_trk_arr[s4_trk];
       s5_b_opcode <= opcode_arr[s4_trk2];
@@ -889,6 +912,8 @@ module gha_trk #(
       s5_b_txn_id <= txn_arr[s4_trk2];
       s5_b_rd_issued <= rd_issued[s4_trk2];
       s5_b_wildcard_done <= wildcard_done[s4_trk2];
+      s5_b_stash <= stash[s4_trk2];
+      s5_b_stash_tgt <= stash_tgt_arr[s4_trk2];
       s5_set_retry_wait <= s4_retry_wait_reg;
     end
   end

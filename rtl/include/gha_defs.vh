@@ -10,7 +10,7 @@
 `define GHA_TXN_W 8
 `define GHA_HTID_W 7
 `define GHA_QOS_W 2
-`define GHA_REQ_OP_W 4
+`define GHA_REQ_OP_W 5
 `define GHA_SNP_OP_W 3
 `define GHA_RSP_OP_W 3
 `define GHA_DAT_OP_W 2
@@ -30,20 +30,22 @@
 `define GHA_APB_ADDR_W 12
 
 // request opcodes
-`define GHA_REQ_READ_SHARED 4'h0
-`define GHA_REQ_READ_UNIQUE 4'h1
-`define GHA_REQ_UPGRADE 4'h2
-`define GHA_REQ_WRITE_BACK 4'h3
-`define GHA_REQ_EVICT 4'h4
-`define GHA_REQ_WRITE_UNIQUE_FULL 4'h5
-`define GHA_REQ_WRITE_UNIQUE_PTL 4'h6
-`define GHA_REQ_CLEAN_SHARED 4'h7
-`define GHA_REQ_CLEAN_INVALID 4'h8
-`define GHA_REQ_DOMAIN_EXIT 4'h9
-`define GHA_REQ_ATOMIC_STORE 4'hA
-`define GHA_REQ_ATOMIC_LOAD 4'hB
-`define GHA_REQ_ATOMIC_SWAP 4'hC
-`define GHA_REQ_ATOMIC_COMPARE 4'hD
+`define GHA_REQ_READ_SHARED 5'h00
+`define GHA_REQ_READ_UNIQUE 5'h01
+`define GHA_REQ_UPGRADE 5'h02
+`define GHA_REQ_WRITE_BACK 5'h03
+`define GHA_REQ_EVICT 5'h04
+`define GHA_REQ_WRITE_UNIQUE_FULL 5'h05
+`define GHA_REQ_WRITE_UNIQUE_PTL 5'h06
+`define GHA_REQ_CLEAN_SHARED 5'h07
+`define GHA_REQ_CLEAN_INVALID 5'h08
+`define GHA_REQ_DOMAIN_EXIT 5'h09
+`define GHA_REQ_ATOMIC_STORE 5'h0A
+`define GHA_REQ_ATOMIC_LOAD 5'h0B
+`define GHA_REQ_ATOMIC_SWAP 5'h0C
+`define GHA_REQ_ATOMIC_COMPARE 5'h0D
+`define GHA_REQ_STASH_ONCE_SHARED 5'h0E
+`define GHA_REQ_STASH_ONCE_UNIQUE 5'h0F
 
 // atomic operation and operand size of the request flit
 `define GHA_ATOP_W 3
@@ -148,7 +150,7 @@
 
 // event numbers for the event counters
 `define GHA_EVT_W 5
-`define GHA_EVT_NUM 26
+`define GHA_EVT_NUM 30
 `define GHA_EVT_CYCLE 5'd0
 `define GHA_EVT_REQ_ACCEPT 5'd1
 `define GHA_EVT_OP_ISSUE 5'd2
@@ -198,6 +200,7 @@
 // probe lane header
 `define GHA_LANE_VALID 0
 `define GHA_LANE_OPCODE 4:1
+`define GHA_LANE_OPCODE_W 4
 `define GHA_LANE_NODE 8:5
 `define GHA_LANE_HTID 15:9
 `define GHA_LANE_LINE 57:16

@@ -41,6 +41,8 @@ typedef struct {
   bit a_rd_issued;
   bit a_wildcard_done;
   bit a_malformed;
+  bit a_stash;
+  int a_stash_tgt;
   bit b_recall;
   int b_opcode;
   int b_src;
@@ -48,11 +50,15 @@ typedef struct {
   int b_way;
   bit b_rd_issued;
   bit b_wildcard_done;
+  bit b_stash;
+  int b_stash_tgt;
   bit set_retry_wait;
   bit rc_avail;
   int rc_trk;
   mask_t online;
+  mask_t exiting;
   bit force_bcast;
+  bit stash_en;
 } dec_in_t;
 
 typedef struct {
@@ -129,6 +135,8 @@ typedef struct {
   int err_class;
   int err_src;
   bit [`GHA_LINE_W-1:0] err_line;
+  // stash drop event
+  bit evt_stash_drop;
 } dec_out_t;
 
 class dec_model;

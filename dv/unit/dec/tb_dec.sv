@@ -51,6 +51,8 @@ module tb_dec;
   logic s5_a_kind_recall;
   logic [`GHA_REQ_OP_W-1:0] s5_a_opcode;
   logic s5_a_malformed;
+  logic s5_a_stash;
+  logic [`GHA_NODE_W-1:0] s5_a_stash_tgt;
   logic [REQ_W-1:0] s5_a_src;
   logic [`GHA_TXN_W-1:0] s5_a_txn_id;
   logic s5_a_way_valid;
@@ -68,11 +70,15 @@ module tb_dec;
   logic [WAY_W-1:0] s5_b_way;
   logic s5_b_rd_issued;
   logic s5_b_wildcard_done;
+  logic s5_b_stash;
+  logic [`GHA_NODE_W-1:0] s5_b_stash_tgt;
   logic s5_set_retry_wait;
   logic rc_avail;
   logic [TRK_W-1:0] rc_trk;
   logic [N_REQ-1:0] online;
+  logic [N_REQ-1:0] exiting;
   logic force_bcast;
+  logic stash_en;
 
   // outputs
   logic wr_en;
@@ -141,6 +147,7 @@ module tb_dec;
   logic [`GHA_ERRC_W-1:0] err_class;
   logic [REQ_W-1:0] err_src;
   logic [`GHA_LINE_W-1:0] err_line;
+  logic evt_stash_drop;
 
   gha_dec #(
       .N_REQ(N_REQ),
@@ -176,6 +183,8 @@ module tb_dec;
       .s5_a_kind_recall(s5_a_kind_recall),
       .s5_a_opcode(s5_a_opcode),
       .s5_a_malformed(s5_a_malformed),
+      .s5_a_stash(s5_a_stash),
+      .s5_a_stash_tgt(s5_a_stash_tgt),
       .s5_a_src(s5_a_src),
       .s5_a_txn_id(s5_a_txn_id),
       .s5_a_way_valid(s5_a_way_valid),
@@ -193,11 +202,15 @@ module tb_dec;
       .s5_b_way(s5_b_way),
       .s5_b_rd_issued(s5_b_rd_issued),
       .s5_b_wildcard_done(s5_b_wildcard_done),
+      .s5_b_stash(s5_b_stash),
+      .s5_b_stash_tgt(s5_b_stash_tgt),
       .s5_set_retry_wait(s5_set_retry_wait),
       .rc_avail(rc_avail),
       .rc_trk(rc_trk),
       .online(online),
+      .exiting(exiting),
       .force_bcast(force_bcast),
+      .stash_en(stash_en),
       .wr_en(wr_en),
       .wr_way(wr_way),
       .wr_valid(wr_valid),
@@ -265,7 +278,8 @@ module tb_dec;
       .err_valid(err_valid),
       .err_class(err_class),
       .err_src(err_src),
-      .err_line(err_line)
+      .err_line(err_line),
+      .evt_stash_drop(evt_stash_drop)
   );
 
   int unsigned vectors = 0;
@@ -307,6 +321,8 @@ module tb_dec;
     s5_a_kind_recall = in.a_recall;
     s5_a_opcode = in.a_opcode[`GHA_REQ_OP_W-1:0];
     s5_a_malformed = in.a_malformed;
+    s5_a_stash = in.a_stash;
+    s5_a_stash_tgt = in.a_stash_tgt[`GHA_NODE_W-1:0];
     s5_a_src = in.a_src[REQ_W-1:0];
     s5_a_txn_id = in.a_txn[`GHA_TXN_W-1:0];
     s5_a_way_valid = in.a_way_valid;
@@ -324,11 +340,15 @@ module tb_dec;
     s5_b_way = in.b_way[WAY_W-1:0];
     s5_b_rd_issued = in.b_rd_issued;
     s5_b_wildcard_done = in.b_wildcard_done;
+    s5_b_stash = in.b_stash;
+    s5_b_stash_tgt = in.b_stash_tgt[`GHA_NODE_W-1:0];
     s5_set_retry_wait = in.set_retry_wait;
     rc_avail = in.rc_avail;
     rc_trk = in.rc_trk[TRK_W-1:0];
     online = in.online;
+    exiting = in.exiting;
     force_bcast = in.force_bcast;
+    stash_en = in.stash_en;
   endtask
 
   function automatic string describe(input dec_in_t in);
