@@ -135,8 +135,9 @@ typedef struct {
   int err_class;
   int err_src;
   bit [`GHA_LINE_W-1:0] err_line;
-  // stash drop event
+  // stash drop event, and whether one of the refusal reasons holds for that stash
   bit evt_stash_drop;
+  bit stash_refused;
 } dec_out_t;
 
 class dec_model;
@@ -336,6 +337,23 @@ class dec_model;
     return opcode >= `GHA_REQ_ATOMIC_STORE && opcode <= `GHA_REQ_ATOMIC_COMPARE;
   endfunction
 
+  static function bit is_stash_once(int opcode);
+    return opcode == `GHA_REQ_STASH_ONCE_SHARED || opcode == `GHA_REQ_STASH_ONCE_UNIQUE;
+  endfunction
+
+  // Reasons of the interface specification to drop a stash in its decision. A target at or
+  // above N_REQ is also logged.
+  static function bit stash_refused(dec_in_t in, int opcode, int req, int tgt, entry_t e,
+                                    bit in_way);
+    if (tgt >= N_REQ) return 1'b1;
+    if (tgt == req) return 1'b1;
+    if (!in.online[tgt] || in.exiting[tgt]) return 1'b1;
+    if (!in.stash_en) return 1'b1;
+    if (is_stash_once(opcode) &&
+        (e.owner_valid || e.presence[tgt] || (in.uncorrectable && !in_way))) return 1'b1;
+    return 1'b0;
+  endfunction
+
   // Atomic: memory read in every row, DBIDResp on the first pass only, the old value or a Comp
   // once it has run. Holders are snooped with answers to home and the entry is freed afterwards.
   static function void atomic(inout dec_out_t o, input dec_in_t in, int trk, int opcode, int req,
@@ -366,7 +384,8 @@ class dec_model;
   static function void decide_request(inout dec_out_t o, input dec_in_t in, int trk, int opcode,
                                       int req, int txn, bit rd_issued, bit wildcard_done,
                                       entry_t e, bit in_way, int hit_way, bit first = 1'b0,
-                                      bit malformed = 1'b0);
+                                      bit malformed = 1'b0, bit stash = 1'b0,
+                                      int stash_tgt = 0);
     mask_t online = in.online;
     mask_t others;
     mask_t inv;
@@ -386,7 +405,7 @@ class dec_model;
     end
 
     // illegal opcodes and malformed atomics
-    if (opcode > `GHA_REQ_ATOMIC_COMPARE) begin
+    if (opcode > `GHA_REQ_STASH_ONCE_UNIQUE) begin
       protocol_error(o, in, trk, req, txn, `GHA_ERRC_ILLEGAL_OPCODE);
       finish_upd(o);
       return;
@@ -411,7 +430,8 @@ class dec_model;
       finish_upd(o);
       return;
     end
-    if (!in_way && in.uncorrectable && !wildcard_done && online != '0) begin
+    if (!in_way && in.uncorrectable && !wildcard_done && online != '0 &&
+        !is_stash_once(opcode)) begin
       send_job(o, trk, in.line, req, txn, 1'b0, 0, 0, online, `GHA_SNP_CLEAN_INV, 1'b0);
       o.upd_wildcard = 1'b1;
       o.upd_snp_pend = 1'b1;
@@ -555,8 +575,26 @@ class dec_model;
       `GHA_REQ_ATOMIC_COMPARE:
       atomic(o, in, trk, op, req, txn, rd_issued, first, e, 1'b0);
 
+      // a StashOnce whose stash is dropped: its Comp and nothing else, entry unchanged
+      `GHA_REQ_STASH_ONCE_SHARED, `GHA_REQ_STASH_ONCE_UNIQUE:
+      send_comp(o, `GHA_EGR_COMP, trk, req, txn, `GHA_ST_I, 0, 1'b0, `GHA_ERR_OK);
+
       default: ;
     endcase
+
+    // The request is served by its own row, and its stash is dropped in this decision: for one
+    // of the refusal reasons, or because the home offers no stash yet. Only a target at or
+    // above N_REQ is logged.
+    if (stash) begin
+      o.evt_stash_drop = 1'b1;
+      o.stash_refused = stash_refused(in, opcode, req, stash_tgt, e, in_way);
+      if (stash_tgt >= N_REQ) begin
+        o.err_valid = 1'b1;
+        o.err_class = `GHA_ERRC_STASH_TARGET;
+        o.err_src = req;
+        o.err_line = in.line;
+      end
+    end
     finish_upd(o);
   endfunction
 
@@ -604,7 +642,8 @@ class dec_model;
         end else begin
           decide_request(o, in, in.trk, in.a_opcode, in.a_src, in.a_txn, in.a_rd_issued,
                          in.a_wildcard_done, fresh, in.hit, in.hit_way,
-                         in.op_type == `GHA_OP_NEW, in.a_malformed);
+                         in.op_type == `GHA_OP_NEW, in.a_malformed, in.a_stash,
+                         in.a_stash_tgt);
         end
       end
 
@@ -628,7 +667,8 @@ class dec_model;
                         in.b_wildcard_done);
         end else begin
           decide_request(succ, in, in.trk2, in.b_opcode, in.b_src, in.b_txn, in.b_rd_issued,
-                         in.b_wildcard_done, head_final, in.hit, in.hit_way);
+                         in.b_wildcard_done, head_final, in.hit, in.hit_way, 1'b0, 1'b0,
+                         in.b_stash, in.b_stash_tgt);
         end
         o = succ;
         if (!succ.wr_en && in.hit) write_entry(o, in.hit_way, head_final);

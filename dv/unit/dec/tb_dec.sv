@@ -292,6 +292,9 @@ module tb_dec;
   int unsigned seen_retry = 0;
   int unsigned seen_wildcard = 0;
   int unsigned seen_zero_ack = 0;
+  int unsigned seen_stash_drop = 0;
+  int unsigned seen_stash_refused = 0;
+  int unsigned seen_stash_target = 0;
   bit expect_err_valid = 1'b0;
   dec_out_t expect_err;
   dec_in_t last_in;
@@ -353,11 +356,12 @@ module tb_dec;
 
   function automatic string describe(input dec_in_t in);
     return $sformatf(
-        "type %0d trk %0d op %0d req %0d hit %0d P %b owner %0d/%0d wildcard %0d way %0d/%0d free %0d busy %0d rc_avail %0d online %b force %0d fb %0d pd %0d rd %0d wcd %0d recall %0d | b op %0d req %0d recall %0d",
+        "type %0d trk %0d op %0d req %0d hit %0d P %b owner %0d/%0d wildcard %0d way %0d/%0d free %0d busy %0d rc_avail %0d online %b force %0d fb %0d pd %0d rd %0d wcd %0d recall %0d stash %0d/%0d | b op %0d req %0d recall %0d stash %0d/%0d | exiting %b en %0d",
         in.op_type, in.trk, in.a_opcode, in.a_src, in.hit, in.presence, in.owner_valid, in.owner,
         in.uncorrectable, in.way_valid, in.way, in.way_free, in.victim_busy, in.rc_avail, in.online,
         in.force_bcast, in.a_from_buf, in.a_pass_dirty, in.a_rd_issued, in.a_wildcard_done,
-        in.a_recall, in.b_opcode, in.b_src, in.b_recall);
+        in.a_recall, in.a_stash, in.a_stash_tgt, in.b_opcode, in.b_src, in.b_recall, in.b_stash,
+        in.b_stash_tgt, in.exiting, in.stash_en);
   endfunction
 
   task automatic mismatch(input dec_in_t in, input string what, input longint got,
@@ -475,6 +479,14 @@ module tb_dec;
       `CHECK("egr1_fwd", egr1_fwd, e.egr1_fwd)
       `CHECK("egr1_err", egr1_err, e.egr1_err[`GHA_ERR_W-1:0])
     end
+
+    `CHECK("evt_stash_drop", evt_stash_drop, e.evt_stash_drop)
+    if (e.evt_stash_drop) begin
+      `CHECK("stash_refused", dut.table_stash_refused, e.stash_refused)
+      seen_stash_drop++;
+      if (e.stash_refused) seen_stash_refused++;
+      if (e.err_valid && e.err_class == `GHA_ERRC_STASH_TARGET) seen_stash_target++;
+    end
   endtask
 
   // the error log output is registered: check it one cycle after its vector
@@ -488,8 +500,22 @@ module tb_dec;
     if (expected) seen_error++;
   endtask
 
+  // Ingress marks a stash on every StashOnce and on a WriteUnique with stash_valid, and leaves
+  // the target 0 on a request without one. Recall trackers carry none.
+  function automatic void carried_stash(input int opcode, input bit recall, inout bit stash,
+                                        inout int tgt);
+    bit write_unique = (opcode == `GHA_REQ_WRITE_UNIQUE_FULL) ||
+        (opcode == `GHA_REQ_WRITE_UNIQUE_PTL);
+    if (recall) stash = 1'b0;
+    else if (dec_model::is_stash_once(opcode)) stash = 1'b1;
+    else if (!write_unique) stash = 1'b0;
+    if (!stash) tgt = 0;
+  endfunction
+
   task automatic run(input dec_in_t in);
     dec_out_t e;
+    carried_stash(in.a_opcode, in.a_recall, in.a_stash, in.a_stash_tgt);
+    carried_stash(in.b_opcode, in.b_recall, in.b_stash, in.b_stash_tgt);
     apply(in);
     #1;
     e = dec_model::decide(in);
@@ -530,8 +556,30 @@ module tb_dec;
     in.rc_trk = $urandom_range(N_TRK - 1);
     in.set_retry_wait = ($urandom_range(3) == 0);
     in.online = '1;
+    in.a_stash = $urandom_range(1);
+    in.b_stash = $urandom_range(1);
+    in.a_stash_tgt = random_target();
+    in.b_stash_tgt = random_target();
+    in.exiting = ($urandom_range(7) == 0) ? mask_t'(bit_of_tb($urandom_range(N_REQ - 1))) : '0;
+    in.stash_en = ($urandom_range(7) != 0);
     return in;
   endfunction
+
+  // a stash target: mostly a requester of the build, sometimes one at or above N_REQ
+  function automatic int random_target();
+    if ((1 << `GHA_NODE_W) > N_REQ && $urandom_range(7) == 0) begin
+      return $urandom_range((1 << `GHA_NODE_W) - 1, N_REQ);
+    end
+    return $urandom_range(N_REQ - 1);
+  endfunction
+
+  // every 4-bit code, and the first and last of the illegal codes of the fifth bit
+  function automatic int opcode_of(int index);
+    if (index == 16) return 'h10;
+    if (index == 17) return 'h1F;
+    return index;
+  endfunction
+  localparam OPCODES = 18;
 
   // a line with no entry: way, victim and wildcard situations
   function automatic void set_miss(inout dec_in_t in, input int kind);
@@ -648,14 +696,14 @@ module tb_dec;
 
   task automatic exhaustive_decide(input int op_type);
     int aux_max = (op_type == `GHA_OP_RETRY) ? 8 : 2;
-    for (int opcode = 0; opcode < 16; opcode++)
+    for (int opcode = 0; opcode < OPCODES; opcode++)
     for (int req = 0; req < N_REQ; req++)
     for (int d = 0; d < dir_states(); d++)
     for (int variant = 0; variant < 2; variant++)
     for (int force_bcast = 0; force_bcast < 2; force_bcast++)
     for (int aux = 0; aux < aux_max; aux++) begin
       dec_in_t in = base(op_type);
-      in.a_opcode = opcode;
+      in.a_opcode = opcode_of(opcode);
       in.a_src = req;
       in.online = online_variant(variant, req);
       set_dir(in, d);
@@ -668,13 +716,13 @@ module tb_dec;
   endtask
 
   task automatic exhaustive_final();
-    for (int opcode = 0; opcode < 16; opcode++)
+    for (int opcode = 0; opcode < OPCODES; opcode++)
     for (int req = 0; req < N_REQ; req++)
     for (int d = MISS_KINDS; d < dir_states(); d++)
     for (int variant = 0; variant < 2; variant++)
     for (int aux = 0; aux < 4; aux++) begin
       dec_in_t in = base(`GHA_OP_FINAL);
-      in.a_opcode = opcode;
+      in.a_opcode = opcode_of(opcode);
       in.a_src = req;
       in.online = online_variant(variant, req);
       set_dir(in, d);
@@ -705,11 +753,11 @@ module tb_dec;
     int states = exhaustive_states ? dir_states() : 1;
     for (int round = 0; round < rounds; round++)
     for (int opcode_a = 0; opcode_a < 16; opcode_a++)
-    for (int opcode_b = 0; opcode_b < 16; opcode_b++)
+    for (int opcode_b = 0; opcode_b < OPCODES; opcode_b++)
     for (int d = 0; d < states; d++) begin
       dec_in_t in = base(`GHA_OP_HANDOFF);
       in.a_opcode = opcode_a;
-      in.b_opcode = opcode_b;
+      in.b_opcode = opcode_of(opcode_b);
       in.a_src = $urandom_range(N_REQ - 1);
       in.b_src = $urandom_range(N_REQ - 1);
       in.online = online_variant($urandom_range(3) == 0, in.a_src);
@@ -742,8 +790,8 @@ module tb_dec;
                      `GHA_OP_RECALL, `GHA_OP_FILL};
     for (int n = 0; n < count; n++) begin
       dec_in_t in = base(types[$urandom_range(6)]);
-      in.a_opcode = ($urandom_range(15) == 0) ? $urandom_range(15) : $urandom_range(8);
-      in.b_opcode = ($urandom_range(15) == 0) ? $urandom_range(15) : $urandom_range(8);
+      in.a_opcode = ($urandom_range(7) == 0) ? $urandom_range(31) : $urandom_range(8);
+      in.b_opcode = ($urandom_range(7) == 0) ? $urandom_range(31) : $urandom_range(8);
       in.a_src = $urandom_range(N_REQ - 1);
       in.b_src = $urandom_range(N_REQ - 1);
       in.online = ($urandom_range(3) == 0) ? mask_t'($urandom) | bit_of_tb(in.a_src) : '1;
@@ -868,6 +916,168 @@ module tb_dec;
     end
   endtask
 
+  // Stash rows against literal expectations, besides the model. Every stash is dropped in its
+  // decision and the request is served by its own row.
+  task automatic expect_stash(input string name, input logic got, input logic want);
+    if (got !== want) begin
+      errors++;
+      $error("stash row: %s is %0b, expected %0b", name, got, want);
+    end
+  endtask
+
+  // a StashOnce: Comp with state I and err OK at the decision, and nothing else
+  task automatic expect_stash_once_comp(input string name);
+    expect_stash({name, ": Comp"}, egr1_valid && egr1_kind == `GHA_EGR_COMP &&
+                 egr1_state == `GHA_ST_I && egr1_err == `GHA_ERR_OK && egr1_ack_cnt == 0 &&
+                 !egr1_fwd, 1'b1);
+    expect_stash({name, ": no snoop, read, write or recall"}, sj_valid || ar_valid || wr_en ||
+                 rc_alloc, 1'b0);
+    expect_stash({name, ": done now"}, upd_valid && upd_done_now && upd_rsp_now, 1'b1);
+    expect_stash({name, ": dropped"}, evt_stash_drop, 1'b1);
+  endtask
+
+  task automatic stash_once_row(input string name, input int opcode, input int req,
+                                input int tgt, input mask_t presence, input int owner,
+                                input int miss_kind, input bit refused);
+    dec_in_t in = base(`GHA_OP_NEW);
+    in.a_opcode = opcode;
+    in.a_src = req;
+    in.a_stash_tgt = tgt;
+    in.exiting = '0;
+    in.stash_en = 1'b1;
+    if (presence == '0) set_miss(in, miss_kind);
+    else set_hit(in, presence, owner);
+    run(in);
+    expect_stash_once_comp(name);
+    expect_stash({name, ": refused"}, dut.table_stash_refused, refused);
+  endtask
+
+  task automatic stash_rows();
+    dec_in_t in;
+    int req = 1;
+    int tgt = 2;
+    mask_t others = bit_of_tb(0) | bit_of_tb(3);
+
+    // rows the interface specification would offer, dropped here
+    stash_once_row("StashOnceShared, no entry", `GHA_REQ_STASH_ONCE_SHARED, req, tgt, '0, -1, 0,
+                   1'b0);
+    stash_once_row("StashOnceShared, sharers without T", `GHA_REQ_STASH_ONCE_SHARED, req, tgt,
+                   others, -1, 0, 1'b0);
+    // a dropped StashOnceUnique sends no SnpInv to the sharers
+    stash_once_row("StashOnceUnique, sharers without T", `GHA_REQ_STASH_ONCE_UNIQUE, req, tgt,
+                   others | bit_of_tb(req), -1, 0, 1'b0);
+
+    // refusals that need the entry
+    stash_once_row("StashOnce, owner", `GHA_REQ_STASH_ONCE_UNIQUE, req, tgt, others, 3, 0,
+                   1'b1);
+    stash_once_row("StashOnce, T's bit set", `GHA_REQ_STASH_ONCE_SHARED, req, tgt,
+                   others | bit_of_tb(tgt), -1, 0, 1'b1);
+    // a wildcard set: no broadcast, no retry
+    stash_once_row("StashOnce, wildcard set", `GHA_REQ_STASH_ONCE_SHARED, req, tgt, '0, -1, 5,
+                   1'b1);
+    expect_stash("StashOnce, wildcard set: no wildcard flow", upd_wildcard || upd_retry_pend,
+                 1'b0);
+    // the requester's own entry as owner stays as it is
+    stash_once_row("StashOnce from the owner", `GHA_REQ_STASH_ONCE_UNIQUE, req, tgt,
+                   bit_of_tb(req), req, 0, 1'b1);
+
+    // refusals by the target and the enable
+    stash_once_row("target is the requester", `GHA_REQ_STASH_ONCE_SHARED, req, req, '0, -1, 0,
+                   1'b1);
+    in = base(`GHA_OP_NEW);
+    in.a_opcode = `GHA_REQ_STASH_ONCE_SHARED;
+    in.a_src = req;
+    in.a_stash_tgt = tgt;
+    in.online = ~bit_of_tb(tgt);
+    in.exiting = '0;
+    in.stash_en = 1'b1;
+    set_miss(in, 0);
+    run(in);
+    expect_stash_once_comp("target offline");
+    expect_stash("target offline: refused", dut.table_stash_refused, 1'b1);
+    in.online = '1;
+    in.exiting = bit_of_tb(tgt);
+    run(in);
+    expect_stash_once_comp("target exiting");
+    expect_stash("target exiting: refused", dut.table_stash_refused, 1'b1);
+    in.exiting = '0;
+    in.stash_en = 1'b0;
+    run(in);
+    expect_stash_once_comp("STASH_CTRL.EN 0");
+    expect_stash("STASH_CTRL.EN 0: refused", dut.table_stash_refused, 1'b1);
+    expect_stash("STASH_CTRL.EN 0: not logged", err_valid, 1'b0);
+
+    // A target at or above N_REQ is logged one cycle after the decision, whatever else holds.
+    if ((1 << `GHA_NODE_W) > N_REQ) begin
+      in = base(`GHA_OP_NEW);
+      in.a_opcode = `GHA_REQ_STASH_ONCE_UNIQUE;
+      in.a_src = req;
+      in.a_stash_tgt = N_REQ;
+      in.stash_en = 1'b0;
+      set_hit(in, others, 0);
+      run(in);
+      expect_stash_once_comp("target at N_REQ");
+      expect_stash("target at N_REQ: logged", err_valid && err_class == `GHA_ERRC_STASH_TARGET &&
+                   err_src == REQ_W'(req) && err_line == in.line, 1'b1);
+      in.a_opcode = `GHA_REQ_WRITE_UNIQUE_FULL;
+      in.a_stash = 1'b1;
+      in.a_stash_tgt = (1 << `GHA_NODE_W) - 1;
+      in.line = {$urandom, $urandom};
+      run(in);
+      expect_stash("write at the last target: DBIDResp", egr1_valid &&
+                   egr1_kind == `GHA_EGR_DBID, 1'b1);
+      expect_stash("write at the last target: own snoops", sj_valid &&
+                   sj_inv_mask == others && !sj_fwd_valid, 1'b1);
+      expect_stash("write at the last target: logged", err_valid &&
+                   err_class == `GHA_ERRC_STASH_TARGET && err_line == in.line, 1'b1);
+    end
+
+    // A write with a stash is served by its own row: no entry, DBIDResp and nothing for T.
+    in = base(`GHA_OP_NEW);
+    in.a_opcode = `GHA_REQ_WRITE_UNIQUE_PTL;
+    in.a_src = req;
+    in.a_stash = 1'b1;
+    in.a_stash_tgt = tgt;
+    in.exiting = '0;
+    in.stash_en = 1'b1;
+    set_miss(in, 0);
+    run(in);
+    expect_stash("write, no entry: DBIDResp", egr1_valid && egr1_kind == `GHA_EGR_DBID, 1'b1);
+    expect_stash("write, no entry: no snoop, read or new entry", sj_valid || ar_valid ||
+                 (wr_en && wr_valid) || rc_alloc, 1'b0);
+    expect_stash("write, no entry: dropped", evt_stash_drop, 1'b1);
+    expect_stash("write, no entry: not refused", dut.table_stash_refused, 1'b0);
+
+    // In a wildcard set the write's broadcast comes first, and its stash is dropped at the retry
+    // that serves its own row.
+    in = base(`GHA_OP_NEW);
+    in.a_opcode = `GHA_REQ_WRITE_UNIQUE_FULL;
+    in.a_src = req;
+    in.a_stash = 1'b1;
+    in.a_stash_tgt = tgt;
+    set_miss(in, 5);
+    run(in);
+    expect_stash("write, wildcard: broadcast", upd_wildcard && sj_valid, 1'b1);
+    expect_stash("write, wildcard: not dropped yet", evt_stash_drop, 1'b0);
+    in.op_type = `GHA_OP_RETRY;
+    in.a_wildcard_done = 1'b1;
+    run(in);
+    expect_stash("write, wildcard retry: DBIDResp", egr1_valid && egr1_kind == `GHA_EGR_DBID,
+                 1'b1);
+    expect_stash("write, wildcard retry: dropped", evt_stash_drop, 1'b1);
+
+    // illegal codes of the fifth bit are answered like any illegal opcode
+    in = base(`GHA_OP_NEW);
+    in.a_opcode = 'h1E;
+    in.a_src = req;
+    set_hit(in, others, -1);
+    run(in);
+    expect_stash("opcode 0x1E: Comp PROTOCOL", egr1_valid && egr1_err == `GHA_ERR_PROTOCOL, 1'b1);
+    expect_stash("opcode 0x1E: no stash", evt_stash_drop, 1'b0);
+    expect_stash("opcode 0x1E: logged", err_valid && err_class == `GHA_ERRC_ILLEGAL_OPCODE,
+                 1'b1);
+  endtask
+
   function automatic mask_t bit_of_tb(int r);
     mask_t m = '0;
     m[r] = 1'b1;
@@ -890,6 +1100,7 @@ module tb_dec;
     random_vectors(RANDOM_VECTORS);
     atomic_rows();
     atomic_malformed(64);
+    stash_rows();
 `else
     exhaustive_decide(`GHA_OP_NEW);
     exhaustive_decide(`GHA_OP_WAKE);
@@ -901,11 +1112,22 @@ module tb_dec;
     random_vectors(RANDOM_VECTORS);
     atomic_rows();
     atomic_malformed(64);
+    stash_rows();
 `endif
 
     $display("tb_dec: %0d vectors, %0d snoop jobs, %0d writes, %0d recalls, %0d reads, %0d errors logged, %0d retries, %0d wildcards, %0d zero AckCnt",
              vectors, seen_snoop, seen_write, seen_recall, seen_ar, seen_error, seen_retry,
              seen_wildcard, seen_zero_ack);
+    // Stashes that no reason refuses would be offered to their target by the specification's
+    // flows. This step drops them, so they are counted apart.
+    $display("tb_dec: %0d stashes dropped, %0d refused, %0d not refused, %0d STASH_TARGET",
+             seen_stash_drop, seen_stash_refused, seen_stash_drop - seen_stash_refused,
+             seen_stash_target);
+    if (seen_stash_drop == 0 || seen_stash_refused == 0 || seen_stash_refused == seen_stash_drop)
+      begin
+      errors++;
+      $error("tb_dec: stash drops were not reached both with and without a refusal");
+    end
     if (errors == 0) begin
       $display("tb_dec: 1 passed, 0 failed");
     end else begin
