@@ -42,8 +42,19 @@ module gha_dec_checker #(
 
     input logic ar_valid,
     input logic egr1_valid,
+    input logic [`GHA_EGR_KIND_W-1:0] egr1_kind,
+    input logic [`GHA_STATE_W-1:0] egr1_state,
     input logic [`GHA_ACKCNT_W-1:0] egr1_ack_cnt,
-    input logic err_valid
+    input logic [`GHA_ERR_W-1:0] egr1_err,
+    input logic err_valid,
+    input logic [`GHA_ERRC_W-1:0] err_class,
+
+    // the request decided and its stash
+    input logic dec_recall,
+    input logic [`GHA_REQ_OP_W-1:0] dec_opcode,
+    input logic dec_stash,
+    input logic table_wr_en,
+    input logic evt_stash_drop
 );
 
   function automatic int unsigned ones(input logic [N_REQ-1:0] mask);
@@ -126,6 +137,24 @@ module gha_dec_checker #(
   a_error_logged :
   assert property (@(posedge clk) disable iff (!rst_n) err_valid |-> $past(egr1_valid));
 
+  // A StashOnce is answered in its decision with a Comp in state I and err OK and leaves its
+  // entry and the caches alone.
+  wire stash_once = (dec_opcode == `GHA_REQ_STASH_ONCE_SHARED)
+      || (dec_opcode == `GHA_REQ_STASH_ONCE_UNIQUE);
+  a_stash_once_comp :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (upd_valid && !dec_recall && stash_once) |-> egr1_valid && (egr1_kind == `GHA_EGR_COMP) &&
+          (egr1_state == `GHA_ST_I) && (egr1_err == `GHA_ERR_OK) && (egr1_ack_cnt == '0) &&
+          upd_done_now && !sj_valid && !ar_valid && !rc_alloc && !table_wr_en && evt_stash_drop);
+
+  // a stash is dropped only by the decision of a request that carries one, which answers at once
+  a_stash_drop_decision :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      evt_stash_drop |-> upd_valid && !dec_recall && dec_stash && egr1_valid);
+  a_stash_target_logged :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (err_valid && err_class == `GHA_ERRC_STASH_TARGET) |-> $past(evt_stash_drop));
+
 endmodule
 
 bind gha_dec gha_dec_checker #(
@@ -165,6 +194,15 @@ bind gha_dec gha_dec_checker #(
     .sj_home_cnt(sj_home_cnt),
     .ar_valid(ar_valid),
     .egr1_valid(egr1_valid),
+    .egr1_kind(egr1_kind),
+    .egr1_state(egr1_state),
     .egr1_ack_cnt(egr1_ack_cnt),
-    .err_valid(err_valid)
+    .egr1_err(egr1_err),
+    .err_valid(err_valid),
+    .err_class(err_class),
+    .dec_recall(dec_recall),
+    .dec_opcode(dec_opcode),
+    .dec_stash(dec_stash),
+    .table_wr_en(table_wr_en),
+    .evt_stash_drop(evt_stash_drop)
 );

@@ -9,6 +9,8 @@ module gha_ingress_checker #(
     input wire s_req_valid,
     input wire [`GHA_REQ_OP_W-1:0] s_req_opcode,
     input wire [`GHA_NODE_W-1:0] s_req_src,
+    input wire s_req_stash_valid,
+    input wire [`GHA_NODE_W-1:0] s_req_stash_tgt,
     input wire [N_REQ-1:0] s_req_crd_rtn,
     input wire sweep_done,
     input wire [N_REQ-1:0] online,
@@ -20,6 +22,8 @@ module gha_ingress_checker #(
     input wire new_grant,
     input wire [$clog2(N_REQ)-1:0] new_src,
     input wire [`GHA_LINE_W-1:0] new_line,
+    input wire new_stash,
+    input wire [`GHA_NODE_W-1:0] new_stash_tgt,
     input wire err_valid,
     input wire [`GHA_ERRC_W-1:0] err_class,
     input wire accept,
@@ -37,6 +41,8 @@ module gha_ingress_checker #(
   // shadow of the buffers with our own arrival numbers
   reg [N_ENTRY-1:0] shadow_valid;
   reg [`GHA_LINE_W-1:0] shadow_line[0:N_ENTRY-1];
+  reg [N_ENTRY-1:0] shadow_stash;
+  reg [`GHA_NODE_W-1:0] shadow_stash_tgt[0:N_ENTRY-1];
   reg [31:0] shadow_order[0:N_ENTRY-1];
   reg [31:0] arrival_count;
   reg sweep_seen;
@@ -52,6 +58,12 @@ module gha_ingress_checker #(
   wire [31:0] src_wide = {{(32 - `GHA_NODE_W) {1'b0}}, s_req_src};
   wire src_in_range = (int'(src_wide) < N_REQ);
   wire [REQ_W-1:0] issue_src = issue_entry[ENTRY_W-1:$clog2(DEPTH)];
+
+  // A StashOnce always carries a stash, a WriteUnique when stash_valid is set, and no other
+  // request does.
+  wire port_stash = (s_req_opcode == `GHA_REQ_STASH_ONCE_SHARED) ||
+      (s_req_opcode == `GHA_REQ_STASH_ONCE_UNIQUE) || (s_req_stash_valid &&
+      ((s_req_opcode == `GHA_REQ_WRITE_UNIQUE_FULL) || (s_req_opcode == `GHA_REQ_WRITE_UNIQUE_PTL)));
 
   integer req;
   always @(posedge clk) begin
@@ -73,6 +85,8 @@ module gha_ingress_checker #(
       if (accept) begin
         shadow_valid[accept_entry] <= 1'b1;
         shadow_line[accept_entry] <= arrival_line;
+        shadow_stash[accept_entry] <= port_stash;
+        shadow_stash_tgt[accept_entry] <= port_stash ? s_req_stash_tgt : {`GHA_NODE_W{1'b0}};
         shadow_order[accept_entry] <= arrival_count;
         arrival_count <= arrival_count + 32'd1;
       end
@@ -115,6 +129,11 @@ module gha_ingress_checker #(
 
   issue_matches_buffer :
   assert property (@(posedge clk) disable iff (!rst_n) issue |-> !line_differs && (issue_src == new_src));
+
+  issue_carries_stash :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      issue |-> (new_stash == shadow_stash[issue_entry]) &&
+          (new_stash_tgt == shadow_stash_tgt[issue_entry]));
 
   accept_only_online :
   assert property (@(posedge clk) disable iff (!rst_n) accept |-> src_in_range && online[src]);
@@ -181,6 +200,8 @@ bind gha_ingress gha_ingress_checker #(
     .s_req_valid(s_req_valid),
     .s_req_opcode(s_req_opcode),
     .s_req_src(s_req_src),
+    .s_req_stash_valid(s_req_stash_valid),
+    .s_req_stash_tgt(s_req_stash_tgt),
     .s_req_crd_rtn(s_req_crd_rtn),
     .sweep_done(sweep_done),
     .online(online),
@@ -192,6 +213,8 @@ bind gha_ingress gha_ingress_checker #(
     .new_grant(new_grant),
     .new_src(new_src),
     .new_line(new_line),
+    .new_stash(new_stash),
+    .new_stash_tgt(new_stash_tgt),
     .err_valid(err_valid),
     .err_class(err_class),
     .accept(accept),

@@ -44,7 +44,15 @@ module gha_trk_checker #(
     input wire [N_TRK-1:0] mem_settled,
     input wire wake_valid,
     input wire wake_grant,
-    input wire [$clog2(N_TRK)-1:0] wake_trk
+    input wire [$clog2(N_TRK)-1:0] wake_trk,
+    input wire s5_a_kind_recall,
+    input wire [`GHA_REQ_OP_W-1:0] s5_a_opcode,
+    input wire s5_a_stash,
+    input wire [`GHA_NODE_W-1:0] s5_a_stash_tgt,
+    input wire s5_b_kind_recall,
+    input wire [`GHA_REQ_OP_W-1:0] s5_b_opcode,
+    input wire s5_b_stash,
+    input wire [`GHA_NODE_W-1:0] s5_b_stash_tgt
 );
 
   localparam TRK_W = $clog2(N_TRK);
@@ -130,6 +138,24 @@ module gha_trk_checker #(
   a_done_now :
   assert property (upd_valid && upd_done_now |-> upd_waits == 11'd0);
 
+  // Only a WriteUnique or a StashOnce request carries a stash, and a tracker taken for a recall
+  // keeps none from its last request. A request without a stash reads target 0. A WALK op names a
+  // requester rather than a tracker, and only a HANDOFF reads its second tracker, so the others
+  // may read a tracker that was never written.
+  function automatic logic may_stash(input logic recall, input logic [`GHA_REQ_OP_W-1:0] opcode);
+    return !recall && ((opcode == `GHA_REQ_WRITE_UNIQUE_FULL) ||
+        (opcode == `GHA_REQ_WRITE_UNIQUE_PTL) || (opcode == `GHA_REQ_STASH_ONCE_SHARED) ||
+        (opcode == `GHA_REQ_STASH_ONCE_UNIQUE));
+  endfunction
+  a_stash_a_request :
+  assert property ($past(s4_valid && (s4_type != `GHA_OP_WALK)) |->
+      (!s5_a_stash || may_stash(s5_a_kind_recall, s5_a_opcode)) &&
+          (s5_a_stash || s5_a_stash_tgt == '0));
+  a_stash_b_request :
+  assert property ($past(s4_valid && (s4_type == `GHA_OP_HANDOFF)) |->
+      (!s5_b_stash || may_stash(s5_b_kind_recall, s5_b_opcode)) &&
+          (s5_b_stash || s5_b_stash_tgt == '0));
+
 endmodule
 
 bind gha_trk gha_trk_checker #(
@@ -187,5 +213,13 @@ bind gha_trk gha_trk_checker #(
     .mem_settled(mem_settled),
     .wake_valid(wake_valid),
     .wake_grant(wake_grant),
-    .wake_trk(wake_trk)
+    .wake_trk(wake_trk),
+    .s5_a_kind_recall(s5_a_kind_recall),
+    .s5_a_opcode(s5_a_opcode),
+    .s5_a_stash(s5_a_stash),
+    .s5_a_stash_tgt(s5_a_stash_tgt),
+    .s5_b_kind_recall(s5_b_kind_recall),
+    .s5_b_opcode(s5_b_opcode),
+    .s5_b_stash(s5_b_stash),
+    .s5_b_stash_tgt(s5_b_stash_tgt)
 );
