@@ -587,7 +587,7 @@ The request port serves requesters through one buffer of four entries each. Amon
 Cache stashing
 --------------
 
-The RTL does not implement this section yet, nor the stash fields, codes, register bit and events that other sections list for it, and it treats request opcodes 0x0E and 0x0F as illegal until it does.
+The RTL implements the request side of this section and drops every stash. It takes StashOnceShared, StashOnceUnique and the stash fields on the request port, serves each request that carries a stash by its own row as section Dropped stashes gives, counts STASH_DROP and logs STASH_TARGET. It sends no stash snoop yet, so it also drops the stashes that the flows below would offer to their target, and every SnpRespPull is unexpected.
 
 A stash places a line straight into the cache of the requester that will use it next, the stash target T. The usual case is a cluster that writes a descriptor or a packet header with WriteUnique and names the cluster that will process it, so that the consumer's first read hits in its own L2 instead of missing to memory. A stash is a hint. The home may drop it and T may decline it, and in both cases the request that carried it completes as it would have without it.
 

@@ -184,6 +184,44 @@ Event   Name         Counted
 
 Both come from flops in ``gha_trk_atomic``, so the debug probe lines them up with the events that are seen one cycle late. The probe groups and comparators carry the full request opcode, so atomics show in them without any change, and the malformed class is one of the protocol errors that raise PROTOCOL_ERROR.
 
+Cache stashing
+--------------
+
+So far the RTL builds the request side of cache stashing and drops every stash in its decision, which the interface specification allows because a stash is only a hint. The request that carried the stash is then served as if it had none. The stash snoops, the pull, the CompData to the target and the merge of a partial write with a stash are not built yet, so a stash that the specification would offer is dropped as well.
+
+Request fields
+~~~~~~~~~~~~~~
+
+Ingress decides on arrival whether a request carries a stash. A StashOnce always does, a WriteUniqueFull or WriteUniquePtl does when ``s_req_stash_valid`` is set, and every other request drops both fields. It keeps a stash flag and the 4-bit target with the buffered request, and a request without a stash keeps target 0. The target is not checked here, because the specification finds a bad target at the decision. The snoop filter carries the two fields from S1 to S2 beside the atomic fields, and the tracker stores them with its entry and reads them out at S5 for both trackers of the op, so a stash that waits in a chain is decided by its WAKE or HANDOFF op like any request. A recall clears them when it takes an entry. STASH_CTRL.EN is taken at issue and carried to S5 with the what-if overrides, so a write of the register applies to the ops that issue after it.
+
+The opcode is 5 bits wide all the way from the port to the tracker, and 0x10 to 0x1F reach the decision as illegal opcodes. The probe lanes and comparators of the debug unit keep their 4-bit opcode field.
+
+Decision
+~~~~~~~~
+
+A StashOnce takes its place in the line's chain like any request and is decided on the entry it finds when its turn comes. Its row sends a Comp with state I and err OK and nothing else. It writes no entry, holds the way its line sits in until its tracker is freed, and sets no wait flag, so the tracker ends once the Comp has left, as for an Evict of a line the requester does not hold. Unlike that Evict it never removes the requester's own bit. A StashOnce that misses in a set with a wildcard takes no broadcast, because it drops its stash there.
+
+A WriteUnique with a stash takes its own row unchanged. The drop is counted in the decision that serves the request's row, which is the NEW, WAKE or HANDOFF op, or for a write that met a wildcard the RETRY after its broadcast, so every stash is counted once.
+
+The table works out the refusal reasons of the specification beside the drop: a target that is the requester, offline or exiting, at or above N_REQ, STASH_CTRL.EN low, and a StashOnce that finds an owner, the target's bit or a wildcard set. While every stash is dropped, only a target at or above N_REQ has an effect of its own. It is logged as STASH_TARGET with the requester and the line, on the decision's error record and one cycle after S5, like the other decision errors. A request that carries a stash never has a protocol error of its own, so the two never meet in one decision. The other reasons only feed the bound checker and the decision unit testbench, which compares them with its reference. For example, in the small build a StashOnceShared from requester 1 that names target 6 gets its Comp and is logged, and one that names requester 2 on a line that requester 2 holds gets its Comp and is counted as a refused drop.
+
+Events
+~~~~~~
+
+=====  =============  ===============================================================================================================
+Event  Name           Source
+=====  =============  ===============================================================================================================
+26     STASH_SNP      the snoop flit register with a stash opcode, in the cycle of the flit, so it never occurs while no stash snoop is sent
+27     STASH_PULL     a SnpRespPull on the response port, registered in the snoop unit like SNP_RESP
+28     STASH_DECLINE  held at 0, because no SnpResp can answer a stash snoop yet
+29     STASH_DROP     the decision at S5, registered in the top for the counters like RECALL
+=====  =============  ===============================================================================================================
+
+Timing
+~~~~~~
+
+The drop adds one AND of the stash flag with the table's request term and one OR into the decision's error record, and neither reaches the row write or the tracker update. The refusal reasons have no load apart from the bound checker, so synthesis removes them. Ingress and the trackers add five bits to each buffer and tracker entry and to the two S5 read ports, beside the fields that are already there. None of this was run through ``make synth-unit`` yet.
+
 Units
 -----
 

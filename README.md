@@ -9,7 +9,8 @@ and reads and writes memory over AXI4. One RTL gives a large build (16 requester
 Release 1.1 is the current release: release 1.0 with far atomics executed at the home. Its figures
 below were measured on its final RTL, and its known issues, listed at the end, hold no data corruption,
 hang or missing feature. The main branch has since gained the specification and protocol model of
-cache stashing, which the RTL does not implement yet (see the section after the figures).
+cache stashing and the request side of it in the RTL, which drops every stash so far (see the
+section after the figures).
 
 ```
  requests ──► ingress ──► issue S1 ─► filter RAM S2..S4 ─► decision S5 ─┬─► snoop fan-out ──► snoops
@@ -252,15 +253,26 @@ cycle after reset.
 | the large build whole, in one job | synthesized, RTL before release 1.0's timing changes | proved in 2,432 s (`make equiv-large-flat`), not rerun since |
 | `smoke` and `random_traffic` (seed 11, 20,774 cycles) from all X | routed small build, release 1.1 RTL | both pass, every control output known after reset (`make gls`) |
 
-## After release 1.1: cache stashing, specified
+## After release 1.1: cache stashing, request side
 
 The main branch also holds the specification of cache stashing (interface specification, section
 Cache stashing), its rows in the design review and its Murphi model (`make model-stash`, with
 `make model-faults-stash` requiring rumur to catch six faulty copies, described on the protocol
-models page). The RTL does not implement it yet. Opcodes 0x0E and 0x0F are still illegal, the request
-opcode is still 4 bits wide, and the new ports, register, error class and events of the specification
-are not there. The tests named in the review rows are still to be written. The figures and checks
-above are those of release 1.1.
+models page). The RTL implements the request side of it and drops every stash. The request opcode
+is 5 bits wide, StashOnceShared (0x0E) and StashOnceUnique (0x0F) are accepted, codes 0x10 to 0x1F
+are illegal, and the top has the ports `s_req_stash_valid`, `s_req_stash_tgt` and `s_rsp_txn_id`.
+A StashOnce takes its place in its line's chain and gets a Comp with state I and err OK at its
+decision, with no other message and no change to the entry. A WriteUniqueFull or WriteUniquePtl
+with a stash is served by its own row. STASH_DROP counts each drop in the decision, and a target
+at or above N_REQ is logged as STASH_TARGET.
+
+The home sends no stash snoop yet, so it also drops the stashes that the specification would offer
+to their target. The stash snoops, the pull, the CompData to the target, the target's entry and the
+merge of a partial write with a stash are not in the RTL, and every SnpRespPull is dropped as
+unexpected. STASH_CTRL.EN reaches the decision with the op, where it has no effect while every stash
+is dropped. The decision unit testbench (`make test-unit-dec`) checks the StashOnce row, every drop
+reason and the log against its reference. The tests named in the review rows are still to be
+written, and the figures and checks above are those of release 1.1.
 
 ## Known issues
 
