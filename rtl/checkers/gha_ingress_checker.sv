@@ -61,9 +61,10 @@ module gha_ingress_checker #(
 
   // A StashOnce always carries a stash, a WriteUnique when stash_valid is set, and no other
   // request does.
+  wire port_write_unique = (s_req_opcode == `GHA_REQ_WRITE_UNIQUE_FULL) ||
+      (s_req_opcode == `GHA_REQ_WRITE_UNIQUE_PTL);
   wire port_stash = (s_req_opcode == `GHA_REQ_STASH_ONCE_SHARED) ||
-      (s_req_opcode == `GHA_REQ_STASH_ONCE_UNIQUE) || (s_req_stash_valid &&
-      ((s_req_opcode == `GHA_REQ_WRITE_UNIQUE_FULL) || (s_req_opcode == `GHA_REQ_WRITE_UNIQUE_PTL)));
+      (s_req_opcode == `GHA_REQ_STASH_ONCE_UNIQUE) || (s_req_stash_valid && port_write_unique);
 
   integer req;
   always @(posedge clk) begin

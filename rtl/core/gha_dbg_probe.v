@@ -591,7 +591,8 @@ module gha_dbg_probe #(
     group[`GHA_PRB_PIPE_ISSUE][`GHA_LANE_LINE] = issue_line;
 
     group[`GHA_PRB_PIPE_DECIDE][`GHA_LANE_VALID] = 1'b1;
-    group[`GHA_PRB_PIPE_DECIDE][`GHA_LANE_OPCODE] = decide_handoff ? s5_b_opcode_tap[`GHA_LANE_OPCODE_W-1:0] : s5_a_opcode_tap[`GHA_LANE_OPCODE_W-1:0];
+    group[`GHA_PRB_PIPE_DECIDE][`GHA_LANE_OPCODE] = decide_handoff ?
+        s5_b_opcode_tap[`GHA_LANE_OPCODE_W-1:0] : s5_a_opcode_tap[`GHA_LANE_OPCODE_W-1:0];
     group[`GHA_PRB_PIPE_DECIDE][NODE_LSB+:REQ_W] = decide_handoff ? s5_b_src_tap : s5_a_src_tap;
     group[`GHA_PRB_PIPE_DECIDE][HTID_LSB+:TRK_W] = upd_trk_tap;
     group[`GHA_PRB_PIPE_DECIDE][`GHA_LANE_LINE] = s5_line_tap;
