@@ -203,7 +203,7 @@ A StashOnce takes its place in the line's chain like any request and is decided 
 
 A WriteUnique with a stash takes its own row unchanged. The drop is counted in the decision that serves the request's row, which is the NEW, WAKE or HANDOFF op, or for a write that met a wildcard the RETRY after its broadcast, so every stash is counted once.
 
-The table works out the refusal reasons of the specification beside the drop: a target that is the requester, offline or exiting, at or above N_REQ, STASH_CTRL.EN low, and a StashOnce that finds an owner, the target's bit or a wildcard set. While every stash is dropped, only a target at or above N_REQ has an effect of its own. It is logged as STASH_TARGET with the requester and the line, on the decision's error record and one cycle after S5, like the other decision errors. A request that carries a stash never has a protocol error of its own, so the two never meet in one decision. The other reasons only feed the bound checker and the decision unit testbench, which compares them with its reference. For example, in the small build a StashOnceShared from requester 1 that names target 6 gets its Comp and is logged, and one that names requester 2 on a line that requester 2 holds gets its Comp and is counted as a refused drop.
+The table works out the refusal reasons of the specification beside the drop: a target that is the requester, offline or exiting, at or above N_REQ, STASH_CTRL.EN low, and a StashOnce that finds an owner, the target's bit or a wildcard set. While every stash is dropped, only a target at or above N_REQ has an effect of its own. It is logged as STASH_TARGET with the requester and the line, on the decision's error record and one cycle after S5, like the other decision errors. A request that carries a stash never has a protocol error of its own, so the two never meet in one decision. The other reasons are read only by the decision unit testbench, which compares them with its reference. For example, in the small build a StashOnceShared from requester 1 that names target 6 gets its Comp and is logged, and one that names requester 2 on a line that requester 2 holds gets its Comp and is refused for the target's bit, with nothing logged.
 
 Events
 ~~~~~~
@@ -220,7 +220,17 @@ Event  Name           Source
 Timing
 ~~~~~~
 
-The drop adds one AND of the stash flag with the table's request term and one OR into the decision's error record, and neither reaches the row write or the tracker update. The refusal reasons have no load apart from the bound checker, so synthesis removes them. Ingress and the trackers add five bits to each buffer and tracker entry and to the two S5 read ports, beside the fields that are already there. None of this was run through ``make synth-unit`` yet.
+The drop adds one AND of the stash flag with the table's request term and one OR into the decision's error record, and neither reaches the row write or the tracker update. The refusal reasons drive nothing in the design, so synthesis removes them, and with them the carried STASH_CTRL.EN. Ingress and the trackers keep six more bits in each buffer and tracker entry (the fifth opcode bit, the stash flag and the target), and the two S5 read ports carry them beside the fields that are already there.
+
+===============  =========================  =====================  ==========================================================
+Unit run         Estimate with wires        Ideal clock            Worst paths
+===============  =========================  =====================  ==========================================================
+``gha_dec``      met, 9.8 ps to spare       met, 9.2 ps to spare   ``s5_hit`` to ``sj_inv_mask``, 19 cells
+``gha_ingress``  met, 20.0 ps to spare      -43.3 ps, 102 failing  ``pipe_set`` through the issue pick to the ``new_*`` fields
+``gha_trk``      met, 16.0 ps to spare      -45.7 ps, 6 failing    the chain's close pick from the opcode flops, and ``hf_now``
+===============  =========================  =====================  ==========================================================
+
+The three rows come from ``make synth-unit`` with ``UNIT=gha_dec``, ``gha_ingress`` and ``gha_trk``. No worst path carries stash logic. The ingress failures are the issue pick's known ideal-clock paths (53 endpoints in the release run), and three of the 102 now end in ``new_stash_tgt``, because the new fields sit on the same pick multiplexer as the other request fields.
 
 Units
 -----

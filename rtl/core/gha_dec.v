@@ -301,8 +301,8 @@ module gha_dec #(
   wire table_stash_drop;
   wire table_stash_target_err;
   // verilator lint_off UNUSEDSIGNAL
-  // Read by the bound checker. Every stash is dropped while no stash snoop is sent, so the
-  // refusal has no effect of its own yet.
+  // Every stash is dropped while no stash snoop is sent, so the refusal has no effect of its
+  // own yet. The decision unit testbench reads it and checks each reason against its reference.
   wire table_stash_refused;
   // verilator lint_on UNUSEDSIGNAL
 
