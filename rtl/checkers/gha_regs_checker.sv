@@ -26,6 +26,8 @@ module gha_regs_checker #(
     input logic evc_clear,
     input logic hwm_clear,
     input logic write,
+    input logic stash_en,
+    input logic write_stash_ctrl,
 
     input logic log_valid_reg,
     input logic clear_valid,
@@ -86,6 +88,16 @@ module gha_regs_checker #(
   a_done_clears_arm :
   assert property (@(posedge clk) disable iff (!rst_n) inj_done && !write_inject |=> !inj_arm);
 
+  // stash enable: set by reset, then moved only by a write of STASH_CTRL
+  a_stash_en_reset :
+  assert property (@(posedge clk) $past(!rst_n) && rst_n |-> stash_en);
+  a_stash_en_from_write :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      $past(rst_n) && !$stable(stash_en) |-> $past(write_stash_ctrl && s_apb_pstrb[0]));
+  a_stash_en_written :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      write_stash_ctrl && s_apb_pstrb[0] |=> stash_en == $past(s_apb_pwdata[0]));
+
   // error log
   a_log_held :
   assert property (@(posedge clk) disable iff (!rst_n) log_valid_reg && !clear_valid |=> log_valid_reg);
@@ -127,6 +139,8 @@ bind gha_regs gha_regs_checker #(
     .evc_clear(evc_clear),
     .hwm_clear(hwm_clear),
     .write(write),
+    .stash_en(stash_en),
+    .write_stash_ctrl(write_stash_ctrl),
     .log_valid_reg(log_valid_reg),
     .clear_valid(clear_valid),
     .capture(capture),

@@ -51,6 +51,7 @@ module gha_regs #(
     output wire [$clog2(N_REQ)-1:0] throttle_req,
     output wire [2:0] throttle_limit,
     output wire [7:0] age_limit,
+    output wire stash_en,
 
     // ECC injection
     output wire inj_arm,
@@ -116,6 +117,7 @@ module gha_regs #(
   localparam [9:0] WORD_WI_SNOOP = 10'h031;
   localparam [9:0] WORD_WI_THROTTLE = 10'h032;
   localparam [9:0] WORD_QOS_AGE = 10'h033;
+  localparam [9:0] WORD_STASH_CTRL = 10'h034;
   localparam [9:0] WORD_SF_INJECT = 10'h040;
   localparam [9:0] WORD_DOM_ONLINE = 10'h050;
   localparam [9:0] WORD_DOM_EXIT = 10'h051;
@@ -155,6 +157,7 @@ module gha_regs #(
   localparam THROTTLE_EN = 0;
   localparam THROTTLE_REQ = 4;
   localparam THROTTLE_LIMIT = 8;
+  localparam STASH_CTRL_EN = 0;
   localparam INJECT_ARM = 0;
   localparam INJECT_DOUBLE = 1;
   localparam INJECT_WAY = 4;
@@ -178,6 +181,7 @@ module gha_regs #(
   localparam [INT_W-1:0] INT_ENABLE_RESET = 9'h005;
   localparam [2:0] THROTTLE_LIMIT_RESET = 3'd4;
   localparam [7:0] AGE_LIMIT_RESET = 8'd64;
+  localparam STASH_EN_RESET = 1'b1;
 
   // PPROT and the byte offset carry nothing the block uses
   wire unused_apb = ^{s_apb_pprot, s_apb_paddr[1:0]};
@@ -224,6 +228,7 @@ module gha_regs #(
   wire write_snoop = write && (word == WORD_WI_SNOOP);
   wire write_throttle = write && (word == WORD_WI_THROTTLE);
   wire write_qos_age = write && (word == WORD_QOS_AGE);
+  wire write_stash_ctrl = write && (word == WORD_STASH_CTRL);
   wire write_inject = write && (word == WORD_SF_INJECT);
   wire write_hwm_ctrl = write && (word == WORD_HWM_CTRL);
   wire write_evc_ctrl = write && (word == WORD_EVC_CTRL);
@@ -250,6 +255,7 @@ module gha_regs #(
   reg [REQ_W-1:0] throttle_req_reg;
   reg [2:0] throttle_limit_reg;
   reg [7:0] age_limit_reg;
+  reg stash_en_reg;
   reg inj_arm_reg;
   reg inj_double_reg;
   reg [WAY_W-1:0] inj_way_reg;
@@ -368,6 +374,7 @@ module gha_regs #(
         WORD_WI_SNOOP: read_data[0] = force_bcast_reg;
         WORD_WI_THROTTLE: read_data = throttle_image;
         WORD_QOS_AGE: read_data[7:0] = age_limit_reg;
+        WORD_STASH_CTRL: read_data[STASH_CTRL_EN] = stash_en_reg;
         WORD_SF_INJECT: read_data = inject_image;
         WORD_DOM_ONLINE: read_data = online_image;
         WORD_DOM_EXIT: read_data = exiting_image;
@@ -448,7 +455,7 @@ module gha_regs #(
           pick_sources[INT_AXI_ERROR] = 1'b1;
         end
         if ((record[LINE_W+REQ_W+:ERRC_W] >= `GHA_ERRC_REQ_OFFLINE) &&
-            (record[LINE_W+REQ_W+:ERRC_W] <= `GHA_ERRC_ATOMIC_MALFORMED)) begin
+            (record[LINE_W+REQ_W+:ERRC_W] <= `GHA_ERRC_STASH_TARGET)) begin
           pick_sources[INT_PROTOCOL_ERROR] = 1'b1;
         end
       end
@@ -596,6 +603,7 @@ module gha_regs #(
       throttle_req_reg <= {REQ_W{1'b0}};
       throttle_limit_reg <= THROTTLE_LIMIT_RESET;
       age_limit_reg <= AGE_LIMIT_RESET;
+      stash_en_reg <= STASH_EN_RESET;
       inj_arm_reg <= 1'b0;
       inj_double_reg <= 1'b0;
       inj_way_reg <= {WAY_W{1'b0}};
@@ -615,6 +623,9 @@ module gha_regs #(
       end
       if (write_qos_age && s_apb_pstrb[0]) begin
         age_limit_reg <= s_apb_pwdata[7:0];
+      end
+      if (write_stash_ctrl && s_apb_pstrb[0]) begin
+        stash_en_reg <= s_apb_pwdata[STASH_CTRL_EN];
       end
 
       // a write of ARM beats the done pulse of the previous injection
@@ -661,6 +672,7 @@ module gha_regs #(
   assign throttle_req = throttle_req_reg;
   assign throttle_limit = throttle_limit_reg;
   assign age_limit = age_limit_reg;
+  assign stash_en = stash_en_reg;
   assign inj_arm = inj_arm_reg;
   assign inj_double = inj_double_reg;
   assign inj_set = inj_set_reg;
