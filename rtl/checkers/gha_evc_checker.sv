@@ -47,6 +47,12 @@ module gha_evc_checker #(
     assert property (@(posedge clk) disable iff (!rst_n)
         rst_n && !evc_freeze && !evc_clear |=> evc_values[n*48+:48] ==
             $past(evc_values[n*48+:48]) + {47'd0, $past(selected[n])});
+
+    // a select past the last event counts nothing
+    a_unused_select_idle :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        evc_sel[n*`GHA_EVT_W+:`GHA_EVT_W] >= `GHA_EVT_W'(`GHA_EVT_NUM) && !evc_clear |=>
+            $stable(evc_values[n*48+:48]));
   end
 
   // marks cover the level and only fall on a clear
