@@ -123,3 +123,59 @@ module gha_dbg_checker (
   assert property (@(posedge clk) disable iff (!rst_n) close |-> open);
 
 endmodule
+
+// Assertions of the probe network: the request lane against the port, and the event picks
+module gha_dbg_probe_checker (
+    input logic clk,
+    input logic rst_n,
+    input logic s_req_valid,
+    input logic [`GHA_REQ_OP_W-1:0] s_req_opcode,
+    input logic [`GHA_NODE_W-1:0] s_req_src,
+    input logic [`GHA_QOS_W-1:0] s_req_qos,
+    input logic [`GHA_LINE_W-1:0] s_req_line,
+    input logic s_req_stash_valid,
+    input logic [`GHA_NODE_W-1:0] s_req_stash_tgt,
+    input logic [`GHA_DBG_LANE_W-1:0] req_in,
+    input logic [2*`GHA_EVT_W-1:0] evt_sel,
+    input logic [1:0] lane_events
+);
+
+  // The REQ_IN group of a sample is formed one cycle after the port, with opcode bit 4 in bit 60,
+  // stash_valid in bit 61 and the stash target in the low HTID bits.
+  a_req_in_fields :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      $past(rst_n) && $past(s_req_valid) |-> req_in[`GHA_LANE_VALID] &&
+          req_in[`GHA_LANE_OPCODE] == $past(s_req_opcode[3:0]) &&
+          req_in[`GHA_LANE_NODE] == $past(s_req_src) &&
+          req_in[12:9] == $past(s_req_stash_tgt) && req_in[15:13] == 3'd0 &&
+          req_in[`GHA_LANE_LINE] == $past(s_req_line) && req_in[59:58] == $past(s_req_qos) &&
+          req_in[60] == $past(s_req_opcode[4]) && req_in[61] == $past(s_req_stash_valid) &&
+          req_in[63:62] == 2'd0);
+  a_req_in_idle :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      $past(rst_n) && !$past(s_req_valid) |-> req_in == '0);
+
+  // event numbers 30 and 31 never occur
+  for (genvar k = 0; k < 2; k++) begin : g_pick
+    a_no_event_past_last :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        $past(rst_n) && $past(evt_sel[k*`GHA_EVT_W+:`GHA_EVT_W]) >= `GHA_EVT_W'(`GHA_EVT_NUM) |->
+            !lane_events[k]);
+  end
+
+endmodule
+
+bind gha_dbg_probe gha_dbg_probe_checker u_checker (
+    .clk(clk),
+    .rst_n(rst_n),
+    .s_req_valid(s_req_valid),
+    .s_req_opcode(s_req_opcode),
+    .s_req_src(s_req_src),
+    .s_req_qos(s_req_qos),
+    .s_req_line(s_req_line),
+    .s_req_stash_valid(s_req_stash_valid),
+    .s_req_stash_tgt(s_req_stash_tgt),
+    .req_in(group[`GHA_PRB_REQ_IN]),
+    .evt_sel(evt_sel),
+    .lane_events(lane_events)
+);

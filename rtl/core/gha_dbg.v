@@ -33,6 +33,8 @@ module gha_dbg #(
     input wire [`GHA_NODE_W-1:0] s_req_src,
     input wire [`GHA_QOS_W-1:0] s_req_qos,
     input wire [`GHA_LINE_W-1:0] s_req_line,
+    input wire s_req_stash_valid,
+    input wire [`GHA_NODE_W-1:0] s_req_stash_tgt,
 
     // snoop class
     input wire m_snp_valid,
@@ -150,7 +152,7 @@ module gha_dbg #(
   localparam LANES = `GHA_DBG_LANES;
   localparam CMPS = `GHA_DBG_CMPS;
   localparam LINE_W = `GHA_LINE_W;
-  localparam OPC_W = `GHA_REQ_OP_W;
+  localparam LANE_OPC_W = 4;
   localparam NODE_W = `GHA_NODE_W;
   localparam STATE_W = `GHA_DBG_STATE_W;
   localparam CNT_W = `GHA_DBG_CNT_W;
@@ -161,8 +163,8 @@ module gha_dbg #(
   wire [2*`GHA_EVT_W-1:0] evt_sel;
   wire [CMPS*LINE_W-1:0] cmp_line;
   wire [CMPS*LINE_W-1:0] cmp_line_mask;
-  wire [CMPS*OPC_W-1:0] cmp_opcode;
-  wire [CMPS*OPC_W-1:0] cmp_opcode_mask;
+  wire [CMPS*LANE_OPC_W-1:0] cmp_opcode;
+  wire [CMPS*LANE_OPC_W-1:0] cmp_opcode_mask;
   wire [CMPS*NODE_W-1:0] cmp_node;
   wire [CMPS*NODE_W-1:0] cmp_node_mask;
   wire [CMPS*2-1:0] cmp_lane;
@@ -200,7 +202,8 @@ module gha_dbg #(
   gha_dbg_core #(
       .N_REQ(N_REQ),
       .N_TRK(N_TRK),
-      .SF_WAYS(SF_WAYS)
+      .SF_WAYS(SF_WAYS),
+      .LANE_OPC_W(LANE_OPC_W)
   ) u_core (
       .clk(clk),
       .rst_n(rst_n),
@@ -212,6 +215,8 @@ module gha_dbg #(
       .s_req_src(s_req_src),
       .s_req_qos(s_req_qos),
       .s_req_line(s_req_line),
+      .s_req_stash_valid(s_req_stash_valid),
+      .s_req_stash_tgt(s_req_stash_tgt),
       .m_snp_valid(m_snp_valid),
       .m_snp_opcode(m_snp_opcode),
       .m_snp_tgt(m_snp_tgt),
@@ -347,7 +352,9 @@ module gha_dbg #(
   );
 
   // registers
-  gha_dbg_regs u_regs (
+  gha_dbg_regs #(
+      .LANE_OPC_W(LANE_OPC_W)
+  ) u_regs (
       .clk(clk),
       .rst_n(rst_n),
       .dbg_reg_read(dbg_reg_read),

@@ -9,7 +9,8 @@
 module gha_dbg_core #(
     parameter N_REQ   = 16,
     parameter N_TRK   = 128,
-    parameter SF_WAYS = 16
+    parameter SF_WAYS = 16,
+    parameter LANE_OPC_W = 4
 ) (
     input wire clk,
     input wire rst_n,
@@ -25,6 +26,8 @@ module gha_dbg_core #(
     input wire [`GHA_NODE_W-1:0] s_req_src,
     input wire [`GHA_QOS_W-1:0] s_req_qos,
     input wire [`GHA_LINE_W-1:0] s_req_line,
+    input wire s_req_stash_valid,
+    input wire [`GHA_NODE_W-1:0] s_req_stash_tgt,
 
     // snoop class
     input wire m_snp_valid,
@@ -143,8 +146,8 @@ module gha_dbg_core #(
     input wire [2*`GHA_EVT_W-1:0] evt_sel,
     input wire [`GHA_DBG_CMPS*`GHA_LINE_W-1:0] cmp_line,
     input wire [`GHA_DBG_CMPS*`GHA_LINE_W-1:0] cmp_line_mask,
-    input wire [`GHA_DBG_CMPS*`GHA_REQ_OP_W-1:0] cmp_opcode,
-    input wire [`GHA_DBG_CMPS*`GHA_REQ_OP_W-1:0] cmp_opcode_mask,
+    input wire [`GHA_DBG_CMPS*LANE_OPC_W-1:0] cmp_opcode,
+    input wire [`GHA_DBG_CMPS*LANE_OPC_W-1:0] cmp_opcode_mask,
     input wire [`GHA_DBG_CMPS*`GHA_NODE_W-1:0] cmp_node,
     input wire [`GHA_DBG_CMPS*`GHA_NODE_W-1:0] cmp_node_mask,
     input wire [`GHA_DBG_CMPS*2-1:0] cmp_lane,
@@ -208,6 +211,8 @@ module gha_dbg_core #(
       .s_req_src(s_req_src),
       .s_req_qos(s_req_qos),
       .s_req_line(s_req_line),
+      .s_req_stash_valid(s_req_stash_valid),
+      .s_req_stash_tgt(s_req_stash_tgt),
       .m_snp_valid(m_snp_valid),
       .m_snp_opcode(m_snp_opcode),
       .m_snp_tgt(m_snp_tgt),
@@ -309,7 +314,9 @@ module gha_dbg_core #(
   );
 
   // comparators and trigger engine
-  gha_dbg_trigger u_trigger (
+  gha_dbg_trigger #(
+      .LANE_OPC_W(LANE_OPC_W)
+  ) u_trigger (
       .clk(clk),
       .rst_n(rst_n),
       .lanes(lanes),

@@ -24,6 +24,8 @@ module gha_dbg_probe #(
     input wire [`GHA_NODE_W-1:0] s_req_src,
     input wire [`GHA_QOS_W-1:0] s_req_qos,
     input wire [`GHA_LINE_W-1:0] s_req_line,
+    input wire s_req_stash_valid,
+    input wire [`GHA_NODE_W-1:0] s_req_stash_tgt,
 
     // snoop class
     input wire m_snp_valid,
@@ -153,6 +155,7 @@ module gha_dbg_probe #(
   localparam NODE_W = `GHA_NODE_W;
   localparam HTID_W = `GHA_HTID_W;
   localparam OPC_W = `GHA_REQ_OP_W;
+  localparam LANE_OPC_W = 4;
   localparam TYPE_W = `GHA_OP_TYPE_W;
   localparam EVT_W = `GHA_EVT_W;
   localparam EVT_NUM = `GHA_EVT_NUM;
@@ -163,14 +166,18 @@ module gha_dbg_probe #(
   localparam HTID_LSB = 9;
   localparam WAY_LSB = 59;
 
-  // Events that the counters see one cycle after they happen. The rest are seen in their own
-  // cycle and take one more flop here.
+  // A recall tracker shows as a CleanInvalid. Lanes carry bits 3:0 of a request opcode.
+  localparam [OPC_W-1:0] RECALL_OPCODE = `GHA_REQ_CLEAN_INVALID;
+
+  // Events that arrive here one cycle after they happen. The rest arrive in their own cycle and
+  // take one more flop here. The stash answers come from the same gather register as SNP_RESP,
+  // while the stash snoop leaves with SNP_SENT and the drop is a decision output like RECALL.
   localparam [EVT_NUM-1:0] EVT_LATE = (1 << `GHA_EVT_REQ_ACCEPT) | (1 << `GHA_EVT_OP_ISSUE) |
       (1 << `GHA_EVT_SF_HIT) | (1 << `GHA_EVT_SF_MISS) | (1 << `GHA_EVT_SF_VICTIM) |
       (1 << `GHA_EVT_SNP_RESP) | (1 << `GHA_EVT_AXI_AR) | (1 << `GHA_EVT_AXI_R_BEAT) |
       (1 << `GHA_EVT_AXI_AW) | (1 << `GHA_EVT_AXI_B) | (1 << `GHA_EVT_ECC_CORRECTED) |
       (1 << `GHA_EVT_ECC_UNCORRECTABLE) | (1 << `GHA_EVT_BANK_BLOCK) | (1 << `GHA_EVT_ATOMIC_EXEC) |
-      (1 << `GHA_EVT_LINE_PASS);
+      (1 << `GHA_EVT_LINE_PASS) | (1 << `GHA_EVT_STASH_PULL) | (1 << `GHA_EVT_STASH_DECLINE);
 
   // port taps
   reg req_valid_tap;
@@ -178,6 +185,8 @@ module gha_dbg_probe #(
   reg [NODE_W-1:0] req_src_tap;
   reg [`GHA_QOS_W-1:0] req_qos_tap;
   reg [LINE_W-1:0] req_line_tap;
+  reg req_stash_valid_tap;
+  reg [NODE_W-1:0] req_stash_tgt_tap;
 
   reg snp_valid_tap;
   reg [`GHA_SNP_OP_W-1:0] snp_opcode_tap;
@@ -276,6 +285,8 @@ module gha_dbg_probe #(
     req_src_tap <= s_req_src;
     req_qos_tap <= s_req_qos;
     req_line_tap <= s_req_line;
+    req_stash_valid_tap <= s_req_stash_valid;
+    req_stash_tgt_tap <= s_req_stash_tgt;
 
     snp_opcode_tap <= m_snp_opcode;
     snp_tgt_tap <= m_snp_tgt;
@@ -342,7 +353,7 @@ module gha_dbg_probe #(
   reg s2_valid_tap;
   reg [TYPE_W-1:0] s2_type_tap;
   reg [TRK_W-1:0] s2_trk_tap;
-  reg [OPC_W-1:0] s2_opcode_tap;
+  reg [LANE_OPC_W-1:0] s2_opcode_tap;
   reg [REQ_W-1:0] s2_src_tap;
   reg [LINE_W-1:0] s2_line_tap;
   reg s3_chained_tap;
@@ -359,9 +370,9 @@ module gha_dbg_probe #(
   reg [WAY_W-1:0] s5_hit_way_tap;
   reg s5_way_valid_tap;
   reg [WAY_W-1:0] s5_way_tap;
-  reg [OPC_W-1:0] s5_a_opcode_tap;
+  reg [LANE_OPC_W-1:0] s5_a_opcode_tap;
   reg [REQ_W-1:0] s5_a_src_tap;
-  reg [OPC_W-1:0] s5_b_opcode_tap;
+  reg [LANE_OPC_W-1:0] s5_b_opcode_tap;
   reg [REQ_W-1:0] s5_b_src_tap;
   reg ecc_corr_tap;
   reg ecc_uncorr_tap;
@@ -422,7 +433,7 @@ module gha_dbg_probe #(
 
     s2_type_tap <= s2_type;
     s2_trk_tap <= s2_alloc_trk;
-    s2_opcode_tap <= s2_opcode;
+    s2_opcode_tap <= s2_opcode[LANE_OPC_W-1:0];
     s2_src_tap <= s2_src;
     s2_line_tap <= s2_line;
     rc_trk_tap <= rc_trk;
@@ -435,18 +446,23 @@ module gha_dbg_probe #(
     s5_hit_way_tap <= s5_hit_way;
     s5_way_valid_tap <= s5_way_valid;
     s5_way_tap <= s5_way;
-    s5_a_opcode_tap <= s5_a_opcode;
+    s5_a_opcode_tap <= s5_a_opcode[LANE_OPC_W-1:0];
     s5_a_src_tap <= s5_a_src;
-    s5_b_opcode_tap <= s5_b_opcode;
+    s5_b_opcode_tap <= s5_b_opcode[LANE_OPC_W-1:0];
     s5_b_src_tap <= s5_b_src;
     upd_trk_tap <= upd_trk;
   end
+
+  // only REQ_IN shows opcode bit 4
+  wire unused_opcode_high = ^{
+    s2_opcode[OPC_W-1:LANE_OPC_W], s5_a_opcode[OPC_W-1:LANE_OPC_W], s5_b_opcode[OPC_W-1:LANE_OPC_W]
+  };
 
   // Allocation at S2 is shown in the S3 cycle with the chain result, so its fields wait one cycle.
   wire alloc_new = s2_valid_tap && (s2_type_tap == `GHA_OP_NEW);
   reg alloc_valid_reg;
   reg [TRK_W-1:0] alloc_trk_reg;
-  reg [OPC_W-1:0] alloc_opcode_reg;
+  reg [LANE_OPC_W-1:0] alloc_opcode_reg;
   reg [REQ_W-1:0] alloc_src_reg;
   reg [LINE_W-1:0] alloc_line_reg;
 
@@ -468,7 +484,7 @@ module gha_dbg_probe #(
   // Copy of each tracker's opcode and requester, written from the allocation taps and read when
   // the tracker is freed. The tracker frees an entry at least a few cycles after allocating it,
   // so the copy is always written before it is read.
-  reg [OPC_W-1:0] copy_opcode[0:N_TRK-1];
+  reg [LANE_OPC_W-1:0] copy_opcode[0:N_TRK-1];
   reg [REQ_W-1:0] copy_src[0:N_TRK-1];
   reg copy_recall[0:N_TRK-1];
 
@@ -479,7 +495,7 @@ module gha_dbg_probe #(
       copy_recall[s2_trk_tap] <= 1'b0;
     end
     if (rc_alloc_tap) begin
-      copy_opcode[rc_trk_tap] <= `GHA_REQ_CLEAN_INVALID;
+      copy_opcode[rc_trk_tap] <= RECALL_OPCODE[LANE_OPC_W-1:0];
       copy_src[rc_trk_tap] <= {REQ_W{1'b0}};
       copy_recall[rc_trk_tap] <= 1'b1;
     end
@@ -522,10 +538,13 @@ module gha_dbg_probe #(
     end
 
     group[`GHA_PRB_REQ_IN][`GHA_LANE_VALID] = 1'b1;
-    group[`GHA_PRB_REQ_IN][`GHA_LANE_OPCODE] = req_opcode_tap;
+    group[`GHA_PRB_REQ_IN][`GHA_LANE_OPCODE] = req_opcode_tap[LANE_OPC_W-1:0];
     group[`GHA_PRB_REQ_IN][`GHA_LANE_NODE] = req_src_tap;
+    group[`GHA_PRB_REQ_IN][HTID_LSB+:NODE_W] = req_stash_tgt_tap;
     group[`GHA_PRB_REQ_IN][`GHA_LANE_LINE] = req_line_tap;
     group[`GHA_PRB_REQ_IN][59:58] = req_qos_tap;
+    group[`GHA_PRB_REQ_IN][60] = req_opcode_tap[LANE_OPC_W];
+    group[`GHA_PRB_REQ_IN][61] = req_stash_valid_tap;
 
     group[`GHA_PRB_SNP_OUT][`GHA_LANE_VALID] = 1'b1;
     group[`GHA_PRB_SNP_OUT][`GHA_LANE_OPCODE] = {1'b0, snp_opcode_tap};

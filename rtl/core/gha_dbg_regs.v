@@ -1,7 +1,9 @@
 // Debug unit registers, 0x800 to 0xFFF of the APB window
 `include "gha_defs.vh"
 
-module gha_dbg_regs (
+module gha_dbg_regs #(
+    parameter LANE_OPC_W = 4
+) (
     input wire clk,
     input wire rst_n,
 
@@ -21,8 +23,8 @@ module gha_dbg_regs (
     // comparators
     output wire [`GHA_DBG_CMPS*`GHA_LINE_W-1:0] cmp_line,
     output wire [`GHA_DBG_CMPS*`GHA_LINE_W-1:0] cmp_line_mask,
-    output wire [`GHA_DBG_CMPS*`GHA_REQ_OP_W-1:0] cmp_opcode,
-    output wire [`GHA_DBG_CMPS*`GHA_REQ_OP_W-1:0] cmp_opcode_mask,
+    output wire [`GHA_DBG_CMPS*LANE_OPC_W-1:0] cmp_opcode,
+    output wire [`GHA_DBG_CMPS*LANE_OPC_W-1:0] cmp_opcode_mask,
     output wire [`GHA_DBG_CMPS*`GHA_NODE_W-1:0] cmp_node,
     output wire [`GHA_DBG_CMPS*`GHA_NODE_W-1:0] cmp_node_mask,
     output wire [`GHA_DBG_CMPS*2-1:0] cmp_lane,
@@ -64,7 +66,7 @@ module gha_dbg_regs (
   localparam CMPS = `GHA_DBG_CMPS;
   localparam LINE_W = `GHA_LINE_W;
   localparam LINE_HI_W = LINE_W - 32;
-  localparam OPC_W = `GHA_REQ_OP_W;
+  localparam OPC_W = LANE_OPC_W;
   localparam NODE_W = `GHA_NODE_W;
   localparam EVT_W = `GHA_EVT_W;
   localparam STATE_W = `GHA_DBG_STATE_W;

@@ -6,7 +6,9 @@
 // through the branch conditions.
 `include "gha_defs.vh"
 
-module gha_dbg_trigger (
+module gha_dbg_trigger #(
+    parameter LANE_OPC_W = 4
+) (
     input wire clk,
     input wire rst_n,
 
@@ -17,8 +19,8 @@ module gha_dbg_trigger (
     // comparator settings
     input wire [`GHA_DBG_CMPS*`GHA_LINE_W-1:0] cmp_line,
     input wire [`GHA_DBG_CMPS*`GHA_LINE_W-1:0] cmp_line_mask,
-    input wire [`GHA_DBG_CMPS*`GHA_REQ_OP_W-1:0] cmp_opcode,
-    input wire [`GHA_DBG_CMPS*`GHA_REQ_OP_W-1:0] cmp_opcode_mask,
+    input wire [`GHA_DBG_CMPS*LANE_OPC_W-1:0] cmp_opcode,
+    input wire [`GHA_DBG_CMPS*LANE_OPC_W-1:0] cmp_opcode_mask,
     input wire [`GHA_DBG_CMPS*`GHA_NODE_W-1:0] cmp_node,
     input wire [`GHA_DBG_CMPS*`GHA_NODE_W-1:0] cmp_node_mask,
     input wire [`GHA_DBG_CMPS*2-1:0] cmp_lane,
@@ -51,7 +53,7 @@ module gha_dbg_trigger (
   localparam LANE_W = `GHA_DBG_LANE_W;
   localparam CMPS = `GHA_DBG_CMPS;
   localparam LINE_W = `GHA_LINE_W;
-  localparam OPC_W = `GHA_REQ_OP_W;
+  localparam OPC_W = LANE_OPC_W;
   localparam NODE_W = `GHA_NODE_W;
   localparam STATE_W = `GHA_DBG_STATE_W;
   localparam BRANCHES = `GHA_DBG_BRANCHES;
