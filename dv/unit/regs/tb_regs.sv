@@ -59,6 +59,7 @@ module tb_regs;
   localparam logic [11:0] WI_SNOOP = 12'h0C4;
   localparam logic [11:0] WI_THROTTLE = 12'h0C8;
   localparam logic [11:0] QOS_AGE = 12'h0CC;
+  localparam logic [11:0] STASH_CTRL = 12'h0D0;
   localparam logic [11:0] SF_INJECT = 12'h100;
   localparam logic [11:0] DOM_ONLINE = 12'h140;
   localparam logic [11:0] DOM_EXIT = 12'h144;
@@ -126,6 +127,7 @@ module tb_regs;
   logic [REQ_W-1:0] throttle_req;
   logic [2:0] throttle_limit;
   logic [7:0] age_limit;
+  logic stash_en;
   logic inj_arm;
   logic inj_double;
   logic [SET_W-1:0] inj_set;
@@ -211,6 +213,7 @@ module tb_regs;
       .throttle_req(throttle_req),
       .throttle_limit(throttle_limit),
       .age_limit(age_limit),
+      .stash_en(stash_en),
       .inj_arm(inj_arm),
       .inj_double(inj_double),
       .inj_set(inj_set),
@@ -375,6 +378,7 @@ module tb_regs;
     check(throttle_req == rw_value[WI_THROTTLE][4+:REQ_W], {phase, ": throttle_req"});
     check(throttle_limit == rw_value[WI_THROTTLE][10:8], {phase, ": throttle_limit"});
     check(age_limit == rw_value[QOS_AGE][7:0], {phase, ": age_limit"});
+    check(stash_en === rw_value[STASH_CTRL][0], {phase, ": stash_en"});
     check(inj_arm == rw_value[SF_INJECT][0], {phase, ": inj_arm"});
     check(inj_double == rw_value[SF_INJECT][1], {phase, ": inj_double"});
     check(inj_way == rw_value[SF_INJECT][4+:WAY_W], {phase, ": inj_way"});
@@ -572,7 +576,8 @@ module tb_regs;
         12'h058,
         12'h07C,
         12'h08C,
-        12'h0D0,
+        12'h0D4,
+        12'h0FC,
         12'h104,
         12'h148,
         12'h194,
@@ -805,6 +810,77 @@ module tb_regs;
     check(none.src == 0, "unused report");
   endtask
 
+  // STASH_CTRL.EN: reset 1, read and write under its strobe, and the enable output from the cycle
+  // after the write completes
+  task automatic test_stash_ctrl();
+    expect_read(STASH_CTRL, 32'h0000_0001);
+    check(stash_en === 1'b1, "stash_en before any write");
+
+    apb_write(STASH_CTRL, 32'hFFFF_FFFE);
+    check(stash_en === 1'b1, "stash_en in the cycle its write completes");
+    @(posedge clk);
+    check(stash_en === 1'b0, "stash_en in the cycle after a write of 0");
+    rw_value[STASH_CTRL] = 32'h0;
+    expect_read(STASH_CTRL, 32'h0);
+
+    apb_write(STASH_CTRL, 32'h0000_0001, 4'b1110);
+    @(posedge clk);
+    check(stash_en === 1'b0, "stash_en after a write without byte 0");
+    expect_read(STASH_CTRL, 32'h0);
+
+    apb_write(STASH_CTRL, 32'h8000_0101);
+    check(stash_en === 1'b0, "stash_en in the cycle its write of 1 completes");
+    @(posedge clk);
+    check(stash_en === 1'b1, "stash_en in the cycle after a write of 1");
+    rw_value[STASH_CTRL] = 32'h1;
+    expect_read(STASH_CTRL, 32'h0000_0001);
+
+    // other registers leave it alone
+    write_rw(QOS_AGE, 32'h0000_0000);
+    write_rw(WI_SNOOP, 32'h0000_0000);
+    check_outputs("stash control");
+    write_rw(QOS_AGE, 32'h0000_0040);
+  endtask
+
+  // A stash naming a target at or above N_REQ is logged as class 0xC with requester and line, and
+  // raises PROTOCOL_ERROR like the other request classes.
+  task automatic test_stash_target_log();
+    report_t report;
+    logic [31:0] data;
+    int rise;
+    apb_write(INT_ENABLE, (32'h1 << INT_PROTOCOL_ERROR));
+    for (int source = 0; source < ERR_SOURCES; source++) begin
+      report = make_report(source, 4'hC);
+      @(posedge clk);
+      err_records[source*ERR_REC_W+:ERR_REC_W] <= {1'b1, report.class_code, report.src, report.line};
+      rise = cycle;
+      @(posedge clk);
+      err_records <= '0;
+      while (irq !== 1'b1 && cycle < rise + 10) @(posedge clk);
+      check(cycle - rise <= 4, $sformatf("irq rose %0d cycles after STASH_TARGET", cycle - rise));
+      expect_log(report, 1, 0, $sformatf("STASH_TARGET from source %0d", source));
+      apb_read(ERR_INFO, data);
+      check(data[3:0] == 4'hC && data[7:4] == 4'(report.src) && data[19:8] == 12'h0, $sformatf(
+            "STASH_TARGET fields in ERR_INFO %h", data));
+      expect_read(INT_RAW, 32'h1 << INT_PROTOCOL_ERROR);
+      expect_read(INT_STATUS, 32'h1 << INT_PROTOCOL_ERROR);
+      clear_log();
+      apb_write(ERR_STATUS, 32'h0000_0100);
+      expect_read(ERR_STATUS, 32'd0);
+    end
+
+    // behind another error it is counted and overflows the log
+    report = make_report(1, `GHA_ERRC_ILLEGAL_OPCODE);
+    send_reports('{report});
+    send_reports('{make_report(ERR_SOURCES - 1, 4'hC)});
+    expect_log(report, 2, 1, "STASH_TARGET after another error");
+    clear_log();
+    apb_write(ERR_STATUS, 32'h0000_0100);
+    apb_write(INT_ENABLE, 32'h0000_0005);
+    repeat (4) @(posedge clk);
+    check(irq === 1'b0, "irq after the STASH_TARGET checks");
+  endtask
+
   task automatic test_injection();
     logic [31:0] value;
     value = 32'h0000_0003 | ((SF_WAYS - 1) << 4) | ((SF_SETS / 3) << 16);
@@ -999,6 +1075,57 @@ module tb_regs;
     end
   endtask
 
+  // The stash events 26 to 29 on every counter: a directed pattern with counts worked out here,
+  // then random events against the model.
+  task automatic test_stash_events();
+    int lengths[4] = '{7, 11, 13, 17};
+    int expected[4];
+    longint value;
+    if (EVENTS < 30) begin
+      check(0, $sformatf("only %0d events, the stash events are missing", EVENTS));
+      return;
+    end
+    write_rw(EVC_CTRL, 32'h0);
+    for (int n = 0; n < 16; n++) write_rw(evc_sel_offset(n), 32'(`GHA_EVT_STASH_SNP + n % 4));
+    write_rw(EVC_CTRL, 32'h2);
+    repeat (4) @(posedge clk);
+
+    // event 26 + i is high for lengths[i] cycles in a row, and all four together for 5 more
+    foreach (lengths[i]) begin
+      expected[i] = lengths[i] + 5;
+      @(posedge clk);
+      events <= EVENTS'(1) | (EVENTS'(1) << (`GHA_EVT_STASH_SNP + i));
+      repeat (lengths[i] - 1) @(posedge clk);
+      @(posedge clk);
+      events <= EVENTS'(1);
+      repeat ($urandom_range(3)) @(posedge clk);
+    end
+    @(posedge clk);
+    events <= EVENTS'(1) | (EVENTS'('hF) << `GHA_EVT_STASH_SNP);
+    repeat (5) @(posedge clk);
+    events <= EVENTS'(1);
+    repeat (4) @(posedge clk);
+    for (int n = 0; n < 16; n++) begin
+      read_counter(n, value);
+      check(value == longint'(expected[n%4]), $sformatf(
+            "counter %0d on event %0d reads %0d, expected %0d", n, `GHA_EVT_STASH_SNP + n % 4, value,
+            expected[n%4]));
+    end
+
+    write_rw(EVC_CTRL, 32'h2);
+    repeat (4) @(posedge clk);
+    foreach (model_count[e]) model_count[e] = 0;
+    model_on = 1'b1;
+    run_events(500, 40);
+    model_on = 1'b0;
+    write_rw(EVC_CTRL, 32'h1);
+    check_counters("stash events");
+    for (int e = `GHA_EVT_STASH_SNP; e <= `GHA_EVT_STASH_DROP; e++) begin
+      check(model_count[e] > 100, $sformatf("event %0d happened %0d times", e, model_count[e]));
+    end
+    write_rw(EVC_CTRL, 32'h0);
+  endtask
+
   // Exact timing on CYCLE. A write completes in the cycle after its access phase begins, acts from
   // the cycle after that, and a read shows the count of the cycles before its access phase.
   task automatic test_counter_timing();
@@ -1055,6 +1182,7 @@ module tb_regs;
     add_rw(WI_SNOOP, 32'h0000_0001, 32'd0);
     add_rw(WI_THROTTLE, 32'h0000_0701 | (ones(REQ_W) << 4), 32'h0000_0400);
     add_rw(QOS_AGE, 32'h0000_00FF, 32'h0000_0040);
+    add_rw(STASH_CTRL, 32'h0000_0001, 32'h0000_0001);
     add_rw(SF_INJECT, 32'h0000_0003 | (ones(WAY_W) << 4) | (ones(SET_W) << 16), 32'd0);
     add_rw(EVC_CTRL, 32'h0000_0001, 32'd0);
     for (int n = 0; n < 16; n++) add_rw(evc_sel_offset(n), 32'h0000_001F, n);
@@ -1068,10 +1196,13 @@ module tb_regs;
     test_unmapped();
     test_debug_port();
     test_error_log();
+    test_stash_ctrl();
+    test_stash_target_log();
     test_injection();
     test_online();
     test_high_water();
     test_counters();
+    test_stash_events();
     test_counter_timing();
 `ifdef TB_LONG_CARRY
     test_long_carry();
