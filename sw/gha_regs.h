@@ -80,6 +80,7 @@
 #define GHA_ERRC_UNEXPECTED_RSP 0x9u
 #define GHA_ERRC_UNEXPECTED_DAT 0xAu
 #define GHA_ERRC_ATOMIC_MALFORMED 0xBu
+#define GHA_ERRC_STASH_TARGET 0xCu
 
 /* interrupts: status reads raw AND enable, write one clears the raw bit */
 #define GHA_INT_STATUS 0x080u
@@ -129,6 +130,12 @@
 #define GHA_QOS_AGE_LIMIT_SHIFT 0
 #define GHA_QOS_AGE_LIMIT_MASK 0x000000FFu
 #define GHA_QOS_AGE_RESET 0x00000040u
+
+/* cache stashing; EN = 0 drops every stash at its decision */
+#define GHA_STASH_CTRL 0x0D0u
+#define GHA_STASH_CTRL_EN_SHIFT 0
+#define GHA_STASH_CTRL_EN_MASK 0x00000001u
+#define GHA_STASH_CTRL_RESET 0x00000001u
 
 /* snoop filter ECC error injection */
 #define GHA_SF_INJECT 0x100u
@@ -207,7 +214,11 @@
 #define GHA_EVT_TRK_FULL 23u
 #define GHA_EVT_ATOMIC_EXEC 24u
 #define GHA_EVT_LINE_PASS 25u
-#define GHA_EVT_NUM 26u
+#define GHA_EVT_STASH_SNP 26u
+#define GHA_EVT_STASH_PULL 27u
+#define GHA_EVT_STASH_DECLINE 28u
+#define GHA_EVT_STASH_DROP 29u
+#define GHA_EVT_NUM 30u
 
 /* debug unit, 0x800 to 0xFFF */
 #define GHA_DBG_BASE 0x800u
