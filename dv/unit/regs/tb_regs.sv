@@ -503,6 +503,8 @@ module tb_regs;
     expect_read(HWM_SNPQ, 32'd0);
     expect_read(HWM_EGRQ, 32'd0);
     expect_read(HWM_CTRL, 32'd0);
+    expect_read(STASH_CTRL, 32'h0000_0001);
+    check(stash_en === 1'b1, "stash_en after reset");
     for (int n = 1; n < 16; n++) begin
       expect_read(evc_lo_offset(n), 32'd0);
       expect_read(evc_hi_offset(n), 32'd0);
@@ -810,11 +812,12 @@ module tb_regs;
     check(none.src == 0, "unused report");
   endtask
 
-  // STASH_CTRL.EN: reset 1, read and write under its strobe, and the enable output from the cycle
-  // after the write completes
+  // STASH_CTRL.EN: read and write under its strobe, and the enable output from the cycle after the
+  // write completes. The reset value is checked with the others.
   task automatic test_stash_ctrl();
+    write_rw(STASH_CTRL, 32'h0000_0001);
     expect_read(STASH_CTRL, 32'h0000_0001);
-    check(stash_en === 1'b1, "stash_en before any write");
+    check(stash_en === 1'b1, "stash_en after a write of 1");
 
     apb_write(STASH_CTRL, 32'hFFFF_FFFE);
     check(stash_en === 1'b1, "stash_en in the cycle its write completes");
