@@ -12,6 +12,22 @@ module gha_tb_dbg;
     return longint'(cycle) - released;
   endfunction
 
+  // Stash snoops waiting for their target's answer, by HTID. The answer of T to a write's own snoop
+  // comes before the stash snoop, so a SnpResp from T to a waiting HTID is the decline.
+  logic [3:0] stash_snooped[int];
+
+  function automatic void track_stash_snoops();
+    if (gha_tb.s_rsp_valid && stash_snooped.exists(int'(gha_tb.s_rsp_htid))
+        && stash_snooped[int'(gha_tb.s_rsp_htid)] == gha_tb.s_rsp_src
+        && (gha_tb.s_rsp_opcode == `GHA_RSP_SNP_RESP || gha_tb.s_rsp_opcode == `GHA_RSP_SNP_RESP_PULL)) begin
+      stash_snooped.delete(int'(gha_tb.s_rsp_htid));
+    end
+    if (gha_tb.m_snp_valid
+        && (gha_tb.m_snp_opcode == `GHA_SNP_STASH_UNIQUE || gha_tb.m_snp_opcode == `GHA_SNP_STASH_SHARED)) begin
+      stash_snooped[int'(gha_tb.m_snp_htid)] = gha_tb.m_snp_tgt;
+    end
+  endfunction
+
   // port log
 
   function automatic dbg_sample_t port_sample();
@@ -26,14 +42,15 @@ module gha_tb_dbg;
     aw = gha_tb.m_axi_awvalid && gha_tb.m_axi_awready;
     b = gha_tb.m_axi_bvalid && gha_tb.m_axi_bready;
 
+    // REQ_IN: opcode bits 3:0, bit 4 and stash_valid in the extra bits, the stash target as HTID
     sample.group[`GHA_PRB_REQ_IN] = dbg_header(
         gha_tb.s_req_valid,
-        gha_tb.s_req_opcode,
+        gha_tb.s_req_opcode[3:0],
         gha_tb.s_req_src,
-        7'h0,
+        {3'h0, gha_tb.u_dut.s_req_stash_tgt},
         gha_tb.s_req_addr[`GHA_ADDR_W-1:`GHA_OFFSET_W],
         {
-          4'h0, gha_tb.s_req_qos
+          2'h0, gha_tb.u_dut.s_req_stash_valid, gha_tb.s_req_opcode[4], gha_tb.s_req_qos
         }
     );
     sample.group[`GHA_PRB_SNP_OUT] = dbg_header(
@@ -119,6 +136,11 @@ module gha_tb_dbg;
     sample.events[`GHA_EVT_RSP_SENT] = gha_tb.m_rsp_valid;
     sample.events[`GHA_EVT_DAT_SENT] = gha_tb.m_dat_valid;
     sample.events[`GHA_EVT_COMP_STALE] = gha_tb.m_rsp_valid && gha_tb.m_rsp_opcode == `GHA_RSP_COMP_STALE;
+    sample.events[`GHA_EVT_STASH_SNP] = gha_tb.m_snp_valid
+        && (gha_tb.m_snp_opcode == `GHA_SNP_STASH_UNIQUE || gha_tb.m_snp_opcode == `GHA_SNP_STASH_SHARED);
+    sample.events[`GHA_EVT_STASH_PULL] = gha_tb.s_rsp_valid && gha_tb.s_rsp_opcode == `GHA_RSP_SNP_RESP_PULL;
+    sample.events[`GHA_EVT_STASH_DECLINE] = gha_tb.s_rsp_valid && gha_tb.s_rsp_opcode == `GHA_RSP_SNP_RESP
+        && stash_snooped.exists(int'(gha_tb.s_rsp_htid)) && stash_snooped[int'(gha_tb.s_rsp_htid)] == gha_tb.s_rsp_src;
     sample.irq = gha_tb.irq;
     return sample;
   endfunction
@@ -127,12 +149,14 @@ module gha_tb_dbg;
     if (!gha_tb.rst_n) begin
       released = longint'(cycle) + 1;
       dbg_samples.delete();
+      stash_snooped.delete();
       dbg_ctrl_log.delete();
       dbg_engine_reads.delete();
       dbg_model.reset_regs();
     end else begin
       if (now() != dbg_samples.size()) tb_error($sformatf("debug port log out of step at cycle %0d", now()));
       dbg_samples.push_back(port_sample());
+      track_stash_snoops();
     end
     ->sampled;
   end

@@ -17,6 +17,7 @@
   localparam logic [11:0] REG_WI_SNOOP = 12'h0C4;
   localparam logic [11:0] REG_WI_THROTTLE = 12'h0C8;
   localparam logic [11:0] REG_QOS_AGE = 12'h0CC;
+  localparam logic [11:0] REG_STASH_CTRL = 12'h0D0;
   localparam logic [11:0] REG_SF_INJECT = 12'h100;
   localparam logic [11:0] REG_DOM_ONLINE = 12'h140;
   localparam logic [11:0] REG_DOM_EXIT = 12'h144;
@@ -57,6 +58,7 @@
   localparam logic [3:0] ERRC_READ_FROM_OWNER = 4'h8;
   localparam logic [3:0] ERRC_UNEXPECTED_RSP = 4'h9;
   localparam logic [3:0] ERRC_UNEXPECTED_DAT = 4'hA;
+  localparam logic [3:0] ERRC_STASH_TARGET = 4'hC;
 
   function automatic logic [31:0] sf_inject_value(int set, int way, bit double_bit);
     return (32'(set) << 16) | (32'(way) << 4) | (32'(double_bit) << 1) | 32'h1;
@@ -86,6 +88,7 @@
   localparam logic [31:0] INT_ENABLE_RESET = 32'h0000_0005;
   localparam logic [31:0] WI_THROTTLE_RESET = 32'h0000_0400;
   localparam logic [31:0] QOS_AGE_RESET = 32'h0000_0040;
+  localparam logic [31:0] STASH_CTRL_RESET = 32'h0000_0001;
 
   localparam logic [3:0] ERRC_REQ_OFFLINE = 4'h5;
   localparam logic [3:0] ERRC_REQ_CREDIT = 4'h6;
@@ -115,6 +118,12 @@
   localparam int EVT_ERROR = 21;
   localparam int EVT_BANK_BLOCK = 22;
   localparam int EVT_TRK_FULL = 23;
+  localparam int EVT_ATOMIC_EXEC = 24;
+  localparam int EVT_LINE_PASS = 25;
+  localparam int EVT_STASH_SNP = 26;
+  localparam int EVT_STASH_PULL = 27;
+  localparam int EVT_STASH_DECLINE = 28;
+  localparam int EVT_STASH_DROP = 29;
 
   // Build-sized fields, from the build table: 16 or 8 ways, N_REQ 16 or 4.
   function automatic int reg_way_bits();
@@ -132,7 +141,7 @@
   // Offsets below the debug half that the register summary lists
   function automatic bit reg_mapped(logic [11:0] addr);
     if (addr <= 12'h00C || (addr >= 12'h040 && addr <= 12'h054) || (addr >= 12'h080 && addr <= 12'h088)) return 1;
-    if ((addr >= 12'h0C0 && addr <= 12'h0CC) || addr == 12'h100 || addr == 12'h140 || addr == 12'h144) return 1;
+    if ((addr >= 12'h0C0 && addr <= 12'h0D0) || addr == 12'h100 || addr == 12'h140 || addr == 12'h144) return 1;
     if ((addr >= 12'h180 && addr <= 12'h190) || addr == 12'h1C0) return 1;
     if (addr >= 12'h200 && addr < 12'h300 && addr[3:0] != 4'hC) return 1;
     return 0;
@@ -145,6 +154,7 @@
     if (addr == REG_WI_SNOOP) return 32'h1;
     if (addr == REG_WI_THROTTLE) return 32'h701 | (32'((1 << reg_req_bits()) - 1) << 4);
     if (addr == REG_QOS_AGE) return 32'hFF;
+    if (addr == REG_STASH_CTRL) return 32'h1;
     if (addr == REG_SF_INJECT) return 32'h3 | (32'((1 << reg_way_bits()) - 1) << 4) | (32'((1 << cfg.set_w) - 1) << 16);
     if (addr == REG_EVC_CTRL) return 32'h1;
     if (addr >= 12'h200 && addr < 12'h300 && addr[3:0] == 4'h0) return 32'h1F;
@@ -163,6 +173,7 @@
       REG_INT_ENABLE: return INT_ENABLE_RESET;
       REG_WI_THROTTLE: return WI_THROTTLE_RESET;
       REG_QOS_AGE: return QOS_AGE_RESET;
+      REG_STASH_CTRL: return STASH_CTRL_RESET;
       default: begin
         if (addr >= 12'h200 && addr < 12'h300 && addr[3:0] == 4'h0) return 32'(addr[7:4]);
         return 32'h0;
