@@ -866,7 +866,7 @@ ERR_ADDR_HI  9:0    LINE       RO      line address bits 41:32
 ERR_COUNT    31:0   COUNT      RO      error events counted
 ===========  =====  =========  ======  ========================================================================================================
 
-A field that does not apply to a class is captured as 0. The requester of a memory access made for a victim recall is captured as 0, and that of a walk recall is the exiting requester.
+A field that does not apply to a class is captured as 0. The requester of a memory access made for a victim recall is captured as 0, and that of a walk recall is the exiting requester. For STASH_TARGET, REQ is the requester that sent the stash, and the target it named is not captured.
 
 =====  ================  ========================================================  ====================================
 Class  Name              Event                                                     Fields captured
@@ -1080,6 +1080,8 @@ Comparators
 ^^^^^^^^^^^
 
 Comparator m looks at the lane chosen by DBG_CMP_CFG(m) bits 17:16. It matches a sample when the lane's VALID bit is set and the line address, opcode and node agree with the programmed values in every bit where the corresponding mask bit is 1. The reset masks are 0, so a comparator at reset matches every valid sample of lane 0.
+
+The opcode compared is the lane's 4-bit OPCODE field, so a request is matched on bits 3:0 of its opcode. An illegal request opcode such as 0x1E therefore matches a comparator set for 0xE (StashOnceShared), and REQ_IN bit 60 tells the two apart in a trace. No comparator looks at the HTID field, so a stash target is found on the NODE of the SNP_OUT, RSP_IN or DAT_OUT lane rather than on REQ_IN.
 
 ===============  =====  ========  =======================
 Register         Bits   Field     Meaning
