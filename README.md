@@ -258,9 +258,18 @@ The main branch also holds the specification of cache stashing (interface specif
 Cache stashing), its rows in the design review and its Murphi model (`make model-stash`, with
 `make model-faults-stash` requiring rumur to catch six faulty copies, described on the protocol
 models page). The RTL does not implement it yet. Opcodes 0x0E and 0x0F are still illegal, the request
-opcode is still 4 bits wide, and the new ports, register, error class and events of the specification
-are not there. The tests named in the review rows are still to be written. The figures and checks
-above are those of release 1.1.
+opcode is still 4 bits wide, and the new ports of the specification are not there. The tests named in
+the review rows are still to be written. The figures and checks above are those of release 1.1.
+
+The registers, the error log, the event counters and the debug unit already hold their parts of
+stashing. STASH_CTRL (0x0D0, EN reset 1) drives the stash enable of the decision, class STASH_TARGET
+(0xC) is logged with the requester and line and raises PROTOCOL_ERROR, events 26 to 29 (STASH_SNP,
+STASH_PULL, STASH_DECLINE, STASH_DROP) can be chosen by every event counter and by the trigger
+engine, and REQ_IN carries opcode bit 4, stash_valid and the stash target. The register header has
+the new offsets, field, class and events. Until the stash flows are built, the home sends no stash
+snoop and no CompData to a target and takes no stash answer, so events 26 to 28 and the probe fields
+of those messages stay at zero. `make test-unit-regs` and `make test-unit-dbg-alone` drive them at
+the units' inputs.
 
 ## Known issues
 
