@@ -9,8 +9,7 @@
 module gha_dbg_core #(
     parameter N_REQ   = 16,
     parameter N_TRK   = 128,
-    parameter SF_WAYS = 16,
-    parameter LANE_OPC_W = 4
+    parameter SF_WAYS = 16
 ) (
     input wire clk,
     input wire rst_n,
@@ -146,8 +145,8 @@ module gha_dbg_core #(
     input wire [2*`GHA_EVT_W-1:0] evt_sel,
     input wire [`GHA_DBG_CMPS*`GHA_LINE_W-1:0] cmp_line,
     input wire [`GHA_DBG_CMPS*`GHA_LINE_W-1:0] cmp_line_mask,
-    input wire [`GHA_DBG_CMPS*LANE_OPC_W-1:0] cmp_opcode,
-    input wire [`GHA_DBG_CMPS*LANE_OPC_W-1:0] cmp_opcode_mask,
+    input wire [`GHA_DBG_CMPS*`GHA_LANE_OPCODE_W-1:0] cmp_opcode,
+    input wire [`GHA_DBG_CMPS*`GHA_LANE_OPCODE_W-1:0] cmp_opcode_mask,
     input wire [`GHA_DBG_CMPS*`GHA_NODE_W-1:0] cmp_node,
     input wire [`GHA_DBG_CMPS*`GHA_NODE_W-1:0] cmp_node_mask,
     input wire [`GHA_DBG_CMPS*2-1:0] cmp_lane,
@@ -314,9 +313,7 @@ module gha_dbg_core #(
   );
 
   // comparators and trigger engine
-  gha_dbg_trigger #(
-      .LANE_OPC_W(LANE_OPC_W)
-  ) u_trigger (
+  gha_dbg_trigger u_trigger (
       .clk(clk),
       .rst_n(rst_n),
       .lanes(lanes),

@@ -155,7 +155,7 @@ module gha_dbg_probe #(
   localparam NODE_W = `GHA_NODE_W;
   localparam HTID_W = `GHA_HTID_W;
   localparam OPC_W = `GHA_REQ_OP_W;
-  localparam LANE_OPC_W = 4;
+  localparam LANE_OPC_W = `GHA_LANE_OPCODE_W;
   localparam TYPE_W = `GHA_OP_TYPE_W;
   localparam EVT_W = `GHA_EVT_W;
   localparam EVT_NUM = `GHA_EVT_NUM;

@@ -44,7 +44,7 @@ module gha_regs #(
     input wire [N_REQ-1:0] online,
     input wire [N_REQ-1:0] exiting,
 
-    // overrides
+    // overrides and stash enable
     output wire [SF_WAYS-1:0] way_disable,
     output wire force_bcast,
     output wire throttle_en,
