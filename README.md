@@ -266,10 +266,12 @@ stashing. STASH_CTRL (0x0D0, EN reset 1) drives the stash enable of the decision
 (0xC) is logged with the requester and line and raises PROTOCOL_ERROR, events 26 to 29 (STASH_SNP,
 STASH_PULL, STASH_DECLINE, STASH_DROP) can be chosen by every event counter and by the trigger
 engine, and REQ_IN carries opcode bit 4, stash_valid and the stash target. The register header has
-the new offsets, field, class and events. Until the stash flows are built, the home sends no stash
-snoop and no CompData to a target and takes no stash answer, so events 26 to 28 and the probe fields
-of those messages stay at zero. `make test-unit-regs` and `make test-unit-dbg-alone` drive them at
-the units' inputs.
+the new offsets, field, class and events. Until the stash flows are built, every stash is dropped,
+so the home sends no stash snoop and no CompData to a target. Events 26 to 28 then stay at zero, and
+so do the SNP_OUT and DAT_OUT samples of those messages, except that STASH_PULL and RSP_IN still show
+a SnpRespPull that a requester sends unasked, which the home drops as UNEXPECTED_RSP. `make
+test-unit-regs` and `make test-unit-dbg-alone` drive the stash events and probe fields at the units'
+inputs.
 
 ## Known issues
 
