@@ -1,7 +1,7 @@
 // Debug unit: probe lanes, comparators, trigger engine and trace buffer
 //
 // The unit only observes. Its outputs are the read data of its own registers and three interrupt
-// pulses, and every observed net feeds exactly one tap flop in the probe network. The core does the
+// pulses, and every observed net feeds at most one tap flop in the probe network. The core does the
 // work and the register block holds its settings and reads its status.
 `include "gha_defs.vh"
 
