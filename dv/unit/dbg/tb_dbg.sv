@@ -311,9 +311,9 @@ module tb_dbg;
   task automatic reg_write(logic [11:0] offset, logic [31:0] data, output int done_at);
     @(posedge clk);
     dbg_reg_write <= 1'b1;
-    dbg_reg_addr <= offset[10:2];
+    dbg_reg_addr  <= offset[10:2];
     dbg_reg_wdata <= data;
-    dbg_reg_strb <= 4'hF;
+    dbg_reg_strb  <= 4'hF;
     @(posedge clk);
     done_at = cycle + 1;
     dbg_reg_write <= 1'b0;
@@ -344,26 +344,76 @@ module tb_dbg;
   function automatic logic [63:0] expected_group(ports_t p, int group);
     case (group)
       `GHA_PRB_REQ_IN:
-      return header(p.req_valid, p.req_opcode[3:0], p.req_src, {3'b000, p.req_stash_tgt}, p.req_line,
-                    {2'b00, p.req_stash_valid, p.req_opcode[4], p.req_qos});
+      return header(
+          p.req_valid,
+          p.req_opcode[3:0],
+          p.req_src,
+          {
+            3'b000, p.req_stash_tgt
+          },
+          p.req_line,
+          {
+            2'b00, p.req_stash_valid, p.req_opcode[4], p.req_qos
+          }
+      );
       `GHA_PRB_SNP_OUT:
-      return header(p.snp_valid, {1'b0, p.snp_opcode}, p.snp_tgt, p.snp_htid, p.snp_line,
-                    {1'b0, p.snp_fwd_id, p.snp_ack_to_req});
+      return header(
+          p.snp_valid, {1'b0, p.snp_opcode}, p.snp_tgt, p.snp_htid, p.snp_line, {1'b0, p.snp_fwd_id, p.snp_ack_to_req}
+      );
       `GHA_PRB_RSP_IN:
-      return header(p.rsp_in_valid, {1'b0, p.rsp_in_opcode}, p.rsp_in_src, p.rsp_in_htid, 42'h0,
-                    {p.rsp_in_from_buf, p.rsp_in_pass_dirty, p.rsp_in_with_data, p.rsp_in_state});
+      return header(
+          p.rsp_in_valid,
+          {
+            1'b0, p.rsp_in_opcode
+          },
+          p.rsp_in_src,
+          p.rsp_in_htid,
+          42'h0,
+          {
+            p.rsp_in_from_buf, p.rsp_in_pass_dirty, p.rsp_in_with_data, p.rsp_in_state
+          }
+      );
       `GHA_PRB_RSP_OUT:
-      return header(p.rsp_out_valid, {1'b0, p.rsp_out_opcode}, p.rsp_out_tgt, p.rsp_out_htid, 42'h0,
-                    {p.rsp_out_err, p.rsp_out_fwd, p.rsp_out_state});
+      return header(
+          p.rsp_out_valid,
+          {
+            1'b0, p.rsp_out_opcode
+          },
+          p.rsp_out_tgt,
+          p.rsp_out_htid,
+          42'h0,
+          {
+            p.rsp_out_err, p.rsp_out_fwd, p.rsp_out_state
+          }
+      );
       `GHA_PRB_DAT_IN:
-      return header(p.dat_in_valid, {2'b00, p.dat_in_opcode}, p.dat_in_src, p.dat_in_htid, 42'h0,
-                    {4'h0, p.dat_in_poison, p.dat_in_beat});
+      return header(
+          p.dat_in_valid,
+          {
+            2'b00, p.dat_in_opcode
+          },
+          p.dat_in_src,
+          p.dat_in_htid,
+          42'h0,
+          {
+            4'h0, p.dat_in_poison, p.dat_in_beat
+          }
+      );
       `GHA_PRB_DAT_OUT:
-      return header(p.dat_out_valid, {2'b00, p.dat_out_opcode}, p.dat_out_tgt, p.dat_out_htid, 42'h0,
-                    {1'b0, p.dat_out_state, p.dat_out_poison, p.dat_out_beat});
+      return header(
+          p.dat_out_valid,
+          {
+            2'b00, p.dat_out_opcode
+          },
+          p.dat_out_tgt,
+          p.dat_out_htid,
+          42'h0,
+          {
+            1'b0, p.dat_out_state, p.dat_out_poison, p.dat_out_beat
+          }
+      );
       `GHA_PRB_AXI_AR: return header(p.arvalid && p.arready, 4'h0, 4'h0, p.arid, p.ar_line, 6'h0);
-      `GHA_PRB_AXI_R:
-      return header(p.rvalid && p.rready, 4'h0, 4'h0, p.rid, 42'h0, {3'h0, p.rlast, p.rresp});
+      `GHA_PRB_AXI_R: return header(p.rvalid && p.rready, 4'h0, 4'h0, p.rid, 42'h0, {3'h0, p.rlast, p.rresp});
       `GHA_PRB_AXI_AW: return header(p.awvalid && p.awready, 4'h0, 4'h0, p.awid, p.aw_line, 6'h0);
       `GHA_PRB_AXI_B: return header(p.bvalid && p.bready, 4'h0, 4'h0, p.bid, 42'h0, {4'h0, p.bresp});
       default: return 64'h0;
@@ -415,7 +465,7 @@ module tb_dbg;
   // stimulus
 
   // a target and a few lines that the flits keep coming back to, so that comparators match
-  logic [3:0] target;
+  logic [ 3:0] target;
   logic [41:0] hot_line[4];
 
   function automatic logic [3:0] pick_node();
@@ -515,8 +565,8 @@ module tb_dbg;
   // Compare lanes, matches and event inputs of every sample from `first` on with the model. Lanes
   // show the sample of cycle t in cycle t + 3, matches and events in cycle t + 4.
   int lane_checks;
-  int match_seen[4];
-  int event_seen[2];
+  int match_seen  [4];
+  int event_seen  [2];
 
   task automatic check_samples(int first, string what);
     int errors = failures;
@@ -525,20 +575,33 @@ module tb_dbg;
       for (int k = 0; k < 4; k++) begin
         expected[k] = expected_group(port_log[t], int'(lane_group[k]));
         check(lanes_log[t+3][k] === expected[k], $sformatf(
-              "%s: lane %0d (group %0d) of sample %0d is %h, expected %h", what, k, lane_group[k], t,
-              lanes_log[t+3][k], expected[k]));
+              "%s: lane %0d (group %0d) of sample %0d is %h, expected %h",
+              what,
+              k,
+              lane_group[k],
+              t,
+              lanes_log[t+3][k],
+              expected[k]
+              ));
         lane_checks++;
       end
       for (int m = 0; m < 4; m++) begin
         bit match = compare(expected, m);
-        check(match_log[t+4][m] === match, $sformatf("%s: comparator %0d on sample %0d is %b, expected %b",
-                                                     what, m, t, match_log[t+4][m], match));
+        check(match_log[t+4][m] === match, $sformatf(
+              "%s: comparator %0d on sample %0d is %b, expected %b", what, m, t, match_log[t+4][m], match));
         match_seen[m] += match;
       end
       for (int k = 0; k < 2; k++) begin
         bit seen = (evt_select[k] < EVENTS) ? happened_log[t][evt_select[k]] : 1'b0;
-        check(evt_log[t+4][k] === seen, $sformatf("%s: event input %0d (event %0d) of sample %0d is %b, expected %b",
-                                                  what, 6 + k, evt_select[k], t, evt_log[t+4][k], seen));
+        check(evt_log[t+4][k] === seen, $sformatf(
+              "%s: event input %0d (event %0d) of sample %0d is %b, expected %b",
+              what,
+              6 + k,
+              evt_select[k],
+              t,
+              evt_log[t+4][k],
+              seen
+              ));
         event_seen[k] += seen;
       end
     end
@@ -573,8 +636,9 @@ module tb_dbg;
       for (int k = 0; k < 4; k++) groups[k] = 4'($urandom_range(PORT_GROUPS - 1));
       set_lanes(groups);
       for (int m = 0; m < 4; m++) begin
-        set_comparator(m, hot_line[$urandom_range(3)], ($urandom_range(1) == 0) ? 42'h0 : {10'($urandom), 32'($urandom)},
-                       4'($urandom), 4'($urandom), target, 4'($urandom), $urandom_range(3));
+        set_comparator(m, hot_line[$urandom_range(3)], ($urandom_range(1
+                       ) == 0) ? 42'h0 : {10'($urandom), 32'($urandom)}, 4'($urandom), 4'($urandom), target,
+                       4'($urandom), $urandom_range(3));
       end
       set_events(5'(2 * pass), 5'(2 * pass + 1));
       repeat (4) @(posedge clk);
@@ -603,8 +667,8 @@ module tb_dbg;
       end
       for (int k = 0; k < 2; k++) begin
         read(cnt_val_offset(k), value);
-        check(value == 32'(expected[k]), $sformatf("engine counter %0d on event %0d reads %0d, expected %0d", k,
-                                                   pairs[p][k], value, expected[k]));
+        check(value == 32'(expected[k]), $sformatf(
+              "engine counter %0d on event %0d reads %0d, expected %0d", k, pairs[p][k], value, expected[k]));
         check(expected[k] > 50, $sformatf("event %0d happened only %0d times", pairs[p][k], expected[k]));
       end
       write(TRIG_CTRL, 32'h0);
@@ -639,8 +703,8 @@ module tb_dbg;
       for (int w = 0; w < 4; w++) read(rd_data_offset(w), entry[32*w+:32]);
       check(entry[63:0] === expected_group(port_log[requests[i]], `GHA_PRB_REQ_IN), $sformatf(
             "entry %0d lane %h, expected %h", i, entry[63:0], expected_group(port_log[requests[i]], `GHA_PRB_REQ_IN)));
-      check(entry[95:64] == 32'(requests[i]), $sformatf("entry %0d time %0d, expected %0d", i, entry[95:64],
-                                                        requests[i]));
+      check(entry[95:64] == 32'(requests[i]), $sformatf("entry %0d time %0d, expected %0d", i, entry[95:64], requests[i]
+            ));
     end
     $display("trace: %0d request entries read back", total);
   endtask
@@ -663,9 +727,8 @@ module tb_dbg;
     test_event_counts();
     test_trace_requests();
 
-    $display("%0d lane samples checked, comparator matches %0d %0d %0d %0d, event input hits %0d %0d",
-             lane_checks, match_seen[0], match_seen[1], match_seen[2], match_seen[3], event_seen[0],
-             event_seen[1]);
+    $display("%0d lane samples checked, comparator matches %0d %0d %0d %0d, event input hits %0d %0d", lane_checks,
+             match_seen[0], match_seen[1], match_seen[2], match_seen[3], event_seen[0], event_seen[1]);
     if (failures == 0) begin
       $display("TEST PASSED");
     end else begin
