@@ -1,7 +1,7 @@
 // Debug unit: probe lanes, comparators, trigger engine and trace buffer
 //
 // The unit only observes. Its outputs are the read data of its own registers and three interrupt
-// pulses, and every observed net feeds exactly one tap flop in the probe network. The core does the
+// pulses, and every observed net feeds at most one tap flop in the probe network. The core does the
 // work and the register block holds its settings and reads its status.
 `include "gha_defs.vh"
 
@@ -158,9 +158,6 @@ module gha_dbg #(
   localparam CNT_W = `GHA_DBG_CNT_W;
   localparam PTR_W = `GHA_DBG_TRACE_PTR_W;
 
-  // The request lane does not show the stash fields yet.
-  wire unused_stash = ^{s_req_stash_valid, s_req_stash_tgt};
-
   // settings
   wire [LANES*`GHA_DBG_GROUP_W-1:0] lane_sel;
   wire [2*`GHA_EVT_W-1:0] evt_sel;
@@ -217,6 +214,8 @@ module gha_dbg #(
       .s_req_src(s_req_src),
       .s_req_qos(s_req_qos),
       .s_req_line(s_req_line),
+      .s_req_stash_valid(s_req_stash_valid),
+      .s_req_stash_tgt(s_req_stash_tgt),
       .m_snp_valid(m_snp_valid),
       .m_snp_opcode(m_snp_opcode),
       .m_snp_tgt(m_snp_tgt),

@@ -25,6 +25,8 @@ module gha_dbg_core #(
     input wire [`GHA_NODE_W-1:0] s_req_src,
     input wire [`GHA_QOS_W-1:0] s_req_qos,
     input wire [`GHA_LINE_W-1:0] s_req_line,
+    input wire s_req_stash_valid,
+    input wire [`GHA_NODE_W-1:0] s_req_stash_tgt,
 
     // snoop class
     input wire m_snp_valid,
@@ -208,6 +210,8 @@ module gha_dbg_core #(
       .s_req_src(s_req_src),
       .s_req_qos(s_req_qos),
       .s_req_line(s_req_line),
+      .s_req_stash_valid(s_req_stash_valid),
+      .s_req_stash_tgt(s_req_stash_tgt),
       .m_snp_valid(m_snp_valid),
       .m_snp_opcode(m_snp_opcode),
       .m_snp_tgt(m_snp_tgt),

@@ -310,6 +310,16 @@ is dropped. The decision unit testbench (`make test-unit-dec`) checks the StashO
 reason and the log against its reference. The tests named in the review rows are still to be
 written, and the figures and checks above are those of release 1.1.
 
+The registers, the error log, the event counters and the debug unit hold their parts of stashing.
+STASH_CTRL (0x0D0, EN reset 1) drives the stash enable, class STASH_TARGET (0xC) is logged with the
+requester and the line and raises PROTOCOL_ERROR, events 26 to 29 (STASH_SNP, STASH_PULL,
+STASH_DECLINE, STASH_DROP) can be chosen by every event counter and by the trigger engine, and REQ_IN
+carries opcode bit 4, stash_valid and the stash target. The register header has the new offset,
+field, class and events. Until the stash flows are built, events 26 to 28 stay at zero, and no stash
+snoop shows on SNP_OUT and no CompData to a target on DAT_OUT. The one exception is a SnpRespPull
+that a requester sends unasked, which STASH_PULL counts and RSP_IN shows. `make test-unit-regs` and
+`make test-unit-dbg-alone` drive the stash events and probe fields at the units' inputs.
+
 ## Known issues
 
 None of these corrupts data or hangs the home, and no feature of release 1.1 is missing.
