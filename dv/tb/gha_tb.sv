@@ -46,6 +46,8 @@ module gha_tb #(
   logic [`GHA_ADDR_W-1:0] s_req_addr;
   logic [`GHA_ATOP_W-1:0] s_req_atomic_op;
   logic [`GHA_ATSIZE_W-1:0] s_req_size;
+  logic s_req_stash_valid;
+  logic [`GHA_NODE_W-1:0] s_req_stash_tgt;
   logic [N_REQ-1:0] s_req_crd_rtn;
 
   // snoop class
@@ -64,6 +66,7 @@ module gha_tb #(
   logic [`GHA_RSP_OP_W-1:0] s_rsp_opcode;
   logic [`GHA_NODE_W-1:0] s_rsp_src;
   logic [`GHA_HTID_W-1:0] s_rsp_htid;
+  logic [`GHA_TXN_W-1:0] s_rsp_txn_id;
   logic [`GHA_STATE_W-1:0] s_rsp_state;
   logic s_rsp_with_data;
   logic s_rsp_pass_dirty;
@@ -300,6 +303,8 @@ module gha_tb #(
       .s_req_addr(s_req_addr),
       .s_req_atomic_op(s_req_atomic_op),
       .s_req_size(s_req_size),
+      .s_req_stash_valid(s_req_stash_valid),
+      .s_req_stash_tgt(s_req_stash_tgt),
       .s_req_crd_rtn(s_req_crd_rtn),
       .m_snp_valid(m_snp_valid),
       .m_snp_opcode(m_snp_opcode),
@@ -314,6 +319,7 @@ module gha_tb #(
       .s_rsp_opcode(s_rsp_opcode),
       .s_rsp_src(s_rsp_src),
       .s_rsp_htid(s_rsp_htid),
+      .s_rsp_txn_id(s_rsp_txn_id),
       .s_rsp_state(s_rsp_state),
       .s_rsp_with_data(s_rsp_with_data),
       .s_rsp_pass_dirty(s_rsp_pass_dirty),

@@ -41,7 +41,7 @@
   // completions of atomics that the cache models checked
   longint stat_atomics;
 
-  function automatic bit is_atomic(logic [3:0] op);
+  function automatic bit is_atomic(logic [4:0] op);
     return op == `GHA_REQ_ATOMIC_STORE || op == `GHA_REQ_ATOMIC_LOAD || op == `GHA_REQ_ATOMIC_SWAP
         || op == `GHA_REQ_ATOMIC_COMPARE;
   endfunction

@@ -11,7 +11,7 @@
   } evict_buffer_t;
 
   typedef struct {
-    logic [3:0] op;
+    logic [4:0] op;
     line_t line;
     logic [`GHA_TXN_W-1:0] txn;
     longint issued;
@@ -30,12 +30,14 @@
     bit got_dbid;
     line_data_t write_data;
     logic [63:0] write_strobe;
+    bit stash_valid;
+    logic [3:0] stash_tgt;
   } pending_t;
 
   // figures of finished requests, for the target tests
   typedef struct {
     int cache;
-    logic [3:0] op;
+    logic [4:0] op;
     line_t line;
     longint issued;
     longint done;
@@ -81,6 +83,7 @@
     pending_t pending[line_t];
     line_t by_txn[int];
     atomic_t atomics[int];
+    stash_pull_t stashes[int];
     int next_txn;
     int pending_reads;
 
@@ -99,6 +102,10 @@
     int buffer_answers;
     int error_completions;
     int poisoned_fills;
+    int stash_offers;
+    int stash_pulled;
+    int stash_declined;
+    int stash_filled;
 
     // no random traffic of this cache while set
     bit paused;
@@ -129,6 +136,7 @@
       pending.delete();
       by_txn.delete();
       atomics.delete();
+      stashes.delete();
       snoop_queue.delete();
       snoop_ready.delete();
       out_req.delete();
@@ -141,6 +149,10 @@
       buffer_answers = 0;
       error_completions = 0;
       poisoned_fills = 0;
+      stash_offers = 0;
+      stash_pulled = 0;
+      stash_declined = 0;
+      stash_filled = 0;
       paused = 0;
       phase = PHASE_ONLINE;
       exit_keep.delete();
@@ -172,12 +184,19 @@
     endfunction
 
     function bit idle();
-      return pending.num() == 0 && atomics.num() == 0 && snoop_queue.size() == 0 && out_req.size() == 0
+      return pending.num() == 0 && atomics.num() == 0 && stashes.num() == 0 && snoop_queue.size() == 0 && out_req.size() == 0
           && out_rsp.size() == 0 && out_dat.size() == 0;
     endfunction
 
+    // A pulled stash holds back the cache's own requests for its line until
+    // the CompAck is sent.
     function bit line_busy(line_t line);
-      return pending.exists(line) || buffers.exists(line);
+      return pending.exists(line) || buffers.exists(line) || stash_on_line(line);
+    endfunction
+
+    function bit stash_on_line(line_t line);
+      foreach (stashes[txn]) if (stashes[txn].line == line) return 1;
+      return 0;
     endfunction
 
     function int buffer_count();
@@ -190,7 +209,7 @@
       for (int i = 0; i < 256; i++) begin
         int candidate;
         candidate = (next_txn + i) % 256;
-        if (!by_txn.exists(candidate) && !atomics.exists(candidate)) begin
+        if (!by_txn.exists(candidate) && !atomics.exists(candidate) && !stashes.exists(candidate)) begin
           txn = candidate[`GHA_TXN_W-1:0];
           next_txn = (candidate + 1) % 256;
           return 1;
@@ -199,7 +218,8 @@
       return 0;
     endfunction
 
-    function bit send_request(logic [3:0] op, line_t line, bit is_store, line_data_t write_data, logic [63:0] write_strobe);
+    function bit send_request(logic [4:0] op, line_t line, bit is_store, line_data_t write_data, logic [63:0] write_strobe,
+                              bit stash_valid = 0, logic [3:0] stash_tgt = 4'h0);
       pending_t p;
       flit_t f;
       logic [`GHA_TXN_W-1:0] txn;
@@ -212,6 +232,8 @@
       p.is_store = is_store;
       p.write_data = write_data;
       p.write_strobe = write_strobe;
+      p.stash_valid = stash_valid;
+      p.stash_tgt = stash_tgt;
       p.needs_data = (op == `GHA_REQ_READ_SHARED || op == `GHA_REQ_READ_UNIQUE);
       pending[line] = p;
       by_txn[int'(txn)] = line;
@@ -223,8 +245,11 @@
       f.txn = txn;
       f.qos = 2'($urandom % 4);
       f.addr = {line, 6'h0};
+      f.stash_valid = stash_valid;
+      f.stash_tgt = stash_tgt;
       out_req.push_back(f);
-      trace(line, $sformatf("%s sends opcode %0d txn %0d", name(), op, txn));
+      trace(line, $sformatf("%s sends opcode %0d txn %0d%s", name(), op, txn,
+                            (stash_valid || is_stash_once(op)) ? $sformatf(" stash to %0d", stash_tgt) : ""));
       stat_requests++;
       return 1;
     endfunction
@@ -240,7 +265,7 @@
     // Make room for a fill when the cache is at its capacity.
     function bit make_room();
       line_t victims[$];
-      if (state.num() + pending_reads < cfg.capacity) return 1;
+      if (state.num() + pending_reads + stashes.num() < cfg.capacity) return 1;
       foreach (state[line]) if (!line_busy(line)) victims.push_back(line);
       if (victims.size() == 0) return 0;
       return evict(victims[$urandom % victims.size()], 0);
@@ -307,8 +332,8 @@
       return 1;
     endfunction
 
-    // I/O write of a line this cache does not hold
-    function bit write_unique(line_t line, bit full);
+    // I/O write of a line this cache does not hold, with or without a stash
+    function bit write_unique(line_t line, bit full, bit stash_valid = 0, logic [3:0] stash_tgt = 4'h0);
       logic [63:0] strobe;
       if (phase != PHASE_ONLINE) return 0;
       if (get_state(line) != `GHA_ST_I || !can_issue(line)) return 0;
@@ -319,8 +344,19 @@
         if (strobe == '1 || strobe == '0) strobe = 64'h0000_00ff_0f00_f00f;
       end
       void'(image_get(line));
-      return send_request(full ? `GHA_REQ_WRITE_UNIQUE_FULL : `GHA_REQ_WRITE_UNIQUE_PTL, line, 0,
-                          random_line_data(), strobe);
+      if (!send_request(full ? `GHA_REQ_WRITE_UNIQUE_FULL : `GHA_REQ_WRITE_UNIQUE_PTL, line, 0,
+                        random_line_data(), strobe, stash_valid, stash_tgt)) return 0;
+      if (stash_valid) begin
+        stash_writes[line].push_back('{writer: id, data: pending[line].write_data, strobe: strobe});
+      end
+      return 1;
+    endfunction
+
+    // StashOnceShared or StashOnceUnique: dataless, whatever this cache holds of the line
+    function bit stash_once(line_t line, bit unique_stash, logic [3:0] stash_tgt, bit stash_valid = 1);
+      if (phase != PHASE_ONLINE || !can_issue(line)) return 0;
+      return send_request(unique_stash ? REQ_STASH_ONCE_UNIQUE : REQ_STASH_ONCE_SHARED, line, 0, '0, '0, stash_valid,
+                          stash_tgt);
     endfunction
 
     function bit clean(line_t line, bit invalidate);
@@ -331,7 +367,7 @@
 
     // A request the cache state does not call for, to provoke the home's
     // protocol error answers.
-    function bit raw_request(logic [3:0] op, line_t line);
+    function bit raw_request(logic [4:0] op, line_t line);
       if (phase != PHASE_ONLINE || line_busy(line)) return 0;
       return send_request(op, line, 0, '0, '0);
     endfunction
@@ -510,8 +546,95 @@
           send_rsp_home(`GHA_RSP_SNP_RESP, s.htid, kept, dirty, dirty, from_buffer);
           if (dirty) send_dat_home(`GHA_DAT_SNP_RESP_DATA, s.htid, value, '0);
         end
+        `GHA_SNP_STASH_UNIQUE, `GHA_SNP_STASH_SHARED: answer_stash(s, line, current);
         default: tb_error($sformatf("%s got snoop opcode %0d", name(), s.opcode));
       endcase
+    endfunction
+
+    // Stash target
+
+    // Rule 8: pull only with no copy, no own request of the line outstanding
+    // and a free buffer. Rule 9: decline while leaving the domain.
+    function bit may_pull(line_t line, logic [2:0] current);
+      if (phase != PHASE_ONLINE) return 0;
+      if (current != `GHA_ST_I || buffers.exists(line)) return 0;
+      if (pending.exists(line) || atomic_on_line(line) || stash_on_line(line)) return 0;
+      if (stashes.num() >= cfg.stash_buffers) return 0;
+      if (state.num() + pending_reads + stashes.num() >= cfg.capacity) return 0;
+      return 1;
+    endfunction
+
+    function void answer_stash(flit_t s, line_t line, logic [2:0] current);
+      flit_t f;
+      logic [`GHA_TXN_W-1:0] txn;
+      stash_pull_t st;
+      stash_offers++;
+      if (current != `GHA_ST_I) begin
+        tb_error($sformatf("%s got stash snoop opcode %0d for line %h while it holds the line in %s", name(), s.opcode,
+                           line, state_name(current)));
+      end
+      if (!may_pull(line, current) || !chance(cfg.stash_pull_pct) || !alloc_txn(txn)) begin
+        stash_declined++;
+        trace(line, $sformatf("%s declines the stash of tracker %0d", name(), s.htid));
+        send_rsp_home(`GHA_RSP_SNP_RESP, s.htid, `GHA_ST_I, 0, 0, 0);
+        return;
+      end
+      st = '{default: '0};
+      st.line = line;
+      st.htid = s.htid;
+      st.snoop = s.opcode[2:0];
+      st.pulled = cycle;
+      stashes[int'(txn)] = st;
+      stash_pulled++;
+      trace(line, $sformatf("%s pulls the stash of tracker %0d with txn %0d", name(), s.htid, txn));
+      f = '0;
+      f.cls = CLS_RSP;
+      f.opcode = 5'(`GHA_RSP_SNP_RESP_PULL);
+      f.src = 4'(id);
+      f.htid = s.htid;
+      f.txn = txn;
+      out_rsp.push_back(f);
+    endfunction
+
+    // CompData of a pulled stash: grant E for SnpStashUnique, E or S for
+    // SnpStashShared, ack_cnt 0, then CompAck as after a read.
+    function void stash_fill(flit_t f);
+      int key;
+      line_t line;
+      key = int'(f.txn);
+      line = stashes[key].line;
+      if (f.htid != stashes[key].htid) begin
+        tb_error($sformatf("%s got stash CompData txn %0d with tracker %0d, its stash snoop had %0d", name(), key, f.htid,
+                           stashes[key].htid));
+      end
+      if (stashes[key].beats[f.beat]) begin
+        tb_error($sformatf("%s got beat %0d of its stash of line %h twice", name(), f.beat, line));
+        return;
+      end
+      if (f.ack_cnt != 0) tb_error($sformatf("%s got stash CompData of line %h with ack_cnt %0d", name(), line, f.ack_cnt));
+      if (!(f.state == `GHA_ST_E || (f.state == `GHA_ST_S && stashes[key].snoop == `GHA_SNP_STASH_SHARED))) begin
+        tb_error($sformatf("%s got stash CompData of line %h granting %s after stash snoop opcode %0d", name(), line,
+                           state_name(f.state), stashes[key].snoop));
+      end
+      stashes[key].beats[f.beat] = 1'b1;
+      stashes[key].data[f.beat*256+:256] = f.data;
+      stashes[key].grant = f.state;
+      stashes[key].poison |= f.poison;
+      if (f.err != `GHA_ERR_OK) stashes[key].err = f.err;
+      if (stashes[key].beats != 2'b11) return;
+
+      if (stashes[key].poison || stashes[key].err != `GHA_ERR_OK) begin
+        poisoned_fills++;
+        unchecked[line] = 1'b1;
+      end
+      check_stash_data(line, stashes[key].data, $sformatf("%s stash fill", name()));
+      data[line] = stashes[key].data;
+      set_state(line, stashes[key].grant);
+      send_rsp_home(`GHA_RSP_COMP_ACK, stashes[key].htid, `GHA_ST_I, 0, 0, 0);
+      stashes.delete(key);
+      stash_filled++;
+      stash_fills++;
+      last_progress = cycle;
     endfunction
 
     // Responses and data
@@ -671,6 +794,15 @@
               buffers.delete(line);
               release_request(line);
             end
+            REQ_STASH_ONCE_SHARED, REQ_STASH_ONCE_UNIQUE: begin
+              // one Comp in the decision, state I and err OK, whatever becomes of the stash
+              if (f.state != `GHA_ST_I || f.err != `GHA_ERR_OK || f.ack_cnt != 0 || f.fwd) begin
+                tb_error($sformatf("%s got Comp of its %s of line %h with state %s, err %0d, ack_cnt %0d, fwd %0d", name(),
+                                   stash_op_name(pending[line].op, 1), line, state_name(f.state), f.err, f.ack_cnt, f.fwd));
+              end
+              pending[line].err = f.err;
+              release_request(line);
+            end
             `GHA_REQ_WRITE_UNIQUE_FULL, `GHA_REQ_WRITE_UNIQUE_PTL: begin
               if (!pending[line].got_dbid) begin
                 tb_error($sformatf("%s got Comp of its WriteUnique of line %h before DBIDResp", name(), line));
@@ -734,6 +866,10 @@
         atomic_release(f);
         return;
       end
+      if (!forwarded && f.opcode[1:0] == `GHA_DAT_COMP_DATA && stashes.exists(int'(f.txn))) begin
+        stash_fill(f);
+        return;
+      end
       if (!forwarded && f.opcode[1:0] != `GHA_DAT_COMP_DATA) begin
         tb_error($sformatf("%s got data opcode %0d", name(), f.opcode));
         return;
@@ -782,6 +918,7 @@
       end else begin
         unchecked[line] = 1'b1;
       end
+      if (pending[line].stash_valid) stash_write_done(id, line);
     endfunction
 
     function void receive(flit_t f);
@@ -832,6 +969,10 @@
         void'(random_atomic(line));
         return;
       end
+      if (cfg.pct_stash > 0 && chance(cfg.pct_stash)) begin
+        void'(random_stash(line));
+        return;
+      end
       if (roll < cfg.pct_io_write) begin
         void'(write_unique(line, chance(50)));
       end else if (roll < cfg.pct_io_write + cfg.pct_clean) begin
@@ -841,6 +982,18 @@
       end else begin
         void'(load(line));
       end
+    endfunction
+
+    // A stash to any requester of the build, this one included
+    function bit random_stash(line_t line);
+      logic [3:0] target;
+      target = 4'($urandom % cfg.n_req);
+      case ($urandom % 4)
+        0: return stash_once(line, 0, target, 1'($urandom));
+        1: return stash_once(line, 1, target, 1'($urandom));
+        2: return write_unique(line, 1, 1, target);
+        default: return write_unique(line, 0, 1, target);
+      endcase
     endfunction
 
     // Atomics
@@ -1063,6 +1216,8 @@
         if (pending[line].op == `GHA_REQ_UPGRADE) ready = 0;
         if (!exit_early && pending[line].needs_data) ready = 0;
       end
+      // rule 9: a pulled stash completes and its line leaves again first
+      if (stashes.num() > 0) ready = 0;
       if (ready) send_exit();
     endfunction
 
@@ -1121,6 +1276,11 @@
       foreach (pending[line]) begin
         tb_error($sformatf("%s still waits for opcode %0d on line %h after its exit", name(), pending[line].op, line));
       end
+      foreach (stashes[txn]) begin
+        tb_error($sformatf("%s still waits for its stash of line %h (txn %0d) after its exit", name(), stashes[txn].line,
+                           txn));
+      end
+      stashes.delete();
       if (snoop_queue.size() > 0) tb_error($sformatf("%s has %0d snoops unanswered after its exit", name(), snoop_queue.size()));
       if (!mesh.requester_quiet(id)) tb_error($sformatf("%s has flits in the mesh after its exit completed", name()));
       buffers.delete();
@@ -1170,6 +1330,10 @@
         $display("  %s: %s line %h offset %0d txn %0d issued %0d dbid %0d htid %0d", name(),
                  atomic_name(atomics[txn].op, atomics[txn].atop), atomics[txn].line, atomics[txn].offset, txn,
                  atomics[txn].issued, atomics[txn].got_dbid, atomics[txn].htid);
+      end
+      foreach (stashes[txn]) begin
+        $display("  %s: stash of line %h txn %0d htid %0d pulled %0d beats %b", name(), stashes[txn].line, txn,
+                 stashes[txn].htid, stashes[txn].pulled, stashes[txn].beats);
       end
       if (snoop_queue.size() > 0) $display("  %s: %0d snoops waiting", name(), snoop_queue.size());
       if (phase != PHASE_ONLINE) begin

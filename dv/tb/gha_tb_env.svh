@@ -25,6 +25,7 @@
     error_count = 0;
     traffic_on = 0;
     keep_done_log = 0;
+    stash_model_reset();
     domain_reset();
     if ($value$plusargs("trace_line=%h", trace_line)) trace_enable = 1;
   endfunction
@@ -38,6 +39,7 @@
     clear_models_state();
     atomic_log.delete();
     atomic_poisoned_lines.delete();
+    stash_model_reset();
     last_progress = cycle;
     domain_reset();
   endfunction

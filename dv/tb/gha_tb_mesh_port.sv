@@ -15,6 +15,8 @@ module gha_tb_mesh_port #(
     output logic [`GHA_ADDR_W-1:0] s_req_addr,
     output logic [`GHA_ATOP_W-1:0] s_req_atomic_op,
     output logic [`GHA_ATSIZE_W-1:0] s_req_size,
+    output logic s_req_stash_valid,
+    output logic [`GHA_NODE_W-1:0] s_req_stash_tgt,
     input logic [N_REQ-1:0] s_req_crd_rtn,
 
     input logic m_snp_valid,
@@ -31,6 +33,7 @@ module gha_tb_mesh_port #(
     output logic [`GHA_RSP_OP_W-1:0] s_rsp_opcode,
     output logic [`GHA_NODE_W-1:0] s_rsp_src,
     output logic [`GHA_HTID_W-1:0] s_rsp_htid,
+    output logic [`GHA_TXN_W-1:0] s_rsp_txn_id,
     output logic [`GHA_STATE_W-1:0] s_rsp_state,
     output logic s_rsp_with_data,
     output logic s_rsp_pass_dirty,
@@ -180,6 +183,8 @@ module gha_tb_mesh_port #(
         s_req_addr <= f.addr;
         s_req_atomic_op <= f.atomic_op;
         s_req_size <= f.size;
+        s_req_stash_valid <= f.stash_valid;
+        s_req_stash_tgt <= f.stash_tgt;
       end
 
       // response class
@@ -194,6 +199,7 @@ module gha_tb_mesh_port #(
         s_rsp_opcode <= f.opcode[2:0];
         s_rsp_src <= f.src;
         s_rsp_htid <= f.htid;
+        s_rsp_txn_id <= f.txn;
         s_rsp_state <= f.state;
         s_rsp_with_data <= f.with_data;
         s_rsp_pass_dirty <= f.pass_dirty;

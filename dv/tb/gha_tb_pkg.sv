@@ -19,7 +19,7 @@ package gha_tb_pkg;
   // One flit of any class. Fields a class does not carry stay zero.
   typedef struct packed {
     logic [1:0] cls;
-    logic [3:0] opcode;
+    logic [4:0] opcode;
     logic [3:0] src;
     logic [3:0] tgt;
     logic [`GHA_TXN_W-1:0] txn;
@@ -42,6 +42,8 @@ package gha_tb_pkg;
     logic [3:0] fwd_id;
     logic [`GHA_TXN_W-1:0] fwd_txn;
     logic ack_to_req;
+    logic stash_valid;
+    logic [3:0] stash_tgt;
   } flit_t;
 
   // Run-time knobs. Tests set them before traffic starts.
@@ -79,6 +81,10 @@ package gha_tb_pkg;
     // percent of random accesses sent as atomics, and of those malformed
     int pct_atomic;
     int pct_atomic_malformed;
+    // percent of random accesses sent as stash requests, and how a target answers
+    int pct_stash;
+    int stash_pull_pct;
+    int stash_buffers;
     int watchdog;
   } config_t;
 
@@ -121,6 +127,9 @@ package gha_tb_pkg;
     cfg.pct_upgrade_hold = 0;
     cfg.pct_atomic = 0;
     cfg.pct_atomic_malformed = 0;
+    cfg.pct_stash = 0;
+    cfg.stash_pull_pct = 70;
+    cfg.stash_buffers = 2;
     cfg.watchdog = 20000;
   endfunction
 
@@ -188,6 +197,7 @@ package gha_tb_pkg;
   `include "gha_tb_regs.svh"
   `include "gha_tb_memory.svh"
   `include "gha_tb_atomic.svh"
+  `include "gha_tb_stash.svh"
   `include "gha_tb_port_check.svh"
   `include "gha_tb_cache.svh"
   `include "gha_tb_mesh.svh"

@@ -2,7 +2,7 @@
 // same-line order, tracker ids not reused while live, latency figures
 
   typedef struct {
-    logic [3:0] op;
+    logic [4:0] op;
     line_t line;
     longint arrival;
     bit started;
@@ -12,7 +12,20 @@
     bit atomic;
     bit malformed;
     bit got_dbid;
+    bit stash;
+    logic [3:0] stash_tgt;
   } port_request_t;
+
+  // A stash snoop names its target and the HTID of the request that carried
+  // it, and the HTID stays in use until the target has declined, or has
+  // pulled, taken its CompData and sent CompAck.
+  typedef struct {
+    int tgt;
+    line_t line;
+    bit pulled;
+    logic [`GHA_TXN_W-1:0] txn;
+    logic [1:0] beats;
+  } port_stash_t;
 
   class gha_tb_port_check;
 
@@ -22,8 +35,14 @@
     int line_queue[line_t][$];
     // request key holding each tracker id, -1 when free
     int htid_holder[HTID_NUM];
-    // home-directed snoops waiting for their SnpResp, keyed by {htid, tgt}
+    // home-directed snoops waiting for their SnpResp, keyed by {htid, tgt},
+    // holding the snoop opcode
     int snoop_wait[int];
+    // stash-carrying request that last held each tracker id, and the live stashes
+    int stash_carrier[HTID_NUM];
+    logic [3:0] stash_carrier_tgt[HTID_NUM];
+    line_t stash_carrier_line[HTID_NUM];
+    port_stash_t stash_live[int];
     longint ar_time[HTID_NUM];
     bit compdata_beat0[HTID_NUM];
 
@@ -42,8 +61,10 @@
       live.delete();
       line_queue.delete();
       snoop_wait.delete();
+      stash_live.delete();
       for (int h = 0; h < HTID_NUM; h++) begin
         htid_holder[h] = -1;
+        stash_carrier[h] = -1;
         ar_time[h] = -1;
         compdata_beat0[h] = 0;
       end
@@ -86,6 +107,9 @@
       r.atomic = is_atomic(f.opcode);
       r.malformed = r.atomic && atomic_malformed(f.opcode, f.atomic_op, f.size, f.addr[5:0]);
       r.got_dbid = 0;
+      r.stash = carries_stash(f);
+      r.stash_tgt = f.stash_tgt;
+      if (r.stash) stash_requests++;
       live[key] = r;
       // a malformed atomic takes no place in the line's order
       if (!r.malformed) line_queue[r.line].push_back(key);
@@ -123,7 +147,14 @@
           tb_error($sformatf("%s gives %s tracker %0d, still live for %s",
                              what, key_name(key), htid, key_name(htid_holder[htid])));
         end
+        if (stash_live.exists(int'(htid))) begin
+          tb_error($sformatf("%s gives %s tracker %0d, whose stash to requester %0d has not ended", what, key_name(key),
+                             htid, stash_live[int'(htid)].tgt));
+        end
         htid_holder[htid] = key;
+        stash_carrier[htid] = live[key].stash ? key : -1;
+        stash_carrier_tgt[htid] = live[key].stash_tgt;
+        stash_carrier_line[htid] = live[key].line;
         live[key].htid = htid;
         live[key].htid_known = 1;
       end
@@ -188,7 +219,7 @@
       live.delete(key);
     endfunction
 
-    function bit is_read(logic [3:0] op);
+    function bit is_read(logic [4:0] op);
       return op == `GHA_REQ_READ_SHARED || op == `GHA_REQ_READ_UNIQUE || op == `GHA_REQ_UPGRADE;
     endfunction
 
@@ -214,11 +245,12 @@
             end
             start(key, f.htid, when, 1, "snoop");
           end
+          if (is_stash_snoop(f.opcode)) on_stash_snoop(f, when);
           if (!f.ack_to_req) begin
             if (snoop_wait.exists(skey)) begin
               tb_error($sformatf("second snoop of tracker %0d to requester %0d before its SnpResp", f.htid, f.tgt));
             end
-            snoop_wait[skey] = 1;
+            snoop_wait[skey] = int'(f.opcode);
           end
         end
         CLS_RSP: begin
@@ -251,6 +283,11 @@
         CLS_DAT: begin
           key = key_of(f.tgt, f.txn);
           if (f.opcode != `GHA_DAT_COMP_DATA) tb_error($sformatf("home sent data opcode %0d", f.opcode));
+          if (stash_live.exists(int'(f.htid)) && stash_live[int'(f.htid)].pulled
+              && stash_live[int'(f.htid)].tgt == int'(f.tgt) && stash_live[int'(f.htid)].txn == f.txn) begin
+            on_stash_data(f);
+            return;
+          end
           if (live.exists(key) && live[key].atomic) begin
             on_atomic_out(key, f, when);
             return;
@@ -284,8 +321,29 @@
           if (!snoop_wait.exists(skey)) begin
             tb_error($sformatf("SnpResp from requester %0d for tracker %0d matches no snoop", f.src, f.htid));
           end else begin
+            if (is_stash_snoop(5'(snoop_wait[skey]))) begin
+              stash_declines++;
+              stash_live.delete(int'(f.htid));
+            end
             snoop_wait.delete(skey);
           end
+        end else if (f.opcode == `GHA_RSP_SNP_RESP_PULL) begin
+          skey = f.htid * 16 + f.src;
+          if (!snoop_wait.exists(skey) || !is_stash_snoop(5'(snoop_wait[skey]))) begin
+            tb_error($sformatf("SnpRespPull from requester %0d for tracker %0d matches no stash snoop", f.src, f.htid));
+          end else begin
+            snoop_wait.delete(skey);
+            stash_pulls++;
+            stash_live[int'(f.htid)].pulled = 1;
+            stash_live[int'(f.htid)].txn = f.txn;
+          end
+        end else if (f.opcode == `GHA_RSP_COMP_ACK && stash_live.exists(int'(f.htid))
+                     && stash_live[int'(f.htid)].tgt == int'(f.src)) begin
+          if (stash_live[int'(f.htid)].beats != 2'b11) begin
+            tb_error($sformatf("CompAck from requester %0d for the stash of tracker %0d before its CompData", f.src,
+                               f.htid));
+          end
+          stash_live.delete(int'(f.htid));
         end else if (f.opcode == `GHA_RSP_COMP_ACK) begin
           if (htid_holder[f.htid] >= 0 && live[htid_holder[f.htid]].atomic) begin
             tb_error($sformatf("CompAck from requester %0d for tracker %0d, which serves an atomic", f.src, f.htid));
@@ -318,6 +376,60 @@
       foreach (snoop_wait[skey]) begin
         tb_error($sformatf("snoop of tracker %0d to requester %0d never answered", skey / 16, skey % 16));
       end
+      foreach (stash_live[htid]) begin
+        tb_error($sformatf("stash of tracker %0d to requester %0d (line %h) never ended", htid, stash_live[htid].tgt,
+                           stash_live[htid].line));
+      end
+    endfunction
+
+    // A stash snoop goes to the target named by the request that holds its
+    // tracker, for that request's line, once per stash.
+    function void on_stash_snoop(flit_t f, longint when);
+      port_stash_t st;
+      line_t line;
+      line = f.addr[`GHA_ADDR_W-1:`GHA_OFFSET_W];
+      stash_snoops++;
+
+      // the stash snoop can be the first message of its request
+      if (stash_carrier[f.htid] < 0 && line_queue.exists(line)) begin
+        int head;
+        head = line_queue[line][0];
+        if (live[head].stash && !live[head].htid_known) start(head, f.htid, when, 1, "stash snoop");
+      end
+      if (stash_carrier[f.htid] < 0) begin
+        tb_error($sformatf("stash snoop of tracker %0d to requester %0d, whose request carried no stash", f.htid, f.tgt));
+      end else begin
+        if (stash_carrier_tgt[f.htid] != f.tgt) begin
+          tb_error($sformatf("stash snoop of tracker %0d to requester %0d, the request named requester %0d", f.htid,
+                             f.tgt, stash_carrier_tgt[f.htid]));
+        end
+        if (stash_carrier_line[f.htid] != line) begin
+          tb_error($sformatf("stash snoop of tracker %0d for line %h, the request was for line %h", f.htid, line,
+                             stash_carrier_line[f.htid]));
+        end
+      end
+      if (stash_live.exists(int'(f.htid))) begin
+        tb_error($sformatf("second stash snoop of tracker %0d", f.htid));
+      end
+      if (f.ack_to_req) tb_error($sformatf("stash snoop of tracker %0d with ack_to_req set", f.htid));
+      stash_carrier[f.htid] = -1;
+      st.tgt = int'(f.tgt);
+      st.line = line;
+      st.pulled = 0;
+      st.txn = '0;
+      st.beats = '0;
+      stash_live[int'(f.htid)] = st;
+    endfunction
+
+    function void on_stash_data(flit_t f);
+      int h;
+      h = int'(f.htid);
+      if (stash_live[h].beats[f.beat]) tb_error($sformatf("stash CompData beat %0d of tracker %0d sent twice", f.beat, h));
+      if (f.beat == 1'b1 && !stash_live[h].beats[0]) begin
+        tb_error($sformatf("stash CompData beat 1 of tracker %0d sent before beat 0", h));
+      end
+      if (f.ack_cnt != 0) tb_error($sformatf("stash CompData of tracker %0d with ack_cnt %0d", h, f.ack_cnt));
+      stash_live[h].beats[f.beat] = 1'b1;
     endfunction
 
   endclass

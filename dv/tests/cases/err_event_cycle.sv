@@ -136,7 +136,7 @@ module gha_tb_test;
     // an illegal opcode, found by its op at S5
     line = 42'h3_1040;
     open_capture(`GHA_PRB_REQ_IN, `GHA_EVT_ERROR, `GHA_EVT_REQ_ACCEPT);
-    while (!caches[1].raw_request(4'he, line)) wait_cycles(1);
+    while (!caches[1].raw_request(5'h1E, line)) wait_cycles(1);
     wait_line(1, line);
     error_case("illegal opcode", `GHA_PRB_REQ_IN, -1, DECIDE_DELAY, 1);
 

@@ -82,7 +82,7 @@ module gha_tb_test;
 
     // a second error is counted, sets OVERFLOW and ERR_OVERFLOW, and changes no captured field
     clear_logs();
-    while (!caches[1].raw_request(4'hF, 42'h7_0080)) wait_cycles(1);
+    while (!caches[1].raw_request(5'h1F, 42'h7_0080)) wait_cycles(1);
     wait_line(1, 42'h7_0080);
     count_expected++;
     expect_equal("ILLEGAL_OPCODE: err", last_done(1, 42'h7_0080).err, `GHA_ERR_PROTOCOL);

@@ -29,7 +29,7 @@ module gha_tb_test;
 
     // illegal opcode
     clear_logs();
-    while (!caches[1].raw_request(4'he, line)) wait_cycles(1);
+    while (!caches[1].raw_request(5'h1E, line)) wait_cycles(1);
     wait_line(1, line);
     expect_equal("illegal opcode: err", last_done(1, line).err, `GHA_ERR_PROTOCOL);
     expect_equal("illegal opcode: snoops", snoops_seen(line), 0);
