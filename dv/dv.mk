@@ -38,6 +38,8 @@ DV_SEED_dbg_trace = 67
 DV_SEED_dbg_non_intrusion = 71
 DV_SEED_dbg_non_intrusion_atomics = 79
 DV_SEED_dbg_events = 73
+DV_SEED_random_stash = 151
+DV_SEED_stash_reset_traffic = 157
 dv_seed = $(or $(DV_SEED_$(1)),1)
 
 # testbench defines of a test: the second home of the cycle-identity check
