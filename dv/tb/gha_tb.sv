@@ -161,11 +161,6 @@ module gha_tb #(
   logic [N_REQ-1:0] dom_ack;
   logic irq;
 
-  // The mesh port model sends no stash fields and no SnpRespPull.
-  assign s_req_stash_valid = 1'b0;
-  assign s_req_stash_tgt = '0;
-  assign s_rsp_txn_id = '0;
-
   // the models see the domain pins through the package
   assign dom_ack_pins = MAX_REQ'(dom_ack);
   assign dom_req_pins = MAX_REQ'(dom_req);

@@ -108,7 +108,7 @@ module gha_tb_test;
       gha_tb.u_apb.read(REG_INT_RAW, value);
       expect_equal("STASH_TARGET: PROTOCOL_ERROR raw bit", value[INT_PROTOCOL_ERROR], 1);
 
-      expect_dropped("target beyond the build", 2, base + 25, STASH_WRITE_PTL, 15, reader);
+      expect_dropped("target beyond the build", 0, base + 25, STASH_WRITE_PTL, 15, requester);
       drops++;
       expect_reg(REG_ERR_STATUS, 32'h3, "second STASH_TARGET: VALID and OVERFLOW");
       expect_reg(REG_ERR_INFO, {24'h0, 4'(requester), ERRC_STASH_TARGET}, "second STASH_TARGET: captured ERR_INFO");
@@ -117,11 +117,11 @@ module gha_tb_test;
       clear_error_log();
       gha_tb.u_apb.write(REG_STASH_CTRL, 32'h0);
       line = base + 26;
-      expect_dropped("target beyond the build with EN 0", 2, line, STASH_ONCE_UNIQUE, 4, reader);
+      expect_dropped("target beyond the build with EN 0", 0, line, STASH_ONCE_UNIQUE, 4, requester);
       drops++;
       gha_tb.u_apb.write(REG_STASH_CTRL, 32'h1);
       expect_reg(REG_ERR_STATUS, 32'h1, "STASH_TARGET with EN 0: VALID");
-      expect_reg(REG_ERR_INFO, {24'h0, 4'd2, ERRC_STASH_TARGET}, "STASH_TARGET with EN 0: ERR_INFO");
+      expect_reg(REG_ERR_INFO, {24'h0, 4'd0, ERRC_STASH_TARGET}, "STASH_TARGET with EN 0: ERR_INFO");
       expect_reg(REG_ERR_ADDR_LO, line[31:0], "STASH_TARGET with EN 0: ERR_ADDR_LO");
       expect_reg(REG_ERR_COUNT, 32'h1, "STASH_TARGET with EN 0: ERR_COUNT");
     end

@@ -47,12 +47,12 @@ module gha_tb_test;
         while (mesh.req_credits[2] == 0) wait_cycles(1);
         credit_cycle = cycle;
         while (!caches[2].stash_once(once_line, 1, 4'd2)) wait_cycles(1);
-        while (!caches[1].write_unique(write_line_of, 1, 1, 4'd1)) wait_cycles(1);
         arrival = -1;
         while (caches[2].line_busy(once_line)) begin
           if (arrival < 0) arrival = arrival_of(2, once_line);
           wait_cycles(1);
         end
+        while (!caches[1].write_unique(write_line_of, 1, 1, 4'd1)) wait_cycles(1);
         wait_line(1, write_line_of);
       end
     join
