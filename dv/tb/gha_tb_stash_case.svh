@@ -1,12 +1,5 @@
 // Stash cases: event counters of the stash events, dropped stashes and the entry left behind
 
-localparam int EVT_STASH_SNP = 26;
-localparam int EVT_STASH_PULL = 27;
-localparam int EVT_STASH_DECLINE = 28;
-localparam int EVT_STASH_DROP = 29;
-localparam logic [11:0] REG_STASH_CTRL = 12'h0D0;
-localparam logic [3:0] ERRC_STASH_TARGET = 4'hC;
-
 // counters 12 to 15 hold the four stash events
 localparam int STASH_COUNTER = 12;
 
