@@ -68,6 +68,6 @@ No.  Failing case                                                               
 25   A stash to an uncached line in a full set queues its stash snoop and the victim recall's snoop in one decision. The recall's snoop takes the single snoop bypass, and the stash snoop leaves a cycle late, at S7.                                                                                                                                                                                         minor     The stash snoop takes the bypass ahead of a recall snoop from the same decision.                                                                                                                           dv/tests/cases/stash_latency (the 6-cycle figure, also into a full set)
 26   Forced broadcast is on and T's bit is clear. T's SnpInv and its stash snoop travel in one snoop job, one of them is lost, and the transaction waits forever for the other answer.                                                                                                                                                                                                                         major     When the write's own snoops reach T for any reason, the stash snoop is sent only after T's answer, and a snoop job never sends one target two snoops.                                                      dv/tests/cases/stash_force_bcast (forced broadcast on, T not present)
 27   When T's entry needs a victim recall, the entry is written by the recall's last op some 6 cycles after T's answer, so the CompData misses its 4-cycle target in every full set.                                                                                                                                                                                                                           minor     The 4-cycle target is stated for entries that need no recall.                                                                                                                                              dv/tests/cases/stash_latency (the CompData figure with and without a recall)
-28   The request opcode field widens to 5 bits with no stated need.                                                                                                                                                                                                                                                                                                                                            minor     The specification gives the reason. The stash takes the last two free codes, and the persistent-memory flush planned later needs codes of its own.                                                         make lint and make elab on both builds once the field is widened
+28   The request opcode field widens to 5 bits with no stated need.                                                                                                                                                                                                                                                                                                                                            minor     The specification gives the reason. The stash takes the last two free codes, and the persistent-memory flush planned later needs codes of its own.                                                         dv/tests/cases/stash_illegal_opcodes (opcodes 0x10 to 0x1F on the 5-bit field), and make lint and make elab on both builds
 29   A write stash's CompData leaves before the B, and the B returns SLVERR. T holds the new line in E, memory never took it, and once T has evicted the clean line, readers see the old value.                                                                                                                                                                                                                minor     The error is logged and reported in the writer's Comp, and memory's copy of the line is undefined afterwards, as after any failed write.                                                                   dv/tests/cases/stash_write_error (SLVERR on the write, checking the writer's err and the error log)
 ===  ========================================================================================================================================================================================================================================================================================================================================================================================================  ========  =========================================================================================================================================================================================================  ======================================================================================================================================================================

@@ -92,6 +92,36 @@ task automatic stash_request(int cache, line_t line, int kind, int target, bit s
   wait_line(cache, line);
 endtask
 
+// The home's messages to the requester since the port logs were cleared:
+// Comp alone for a StashOnce, DBIDResp then Comp for a WriteUnique, and
+// the Comp with state I, ack_cnt 0, fwd clear and err OK.
+function automatic void expect_own_messages(string name, int cache, int kind);
+  logic [4:0] expected[$];
+  int seen;
+  if (kind == STASH_WRITE_FULL || kind == STASH_WRITE_PTL) expected = '{5'(`GHA_RSP_DBID), 5'(`GHA_RSP_COMP)};
+  else expected = '{5'(`GHA_RSP_COMP)};
+  seen = 0;
+  foreach (mesh.home_out_log[i]) begin
+    flit_t f;
+    f = mesh.home_out_log[i].flit;
+    if (f.tgt != cache || f.cls == CLS_SNP) continue;
+    if (f.cls == CLS_DAT) begin
+      tb_error($sformatf("%s: CompData beat to the requester in cycle %0d", name, mesh.home_out_log[i].when));
+      continue;
+    end
+    if (seen < expected.size() && f.opcode != expected[seen]) begin
+      tb_error($sformatf("%s: response %0d to the requester has opcode %0d, expected %0d", name, seen, f.opcode,
+                         expected[seen]));
+    end
+    if (f.opcode == 5'(`GHA_RSP_COMP) && (f.state != `GHA_ST_I || f.ack_cnt != 0 || f.fwd || f.err != `GHA_ERR_OK)) begin
+      tb_error($sformatf("%s: Comp with state %0d, ack_cnt %0d, fwd %0d, err %0d", name, f.state, f.ack_cnt, f.fwd,
+                         f.err));
+    end
+    seen++;
+  end
+  expect_equal({name, ": responses to the requester"}, seen, expected.size());
+endfunction
+
 // A stash that the home must drop, on a line that no cache holds: no stash
 // snoop, the request's own row (StashOnce: one Comp and nothing else,
 // WriteUnique: DBIDResp, one memory write, Comp), and one more STASH_DROP.
@@ -106,9 +136,11 @@ task automatic expect_dropped(string what, int cache, line_t line, int kind, int
   name = $sformatf("%s, %s from %0d naming %0d", what, stash_kind_name(kind), cache, target);
   read_drops(drops_before);
   clear_logs();
+  mesh.clear_port_logs();
   stash_request(cache, line, kind, target, stash_valid);
   wait_memory_quiet(40);
   done = last_done(cache, line);
+  expect_own_messages(name, cache, kind);
   expect_equal({name, ": stash snoops"}, stash_snoops_in_log(), 0);
   expect_equal({name, ": snoops of the line"}, snoops_seen(line), 0);
   expect_equal({name, ": memory reads"}, reads_of(line), 0);
