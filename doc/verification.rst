@@ -176,6 +176,109 @@ The faults below are deliberate test bugs. Each one was applied to a copy of the
 
 The first fault is the order that ``atomic_walk_lone_slow_b`` was written for. With it, the older checker has no order assertion that fires, because the atomic had started and only members that have not started were held against a recall that starts. The faults are forces on a register of the chain logic rather than edits of its source. On that copy the chain logic still links the recall and wakes it a second time, so other checks fire later. Two earlier attempts gave nothing to compare: forcing ``rc_chain`` low for walk recalls left the walk recall without a snoop, and forcing the link selection ``rc_sel`` to zero left the recall unwoken, so the exit never ended.
 
+Cache stashing
+--------------
+
+The RTL of this step accepts every stash request and drops every stash in its decision. A StashOnce gets its Comp and nothing else, a WriteUnique with a stash is served by its own row, STASH_DROP counts each drop, and a target at or above N_REQ is logged as STASH_TARGET. The stash snoops, the pulls and the CompData to the target come later. The testbench already models both sides of a stash, so the drop cases below keep their expected outcomes with the later RTL, and the random cases check the identities of the stash events whatever the home decides.
+
+Requesters and targets
+~~~~~~~~~~~~~~~~~~~~~~
+
+The request port model drives the 5-bit opcode, ``s_req_stash_valid`` and ``s_req_stash_tgt``, and the response port model drives ``s_rsp_txn_id``, which only a SnpRespPull uses. When ``cfg.pct_stash`` is above 0, that share of the random accesses of each cache are StashOnceShared, StashOnceUnique, WriteUniqueFull or WriteUniquePtl with a stash, each naming a random requester of the build (the sender included). The stash draw comes after the atomic draw and only when ``pct_stash`` is set, so a case without stashes draws the same random numbers as before. We compared the logs of ``random_traffic`` and ``random_contention`` on both builds with those of the testbench before the change, and apart from the command line they were identical.
+
+A cache answers a stash snoop from its snoop queue like any other snoop, never waiting for a request of its own (rule 1). It pulls only when rule 8 allows it, and then only with probability ``cfg.stash_pull_pct`` (70% by default), and it declines with SnpResp (state I, no flags) otherwise. Rule 8 holds in the model when the cache has:
+
+- no copy of the line and no eviction buffer for it,
+- no request, atomic or pulled stash of its own for the line,
+- fewer than ``cfg.stash_buffers`` pulled stashes (2 by default) and room for the line under its capacity.
+
+A pull carries a free ``txn_id`` of the cache. From the pull until the CompAck the line counts as busy, so the cache sends no request for it. The CompData must carry the HTID of the stash snoop, ``ack_cnt`` 0 and E, or S after SnpStashShared, and the cache then installs the line and sends CompAck. A cache that is leaving the domain declines every stash (rule 9). It sends DomainExit only once every stash it pulled has completed, and the exit flush has written back or evicted the line like any other E line.
+
+Checks
+~~~~~~
+
+A stashed line is compared with the global image when both beats have arrived. The CompData of a write stash may leave before the writer's Comp, which is where the image takes the write, so the data may also equal the image merged with a live WriteUnique with a stash of that line. The port model checks that a stash snoop goes to the target and line named by the request that holds its HTID, once a stash and without ``ack_to_req``, that a SnpRespPull answers a stash snoop, that T's CompAck comes after both CompData beats, and that the HTID is not given to another request before the stash has ended. A StashOnce must get one Comp with state I, ``err`` OK, ``ack_cnt`` 0 and ``fwd`` clear. The writer of a WriteUnique with a stash is held to the same checks as any WriteUnique, and the final memory compare checks the memory image.
+
+The stash cases select STASH_SNP, STASH_PULL, STASH_DECLINE and STASH_DROP on event counters 12 to 15 while the traffic is idle, clear the counters, and compare them at the end with the counts taken at the ports:
+
+- STASH_SNP with the stash snoops on ``m_snp``, STASH_PULL with the SnpRespPull and STASH_DECLINE with the SnpResp answers to stash snoops,
+- STASH_PULL plus STASH_DECLINE with STASH_SNP,
+- STASH_SNP plus STASH_DROP with the accepted requests that carried a stash (every StashOnce and every WriteUnique with ``stash_valid`` set).
+
+A drop is shown at the ports by what is missing. The directed cases check that the dropped request sent no stash snoop and no snoop of its line, made no memory read (a partial write with a stash that was not dropped reads memory), and completed as without a stash. They read STASH_DROP before and after each request, and then read the line from the target or another cache. That read must miss with no snoop and get E, which shows that the stash left no entry. The cases of an owner and of T's bit use a later write or ReadUnique instead, whose snoops show the entry unchanged.
+
+Because 0x0E and 0x0F are now StashOnce, the cases ``error_outcomes``, ``err_log_irq`` and ``err_event_cycle`` send 0x1E and 0x1F as their illegal opcodes.
+
+Stash cases
+~~~~~~~~~~~
+
+=========================  ==============================================================================================
+Case                       Checks
+=========================  ==============================================================================================
+``stash_drop_target``      every kind of stash naming the requester itself, an offline target, and a target whose
+                           DomainExit was accepted (DOM_EXIT read before and after), none logged. In the small build,
+                           targets 7, 15 and 4 (the last with STASH_CTRL.EN 0) are logged as STASH_TARGET, with VALID,
+                           OVERFLOW, ERR_INFO, ERR_ADDR, ERR_COUNT and the PROTOCOL_ERROR raw bit read over APB. A
+                           StashOnce with ``stash_valid`` clear is still a stash.
+``stash_drop_entry``       StashOnceShared and StashOnceUnique finding an owner (which keeps E), T's bit set with no
+                           owner (T keeps S, a later ReadUnique invalidates T alone), and a set with a wildcard way made
+                           by SF_INJECT (no broadcast, the SF_UNCORRECTABLE log entry)
+``stash_ctrl``             STASH_CTRL reset value, the single RW bit, byte strobes, and EN 0 dropping every kind of stash
+                           naming an online target, without a log entry
+``stash_illegal_opcodes``  request opcodes 0x10 to 0x1F, half of them with stash fields set: Comp with ``err`` PROTOCOL, no
+                           snoop or memory access, ILLEGAL_OPCODE captured with its requester and line, ERR_COUNT 16, no
+                           stash counted
+``stash_reset_traffic``    reset during random traffic with stashes and STASH_CTRL.EN 0, then a StashOnceUnique on the
+                           port within two cycles of the first request credit, a WriteUniqueFull with a stash after it,
+                           STASH_DROP selected by an APB write that waited for the sweep, STASH_CTRL back at 1, and
+                           random stash traffic again
+``random_stash``           random traffic with 12% stash requests, FORCE_BCAST on, ways 0 and 2 disabled, requester 1
+                           throttled to 2 credits, STASH_CTRL.EN 0 for 3,000 of the 16,000 cycles, the event identities
+=========================  ==============================================================================================
+
+``random_stash`` and ``stash_reset_traffic`` run with seeds 151 and 157, the others with seed 1. No case here expects a stash snoop, a pull or a CompData to a target.
+
+Results
+~~~~~~~
+
+Every stash case passes on both builds of the RTL with the stash request step and the stash registers and events merged, in ``make test-top`` and in ``make test-top-one``. The stash requests are those accepted at the port after the counters were cleared, and each was dropped.
+
+=========================  ==============  ==============  ============================
+Case                       Large build     Small build     STASH_SNP, PULL, DECLINE
+=========================  ==============  ==============  ============================
+``stash_drop_target``      13 drops        16 drops        0, 0, 0
+``stash_drop_entry``       6 drops         6 drops         0, 0, 0
+``stash_ctrl``             8 drops         8 drops         0, 0, 0
+``stash_illegal_opcodes``  1 drop          1 drop          0, 0, 0
+``stash_reset_traffic``    224 drops       129 drops       0, 0, 0
+``random_stash``           229 drops       386 drops       0, 0, 0
+=========================  ==============  ==============  ============================
+
+The same ``make test-top -j2`` passed all 298 results, the existing cases included. The testbench with the stash model also builds and runs ``smoke`` and ``stash_drop_target`` under Verilator (``make tb-verilator``, small build).
+
+The target side of the cache model (pull or decline, the CompData checks, the held requests and rule 9 at an exit) has not run yet, because no home sends a stash snoop so far. It compiles in both simulators, and it will first run with the stash flows.
+
+Deliberate test bugs
+~~~~~~~~~~~~~~~~~~~~
+
+The faults below are deliberate test bugs, each applied to a copy of the tree in the build folder and run with ``make test-top-one`` from that copy. The table gives the first checks that fired.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Deliberate test bug in the copy
+     - Case and build
+     - First checks to fire
+   * - The request port model drops opcode bit 4 (``s_req_opcode`` driven with ``{1'b0, f.opcode[3:0]}``)
+     - ``stash_illegal_opcodes``, small and large
+     - Opcode 0x10 reaches the home as ReadShared, so the port model reports a CompData for a request that is no read, and the cache a CompData for opcode 16. The run stops after 40 errors.
+   * - The request port model never sets ``s_req_stash_valid``
+     - ``stash_drop_target``, small
+     - STASH_DROP added 0 instead of 1 for the WriteUniqueFull and WriteUniquePtl with a stash, 10 errors in all
+   * - The drop check expects one stash snoop from every dropped stash
+     - ``stash_ctrl``, small
+     - The stash snoop count of each of the eight requests with STASH_CTRL.EN 0, 8 errors in all
+
 Equivalence and gate-level simulation
 -------------------------------------
 
