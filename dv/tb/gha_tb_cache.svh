@@ -102,10 +102,6 @@
     int buffer_answers;
     int error_completions;
     int poisoned_fills;
-    int stash_offers;
-    int stash_pulled;
-    int stash_declined;
-    int stash_filled;
 
     // no random traffic of this cache while set
     bit paused;
@@ -149,10 +145,6 @@
       buffer_answers = 0;
       error_completions = 0;
       poisoned_fills = 0;
-      stash_offers = 0;
-      stash_pulled = 0;
-      stash_declined = 0;
-      stash_filled = 0;
       paused = 0;
       phase = PHASE_ONLINE;
       exit_keep.delete();
@@ -568,13 +560,11 @@
       flit_t f;
       logic [`GHA_TXN_W-1:0] txn;
       stash_pull_t st;
-      stash_offers++;
       if (current != `GHA_ST_I) begin
         tb_error($sformatf("%s got stash snoop opcode %0d for line %h while it holds the line in %s", name(), s.opcode,
                            line, state_name(current)));
       end
       if (!may_pull(line, current) || !chance(cfg.stash_pull_pct) || !alloc_txn(txn)) begin
-        stash_declined++;
         trace(line, $sformatf("%s declines the stash of tracker %0d", name(), s.htid));
         send_rsp_home(`GHA_RSP_SNP_RESP, s.htid, `GHA_ST_I, 0, 0, 0);
         return;
@@ -585,7 +575,6 @@
       st.snoop = s.opcode[2:0];
       st.pulled = cycle;
       stashes[int'(txn)] = st;
-      stash_pulled++;
       trace(line, $sformatf("%s pulls the stash of tracker %0d with txn %0d", name(), s.htid, txn));
       f = '0;
       f.cls = CLS_RSP;
@@ -632,7 +621,6 @@
       set_state(line, stashes[key].grant);
       send_rsp_home(`GHA_RSP_COMP_ACK, stashes[key].htid, `GHA_ST_I, 0, 0, 0);
       stashes.delete(key);
-      stash_filled++;
       stash_fills++;
       last_progress = cycle;
     endfunction
