@@ -10,11 +10,12 @@ include dv/unit/dec/dec.mk
 include dv/unit/dbg/dbg.mk
 
 .PHONY: test-unit
-test-unit: test-unit-sf test-unit-snp test-unit-dbuf test-unit-regs test-unit-trk test-unit-dec
+test-unit: test-unit-sf test-unit-snp test-unit-dbuf test-unit-regs test-unit-trk test-unit-dec test-unit-dbg-alone
 
 # The unit runs of CI that are not made under Verilator for coverage. The first seed of every unit
 # testbench and variant runs there (COV_UNIT_RUNS in dv/coverage.mk), and the other seeds and the
-# long carry run of the register block run here.
+# long carry run of the register block run here, with the debug unit's own testbench, which has no
+# Verilator run yet.
 .PHONY: test-unit-rest
 test-unit-rest:
 	@status=0; \
@@ -22,4 +23,5 @@ test-unit-rest:
 	$(MAKE) --no-print-directory test-unit-dbuf DBUF_SEEDS="2 3" || status=1; \
 	$(MAKE) --no-print-directory test-unit-regs REGS_SEEDS=2 || status=1; \
 	$(MAKE) --no-print-directory test-unit-dec DEC_SEEDS=2 || status=1; \
+	$(MAKE) --no-print-directory test-unit-dbg-alone || status=1; \
 	exit $$status
