@@ -157,7 +157,7 @@ small build's R-channel figures are bounded by its 24 reads in flight against a 
 |---|---|---|
 | unit and top-level tests, both builds, with assertions on | `make test` | no whole run on the release RTL finished in one go (the CI runs were stopped, see Running the checks). On the release RTL, every unit testbench, 20 figure and non-intrusion results, 104 atomic, recall, exit and hot-line results and 71 more results of the stopped eight-core CI run passed, none failed. The last whole `make test-top`, on the RTL before the recall place fix, the ALU change and the handoff checker, passed 286 results (123 cases on both builds, some on several seeds) |
 | line and branch coverage, every case of both builds and every unit testbench under Verilator | `make coverage` | lines 99.8% and branches 99.8% over all runs (large cases 99.8% and 99.4%, small 99.8% and 99.3%, unit testbenches 99.4% and 99.1%), every one of the 115 cover points hit (CI run of d4f65de on two cores, not rerun whole on the release RTL, where 46 coverage runs of the stopped CI run passed) |
-| proofs, all unbounded (k-induction or PDR) | `make formal` | 22 proofs: FIFO at two depths, ingress order, credits, offers and throttle, the filter's issue rules, the data buffer merge (two byte lanes) with atomics in the other slot, the data buffer's execute path (operand, result against the ALU reference, line pass, old value), the atomic ALU against its reference for every operation and size (five proofs), the tracker chains' arrival order, exactly-once start and progress with recall links, recalls during a run and the line pass, the close bound at 32 and 128 trackers with held recall wakes counted out, and the push of a held recall wake in every cycle from the third of a stop at 32 and 128 trackers; on the RTL with the one-prefix close pick the 7 chain and close proofs passed one by one with `make formal-<proof>` (order and progress on their second run, after a time-out at 600 s on a heavily loaded machine), and on the release RTL the 13 chain, close, data buffer and ALU proofs passed one by one with `make formal-<proof>` on the final RTL, the other 7 in the last whole run, and their files are unchanged since |
+| proofs, all unbounded (k-induction or PDR) | `make formal` | 22 proofs: FIFO at two depths, ingress order, credits, offers and throttle, the filter's issue rules, the data buffer merge (two byte lanes) with atomics in the other slot, the data buffer's execute path (operand, result against the ALU reference, line pass, old value), the atomic ALU against its reference for every operation and size (five proofs), the tracker chains' arrival order, exactly-once start and progress with recall links, recalls during a run and the line pass, the close bound at 32 and 128 trackers with held recall wakes counted out, and the push of a held recall wake in every cycle from the third of a stop at 32 and 128 trackers; on the RTL with the one-prefix close pick the 7 chain and close proofs passed one by one with `make formal-<proof>` (order and progress on their second run, after a time-out at 600 s on a heavily loaded machine, and the 128-tracker close proof after two time-outs and a rewrite of its one-hot invariant), and on the release RTL the 13 chain, close, data buffer and ALU proofs passed one by one with `make formal-<proof>` on the final RTL, the other 7 in the last whole run, and their files are unchanged since |
 | handoff budget, five cycles from the last answer to the successor's snoop or AR, every top-level case of both builds | `make test-top` | none late in 284 results: 111,227 handoffs watched, 63,644 met, 14,966 late on a path that was busy at the decision, 32,614 freed without a snoop or AR (the checker is described on the verification page) |
 | one-line RTL faults | `make mutants` | 82 rows in every unit, 77 killed, 4 equivalent (proved in both builds), 1 waived (M43), every proof recorded by file hash |
 
