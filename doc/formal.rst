@@ -55,7 +55,7 @@ compare)              for every operation of the task, every    offset
                       size and offset and an old beat taken
                       from the slot or forwarded from the last
                       result, which holds until the next one
-gha_trk_chain         members of a line, recalls and passed     N_TRK 4,           k-induction,  185 s
+gha_trk_chain         members of a line, recalls and passed     N_TRK 4,           k-induction,  81 s
 (order)               lines included, start in arrival order,   2 lines            depth 3
                       a line has at most one live head, a
                       request appended as a recall links
@@ -63,12 +63,12 @@ gha_trk_chain         members of a line, recalls and passed     N_TRK 4,        
                       recall's successor, and a member that
                       takes a passed line closes after the
                       member that passed it
-gha_trk_chain (once)  every member starts exactly once (never   as above           k-induction,  364 s
+gha_trk_chain (once)  every member starts exactly once (never   as above           k-induction,  75 s
                       both passed and woken or handed off), is                     depth 3
                       freed only after it started, and while
                       it waits has an older member of its line
                       that has not handed off
-gha_trk_chain         a ready tracker is picked to close        N_TRK 4, 2 lines,  k-induction,  578 s
+gha_trk_chain         a ready tracker is picked to close        N_TRK 4, 2 lines,  k-induction,  98 s
 (progress)            within 4 cycles                           no recalls         depth 5
 gha_trk_close (n32,   a ready tracker is picked to close        N_TRK 32 and 128,  k-induction,  7 s, 212 s
 n128)                 within N_TRK cycles in which no recall    with recalls       depth 2
@@ -78,7 +78,7 @@ gha_trk_close         from the third cycle of a stop of the     N_TRK 32 and 128
                       them is pushed in every cycle
 ====================  ========================================  =================  ============  ==========
 
-The times are those of one ``make formal`` run with ``FORMAL_JOBS=2`` on 8 cores shared with other work, at a one-minute load average between 30 and 47. The whole run took 11 min 47 s (985 s of CPU time by the proof tool's count). The slowest proof, the close bound at 128 trackers, used 269 s of its 600 s limit, and an earlier run of the chain once proof at a load average of 46 used 374 s. After the tracker's timing restructure was merged, ``make formal`` ran again with ``FORMAL_JOBS=2``, at a load average between 23 and 49, and all 14 proofs passed in 23 min 35 s. The slowest were the chain once proof (452 s), the chain order proof (422 s), the ingress order proof (401 s) and the close bound at 128 trackers (333 s), so on a machine this heavily loaded the chain proofs come within 150 s of their limit. The chain and close rows of the table were measured again after recalls were added to the close harness and appends beside recall links to the chain harness, each proof started alone with ``make formal-<proof>`` and at most three running at a time, at a one-minute load average between 56 and 78. The close bound at 128 trackers then used 593 s of its 600 s limit, so on a machine loaded like this it can time out, and a second run at a load average between 39 and 63 took 249 s. With the pass in the chain harness, the three chain rows were measured again in the same way, at most two proofs at a time, at a one-minute load average between 9 and 40. Earlier runs of the same harness logic at a load average between 35 and 71 took 499 s (order), 448 s (once) and 544 s (progress), so under such a load the progress proof can time out as well. After recalls during a run were allowed in the chain harness and atomics in the data buffer harness, the three chain rows and the data buffer rows were measured again in the same way, at a one-minute load average between 23 and 30. The once proof then used 574 s, the progress proof 564 s and the data buffer's execute proof 513 s of their 600 s limit, so each of them can time out on a machine loaded like this. The progress proof runs without recalls, so its harness logic did not change. The chain proofs ran again on the final chain RTL, whose last change was to a comment, at a load average between 19 and 26 (order 310 s, once 246 s, progress 463 s). The close proofs read the same unit and ran again then too, in 15 s at 32 trackers and 515 s at 128. The chain rows of the table were measured once more after the last change to the place check of the harness, which leaves the other tasks as they were, at a load average between 14 and 16 (order 216 s, once 314 s, progress 348 s). After the ALU's 64-bit add was rebuilt as a carry tree, the five ALU proofs and the data buffer proofs ran again in the same way, at a load average between 21 and 25: add 48 s, logic 14 s, minmax 102 s, swap 11 s and compare 34 s, and the ALU cover task reached its covers in 4 s. The data buffer's merge proofs took 12 s and 20 s and its execute proof 352 s. A bounded check of the execute harness from reset reached step 9 after 4 minutes with yices and after 44 s with bitwuzla, which is why the execute proof runs on bitwuzla. A run with boolector in place of yices did not finish within the limit, PDR did not finish within 300 s at 32 trackers, and at an induction depth of 1 the link invariants are not inductive. After the timing parameters of the Findings were added to the close harness (left out at their zero defaults, so the proofs read the same model), the 32-tracker proof passed in 31 s and the 128-tracker proof in 326 s, run alone at a one-minute load average near 15. At a load average of 20 to 26 the 128-tracker proof ran out of its limit, with this harness and with the one before the change alike. The close pick is now one prefix over the ready entries, registered one-hot (see the microarchitecture page). It picks the same entry in the same cycle as before, so no property of the chain or close harness changed its timing. Both harnesses gained an invariant that holds the close and free registers one-hot to the close index and the free index, and they read the index that the unit encodes from the close register. The chain and close rows were measured again on that RTL, each proof started with ``make formal-<proof>`` and at most two at a time, at a one-minute load average between 15 and 33. The first runs of the order and progress proofs timed out at 600 s at a load average near 30, and their reruns passed in 185 s and 578 s. The 128-tracker close proof timed out twice while its one-hot invariant compared the whole close register with a shifted bit, and it passed in 385 s once the invariant was written per tracker. The once proof took 364 s. The close rows of the table were measured last, on the final harness, at a load average near 8. The progress proof then came within 22 s of its limit, so on a loaded machine it can time out. The depth of a k-induction proof is the number of cycles over which the induction step assumes the properties, and the base case checks every trace of that length from reset.
+The times are those of one ``make formal`` run with ``FORMAL_JOBS=2`` on 8 cores shared with other work, at a one-minute load average between 30 and 47. The whole run took 11 min 47 s (985 s of CPU time by the proof tool's count). The slowest proof, the close bound at 128 trackers, used 269 s of its 600 s limit, and an earlier run of the chain once proof at a load average of 46 used 374 s. After the tracker's timing restructure was merged, ``make formal`` ran again with ``FORMAL_JOBS=2``, at a load average between 23 and 49, and all 14 proofs passed in 23 min 35 s. The slowest were the chain once proof (452 s), the chain order proof (422 s), the ingress order proof (401 s) and the close bound at 128 trackers (333 s), so on a machine this heavily loaded the chain proofs come within 150 s of their limit. The chain and close rows of the table were measured again after recalls were added to the close harness and appends beside recall links to the chain harness, each proof started alone with ``make formal-<proof>`` and at most three running at a time, at a one-minute load average between 56 and 78. The close bound at 128 trackers then used 593 s of its 600 s limit, so on a machine loaded like this it can time out, and a second run at a load average between 39 and 63 took 249 s. With the pass in the chain harness, the three chain rows were measured again in the same way, at most two proofs at a time, at a one-minute load average between 9 and 40. Earlier runs of the same harness logic at a load average between 35 and 71 took 499 s (order), 448 s (once) and 544 s (progress), so under such a load the progress proof can time out as well. After recalls during a run were allowed in the chain harness and atomics in the data buffer harness, the three chain rows and the data buffer rows were measured again in the same way, at a one-minute load average between 23 and 30. The once proof then used 574 s, the progress proof 564 s and the data buffer's execute proof 513 s of their 600 s limit, so each of them can time out on a machine loaded like this. The progress proof runs without recalls, so its harness logic did not change. The chain proofs ran again on the final chain RTL, whose last change was to a comment, at a load average between 19 and 26 (order 310 s, once 246 s, progress 463 s). The close proofs read the same unit and ran again then too, in 15 s at 32 trackers and 515 s at 128. The chain rows of the table were measured once more after the last change to the place check of the harness, which leaves the other tasks as they were, at a load average between 14 and 16 (order 216 s, once 314 s, progress 348 s). After the ALU's 64-bit add was rebuilt as a carry tree, the five ALU proofs and the data buffer proofs ran again in the same way, at a load average between 21 and 25: add 48 s, logic 14 s, minmax 102 s, swap 11 s and compare 34 s, and the ALU cover task reached its covers in 4 s. The data buffer's merge proofs took 12 s and 20 s and its execute proof 352 s. A bounded check of the execute harness from reset reached step 9 after 4 minutes with yices and after 44 s with bitwuzla, which is why the execute proof runs on bitwuzla. A run with boolector in place of yices did not finish within the limit, PDR did not finish within 300 s at 32 trackers, and at an induction depth of 1 the link invariants are not inductive. After the timing parameters of the Findings were added to the close harness (left out at their zero defaults, so the proofs read the same model), the 32-tracker proof passed in 31 s and the 128-tracker proof in 326 s, run alone at a one-minute load average near 15. At a load average of 20 to 26 the 128-tracker proof ran out of its limit, with this harness and with the one before the change alike. The close pick is now one prefix over the ready entries, registered one-hot (see the microarchitecture page). It picks the same entry in the same cycle as before, so no property of the chain or close harness changed its timing. Both harnesses gained an invariant that holds the close and free registers one-hot to the close index and the free index, and they read the index that the unit encodes from the close register. The chain and close rows were measured again on that RTL, each proof started with ``make formal-<proof>`` and at most two at a time, at a one-minute load average between 15 and 33. The first runs of the order and progress proofs timed out at 600 s at a load average near 30, and their reruns passed in 185 s and 578 s. The 128-tracker close proof timed out twice while its one-hot invariant compared the whole close register with a shifted bit, and it passed in 385 s once the invariant was written per tracker. The once proof took 364 s. The progress proof then came within 22 s of its limit, so on a loaded machine it can time out. The chain and close rows of the table were measured last, on the final harnesses, at a load average between 1 and 8, where the three chain proofs took 81 s (order), 75 s (once) and 98 s (progress). The depth of a k-induction proof is the number of cycles over which the induction step assumes the properties, and the base case checks every trace of that length from reset.
 
 The cover tasks show that the harnesses are not vacuous. ``make formal-gha_dbuf.reach`` reaches a read of a beat with WrData alone in 10 cycles and a read of a merged beat in 12 (owner's byte) and 13 (requester's byte). With atomics in the other slot it also reaches a beat of the watched slot sent round the merge queue by an execute write to its bank in 5 cycles, and a merge write of the watched beat held back by an execute write in 8 (9 s for all five). ``make formal-gha_dbuf.exec_reach`` reaches an execute write, a pass write and a member three cycles behind its predecessor that takes the line from the insert stage in 14 cycles, a CompData read of an old value in 17 and a memory write read of a line that was passed in and executed in 20 (115 s). ``make formal-gha_trk_chain.reach`` reaches a recall woken at once in 7 cycles, an S3 append in 9, and a start by handoff and a start by the free of a predecessor in 10. Its covers of a recall linked ahead of a waiting member, a recall started by handoff or by a free, three members of one line and the stale predecessor cases lie at 11 cycles or more, and they were not reached in 20 minutes at a load average above 40. ``make formal-gha_trk_chain.link`` reaches a request appended behind the same member that a recall links behind, in the same cycle, in 11 cycles (20 s). ``make formal-gha_trk_chain.run`` reaches a run of three, in which the member that took the first pass passes the line on, in 13 cycles (33 s), and ``make formal-gha_trk_chain.pass_append`` reaches a pass in the cycle in which a new request is appended behind the member that takes the line, in 12 cycles (19 s). Both run without recalls. ``make formal-gha_trk_chain.run_recall`` reaches a recall linked behind a run's tail and one linked behind a lone picked atomic in 8 cycles, and one linked behind a tail that holds a passed line in 13 (110 s on the final RTL). Its fourth cover, a recall linked ahead of a member of a run, which is the failure of the place task, is reached in 16 cycles (430 s). In that trace atomic A0 in tracker 3 is picked in cycle 8, A1 (tracker 0) and A2 (tracker 1) are appended behind it in cycles 8 and 11, A0 passes its line to A1 in cycle 12 and is freed in cycle 14, and in cycle 15 a recall in tracker 3 links behind A1, which has not been picked, ahead of A2. An earlier form of the check also counted a member that was picked to close as part of the run, and its cover was then reached by a recall linked behind another recall whose predecessor, a lone atomic, was closing, which is no failure of the rule. ``make formal-gha_trk_close.reach`` reaches a held recall wake at 32 trackers in 6 cycles, and in the same cycle a ready tracker whose close is stopped by it (10 s). ``make formal-gha_trk_close.reach_hold`` reaches a stop in its third cycle at 8 trackers with four lines in 8 cycles (2 s). None of the cover tasks is part of ``make formal``.
 
