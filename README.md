@@ -241,7 +241,12 @@ endpoints are APB register paths of the debug unit and the register block (`u_db
 and branch settings, the trace read pointer, and `u_regs.prdata_reg`), which start at the APB port
 with half the period gone and reach registers some 500 ps down the clock tree through chains of hold
 buffers (36 on the worst path). The close pick's own registers pass with +263 ps (`close_above_reg`)
-and +460 ps (the one-hot pick) in the same layout. The small build was not laid out again.
+and +460 ps (the one-hot pick) in the same layout. The release 1.1 netlist, laid out again in the
+same way, gave +8.0 ps once more, so the flow repeats itself and the difference comes from the new
+netlist. It shows in the hold repair after global routing, which found 1,513 endpoints with hold
+violations where the release layout found 720, and inserted 25,712 hold buffers where the release
+layout inserted 998, most of them after hold was already met. The whole layout holds 53,759 hold
+buffers against 36,897. The small build was not laid out again.
 
 Both builds are laid out whole on the release 1.1 RTL, and the large build is closed whole, not by
 units. The unit layouts below are older and were not run again.
@@ -313,7 +318,9 @@ None of these corrupts data or hangs the home, and no feature of release 1.1 is 
   5 endpoints, `make pnr-large`), where the release RTL closed with +8.0 ps. Every failing endpoint is
   an APB register path of the debug unit or the register block that reaches a register about 500 ps
   down the clock tree through a chain of hold buffers. The close pick's own paths pass with +263 ps.
-  Those APB paths are not changed by the close pick, and they have not been reworked.
+  Those APB paths are not changed by the close pick. The release netlist still closes (+8.0 ps on a
+  second run), and with the new netlist the hold repair after global routing inserted 25,712 hold
+  buffers against 998. Neither the paths nor the layout settings have been changed.
 - The five-cycle handoff budget is not proved. `make formal-gha_handoff.prove` checked every trace of up
   to 20 cycles from reset before its 600 s limit, too short for a successor's snoop. The budget is
   checked in simulation by `gha_handoff_checker` in every top-level case of both builds, under the
