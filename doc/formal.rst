@@ -233,7 +233,7 @@ Simulation
 
 The bound checker's new assertions (``a_close_bound_run`` and ``a_append_link_next``) passed in ``make test-unit-trk-small``, ``make test-unit-trk-large``, ``make test-unit-trk-recall`` and the top-level tests ``busy_victim_chains`` (small and large), ``random_recall`` and ``recall_behind_head`` (small), run in the simulator. The small unit run includes appends beside recall links on the same member.
 
-On the RTL with the one-prefix close pick, the checker without the plain bound and with ``a_hold_push`` passed in ``make test-unit-trk`` (small, large, recall and the back-invalidation unit) and in these top-level cases of both builds, each run by its result target of the simulator: ``smoke``, ``hot_line``, ``hot_line_modified``, ``hot_line_mixed``, ``random_traffic``, ``random_contention``, ``random_recall`` (seed 37), ``recall_wake_held``, ``recall_tracker_reuse``, ``busy_victim_chains``, ``recall_behind_head``, ``atomic_contention`` (seed 127), ``atomic_walk_lone_slow_b``, ``dom_exit_traffic`` (seed 61), ``throughput_cold``, ``throughput_full``, ``throughput_full_sf``, ``latency_figure``, ``atomic_hot_counter`` and ``mem_order_follow_up``. The rest of ``make test-top`` and the coverage runs under Verilator were not run on it.
+On the RTL with the one-prefix close pick, the checker without the plain bound and with ``a_hold_push`` passed in ``make test-unit-trk`` (small, large, recall and the back-invalidation unit) and in these top-level cases of both builds, each run by its result target of the simulator: ``smoke``, ``hot_line``, ``hot_line_modified``, ``hot_line_mixed``, ``random_traffic``, ``random_contention``, ``random_recall`` (seed 37), ``recall_wake_held``, ``recall_tracker_reuse``, ``busy_victim_chains``, ``recall_behind_head``, ``atomic_contention`` (seed 127), ``atomic_walk_lone_slow_b``, ``dom_exit_traffic`` (seed 61), ``throughput_cold``, ``throughput_full``, ``throughput_full_sf``, ``latency_figure``, ``atomic_hot_counter`` and ``mem_order_follow_up``. A whole ``make test-top`` then passed all 286 results on it. The coverage runs under Verilator were not run on it, but ``recall_wake_held`` of the small build passed under Verilator with the checker bound (``make tb-verilator``).
 
 Not proved yet
 --------------
