@@ -337,7 +337,7 @@ Ideal-clock paths. The ideal-clock figure of ``make synth-large`` times the netl
 9   ``u_dbuf.u_exec.u_alu.align_operand_field_reg``  ``u_dbuf.u_exec.u_alu``: ``operate_sum_reg``          -5.6 ps    1          36     none                      -5.6 ps                     logic depth
 ==  ===============================================  ====================================================  =========  =========  =====  ========================  ==========================  ===========
 
-The close pick of the tracker chains has left the list. Before the one-prefix pick it was the one path too deep in logic alone, at -136.1 ps over 207 endpoints (``close_trk_reg``, ``close_above_reg`` and the closing flags): 40 cells from an entry's opcode register through its ready term, the two lowest-entry picks over 128 entries and the index select, with no net on it driving more than six loads. Synthesis builds it differently from run to run. In ``make synth-large`` on the release 1.1 RTL, read with ``make synth-paths-large``, the close pick misses by 229.7 ps at 211 endpoints, over 30 cells with nets of 18, 50 and 70 loads, and it passes with +509.8 ps once those are counted. In ``make synth-unit UNIT=gha_trk_chain``, with the unit's ports at the mesh budget, the pick from the ``ready`` port of the release RTL took some 20 AND cells in a row and missed by 237.4 ps, and with the kept prefix and the one-hot register no path of the pick fails there. An earlier attempt to pick from ``ready`` registered a cycle earlier also removed the path, but it adds a cycle to every close, and with it to the start of every successor woken by a free. A request behind a WriteUniqueFull already sends its first message 16 cycles after the B, the limit of the interface specification (section Latency), so by our reading that attempt would miss it, although no run of it on that case is recorded. It also cost up to 1.1 points of the full-cache R-channel figures and was not kept. The one-prefix pick keeps the close in the cycle after ready.
+The close pick of the tracker chains has left the list. Before the one-prefix pick it was the one path too deep in logic alone, at -136.1 ps over 207 endpoints (``close_trk_reg``, ``close_above_reg`` and the closing flags): 40 cells from an entry's opcode register through its ready term, the two lowest-entry picks over 128 entries and the index select, with no net on it driving more than six loads. Synthesis builds it differently from run to run. In ``make synth-large`` on the release 1.1 RTL, read with ``make synth-paths-large``, the close pick misses by 229.7 ps at 211 endpoints, over 30 cells with nets of 18, 50 and 70 loads, and it passes with +509.8 ps once those are counted. In ``make synth-unit UNIT=gha_trk_chain``, with the unit's ports at the mesh budget, the pick from the ``ready`` port of the release RTL took some 20 AND cells in a row and missed by 237.4 ps, and with the kept prefix and the one-hot register no path of the pick fails there. An earlier attempt to pick from ``ready`` registered a cycle earlier also removed the path, but it adds a cycle to every close, and with it to the start of every successor woken by a free. A request behind a WriteUniqueFull already sends its first message 16 cycles after the B, the limit of the interface specification (section Latency), so by our reading that attempt would miss it, although no run of it on that case is recorded. It also cost up to 1.1 points of the full-cache R-channel figures and was not kept. The one-prefix pick keeps the close in the cycle after ready. The keep matters: the same RTL without it, in ``make synth-large``, had the close pick fail again at -122.9 ps over 88 endpoints (26 cells, from the opcode registers into ``close_above_reg``), in a run that failed the ideal clock at -466.5 ps over 3,703 endpoints.
 
 Row 9 is now the only one that is logic depth. The ALU's 64-bit sum misses by 5.6 ps at a single endpoint, where the release 1.1 run of the same data buffer RTL had no failing ALU path, so this is the run-to-run spread of synthesis rather than a change of the ALU. Row 6 passes by only 2.6 ps once its wide nets are counted.
 
