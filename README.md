@@ -142,8 +142,8 @@ figure is unchanged with far atomics in the RTL.
 On the RTL with the one-prefix close pick (ccd33f7), the cases `latency_figure`, `throughput_cold`,
 `throughput_full`, `throughput_full_sf`, `hot_line`, `hot_line_modified` and `atomic_hot_counter` were
 run on both builds by their result targets and gave every figure of the table above unchanged, since
-the close happens in the same cycle as before. The other cases of `make figures` were not run on it
-alone, but a whole `make test-top` passed all 286 results on that RTL, and the handoff checker counted
+the close happens in the same cycle as before. A whole `make figures` then gave the same figures again,
+and a whole `make test-top` passed all 286 results on that RTL, and the handoff checker counted
 the same 111,227 handoffs watched, 63,644 met and none late as on the release RTL.
 
 `atomic_hot_counter` also checks that the old values are distinct, follow the arrival order and that the
