@@ -248,7 +248,9 @@ same way, gave +8.0 ps once more, so the flow repeats itself and the difference 
 netlist. It shows in the hold repair after global routing, which found 1,513 endpoints with hold
 violations where the release layout found 720, and inserted 25,712 hold buffers where the release
 layout inserted 998, most of them after hold was already met. The whole layout holds 53,759 hold
-buffers against 36,897. The small build was not laid out again.
+buffers against 36,897. A copy of the RTL without the kept prefix levels, laid out the same way, missed
+by 30.4 ps (-505.3 ps in total) on the same kind of APB path into `u_dbg.u_regs`, after a repair
+that inserted 22,422 hold buffers. The small build was not laid out again.
 
 Both builds are laid out whole on the release 1.1 RTL, and the large build is closed whole, not by
 units. The unit layouts below are older and were not run again.
