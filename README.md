@@ -163,7 +163,9 @@ figure is unchanged with far atomics in the RTL.
 On the RTL with the one-prefix close pick (ccd33f7), the cases `latency_figure`, `throughput_cold`,
 `throughput_full`, `throughput_full_sf`, `hot_line`, `hot_line_modified` and `atomic_hot_counter` were
 run on both builds by their result targets and gave every figure of the table above unchanged, since
-the close happens in the same cycle as before. The other cases of `make figures` were not run on it.
+the close happens in the same cycle as before. A whole `make figures` then gave the same figures again,
+and a whole `make test-top` passed all 286 results on that RTL, and the handoff checker counted
+the same 111,227 handoffs watched, 63,644 met and none late as on the release RTL.
 
 `atomic_hot_counter` also checks that the old values are distinct, follow the arrival order and that the
 line ends with the sum. The test `dbg_non_intrusion` runs random traffic into two homes, one with the
@@ -262,7 +264,14 @@ endpoints are APB register paths of the debug unit and the register block (`u_db
 and branch settings, the trace read pointer, and `u_regs.prdata_reg`), which start at the APB port
 with half the period gone and reach registers some 500 ps down the clock tree through chains of hold
 buffers (36 on the worst path). The close pick's own registers pass with +263 ps (`close_above_reg`)
-and +460 ps (the one-hot pick) in the same layout. The small build was not laid out again.
+and +460 ps (the one-hot pick) in the same layout. The release 1.1 netlist, laid out again in the
+same way, gave +8.0 ps once more, so the flow repeats itself and the difference comes from the new
+netlist. It shows in the hold repair after global routing, which found 1,513 endpoints with hold
+violations where the release layout found 720, and inserted 25,712 hold buffers where the release
+layout inserted 998, most of them after hold was already met. The whole layout holds 53,759 hold
+buffers against 36,897. A copy of the RTL without the kept prefix levels, laid out the same way, missed
+by 30.4 ps (-505.3 ps in total) on the same kind of APB path into `u_dbg.u_regs`, after a repair
+that inserted 22,422 hold buffers. The small build was not laid out again.
 
 Both builds are laid out whole on the release 1.1 RTL, and the large build is closed whole, not by
 units. The unit layouts below are older and were not run again.
@@ -354,7 +363,9 @@ None of these corrupts data or hangs the home, and no feature of release 1.1 is 
   5 endpoints, `make pnr-large`), where the release RTL closed with +8.0 ps. Every failing endpoint is
   an APB register path of the debug unit or the register block that reaches a register about 500 ps
   down the clock tree through a chain of hold buffers. The close pick's own paths pass with +263 ps.
-  Those APB paths are not changed by the close pick, and they have not been reworked.
+  Those APB paths are not changed by the close pick. The release netlist still closes (+8.0 ps on a
+  second run), and with the new netlist the hold repair after global routing inserted 25,712 hold
+  buffers against 998. Neither the paths nor the layout settings have been changed.
 - The five-cycle handoff budget is not proved. `make formal-gha_handoff.prove` checked every trace of up
   to 20 cycles from reset before its 600 s limit, too short for a successor's snoop. The budget is
   checked in simulation by `gha_handoff_checker` in every top-level case of both builds, under the
