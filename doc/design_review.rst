@@ -55,7 +55,7 @@ No.  Failing case                                                               
 Cache stashing
 --------------
 
-The stashing RTL and its tests are not written yet. The tests named in this table are directed tests still to be written with that RTL, and none of them exists or has run. Each fix is in the cache stashing section of the interface specification.
+The RTL has only the request side of stashing so far, which drops every stash. Apart from row 28, whose widened opcode is in the RTL and checked as its row says, the tests named in this table are directed tests still to be written with the stash flows, and none of them exists or has run. Each fix is in the cache stashing section of the interface specification.
 
 ===  ========================================================================================================================================================================================================================================================================================================================================================================================================  ========  =========================================================================================================================================================================================================  ======================================================================================================================================================================
 No.  Failing case                                                                                                                                                                                                                                                                                                                                                                                              Severity  Fix                                                                                                                                                                                                        Test or run

@@ -14,7 +14,7 @@ The first seed of every unit testbench runs under Verilator (seed 1, and 11 for 
 
 The bound checkers of ``rtl/checkers`` are built into every coverage binary, so every assertion runs in the runs of both tools. An assertion should read only signals, and not registers that a function called from it reads, because those reads are not sampled and the two simulators make them on different sides of the clock edge. The order checks of ``gha_trk_chain_checker`` once did so, and a false firing of its recall model showed under Verilator alone (see the Formal proofs page). They now read flags that the checker computes for the cycle.
 
-A bound checker should not put a ranged delay such as ``##[0:N]`` on many instances. Verilator builds such a sequence into one state for every cycle of the range, and the close bound of ``gha_trk_chain_checker`` (128 trackers, a range of 128 cycles) was the largest single cost of a large coverage run that way. That bound now keeps its open attempts in a shift register and fires in the same cycle for the same tracker as the sequence did.
+A bound checker should not put a ranged delay such as ``##[0:N]`` on many instances. Verilator builds such a sequence into one state for every cycle of the range, and the close bound of ``gha_trk_chain_checker`` (128 trackers, a range of 128 cycles) was the largest single cost of a large coverage run that way. That bound was then kept as a shift register of open attempts. The plain bound has since left the checker, and the counted bound that replaced it (``a_close_bound_run``, see the Formal proofs page) keeps one wait counter a tracker for the same reason.
 
 A testbench variable must get at most one nonblocking write in a time step from the same process. Verilator 5.052 with timing commits such writes in the order of the statements in the source, not in the order they ran, so a write from a statement that comes earlier in the source but runs later is lost. This happens when a loop or a task called in a loop comes round without waiting, and for a bit of a vector written twice with a run-time index. The data buffer testbench once lowered its execute offer at the end of one call and raised it at the start of the next in the same step, and under Verilator the offer was lost. We checked every testbench file for the pattern by reading it, and the register, snoop and data buffer unit runs and the 64 small-build cases that drive the register port with an instrumented Verilator build that reports such a write; none is left. The two register-port access tasks are safe only because each begins with a clock wait.
 
@@ -174,8 +174,8 @@ beside the compile. When it still ran every case on both builds, a whole ``make 
 with three jobs used 6,152 s of CPU time (2,144 s wall), against about 10,000 s at ``-O0`` in the CI
 run before it.
 
-The close bound of ``gha_trk_chain_checker`` took about a fifth of every large run until it was
-rewritten with a shift register (see Coverage). After that, ``axi_error_retry`` of the large build took
+The plain close bound of ``gha_trk_chain_checker`` took about a fifth of every large run until it
+was rewritten with a shift register (see Coverage), before it was replaced by the counted bound. After that, ``axi_error_retry`` of the large build took
 318 s of CPU time instead of 459 s and ``dbg_trace`` 232 s instead of 371 s, both at ``-O0``. What
 remains is nearly all the design itself. The tracker unit testbench gives one C++ function of 284,000
 lines, because its cycle task is inlined at every call.

@@ -62,7 +62,7 @@ on the verification page (section Run time).
 |---|---|---|
 | top-level cases, and every new case | small build | large build |
 | the cases listed in `DV_SIM_LARGE_TESTS` in `dv/dv.mk` (17 cases: the longer ones, and the two with the second home) | large build | small build |
-| unit testbenches | seeds 2 and 3, and the register block's long carry run (`make test-unit-rest`) | seed 1 of every build and variant |
+| unit testbenches | seeds 2 and 3, the register block's long carry run and the debug unit's own testbench (`make test-unit-rest`) | seed 1 of every build and variant |
 
 The test summary of CI (`ci-summary`) counts the results of both tools, names the tool of each
 failure and counts a missing result as a failure. Its last line is `N passed, N failed`, and a
@@ -77,22 +77,26 @@ changed since. An RTL change under a proof must therefore come with a new run of
 updated record. In the last `make mutants-equiv` the small-build proof of M43 took 905 s on a loaded
 machine, and M05, M18, M42 and M82 took 129 s together for both builds.
 
-CI must finish within 45 minutes on eight cores and within two hours on two. Before each run was
-made once, every case ran in the simulator and again under Verilator on both builds. On that
-arrangement and the release 1.1 RTL, a `.ci/run` on a fresh clone with an empty HOME, held to two
-cores (`taskset -c 6,7`, every other job kept off them), was stopped after 73.5 minutes. It had
-finished the proofs (about 20 minutes) and the mutants but made only 34 of the 286 simulator
-results. A run on all eight cores was stopped after 34.8 minutes, with none failed. A
-`make ci` of commit f9f197b on a fresh clone, on all eight cores of a machine shared with other jobs,
-passed in 41.6 minutes and used 7,615 s of CPU time. Making each run once brings that to about
-4,640 s (estimated from the parts of that run, see the verification page).
+CI aims at 30 minutes on eight cores and 90 minutes on two, which leaves room below its limit of two
+hours for the cases that later features add. Before each run was made once, every case ran in the
+simulator and again under Verilator on both builds. On that arrangement and the release 1.1 RTL, a
+`.ci/run` held to two cores was stopped after 73.5 minutes with only 34 of the 286 simulator results
+made, and a `make ci` of commit f9f197b on all eight cores of a machine shared with other jobs passed
+in 41.6 minutes with 7,615 s of CPU time (verification page, section Run time).
 
-CI TIME FIGURES: `.ci/run` on eight cores and on two, on the arrangement above, to be filled in from
-the timing runs.
+| `.ci/run` on a fresh clone, empty HOME | Commit | Wall time | Result |
+|---|---|---|---|
+| two cores (`taskset -c 6,7`), the other six busy with other jobs for its first 19 minutes | 1f68e4e | 36.1 min (2,165 s), proofs 6.7 min | passed |
+| eight cores, nothing else running | 5c03868 | 11.2 min (670 s), proofs about 2 min | passed |
+
+Both runs made the 23 proofs, the 82 mutant rows, lint, the design read-in check, 306 top-level
+results and 16 unit runs with coverage, and the unit runs of `make test-unit-rest`, and all of them
+passed. The commit of the eight-core run differs from that of the two-core run in documents only.
 
 Four earlier changes brought the CPU time down from 15,495 s: the coverage binaries are compiled at
--Og instead of -O0, the tracker checker's close bound is kept in a shift register instead of a ranged
-sequence that Verilator expands per cycle and tracker, the simulator runs on one thread in the job
+-Og instead of -O0, the tracker checker's plain close bound was kept in a shift register instead of a ranged
+sequence that Verilator expands per cycle and tracker (that bound has since been replaced by the
+counted one, see the formal page), the simulator runs on one thread in the job
 pool, and a mutant row stops at its first failed check. The mutant runner also no longer leaves its
 job slot idle while it waits for a second one, which with two jobs kept one core unused.
 
@@ -178,11 +182,11 @@ small build's R-channel figures are bounded by its 24 reads in flight against a 
 
 | Check | Make target | Result |
 |---|---|---|
-| unit and top-level tests, both builds, with assertions on (in CI each run is made once, in the simulator or under Verilator, see Running the checks) | `make test` | no whole run on the release RTL finished in one go (the CI runs were stopped, see Running the checks). On the release RTL, every unit testbench, 20 figure and non-intrusion results, 104 atomic, recall, exit and hot-line results and 71 more results of the stopped eight-core CI run passed, none failed. The last whole `make test-top`, on the RTL before the recall place fix, the ALU change and the handoff checker, passed 286 results (123 cases on both builds, some on several seeds) |
-| line and branch coverage and the cover points under Verilator, each case on its coverage build with every seed, and seed 1 of every unit testbench | `make coverage` | lines 99.8% and branches 99.8% over all runs (large cases 99.8% and 99.4%, small 99.8% and 99.3%, unit testbenches 99.4% and 99.1%), every one of the 115 cover points hit (CI run of d4f65de on two cores, not rerun whole on the release RTL, where 46 coverage runs of the stopped CI run passed) |
-| proofs, all unbounded (k-induction or PDR) | `make formal` | 23 proofs: FIFO at two depths, ingress order, credits, offers and throttle, the filter's issue rules, the data buffer merge (two byte lanes) with atomics in the other slot, the data buffer's execute path (operand, result against the ALU reference, line pass, old value), the atomic ALU against its reference for every operation and size (five proofs), the tracker chains' arrival order, exactly-once start and progress with recall links, recalls during a run and the line pass, the close bound at 32 and 128 trackers with held recall wakes counted out, the place of a recall made during a run of atomics, and the push of a held recall wake in every cycle from the third of a stop at 32 and 128 trackers; on the RTL with the one-prefix close pick the 7 chain and close proofs passed one by one with `make formal-<proof>` (order and progress on their second run, after a time-out at 600 s on a heavily loaded machine), and on the release RTL the 13 chain, close, data buffer and ALU proofs passed one by one with `make formal-<proof>` on the final RTL, the other 7 in the last whole run, and their files are unchanged since |
-| handoff budget, five cycles from the last answer to the successor's snoop or AR, every top-level case of both builds | `make test-top` | none late in 284 results: 111,227 handoffs watched, 63,644 met, 14,966 late on a path that was busy at the decision, 32,614 freed without a snoop or AR (the checker is described on the verification page) |
-| one-line RTL faults | `make mutants` | 82 rows in every unit, 77 killed, 4 equivalent (proved in both builds), 1 waived (M43), every proof recorded by file hash |
+| unit and top-level tests, both builds, with assertions on (in CI each run is made once, in the simulator or under Verilator, see Running the checks) | `make ci` (`make test` runs every case in the simulator) | the two-core CI run of 1f68e4e: 306 top-level results passed and none failed, with no known issue (every case on both builds with every seed, the six stash cases included), and every unit run passed. On the RTL with the one-prefix close pick, before the request side of stashing, a whole `make test-top` in the simulator passed 286 of 286 results |
+| line and branch coverage and the cover points under Verilator, each case on its coverage build with every seed, and seed 1 of every unit testbench | `make coverage` | the same CI run: lines 99.8% (484 of 485) and branches 99.8% (1,110 of 1,112) over all runs, large build 99.8% and 99.3%, small build (the 17 cases it runs under Verilator) 96.1% and 97.7%, unit testbenches 99.4% and 99.1%, and all 117 cover points hit |
+| proofs, all unbounded (k-induction or PDR) | `make formal` | 23 proofs: FIFO at two depths, ingress order, credits, offers and throttle, the filter's issue rules, the data buffer merge (two byte lanes) with atomics in the other slot, the data buffer's execute path (operand, result against the ALU reference, line pass, old value), the atomic ALU against its reference for every operation and size (five proofs), the tracker chains' arrival order, exactly-once start and progress with recall links, recalls during a run and the line pass, the close bound at 32 and 128 trackers with held recall wakes counted out, the place of a recall made during a run of atomics, and the push of a held recall wake in every cycle from the third of a stop at 32 and 128 trackers; all 23 passed in the same CI run, in 6.7 minutes on two cores |
+| handoff budget, five cycles from the last answer to the successor's snoop or AR, every top-level case of both builds | `make test-top` | on the release 1.1 RTL, none late in 284 results: 111,227 handoffs watched, 63,644 met, 14,966 late on a path that was busy at the decision, 32,614 freed without a snoop or AR (the checker is described on the verification page) . A whole `make test-top` on the one-prefix close pick gave the same counts, and in CI the checker runs in every top-level run of both tools |
+| one-line RTL faults | `make mutants` | the same CI run: 82 rows in every unit, 77 killed, 4 equivalent (proved in both builds), 1 waived (M43), every proof recorded by file hash and run again on the final RTL |
 
 The proofs, the mutants and the coverage figures are described in the formal, mutation and
 verification pages of `doc/`. The Murphi models (`make model`, outside CI) and what they found are on
@@ -316,8 +320,14 @@ to their target. The stash snoops, the pull, the CompData to the target, the tar
 merge of a partial write with a stash are not in the RTL, and every SnpRespPull is dropped as
 unexpected. STASH_CTRL.EN reaches the decision with the op, where it has no effect while every stash
 is dropped. The decision unit testbench (`make test-unit-dec`) checks the StashOnce row, every drop
-reason and the log against its reference. The tests named in the review rows are still to be
-written, and the figures and checks above are those of release 1.1.
+reason and the log against its reference. Six top-level cases (`stash_drop_target`,
+`stash_drop_entry`, `stash_ctrl`, `stash_illegal_opcodes`, `stash_reset_traffic` and `random_stash`,
+described on the verification page) check every drop reason, the completions, STASH_CTRL, the
+illegal codes and a reset in stash traffic at the ports on both builds. The cache models already
+take part as stash targets under requester rules 8 and 9, but that side has not run yet, since no
+stash snoop is sent. The flow tests named in the review rows are still to be written. The
+performance figures above are those of release 1.1, and `make figures` on the one-prefix close pick
+gave the same figures.
 
 The registers, the error log, the event counters and the debug unit hold their parts of stashing.
 STASH_CTRL (0x0D0, EN reset 1) drives the stash enable, class STASH_TARGET (0xC) is logged with the
@@ -333,6 +343,12 @@ that a requester sends unasked, which STASH_PULL counts and RSP_IN shows. `make 
 
 None of these corrupts data or hangs the home, and no feature of release 1.1 is missing.
 
+- Cache stashing is only partly built. The home accepts every stash request and drops every stash,
+  also where the specification would offer the line to its target (see the section on stashing
+  above). The stash snoops, the pull, the CompData to the target, the target's entry, the partial
+  merge with a stash and their tests and figures are still to come, and the drop reasons other than
+  a target at or above N_REQ are computed in the decision but drive nothing yet outside the decision
+  unit testbench.
 - Timing by the ideal-clock figure is not met. `make synth-large` on the RTL with the one-prefix close
   pick meets 2,083 ps by the estimate (+6.9 ps) but fails by the ideal-clock figure (-184.5 ps, 1,418
   endpoints), a figure that moves by a hundred picoseconds or more between runs of nearly the same RTL.
@@ -373,11 +389,6 @@ None of these corrupts data or hangs the home, and no feature of release 1.1 is 
 - The data buffer's execute proof covers two slots, so runs of two members, fields of one and two
   bytes and no poison, and it has no simulation twin. The chain, close and execute proofs come within
   100 s of their 600 s limit on a heavily loaded machine.
-- CI on two cores does not finish within two hours on the release 1.1 RTL, and the run on eight cores
-  was stopped at 34.8 minutes before it finished, so its 45-minute target is not shown (see Running
-  the checks).
-  The cause has not been traced. The proofs took about 20 minutes on two cores against 8.5 before,
-  with the new execute proof and the chain proofs with recalls during a run among the slowest.
 - Mutant M43 is waived, the one waiver of the two allowed. Its proof holds in the small build, the
   build its debug test runs, but the large-build proof was still undecided after 30 minutes. The
   compare join of the ALU's insert stage spans several lines and cannot be drawn as a mutant.
