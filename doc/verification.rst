@@ -110,7 +110,7 @@ Run time
 
 CI makes each top-level run once, in one of the two tools, so the split between them sets most of its time. The simulator compiles and runs a case in one step, while a Verilator binary is compiled once for every case that runs on it (at about 2 s of CPU time a case). The shortest cases take about 3.5 s in the simulator on the large build and about 1.5 s under Verilator, and most cases are short, so a short case costs least in the simulator on the small build and under Verilator on the large one. Longer cases run faster in the simulator than under Verilator on the large build, and they go the other way round. We chose the build of each case by the sum of its measured runs both ways. The two cases with the second home would also be cheaper under Verilator on the large build, but their binary compiles in half the time on the small build, which outweighs that.
 
-The figures below come from a measurement on commit f9f197b, and the second table also gives the estimate for the split. The measurement was a ``make ci`` on a fresh clone with an empty HOME and all eight cores, with a make ``SHELL`` wrapper that logs the wall, user and system time of every recipe line. Only the lines that run a tool are counted, and the compiler runs inside a Verilator build count with the build. Other jobs shared the machine during that run, so its wall times are long and its CPU times may be somewhat high. The estimate keeps the measured time of every run that stays, takes the time of the fixed seed for each other seed of a Verilator run, and takes the binaries from builds made by hand (a large binary with one case took 173 s, a small one with two cases 79 s, and the binary of the second home with one case 125 s, so the cases make up most of a full binary's compile).
+The figures below come from two measurements, each a ``make ci`` on a fresh clone with an empty HOME and all eight cores, with a make ``SHELL`` wrapper that logs the wall, user and system time of every recipe line. Only the lines that run a tool are counted, and the compiler runs inside a Verilator build count with the build. The first was made on commit f9f197b, before the split, while other jobs shared the machine, so its wall times are long and its CPU times may be somewhat high. The split itself was chosen from that run. The second was made on commit 5c03868 with nothing else running. That commit also holds three more proofs (the place check and the two hold tasks of the close harness), the six stash cases, the debug unit's own testbench and a fifteenth unit run under Verilator, which the first did not have.
 
 Examples of the CPU time of one run, in seconds (``random_recall`` as the mean over its ten seeds in the simulator and with seed 37 under Verilator, the others with their fixed seed):
 
@@ -131,28 +131,28 @@ The last column gives the build of the simulator run first and that of the Veril
 
 ====================================  ==========  ==========  ==========  ==========
 Part                                  Runs        CPU (s)     Runs        CPU (s)
-                                      before      before      after       after
+                                      f9f197b     f9f197b     5c03868     5c03868
 ====================================  ==========  ==========  ==========  ==========
-Proofs                                20          620         20          620
-Simulator, large build                143         1,737       20          684
-Simulator, small build                143         390         127         300
-Verilator binaries, large build       3           914         1           383
-Verilator binaries, small build       3           550         2           232
-Verilator runs, large build           123         1,641       127         835
-Verilator runs, small build           123         599         20          376
-Unit testbench builds, Verilator      14          753         15          807
-Unit testbench runs, Verilator        15          98          16          104
-Unit testbench runs, simulator        29          26          13          12
-Mutants                               82 rows     243         82 rows     243
-Lint                                  4           33          4           33
+Proofs                                20          620         23          883
+Simulator, large build                143         1,737       20          802
+Simulator, small build                143         390         133         363
+Verilator binaries, large build       3           914         1           484
+Verilator binaries, small build       3           550         2           309
+Verilator runs, large build           123         1,641       133         905
+Verilator runs, small build           123         599         20          129
+Unit testbench builds, Verilator      14          753         15          977
+Unit testbench runs, Verilator        15          98          16          100
+Unit testbench runs, simulator        29          26          17          10
+Mutants                               82 rows     243         82 rows     291
+Lint                                  4           33          4           41
 Design read-in check                  2           2           2           2
-Coverage report and test summary      2           9           2           9
-Total                                             7,615                   4,640
+Coverage report and test summary      2           9           2           10
+Total                                             7,615                   5,306
 ====================================  ==========  ==========  ==========  ==========
 
-The before column took 41.6 minutes of wall time, 122 s of it for the proofs, and every result and the report passed (286 simulator results, 246 coverage runs, every one of the 117 cover bins that the report lists hit). The binaries before were one with every case and two for the cases with the second home on each build. The runs after count 147 results on each build, since the fixed seed of the four cases with several seeds that do not list it (``atomic_contention``, ``atomic_recall_mix``, ``dom_exit_traffic`` and ``random_atomics``) stays in CI as a run of its own, as it was the seed of their coverage runs. The mutant runner's CPU time leaves out the rows that it stopped at their first failed check, whose processes it kills.
+The first run took 41.6 minutes of wall time, 122 s of it for the proofs, and the second 13.1 minutes. Every result and the report passed in both (286 simulator results and 246 coverage runs in the first, 153 simulator results and 153 coverage runs in the second, and every one of the 117 cover bins that the report lists hit). The binaries before were one with every case and two for the cases with the second home on each build. The runs after count 153 results on each build, since the fixed seed of the four cases with several seeds that do not list it (``atomic_contention``, ``atomic_recall_mix``, ``dom_exit_traffic`` and ``random_atomics``) stays in CI as a run of its own, as it was the seed of their coverage runs. The mutant runner's CPU time leaves out the rows that it stopped at their first failed check, whose processes it kills.
 
-The pool after the proofs falls from about 6,990 s to about 4,020 s of CPU time. On two cores the proofs take at least 310 s and the pool about 2,010 s, about 39 minutes in all. By the work it had done when it was stopped, the earlier two-core run of the release RTL ran its pool about 1.7 times slower than this measurement, and it took about 20 minutes for the proofs. At that pace the run would take about 77 minutes. On eight cores the pool is bound by its longest chain: the large binary (about 383 s of CPU time, which Verilator's own make spreads over every core) and then its runs (835 s), about 10 minutes with the proofs' 2 to 3 minutes ahead of it. A new short case adds about 5 s of CPU time (its runs and its share of a binary). These are estimates, and the timing runs of ``.ci/run`` on eight and on two cores give the figures that count.
+Its additions took about 230 s of the second run, so the checks that both runs made took about 5,080 s in the second. The pool after the proofs fell from about 6,990 s to about 4,420 s of CPU time. On eight cores it is bound by its longest chain, the large binary and then its runs. A new short case adds about 5 s of CPU time (its runs and its share of a binary). The ``.ci/run`` figures on eight and on two cores are given in the README.
 
 We compared optimization levels of the generated C++ on the large binary, with the runs of some long
 and some short cases, and every level gave the same coverage data.
