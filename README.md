@@ -91,7 +91,9 @@ in 41.6 minutes with 7,615 s of CPU time (verification page, section Run time).
 
 Both runs made the 23 proofs, the 82 mutant rows, lint, the design read-in check, 306 top-level
 results and 16 unit runs with coverage, and the unit runs of `make test-unit-rest`, and all of them
-passed. The commit of the eight-core run differs from that of the two-core run in documents only.
+passed. The commit of the eight-core run differs from that of the two-core run in documents only. A
+`make ci` of 5c03868 on eight cores, measured part by part, used 5,306 s of CPU time, with three
+more proofs, six more cases and one more unit testbench than the run of f9f197b.
 
 Four earlier changes brought the CPU time down from 15,495 s: the coverage binaries are compiled at
 -Og instead of -O0, the tracker checker's plain close bound was kept in a shift register instead of a ranged
