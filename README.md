@@ -86,7 +86,7 @@ in 41.6 minutes with 7,615 s of CPU time (verification page, section Run time).
 
 | `.ci/run` on a fresh clone, empty HOME | Commit | Wall time | Result |
 |---|---|---|---|
-| two cores (`taskset -c 6,7`), the other six busy with other jobs for its first 19 minutes | 1f68e4e | 36.1 min (2,165 s), proofs 6.7 min | passed |
+| two cores (`taskset -c 6,7`), while the other six cores ran other jobs for most of its time | 1f68e4e | 36.1 min (2,165 s), proofs 6.7 min | passed |
 | eight cores, nothing else running | 5c03868 | 11.2 min (670 s), proofs about 2 min | passed |
 
 Both runs made the 23 proofs, the 82 mutant rows, lint, the design read-in check, 306 top-level
