@@ -58,12 +58,16 @@
   } stash_write_t;
   stash_write_t stash_writes[line_t][$];
 
-  function automatic void stash_model_reset();
+  function automatic void stash_counts_clear();
     stash_requests = 0;
     stash_snoops = 0;
     stash_pulls = 0;
     stash_declines = 0;
     stash_fills = 0;
+  endfunction
+
+  function automatic void stash_model_reset();
+    stash_counts_clear();
     stash_writes.delete();
   endfunction
 

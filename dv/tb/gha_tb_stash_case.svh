@@ -42,11 +42,7 @@ task automatic stash_counters_start();
   gha_tb.u_apb.write(reg_evc_sel(STASH_COUNTER + 2), EVT_STASH_DECLINE);
   gha_tb.u_apb.write(reg_evc_sel(STASH_COUNTER + 3), EVT_STASH_DROP);
   gha_tb.u_apb.write(REG_EVC_CTRL, 32'h2);
-  stash_requests = 0;
-  stash_snoops = 0;
-  stash_pulls = 0;
-  stash_declines = 0;
-  stash_fills = 0;
+  stash_counts_clear();
 endtask
 
 // The event identities of the stash events, once every stash has ended.
