@@ -55,6 +55,9 @@ module gha_dec #(
     input wire s5_a_malformed,
     input wire s5_a_stash,
     input wire [`GHA_NODE_W-1:0] s5_a_stash_tgt,
+    input wire s5_a_stash_live,
+    input wire s5_a_stash_pulled,
+    input wire s5_a_stash_grant_e,
     // verilator lint_off UNUSEDSIGNAL
     // a FILL names both trackers in s5_trk and s5_trk2, so the cross links are not needed here
     input wire [$clog2(N_TRK)-1:0] s5_a_miss_trk,
@@ -107,6 +110,8 @@ module gha_dec #(
     output wire upd_fwd,
     output wire upd_rsp_now,
     output wire upd_done_now,
+    output wire upd_stash_go,
+    output wire upd_stash_grant_e,
     output wire head_done_valid,
     output wire [$clog2(N_TRK)-1:0] head_done_trk,
 
@@ -137,6 +142,14 @@ module gha_dec #(
     output wire [`GHA_SNP_OP_W-1:0] sj_inv_opcode,
     output wire sj_ack_to_req,
     output wire [4:0] sj_home_cnt,
+
+    // stash snoop
+    output wire ss_valid,
+    output wire [$clog2(N_TRK)-1:0] ss_trk,
+    output wire [`GHA_LINE_W-1:0] ss_line,
+    output wire [$clog2(N_REQ)-1:0] ss_tgt,
+    output wire [`GHA_SNP_OP_W-1:0] ss_opcode,
+    output wire ss_after_job,
 
     // memory read
     output wire ar_valid,
@@ -450,6 +463,19 @@ module gha_dec #(
   assign wr_owner = (op_fill || head_write) ? (op_fill ? s5_a_src : final_owner) : table_wr_owner;
 
   assign evt_stash_drop = op_decide && table_stash_drop;
+
+  // stash service, not yet accepted
+  // verilator lint_off UNUSEDSIGNAL
+  wire stash_state_unused = s5_a_stash_live ^ s5_a_stash_pulled ^ s5_a_stash_grant_e;
+  // verilator lint_on UNUSEDSIGNAL
+  assign upd_stash_go = 1'b0;
+  assign upd_stash_grant_e = 1'b0;
+  assign ss_valid = 1'b0;
+  assign ss_trk = dec_trk;
+  assign ss_line = s5_line;
+  assign ss_tgt = dec_stash_tgt[REQ_W-1:0];
+  assign ss_opcode = `GHA_SNP_STASH_UNIQUE;
+  assign ss_after_job = 1'b0;
 
   // Error log, one cycle late. A stash is carried only by requests that have no protocol error of
   // their own, so the two classes never meet in one decision.
