@@ -28,6 +28,14 @@ module gha_snp #(
     input wire sj_ack_to_req,
     input wire [4:0] sj_home_cnt,
 
+    // stash snoop from the decision
+    input wire ss_valid,
+    input wire [$clog2(N_TRK)-1:0] ss_trk,
+    input wire [`GHA_LINE_W-1:0] ss_line,
+    input wire [$clog2(N_REQ)-1:0] ss_tgt,
+    input wire [`GHA_SNP_OP_W-1:0] ss_opcode,
+    input wire ss_after_job,
+
     // snoop port
     output wire m_snp_valid,
     output wire [`GHA_SNP_OP_W-1:0] m_snp_opcode,
@@ -60,6 +68,7 @@ module gha_snp #(
     input wire s_rsp_with_data,
     input wire s_rsp_pass_dirty,
     input wire s_rsp_from_buf,
+    input wire [`GHA_TXN_W-1:0] s_rsp_txn_id,
     output wire s_rsp_crd_rtn,
 
     // to the tracker
@@ -72,6 +81,10 @@ module gha_snp #(
     output wire [$clog2(N_TRK)-1:0] ack_trk,
     output wire resp_valid,
     output wire [N_TRK-1:0] resp_one_left,
+    output wire stash_rsp_valid,
+    output wire [$clog2(N_TRK)-1:0] stash_rsp_trk,
+    output wire stash_rsp_pull,
+    output wire [`GHA_TXN_W-1:0] stash_rsp_txn,
 
     // error log and counters
     output wire err_valid,
@@ -83,6 +96,7 @@ module gha_snp #(
     output wire evt_fwd,
     output wire evt_stash_snp,
     output wire evt_stash_pull,
+    output wire evt_stash_decline,
     output wire [$clog2(N_TRK*N_REQ+1)-1:0] queue_depth
 );
 
@@ -558,5 +572,11 @@ module gha_snp #(
   end
 
   assign s_rsp_crd_rtn = rsp_crd_rtn_reg;
+
+  assign stash_rsp_valid = 1'b0;
+  assign stash_rsp_trk = {TRK_W{1'b0}};
+  assign stash_rsp_pull = 1'b0;
+  assign stash_rsp_txn = {`GHA_TXN_W{1'b0}};
+  assign evt_stash_decline = 1'b0;
 
 endmodule
