@@ -72,6 +72,7 @@ module gha_dbuf_formal #(
   wire rda_ready;
   wire [`GHA_DATA_W-1:0] rda_data;
   wire rda_poison;
+  wire rda_poison_any;
   wire rda_data_valid;
   wire rdb_ready;
   wire [`GHA_DATA_W-1:0] rdb_data;
@@ -114,6 +115,7 @@ module gha_dbuf_formal #(
       .alloc_trk(alloc_trk),
       .alloc_partial(alloc_partial),
       .alloc_atomic(alloc_atomic),
+      .alloc_stash(1'b0),
       .slot_clear_valid(slot_clear_valid),
       .slot_clear_trk(slot_clear_trk),
       .expect_wrdata(expect_wrdata),
@@ -129,6 +131,7 @@ module gha_dbuf_formal #(
       .rda_ready(rda_ready),
       .rda_data(rda_data),
       .rda_poison(rda_poison),
+      .rda_poison_any(rda_poison_any),
       .rda_data_valid(rda_data_valid),
       .rdb_valid(rdb_valid),
       .rdb_trk(rdb_trk),

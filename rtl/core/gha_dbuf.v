@@ -43,6 +43,7 @@ module gha_dbuf #(
     input wire [$clog2(N_TRK)-1:0] alloc_trk,
     input wire alloc_partial,
     input wire alloc_atomic,
+    input wire alloc_stash,
     input wire slot_clear_valid,
     input wire [$clog2(N_TRK)-1:0] slot_clear_trk,
     input wire [N_TRK-1:0] expect_wrdata,
@@ -62,6 +63,7 @@ module gha_dbuf #(
     output wire rda_ready,
     output wire [`GHA_DATA_W-1:0] rda_data,
     output wire rda_poison,
+    output wire rda_poison_any,
     output wire rda_data_valid,
 
     // read client B, AXI W
@@ -170,6 +172,7 @@ module gha_dbuf #(
   reg [N_TRK*BEATS*BE_W-1:0] mask_reg;
   reg [N_TRK-1:0] partial_reg;
   reg [N_TRK-1:0] atomic_reg;
+  reg [N_TRK-1:0] stash_reg;
   reg [N_TRK-1:0] operand_beat_reg;
   reg [N_TRK-1:0] dirty_reg;
   reg [N_TRK-1:0] failed_reg;
@@ -598,9 +601,11 @@ module gha_dbuf #(
     if (!rst_n) begin
       partial_reg <= {N_TRK{1'b0}};
       atomic_reg  <= {N_TRK{1'b0}};
+      stash_reg   <= {N_TRK{1'b0}};
     end else if (alloc_valid) begin
       partial_reg[alloc_trk] <= alloc_partial;
       atomic_reg[alloc_trk]  <= alloc_atomic;
+      stash_reg[alloc_trk]   <= alloc_stash;
     end
   end
 
@@ -648,6 +653,7 @@ module gha_dbuf #(
   reg rda_data_valid_reg;
   reg rda_bank_reg;
   reg rda_poison_reg;
+  reg rda_poison_any_reg;
   reg rda_operand_reg;
   reg rdb_data_valid_reg;
   reg rdb_bank_reg;
@@ -671,6 +677,7 @@ module gha_dbuf #(
       rda_bank_reg <= rda_beat;
       rda_poison_reg <= rda_atomic ? (|beat_poison_reg[rda_trk*BEATS+:BEATS]) :
           beat_poison_reg[rda_idx];
+      rda_poison_any_reg <= |beat_poison_reg[rda_trk*BEATS+:BEATS];
       rda_operand_reg <= rda_atomic;
     end
     if (rdb_valid && rdb_ready) begin
@@ -682,6 +689,7 @@ module gha_dbuf #(
   assign rda_data_valid = rda_data_valid_reg;
   assign rda_data = rda_operand_reg ? operand_rd_data : bank_rd_data[rda_bank_reg];
   assign rda_poison = rda_poison_reg;
+  assign rda_poison_any = rda_poison_any_reg;
   assign rdb_data_valid = rdb_data_valid_reg;
   assign rdb_data = bank_rd_data[rdb_bank_reg];
   assign rdb_strb = rdb_strb_reg;
@@ -717,7 +725,7 @@ module gha_dbuf #(
   // The merge queue cannot fill while credits are kept, and only the bound
   // checker reads its flags. Node ids above REQ_W bits are zero in the small
   // build.
-  wire unused_ok = &{1'b0, merge_full, merge_count, in_src_reg};
+  wire unused_ok = &{1'b0, merge_full, merge_count, in_src_reg, stash_reg};
   // verilator lint_on UNUSEDSIGNAL
 
   // atomic execution

@@ -108,6 +108,7 @@ module tb_dbuf;
   logic [TRK_W-1:0] alloc_trk;
   logic alloc_partial;
   logic alloc_atomic;
+  logic alloc_stash;
   logic slot_clear_valid;
   logic [TRK_W-1:0] slot_clear_trk;
   logic [N_TRK-1:0] expect_wrdata;
@@ -123,6 +124,7 @@ module tb_dbuf;
   logic rda_ready;
   beat_data_t rda_data;
   logic rda_poison;
+  logic rda_poison_any;
   logic rda_data_valid;
   logic rdb_valid;
   logic [TRK_W-1:0] rdb_trk;
@@ -177,6 +179,7 @@ module tb_dbuf;
       .alloc_trk         (alloc_trk),
       .alloc_partial     (alloc_partial),
       .alloc_atomic      (alloc_atomic),
+      .alloc_stash       (alloc_stash),
       .slot_clear_valid  (slot_clear_valid),
       .slot_clear_trk    (slot_clear_trk),
       .expect_wrdata     (expect_wrdata),
@@ -192,6 +195,7 @@ module tb_dbuf;
       .rda_ready         (rda_ready),
       .rda_data          (rda_data),
       .rda_poison        (rda_poison),
+      .rda_poison_any    (rda_poison_any),
       .rda_data_valid    (rda_data_valid),
       .rdb_valid         (rdb_valid),
       .rdb_trk           (rdb_trk),
@@ -436,6 +440,7 @@ module tb_dbuf;
         alloc_trk <= TRK_W'(next.slot);
         alloc_partial <= next.partial;
         alloc_atomic <= next.atomic;
+        alloc_stash <= 1'b0;
       end
     end
   end
