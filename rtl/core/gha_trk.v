@@ -86,6 +86,9 @@ module gha_trk #(
     output reg s5_b_wildcard_done,
     output reg s5_b_stash,
     output reg [`GHA_NODE_W-1:0] s5_b_stash_tgt,
+    output reg s5_a_stash_live,
+    output reg s5_a_stash_pulled,
+    output reg s5_a_stash_grant_e,
     output reg s5_set_retry_wait,
 
     // recall tracker for S5
@@ -112,6 +115,8 @@ module gha_trk #(
     input wire [`GHA_ERR_W-1:0] upd_err,
     input wire upd_fwd,
     input wire upd_rsp_now,
+    input wire upd_stash_go,
+    input wire upd_stash_grant_e,
     // verilator lint_off UNUSEDSIGNAL
     // Checked against the wait flags by the bound checker.
     input wire upd_done_now,
@@ -142,6 +147,12 @@ module gha_trk #(
     input wire [$clog2(N_REQ)-1:0] ack_src,
     input wire resp_valid,
     input wire [N_TRK-1:0] resp_one_left,
+
+    // stash target's answer
+    input wire stash_rsp_valid,
+    input wire [$clog2(N_TRK)-1:0] stash_rsp_trk,
+    input wire stash_rsp_pull,
+    input wire [`GHA_TXN_W-1:0] stash_rsp_txn,
 
     // data buffer
     input wire wrdata_done_valid,
@@ -200,6 +211,7 @@ module gha_trk #(
     output wire [`GHA_ERR_W-1:0] egr2_err,
     output wire egr2_single,
     output wire egr2_beat,
+    output wire egr2_stash,
     input wire egr2_ready,
 
     // op sources
@@ -322,6 +334,16 @@ module gha_trk #(
   wire [TRK_W-1:0] miss_trk_arr[0:N_TRK-1];
   wire [TRK_W-1:0] recall_trk_arr[0:N_TRK-1];
   wire [NODE_W-1:0] stash_tgt_arr[0:N_TRK-1];
+  // verilator lint_off UNUSEDSIGNAL
+  // Read by the stash jobs once they are in.
+  wire [TXN_W-1:0] stash_txn_arr[0:N_TRK-1];
+  wire [N_TRK-1:0] stash_answered;
+  // verilator lint_on UNUSEDSIGNAL
+
+  // stash state
+  wire [N_TRK-1:0] stash_live;
+  wire [N_TRK-1:0] stash_grant_e;
+  wire [N_TRK-1:0] stash_pulled;
 
   // way handed to a woken successor, from the chain
   wire inherit_valid;
@@ -342,6 +364,7 @@ module gha_trk #(
       wire upd_hit = upd_valid && (upd_trk == index);
       wire miss_hit = rc_alloc && !rc_walk && (rc_miss_trk == index);
       wire inherit_hit = inherit_valid && (inherit_trk == index);
+      wire stash_rsp_hit = stash_rsp_valid && (stash_rsp_trk == index);
 
       reg way_valid_reg;
       reg kind_recall_reg;
@@ -363,6 +386,41 @@ module gha_trk #(
       reg [ATOP_W-1:0] atomic_op_reg;
       reg [ATSIZE_W-1:0] atomic_size_reg;
       reg [OFFSET_W-1:0] atomic_offset_reg;
+      reg stash_live_reg;
+      reg stash_grant_e_reg;
+      reg stash_answered_reg;
+      reg stash_pulled_reg;
+      reg [TXN_W-1:0] stash_txn_reg;
+
+      // stash state, live from the decision that accepts it
+      always @(posedge clk) begin
+        if (!rst_n) begin
+          stash_live_reg <= 1'b0;
+          stash_grant_e_reg <= 1'b0;
+          stash_answered_reg <= 1'b0;
+          stash_pulled_reg <= 1'b0;
+        end else if (new_hit || rc_hit) begin
+          stash_live_reg <= 1'b0;
+          stash_grant_e_reg <= 1'b0;
+          stash_answered_reg <= 1'b0;
+          stash_pulled_reg <= 1'b0;
+        end else begin
+          if (upd_hit && upd_stash_go) begin
+            stash_live_reg <= 1'b1;
+            stash_grant_e_reg <= upd_stash_grant_e;
+          end
+          if (stash_rsp_hit) begin
+            stash_answered_reg <= 1'b1;
+            stash_pulled_reg <= stash_rsp_pull;
+          end
+        end
+      end
+
+      always @(posedge clk) begin
+        if (stash_rsp_hit && stash_rsp_pull) begin
+          stash_txn_reg <= stash_rsp_txn;
+        end
+      end
 
       // control fields
       always @(posedge clk) begin
@@ -436,6 +494,11 @@ module gha_trk #(
       assign malformed[e] = malformed_reg;
       assign stash[e] = stash_reg;
       assign stash_tgt_arr[e] = stash_tgt_reg;
+      assign stash_txn_arr[e] = stash_txn_reg;
+      assign stash_live[e] = stash_live_reg;
+      assign stash_grant_e[e] = stash_grant_e_reg;
+      assign stash_answered[e] = stash_answered_reg;
+      assign stash_pulled[e] = stash_pulled_reg;
       assign atomic_beat[e] = atomic_offset_reg[OFFSET_W-1];
       assign atomic_op_flat[e*ATOP_W+:ATOP_W] = atomic_op_reg;
       assign atomic_size_flat[e*ATSIZE_W+:ATSIZE_W] = atomic_size_reg;
@@ -888,6 +951,9 @@ module gha_trk #(
       s5_b_wildcard_done <= 1'b0;
       s5_b_stash <= 1'b0;
       s5_b_stash_tgt <= {NODE_W{1'b0}};
+      s5_a_stash_live <= 1'b0;
+      s5_a_stash_pulled <= 1'b0;
+      s5_a_stash_grant_e <= 1'b0;
       s5_set_retry_wait <= 1'b0;
     end else if (s4_valid) begin
       s5_a_kind_recall <= kind_recall[s4_trk];
@@ -914,9 +980,14 @@ module gha_trk #(
       s5_b_wildcard_done <= wildcard_done[s4_trk2];
       s5_b_stash <= stash[s4_trk2];
       s5_b_stash_tgt <= stash_tgt_arr[s4_trk2];
+      s5_a_stash_live <= stash_live[s4_trk];
+      s5_a_stash_pulled <= stash_pulled[s4_trk];
+      s5_a_stash_grant_e <= stash_grant_e[s4_trk];
       s5_set_retry_wait <= s4_retry_wait_reg;
     end
   end
+
+  assign egr2_stash = 1'b0;
 
   // unexpected CompAck, logged with its own source
   reg [REQ_W-1:0] ack_src_reg;
