@@ -37,6 +37,7 @@ module gha_egr #(
     input wire [`GHA_ERR_W-1:0] egr2_err,
     input wire egr2_single,
     input wire egr2_beat,
+    input wire egr2_stash,
     output wire egr2_ready,
 
     // response port
@@ -72,6 +73,7 @@ module gha_egr #(
     input wire rda_ready,
     input wire [`GHA_DATA_W-1:0] rda_data,
     input wire rda_poison,
+    input wire rda_poison_any,
     input wire rda_data_valid,
 
     // completion to the trackers, monitors
@@ -113,7 +115,7 @@ module gha_egr #(
   };
 
   // CompData jobs need no kind or forward flag
-  localparam JOB_W = 2 + TRK_W + REQ_W + `GHA_TXN_W + `GHA_STATE_W + `GHA_ACKCNT_W + `GHA_ERR_W;
+  localparam JOB_W = 3 + TRK_W + REQ_W + `GHA_TXN_W + `GHA_STATE_W + `GHA_ACKCNT_W + `GHA_ERR_W;
   localparam JOB_ERR_LSB = 0;
   localparam JOB_ACK_LSB = JOB_ERR_LSB + `GHA_ERR_W;
   localparam JOB_STATE_LSB = JOB_ACK_LSB + `GHA_ACKCNT_W;
@@ -122,9 +124,10 @@ module gha_egr #(
   localparam JOB_TRK_LSB = JOB_TGT_LSB + REQ_W;
   localparam JOB_BEAT_LSB = JOB_TRK_LSB + TRK_W;
   localparam JOB_SINGLE_LSB = JOB_BEAT_LSB + 1;
+  localparam JOB_STASH_LSB = JOB_SINGLE_LSB + 1;
 
   wire [JOB_W-1:0] egr2_job = {
-    egr2_single, egr2_beat, egr2_trk, egr2_tgt, egr2_txn_id, egr2_state, egr2_ack_cnt, egr2_err
+    egr2_stash, egr2_single, egr2_beat, egr2_trk, egr2_tgt, egr2_txn_id, egr2_state, egr2_ack_cnt, egr2_err
   };
 
   // queues
@@ -273,6 +276,7 @@ module gha_egr #(
   reg pend_valid_reg;
   reg pend_beat_reg;
   reg pend_single_reg;
+  reg pend_stash_reg;
   reg [TRK_W-1:0] pend_trk_reg;
   reg [REQ_W-1:0] pend_tgt_reg;
   reg [`GHA_TXN_W-1:0] pend_txn_id_reg;
@@ -310,6 +314,7 @@ module gha_egr #(
       pend_valid_reg <= 1'b0;
       pend_beat_reg <= 1'b0;
       pend_single_reg <= 1'b0;
+      pend_stash_reg <= 1'b0;
       pend_trk_reg <= {TRK_W{1'b0}};
       pend_tgt_reg <= {REQ_W{1'b0}};
       pend_txn_id_reg <= {`GHA_TXN_W{1'b0}};
@@ -336,6 +341,7 @@ module gha_egr #(
       if (read_accept) begin
         pend_beat_reg <= job_beat;
         pend_single_reg <= job_single;
+        pend_stash_reg <= data_job[JOB_STASH_LSB];
         pend_trk_reg <= data_job[JOB_TRK_LSB+:TRK_W];
         pend_tgt_reg <= data_job[JOB_TGT_LSB+:REQ_W];
         pend_txn_id_reg <= data_job[JOB_TXN_LSB+:`GHA_TXN_W];
@@ -350,11 +356,18 @@ module gha_egr #(
         m_dat_trk_reg <= pend_trk_reg;
         m_dat_tgt_reg <= pend_tgt_reg;
         m_dat_txn_id_reg <= pend_txn_id_reg;
-        // The old value of an atomic is poisoned only when its line is, whatever its err says.
-        m_dat_poison_reg <= rda_poison || (!pend_single_reg && (pend_err_reg == `GHA_ERR_DATA));
         m_dat_state_reg <= pend_state_reg;
         m_dat_ack_cnt_reg <= pend_ack_cnt_reg;
-        m_dat_err_reg <= pend_err_reg;
+        // The old value of an atomic is poisoned only when its line is, whatever its err says.
+        // A stash keeps each beat's own poison and takes err from both beats of the slot, so
+        // the first beat already carries DATA when only the second is poisoned.
+        if (pend_stash_reg) begin
+          m_dat_poison_reg <= rda_poison;
+          m_dat_err_reg <= rda_poison_any ? `GHA_ERR_DATA : `GHA_ERR_OK;
+        end else begin
+          m_dat_poison_reg <= rda_poison || (!pend_single_reg && (pend_err_reg == `GHA_ERR_DATA));
+          m_dat_err_reg <= pend_err_reg;
+        end
       end
     end
   end

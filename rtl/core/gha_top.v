@@ -307,6 +307,9 @@ module gha_top #(
   wire s5_a_malformed;
   wire s5_a_stash;
   wire [`GHA_NODE_W-1:0] s5_a_stash_tgt;
+  wire s5_a_stash_live;
+  wire s5_a_stash_pulled;
+  wire s5_a_stash_grant_e;
   wire [TRK_W-1:0] s5_a_miss_trk;
   wire [TRK_W-1:0] s5_a_recall_trk;
   wire [`GHA_REQ_OP_W-1:0] s5_b_opcode;
@@ -349,6 +352,8 @@ module gha_top #(
   wire upd_fwd;
   wire upd_rsp_now;
   wire upd_done_now;
+  wire upd_stash_go;
+  wire upd_stash_grant_e;
   wire head_done_valid;
   wire [TRK_W-1:0] head_done_trk;
   wire rc_alloc;
@@ -375,6 +380,16 @@ module gha_top #(
   wire [`GHA_SNP_OP_W-1:0] sj_inv_opcode;
   wire sj_ack_to_req;
   wire [4:0] sj_home_cnt;
+  wire ss_valid;
+  wire [TRK_W-1:0] ss_trk;
+  wire [LINE_W-1:0] ss_line;
+  wire [REQ_W-1:0] ss_tgt;
+  wire [`GHA_SNP_OP_W-1:0] ss_opcode;
+  wire ss_after_job;
+  wire stash_rsp_valid;
+  wire [TRK_W-1:0] stash_rsp_trk;
+  wire stash_rsp_pull;
+  wire [`GHA_TXN_W-1:0] stash_rsp_txn;
   wire snp_done_valid;
   wire [TRK_W-1:0] snp_done_trk;
   wire snp_done_from_buf;
@@ -423,6 +438,7 @@ module gha_top #(
   wire [`GHA_ERR_W-1:0] egr2_err;
   wire egr2_single;
   wire egr2_beat;
+  wire egr2_stash;
   wire egr2_ready;
   wire rsp_sent_valid;
   wire [TRK_W-1:0] rsp_sent_trk;
@@ -467,6 +483,7 @@ module gha_top #(
   wire rda_ready;
   wire [`GHA_DATA_W-1:0] rda_data;
   wire rda_poison;
+  wire rda_poison_any;
   wire rda_data_valid;
   wire rdb_valid;
   wire [TRK_W-1:0] rdb_trk;
@@ -554,6 +571,7 @@ module gha_top #(
   wire evt_comp_stale;
   wire evt_stash_snp;
   wire evt_stash_pull;
+  wire evt_stash_decline;
   wire evt_stash_drop;
 
   // a miss that reserves its victim's way
@@ -591,8 +609,7 @@ module gha_top #(
   assign events[`GHA_EVT_LINE_PASS] = evt_line_pass;
   assign events[`GHA_EVT_STASH_SNP] = evt_stash_snp;
   assign events[`GHA_EVT_STASH_PULL] = evt_stash_pull;
-  // No stash snoop is sent yet, so no SnpResp can answer one.
-  assign events[`GHA_EVT_STASH_DECLINE] = 1'b0;
+  assign events[`GHA_EVT_STASH_DECLINE] = evt_stash_decline;
   assign events[`GHA_EVT_STASH_DROP] = evt_stash_drop;
 
   // The counters register the event they select, which adds it in its own cycle only when it
@@ -873,6 +890,9 @@ module gha_top #(
       .s5_b_wildcard_done(s5_b_wildcard_done),
       .s5_b_stash(s5_b_stash),
       .s5_b_stash_tgt(s5_b_stash_tgt),
+      .s5_a_stash_live(s5_a_stash_live),
+      .s5_a_stash_pulled(s5_a_stash_pulled),
+      .s5_a_stash_grant_e(s5_a_stash_grant_e),
       .s5_set_retry_wait(s5_set_retry_wait),
       .s5_b_kind_recall(s5_b_kind_recall),
       .s5_b_way(s5_b_way),
@@ -898,6 +918,8 @@ module gha_top #(
       .upd_fwd(upd_fwd),
       .upd_rsp_now(upd_rsp_now),
       .upd_done_now(upd_done_now),
+      .upd_stash_go(upd_stash_go),
+      .upd_stash_grant_e(upd_stash_grant_e),
       .head_done_valid(head_done_valid),
       .head_done_trk(head_done_trk),
       .rc_alloc(rc_alloc),
@@ -922,6 +944,10 @@ module gha_top #(
       .resp_valid(resp_valid),
       .resp_one_left(resp_one_left),
       .ack_src(s_rsp_src[REQ_W-1:0]),
+      .stash_rsp_valid(stash_rsp_valid),
+      .stash_rsp_trk(stash_rsp_trk),
+      .stash_rsp_pull(stash_rsp_pull),
+      .stash_rsp_txn(stash_rsp_txn),
       .wrdata_done_valid(wrdata_done_valid),
       .wrdata_done_trk(wrdata_done_trk),
       .snpdata_done_valid(snpdata_done_valid),
@@ -984,6 +1010,7 @@ module gha_top #(
       .egr2_err(egr2_err),
       .egr2_single(egr2_single),
       .egr2_beat(egr2_beat),
+      .egr2_stash(egr2_stash),
       .egr2_ready(egr2_ready),
       .slot_clear_valid(slot_clear_valid),
       .slot_clear_trk(slot_clear_trk),
@@ -1059,6 +1086,9 @@ module gha_top #(
       .s5_a_malformed(s5_a_malformed),
       .s5_a_stash(s5_a_stash),
       .s5_a_stash_tgt(s5_a_stash_tgt),
+      .s5_a_stash_live(s5_a_stash_live),
+      .s5_a_stash_pulled(s5_a_stash_pulled),
+      .s5_a_stash_grant_e(s5_a_stash_grant_e),
       .s5_a_miss_trk(s5_a_miss_trk),
       .s5_a_recall_trk(s5_a_recall_trk),
       .s5_b_opcode(s5_b_opcode),
@@ -1103,6 +1133,8 @@ module gha_top #(
       .upd_fwd(upd_fwd),
       .upd_rsp_now(upd_rsp_now),
       .upd_done_now(upd_done_now),
+      .upd_stash_go(upd_stash_go),
+      .upd_stash_grant_e(upd_stash_grant_e),
       .head_done_valid(head_done_valid),
       .head_done_trk(head_done_trk),
       .rc_alloc(rc_alloc),
@@ -1129,6 +1161,12 @@ module gha_top #(
       .sj_inv_opcode(sj_inv_opcode),
       .sj_ack_to_req(sj_ack_to_req),
       .sj_home_cnt(sj_home_cnt),
+      .ss_valid(ss_valid),
+      .ss_trk(ss_trk),
+      .ss_line(ss_line),
+      .ss_tgt(ss_tgt),
+      .ss_opcode(ss_opcode),
+      .ss_after_job(ss_after_job),
       .ar_valid(ar_valid),
       .ar_trk(ar_trk),
       .ar_line(ar_line),
@@ -1147,10 +1185,6 @@ module gha_top #(
       .err_line(dec_err_line),
       .evt_stash_drop(evt_stash_drop)
   );
-
-  // Every SnpRespPull is dropped as unexpected while no stash snoop is sent, so its txn_id is
-  // not read.
-  wire unused_pull_txn_id = ^s_rsp_txn_id;
 
   // snoop fan-out and response gather
   gha_snp #(
@@ -1173,6 +1207,12 @@ module gha_top #(
       .sj_inv_opcode(sj_inv_opcode),
       .sj_ack_to_req(sj_ack_to_req),
       .sj_home_cnt(sj_home_cnt),
+      .ss_valid(ss_valid),
+      .ss_trk(ss_trk),
+      .ss_line(ss_line),
+      .ss_tgt(ss_tgt),
+      .ss_opcode(ss_opcode),
+      .ss_after_job(ss_after_job),
       .m_snp_valid(m_snp_valid),
       .m_snp_opcode(m_snp_opcode),
       .m_snp_tgt(m_snp_tgt),
@@ -1190,6 +1230,7 @@ module gha_top #(
       .s_rsp_with_data(s_rsp_with_data),
       .s_rsp_pass_dirty(s_rsp_pass_dirty),
       .s_rsp_from_buf(s_rsp_from_buf),
+      .s_rsp_txn_id(s_rsp_txn_id),
       .s_rsp_crd_rtn(s_rsp_crd_rtn),
       .snp_done_valid(snp_done_valid),
       .snp_done_trk(snp_done_trk),
@@ -1200,6 +1241,10 @@ module gha_top #(
       .ack_trk(ack_trk),
       .resp_valid(resp_valid),
       .resp_one_left(resp_one_left),
+      .stash_rsp_valid(stash_rsp_valid),
+      .stash_rsp_trk(stash_rsp_trk),
+      .stash_rsp_pull(stash_rsp_pull),
+      .stash_rsp_txn(stash_rsp_txn),
       .err_valid(snp_err_valid),
       .err_class(snp_err_class),
       .err_src(snp_err_src),
@@ -1209,6 +1254,7 @@ module gha_top #(
       .evt_fwd(evt_fwd),
       .evt_stash_snp(evt_stash_snp),
       .evt_stash_pull(evt_stash_pull),
+      .evt_stash_decline(evt_stash_decline),
       .queue_depth(snp_flits_waiting)
   );
 
@@ -1286,6 +1332,9 @@ module gha_top #(
   wire alloc_atomic = (s2_opcode >= `GHA_REQ_ATOMIC_STORE) &&
       (s2_opcode <= `GHA_REQ_ATOMIC_COMPARE) && !s2_malformed;
 
+  // The decision may still drop this stash, and then no R beat comes for the slot.
+  wire alloc_stash = (s2_opcode == `GHA_REQ_WRITE_UNIQUE_PTL) && s2_stash;
+
   // data buffer and partial-write merge
   gha_dbuf #(
       .N_REQ(N_REQ),
@@ -1313,6 +1362,7 @@ module gha_top #(
       .alloc_trk(s2_alloc_trk),
       .alloc_partial(s2_opcode == `GHA_REQ_WRITE_UNIQUE_PTL),
       .alloc_atomic(alloc_atomic),
+      .alloc_stash(alloc_stash),
       .slot_clear_valid(slot_clear_valid),
       .slot_clear_trk(slot_clear_trk),
       .expect_wrdata(expect_wrdata),
@@ -1328,6 +1378,7 @@ module gha_top #(
       .rda_ready(rda_ready),
       .rda_data(rda_data),
       .rda_poison(rda_poison),
+      .rda_poison_any(rda_poison_any),
       .rda_data_valid(rda_data_valid),
       .rdb_valid(rdb_valid),
       .rdb_trk(rdb_trk),
@@ -1477,6 +1528,7 @@ module gha_top #(
       .egr2_err(egr2_err),
       .egr2_single(egr2_single),
       .egr2_beat(egr2_beat),
+      .egr2_stash(egr2_stash),
       .egr2_ready(egr2_ready),
       .m_rsp_valid(m_rsp_valid),
       .m_rsp_opcode(m_rsp_opcode),
@@ -1506,6 +1558,7 @@ module gha_top #(
       .rda_ready(rda_ready),
       .rda_data(rda_data),
       .rda_poison(rda_poison),
+      .rda_poison_any(rda_poison_any),
       .rda_data_valid(rda_data_valid),
       .rsp_sent_valid(rsp_sent_valid),
       .rsp_sent_trk(rsp_sent_trk),
