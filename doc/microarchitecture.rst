@@ -205,6 +205,15 @@ A WriteUnique with a stash takes its own row unchanged. The drop is counted in t
 
 The table works out the refusal reasons of the specification beside the drop: a target that is the requester, offline or exiting, at or above N_REQ, STASH_CTRL.EN low, and a StashOnce that finds an owner, the target's bit or a wildcard set. While every stash is dropped, only a target at or above N_REQ has an effect of its own. It is logged as STASH_TARGET with the requester and the line, on the decision's error record and one cycle after S5, like the other decision errors. A request that carries a stash never has a protocol error of its own, so the two never meet in one decision. The other reasons are read only by the decision unit testbench, which compares them with its reference. For example, in the small build a StashOnceShared from requester 1 that names target 6 gets its Comp and is logged, and one that names requester 2 on a line that requester 2 holds gets its Comp and is refused for the target's bit, with nothing logged.
 
+Egress
+~~~~~~
+
+T's CompData is an ordinary deferred CompData job with the stash flag set. It carries T as target, the ``txn_id`` of T's SnpRespPull, the grant (E or S) in its state field and ``ack_cnt`` 0, and egress reads both beats of the tracker's slot as for any CompData. With every beat it reads, the data buffer also returns the OR of the poison of both beats of the slot (``rda_poison_any``). For a stash, egress sets ``err`` to DATA on both beats when that bit is set and to OK otherwise, and each beat keeps its own poison bit. The first beat can therefore already carry DATA when only the second beat is poisoned. The CompData of a read is unchanged, and there ``err`` DATA still poisons both beats.
+
+One tracker can owe the writer's Comp and T's CompData at the same time. They go into the two deferred queues, which are separate, and the tracker offers the Comp first. Each deferred queue holds four jobs and pushes back through ``egr2_ready``, and the tracker holds a job on the port until it is taken, so a full Comp queue only delays the CompData behind it. The depth of four therefore sets how far the trackers can run ahead of the credits, never whether a job fits. The immediate queue keeps its depth of one message a tracker without back-pressure, because a stash adds no immediate message. The StashOnce's Comp and the writer's DBIDResp were sent by the decision before stashing too, and a RETRY of a live stash sends nothing.
+
+The egress checker requires that every stash job is a two-beat CompData to a target below N_REQ with state E or S and ``ack_cnt`` 0, that a poisoned stash beat comes with ``rda_poison_any``, and that both beats of a stash CompData leave with the same ``err``, which is DATA exactly when a beat of the slot is poisoned.
+
 Events
 ~~~~~~
 
