@@ -334,16 +334,14 @@ module gha_trk #(
   wire [TRK_W-1:0] miss_trk_arr[0:N_TRK-1];
   wire [TRK_W-1:0] recall_trk_arr[0:N_TRK-1];
   wire [NODE_W-1:0] stash_tgt_arr[0:N_TRK-1];
-  // verilator lint_off UNUSEDSIGNAL
-  // Read by the stash jobs once they are in.
-  wire [TXN_W-1:0] stash_txn_arr[0:N_TRK-1];
-  wire [N_TRK-1:0] stash_answered;
-  // verilator lint_on UNUSEDSIGNAL
 
   // stash state
   wire [N_TRK-1:0] stash_live;
   wire [N_TRK-1:0] stash_grant_e;
+  wire [N_TRK-1:0] stash_answered;
   wire [N_TRK-1:0] stash_pulled;
+  wire [N_TRK*REQ_W-1:0] stash_tgt_flat;
+  wire [N_TRK*TXN_W-1:0] stash_txn_flat;
 
   // way handed to a woken successor, from the chain
   wire inherit_valid;
@@ -365,6 +363,7 @@ module gha_trk #(
       wire miss_hit = rc_alloc && !rc_walk && (rc_miss_trk == index);
       wire inherit_hit = inherit_valid && (inherit_trk == index);
       wire stash_rsp_hit = stash_rsp_valid && (stash_rsp_trk == index);
+      wire free_hit = free_valid && (free_trk == index);
 
       reg way_valid_reg;
       reg kind_recall_reg;
@@ -392,20 +391,15 @@ module gha_trk #(
       reg stash_pulled_reg;
       reg [TXN_W-1:0] stash_txn_reg;
 
-      // stash state, live from the decision that accepts it
+      // stash state, live from the decision that accepts it until the free
       always @(posedge clk) begin
-        if (!rst_n) begin
-          stash_live_reg <= 1'b0;
-          stash_grant_e_reg <= 1'b0;
-          stash_answered_reg <= 1'b0;
-          stash_pulled_reg <= 1'b0;
-        end else if (new_hit || rc_hit) begin
+        if (!rst_n || free_hit) begin
           stash_live_reg <= 1'b0;
           stash_grant_e_reg <= 1'b0;
           stash_answered_reg <= 1'b0;
           stash_pulled_reg <= 1'b0;
         end else begin
-          if (upd_hit && upd_stash_go) begin
+          if (upd_hit && upd_stash_go && !stash_live_reg) begin
             stash_live_reg <= 1'b1;
             stash_grant_e_reg <= upd_stash_grant_e;
           end
@@ -494,7 +488,8 @@ module gha_trk #(
       assign malformed[e] = malformed_reg;
       assign stash[e] = stash_reg;
       assign stash_tgt_arr[e] = stash_tgt_reg;
-      assign stash_txn_arr[e] = stash_txn_reg;
+      assign stash_tgt_flat[e*REQ_W+:REQ_W] = stash_tgt_reg[REQ_W-1:0];
+      assign stash_txn_flat[e*TXN_W+:TXN_W] = stash_txn_reg;
       assign stash_live[e] = stash_live_reg;
       assign stash_grant_e[e] = stash_grant_e_reg;
       assign stash_answered[e] = stash_answered_reg;
@@ -552,6 +547,14 @@ module gha_trk #(
   wire [N_TRK-1:0] pass_wait;
   wire [N_TRK-1:0] has_next;
   wire [N_TRK*TRK_W-1:0] next_flat;
+  wire stash_fin_valid;
+  wire [TRK_W-1:0] stash_fin_trk;
+  wire stash_fin_ready;
+  // verilator lint_off UNUSEDSIGNAL
+  // Read by the checkers.
+  wire [N_TRK-1:0] stash_ack_in;
+  wire [N_TRK-1:0] stash_dat_sent;
+  // verilator lint_on UNUSEDSIGNAL
 
   gha_trk_retire #(
       .N_REQ(N_REQ),
@@ -571,6 +574,12 @@ module gha_trk #(
       .miss_trk_flat(miss_trk_flat),
       .malformed(malformed),
       .atomic_beat(atomic_beat),
+      .stash_live(stash_live),
+      .stash_answered(stash_answered),
+      .stash_pulled(stash_pulled),
+      .stash_grant_e(stash_grant_e),
+      .stash_tgt_flat(stash_tgt_flat),
+      .stash_txn_flat(stash_txn_flat),
       .upd_valid(upd_valid),
       .upd_trk(upd_trk),
       .upd_ack_pend(upd_ack_pend),
@@ -623,6 +632,7 @@ module gha_trk #(
       .snp_done_with_data(snp_done_with_data),
       .ack_valid(ack_valid),
       .ack_trk(ack_trk),
+      .ack_src(ack_src),
       .wrdata_done_valid(wrdata_done_valid),
       .wrdata_done_trk(wrdata_done_trk),
       .snpdata_done_valid(snpdata_done_valid),
@@ -653,6 +663,11 @@ module gha_trk #(
       .way_wait(way_wait),
       .owes_message(owes_message),
       .mem_settled(mem_settled),
+      .stash_fin_valid(stash_fin_valid),
+      .stash_fin_trk(stash_fin_trk),
+      .stash_fin_ready(stash_fin_ready),
+      .stash_ack_in(stash_ack_in),
+      .stash_dat_sent(stash_dat_sent),
       .mw_valid(mw_valid),
       .mw_trk(mw_trk),
       .mw_line(mw_line),
@@ -669,6 +684,7 @@ module gha_trk #(
       .egr2_err(egr2_err),
       .egr2_single(egr2_single),
       .egr2_beat(egr2_beat),
+      .egr2_stash(egr2_stash),
       .egr2_ready(egr2_ready),
       .rc_done_valid(rc_done_valid),
       .rc_done_recall_trk(rc_done_recall_trk),
@@ -712,6 +728,10 @@ module gha_trk #(
       .ack_pend(ack_pend),
       .final_pend(final_pend),
       .hf_wait(hf_wait),
+      .stash_live(stash_live),
+      .stash_fin_valid(stash_fin_valid),
+      .stash_fin_trk(stash_fin_trk),
+      .stash_fin_ready(stash_fin_ready),
       .snp_done_valid(snp_done_valid),
       .snp_done_trk(snp_done_trk),
       .ack_valid(ack_valid),
@@ -794,7 +814,8 @@ module gha_trk #(
   );
 
   // Transactions that name each requester, for the end of its exit. A DomainExit request waits for
-  // the exit itself and a victim recall names no requester, so both are left out.
+  // the exit itself and a victim recall names no requester, so both are left out. A live stash
+  // names its target as well.
   wire [N_TRK-1:0] exit_request;
   wire [N_TRK-1:0] victim_recall;
   genvar x;
@@ -814,6 +835,9 @@ module gha_trk #(
     for (n = 0; n < N_TRK; n = n + 1) begin
       if (busy_live[n] && !victim_recall[n]) begin
         req_live_next[src_arr[n]] = 1'b1;
+      end
+      if (busy_live[n] && stash_live[n]) begin
+        req_live_next[stash_tgt_flat[n*REQ_W+:REQ_W]] = 1'b1;
       end
     end
   end
@@ -986,8 +1010,6 @@ module gha_trk #(
       s5_set_retry_wait <= s4_retry_wait_reg;
     end
   end
-
-  assign egr2_stash = 1'b0;
 
   // unexpected CompAck, logged with its own source
   reg [REQ_W-1:0] ack_src_reg;

@@ -46,6 +46,10 @@ module gha_trk_chain #(
     input wire [N_TRK-1:0] ack_pend,
     input wire [N_TRK-1:0] final_pend,
     input wire [N_TRK-1:0] hf_wait,
+    input wire [N_TRK-1:0] stash_live,
+    input wire stash_fin_valid,
+    input wire [$clog2(N_TRK)-1:0] stash_fin_trk,
+    output wire stash_fin_ready,
     input wire snp_done_valid,
     input wire [$clog2(N_TRK)-1:0] snp_done_trk,
     input wire ack_valid,
@@ -336,7 +340,8 @@ module gha_trk_chain #(
       assign ack_armed[a] = busy[a] && ack_pend[a] && !hf_wait[a] &&
           (final_pend[a] ? (!snp_pend[a] || snp_same) : has_next[a]);
       assign ack_issue_ok[a] = ack_armed[a] && hf_set_free[a];
-      assign snp_armed[a] = resp_one_left[a] && busy[a] && final_pend[a] && !ack_pend[a] && !hf_wait[a];
+      assign snp_armed[a] = resp_one_left[a] && busy[a] && final_pend[a] && !ack_pend[a] && !hf_wait[a] &&
+          !stash_live[a];
       assign snp_issue_ok[a] = snp_armed[a] && hf_set_free[a];
     end
   endgenerate
@@ -344,6 +349,30 @@ module gha_trk_chain #(
   wire ack_trigger = ack_valid && ack_armed[ack_trk];
   wire snp_trigger = resp_valid && snp_armed[ack_trk];
   wire rsp_trigger = ack_trigger || snp_trigger;
+
+  // A live stash raises its own FINAL from registers once T and memory are done. The request
+  // waits in a register and enters in a cycle without an answer's raise, because the queue
+  // takes one op a cycle. It always goes through the head register, never straight to issue.
+  reg stash_hold_valid_reg;
+  reg [TRK_W-1:0] stash_hold_trk_reg;
+  wire stash_push = stash_hold_valid_reg && !rsp_trigger;
+  assign stash_fin_ready = !stash_hold_valid_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      stash_hold_valid_reg <= 1'b0;
+    end else if (stash_hold_valid_reg) begin
+      stash_hold_valid_reg <= rsp_trigger;
+    end else begin
+      stash_hold_valid_reg <= stash_fin_valid;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (!stash_hold_valid_reg) begin
+      stash_hold_trk_reg <= stash_fin_trk;
+    end
+  end
 
   // The oldest queued op waits in a head register with its set, so the
   // issue pick compares flops. Behind it is a queue of indices.
@@ -362,9 +391,10 @@ module gha_trk_chain #(
 
   // An op raised with nothing queued and granted at once is never stored.
   wire hf_load = !hf_head_valid_reg || hf_grant;
-  wire hf_push = rsp_trigger && hf_head_valid_reg;
-  wire hf_raise_held = rsp_trigger && !hf_grant;
+  wire hf_push = (rsp_trigger || stash_push) && hf_head_valid_reg;
+  wire hf_raise_held = (rsp_trigger && !hf_grant) || stash_push;
   wire hf_to_rest = hf_push && !(hf_load && hf_rest_empty);
+  wire [TRK_W-1:0] hf_push_trk = stash_push ? stash_hold_trk_reg : ack_trk;
 
   gha_trk_queue #(
       .WIDTH(TRK_W),
@@ -374,7 +404,7 @@ module gha_trk_chain #(
       .rst_n(rst_n),
       .write(hf_push),
       .push(hf_to_rest),
-      .push_data(ack_trk),
+      .push_data(hf_push_trk),
       .pop(hf_load && !hf_rest_empty),
       .pop_data(hf_rest_head),
       .empty(hf_rest_empty),
@@ -395,8 +425,8 @@ module gha_trk_chain #(
         hf_head_trk_reg <= hf_rest_head;
         hf_head_set_reg <= set_arr[hf_rest_head];
       end else begin
-        hf_head_trk_reg <= ack_trk;
-        hf_head_set_reg <= set_arr[ack_trk];
+        hf_head_trk_reg <= hf_push_trk;
+        hf_head_set_reg <= set_arr[hf_push_trk];
       end
     end
   end

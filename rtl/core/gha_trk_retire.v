@@ -22,6 +22,14 @@ module gha_trk_retire #(
     input wire [N_TRK-1:0] malformed,
     input wire [N_TRK-1:0] atomic_beat,
 
+    // stash state and the target's answer
+    input wire [N_TRK-1:0] stash_live,
+    input wire [N_TRK-1:0] stash_answered,
+    input wire [N_TRK-1:0] stash_pulled,
+    input wire [N_TRK-1:0] stash_grant_e,
+    input wire [N_TRK*$clog2(N_REQ)-1:0] stash_tgt_flat,
+    input wire [N_TRK*`GHA_TXN_W-1:0] stash_txn_flat,
+
     // S5 decision
     input wire upd_valid,
     input wire [$clog2(N_TRK)-1:0] upd_trk,
@@ -81,6 +89,7 @@ module gha_trk_retire #(
     input wire snp_done_with_data,
     input wire ack_valid,
     input wire [$clog2(N_TRK)-1:0] ack_trk,
+    input wire [$clog2(N_REQ)-1:0] ack_src,
     input wire wrdata_done_valid,
     input wire [$clog2(N_TRK)-1:0] wrdata_done_trk,
     input wire snpdata_done_valid,
@@ -114,6 +123,13 @@ module gha_trk_retire #(
     output wire [N_TRK-1:0] owes_message,
     output wire [N_TRK-1:0] mem_settled,
 
+    // stash FINAL requests for the chain's op queue
+    output wire stash_fin_valid,
+    output wire [$clog2(N_TRK)-1:0] stash_fin_trk,
+    input wire stash_fin_ready,
+    output wire [N_TRK-1:0] stash_ack_in,
+    output wire [N_TRK-1:0] stash_dat_sent,
+
     // memory write jobs
     output reg mw_valid,
     output reg [$clog2(N_TRK)-1:0] mw_trk,
@@ -133,6 +149,7 @@ module gha_trk_retire #(
     output reg [`GHA_ERR_W-1:0] egr2_err,
     output reg egr2_single,
     output reg egr2_beat,
+    output reg egr2_stash,
     input wire egr2_ready,
 
     // recall done and retries
@@ -166,6 +183,9 @@ module gha_trk_retire #(
   wire [N_TRK-1:0] egr2_is_data;
   wire [N_TRK-1:0] dbid_req;
   wire [N_TRK-1:0] fwd_vec;
+  wire [N_TRK-1:0] stash_dat_only;
+  wire [N_TRK-1:0] stash_fin_req;
+  wire [N_TRK-1:0] stash_ack_ok;
 
   // entry fields by index
   wire [LINE_W-1:0] line_arr[0:N_TRK-1];
@@ -175,6 +195,8 @@ module gha_trk_retire #(
   wire [ST_W-1:0] dat_state_arr[0:N_TRK-1];
   wire [ACK_W-1:0] ack_cnt_arr[0:N_TRK-1];
   wire [ERR_W-1:0] err_arr[0:N_TRK-1];
+  wire [REQ_W-1:0] stash_tgt_arr[0:N_TRK-1];
+  wire [`GHA_TXN_W-1:0] stash_txn_arr[0:N_TRK-1];
 
   // picks, taken when the stage behind can load
   wire mw_pick_valid;
@@ -189,12 +211,16 @@ module gha_trk_retire #(
   wire wc_pick_valid;
   wire [N_TRK-1:0] wc_pick_onehot;
   wire [TRK_W-1:0] wc_pick_index;
+  wire sf_pick_valid;
+  wire [N_TRK-1:0] sf_pick_onehot;
+  wire [TRK_W-1:0] sf_pick_index;
   // verilator lint_off UNUSEDSIGNAL
   // The job picks take the lowest entry and need no mask above it.
   wire [N_TRK-1:0] mw_pick_above;
   wire [N_TRK-1:0] egr2_pick_above;
   wire [N_TRK-1:0] rc_pick_above;
   wire [N_TRK-1:0] wc_pick_above;
+  wire [N_TRK-1:0] sf_pick_above;
   // verilator lint_on UNUSEDSIGNAL
 
   gha_trk_pick #(
@@ -237,11 +263,25 @@ module gha_trk_retire #(
       .index(wc_pick_index)
   );
 
+  gha_trk_pick #(
+      .N(N_TRK)
+  ) u_sf_pick (
+      .req(stash_fin_req),
+      .valid(sf_pick_valid),
+      .onehot(sf_pick_onehot),
+      .above(sf_pick_above),
+      .index(sf_pick_index)
+  );
+
+  assign stash_fin_valid = sf_pick_valid;
+  assign stash_fin_trk = sf_pick_index;
+
   reg mw_sel_valid_reg;
   reg [TRK_W-1:0] mw_sel_trk_reg;
   reg egr2_sel_valid_reg;
   reg [TRK_W-1:0] egr2_sel_trk_reg;
   reg egr2_sel_dbid_reg;
+  reg egr2_sel_stash_reg;
   reg rc_sel_valid_reg;
   reg [TRK_W-1:0] rc_sel_trk_reg;
   reg rc_mid_valid_reg;
@@ -257,6 +297,7 @@ module gha_trk_retire #(
   wire [N_TRK-1:0] mw_taken = mw_sel_load ? mw_pick_onehot : {N_TRK{1'b0}};
   wire [N_TRK-1:0] egr2_taken = egr2_sel_load ? egr2_pick_onehot : {N_TRK{1'b0}};
   wire [N_TRK-1:0] rc_taken = rc_pick_onehot;
+  wire [N_TRK-1:0] sf_taken = stash_fin_ready ? sf_pick_onehot : {N_TRK{1'b0}};
 
   // A retry decided at S5 goes out at once; a finished wildcard broadcast
   // waits for a cycle without one.
@@ -287,6 +328,7 @@ module gha_trk_retire #(
       wire exec_hit = exec_done_valid && (exec_done_trk == index);
       wire pass_from_hit = pass_go && (pass_from == index);
       wire pass_to_hit = pass_go && (pass_to == index);
+      wire stash_ack_hit = ack_hit && stash_ack_ok[e];
 
       reg decided_reg;
       reg snp_pend_reg;
@@ -324,6 +366,12 @@ module gha_trk_retire #(
       reg dbid_req_reg;
       reg skip_write_reg;
       reg passed_reg;
+      reg stash_dat_req_reg;
+      reg stash_dat_fired_reg;
+      reg stash_dat_owed_reg;
+      reg stash_dat_sent_reg;
+      reg stash_ack_in_reg;
+      reg stash_fin_req_reg;
 
       // memory write once its data is in
       wire is_ptl = (opcode == `GHA_REQ_WRITE_UNIQUE_PTL);
@@ -339,8 +387,10 @@ module gha_trk_retire #(
       wire inputs_in = decided_reg && !wrdata_pend_reg && !rd_pend_reg && snoops_ok;
       wire atomic_write = is_atomic && !skip_write_reg && !passed_reg;
       wire by_wrdata = wrdata_exp_reg && !kind_recall[e] && !is_atomic;
+      // The write of a partial stash waits for the last R beat, which tells whether the line is whole.
       wire mw_fire = decided_reg && !mw_started_reg && (is_atomic ? (atomic_write && exec_done[e]) :
-          (by_wrdata ? (!wrdata_pend_reg && (!is_ptl || snoops_ok)) : (with_data_reg && snoops_ok)));
+          (by_wrdata ? (!wrdata_pend_reg && (!is_ptl || snoops_ok) && !(stash_live[e] && rd_pend_reg)) :
+          (with_data_reg && snoops_ok)));
       wire mw_needed = is_atomic ? atomic_write : (by_wrdata || with_data_reg);
       wire mw_all_done = (!mw_needed || mw_started_reg) && !mw_fire && !mw_req_reg && !wr_pend_reg;
 
@@ -352,13 +402,23 @@ module gha_trk_retire #(
           (!is_atomic || exec_done[e]);
       wire egr2_fire = comp_fire || compdata_fire;
 
+      // stash: CompData to T, T's CompAck and the FINAL op
+      wire entry_written = !fill_pend_reg && !retry_pend_reg && !(wildcard_reg && !wildcard_done_reg);
+      wire stash_dat_fire = stash_live[e] && stash_pulled[e] && !stash_dat_fired_reg && decided_reg &&
+          snoops_ok && !wrdata_pend_reg && !rd_pend_reg && entry_written;
+      wire stash_ack_wait = stash_live[e] && stash_pulled[e] && stash_dat_sent_reg && !stash_ack_in_reg;
+      wire stash_t_done = stash_answered[e] && (!stash_pulled[e] || stash_ack_in_reg);
+      wire stash_fin_fire = stash_live[e] && final_pend_reg && !hf_wait_reg && decided_reg && stash_t_done &&
+          snoops_ok && !wrdata_pend_reg && !rd_pend_reg && mw_all_done && entry_written;
+
       // recall done, wildcard broadcast done
       wire rc_fire = kind_recall[e] && !is_exit && decided_reg && !rc_done_sent_reg && snoops_ok && mw_all_done;
       wire wc_fire = wildcard_reg && !wildcard_done_reg && decided_reg && snoops_ok && mw_all_done;
 
       wire [ERR_W-1:0] data_err = (err_reg == `GHA_ERR_OK) ? `GHA_ERR_DATA : err_reg;
       // The completion of an atomic has left before its B, whose error is only logged.
-      wire data_bad = (rd_hit && rd_done_err) || (wr_hit && wr_done_err && !is_atomic) ||
+      // The read of a stash only completes T's line, so its error leaves the requester's err alone.
+      wire data_bad = (rd_hit && rd_done_err && !stash_live[e]) || (wr_hit && wr_done_err && !is_atomic) ||
           (wrdata_hit && dat_poison) || (exec_hit && exec_done_err);
 
       always @(posedge clk) begin
@@ -399,6 +459,12 @@ module gha_trk_retire #(
           dbid_req_reg <= 1'b0;
           skip_write_reg <= 1'b0;
           passed_reg <= 1'b0;
+          stash_dat_req_reg <= 1'b0;
+          stash_dat_fired_reg <= 1'b0;
+          stash_dat_owed_reg <= 1'b0;
+          stash_dat_sent_reg <= 1'b0;
+          stash_ack_in_reg <= 1'b0;
+          stash_fin_req_reg <= 1'b0;
         end else begin
           // decision at S5, or a recall started by the miss's own decision
           if (upd_hit) begin
@@ -462,7 +528,7 @@ module gha_trk_retire #(
           end else if (head_hit) begin
             final_pend_reg <= 1'b0;
           end
-          if (hf_hit) begin
+          if (hf_hit || stash_fin_fire) begin
             hf_wait_reg <= 1'b1;
           end else if (head_hit) begin
             hf_wait_reg <= 1'b0;
@@ -541,8 +607,31 @@ module gha_trk_retire #(
               {1'b0, append_hit} - {1'b0, rsp_hit};
           if (compdata_fire) begin
             dat_owed_reg <= 1'b1;
-          end else if (dat_hit) begin
+          end else if (dat_hit && !stash_dat_owed_reg) begin
             dat_owed_reg <= 1'b0;
+          end
+
+          // A stash tracker has no CompData of its own, so its data sent is T's.
+          if (stash_dat_fire) begin
+            stash_dat_fired_reg <= 1'b1;
+            stash_dat_req_reg <= 1'b1;
+            stash_dat_owed_reg <= 1'b1;
+          end else begin
+            if (egr2_taken[e] && stash_dat_only[e]) begin
+              stash_dat_req_reg <= 1'b0;
+            end
+            if (dat_hit && stash_dat_owed_reg) begin
+              stash_dat_owed_reg <= 1'b0;
+              stash_dat_sent_reg <= 1'b1;
+            end
+          end
+          if (stash_ack_hit) begin
+            stash_ack_in_reg <= 1'b1;
+          end
+          if (stash_fin_fire) begin
+            stash_fin_req_reg <= 1'b1;
+          end else if (sf_taken[e]) begin
+            stash_fin_req_reg <= 1'b0;
           end
 
           if (rc_fire) begin
@@ -567,7 +656,14 @@ module gha_trk_retire #(
       assign wildcard_done[e] = wildcard_done_reg;
       assign way_wait[e] = retry_pend_reg && !(wildcard_reg && !wildcard_done_reg);
       assign mw_req[e] = mw_req_reg;
-      assign egr2_req[e] = egr2_req_reg || dbid_req_reg;
+      assign egr2_req[e] = egr2_req_reg || dbid_req_reg || stash_dat_req_reg;
+      assign stash_dat_only[e] = stash_dat_req_reg && !egr2_req_reg && !dbid_req_reg;
+      assign stash_fin_req[e] = stash_fin_req_reg;
+      assign stash_ack_ok[e] = stash_ack_wait && (ack_src == stash_tgt_arr[e]);
+      assign stash_ack_in[e] = stash_ack_in_reg;
+      assign stash_dat_sent[e] = stash_dat_sent_reg;
+      assign stash_tgt_arr[e] = stash_tgt_flat[e*REQ_W+:REQ_W];
+      assign stash_txn_arr[e] = stash_txn_flat[e*`GHA_TXN_W+:`GHA_TXN_W];
       assign dbid_req[e] = dbid_req_reg;
       assign atomic_live[e] = busy[e] && is_atomic;
       assign atomic_inputs_in[e] = inputs_in;
@@ -584,7 +680,7 @@ module gha_trk_retire #(
       assign ack_cnt_arr[e] = ack_cnt_reg;
       assign err_arr[e] = err_reg;
       assign owes_message[e] = comp_deferred_reg || compdata_reg || egr2_req_reg || dbid_req_reg ||
-          (rsp_owed_reg != 2'd0) || dat_owed_reg;
+          (rsp_owed_reg != 2'd0) || dat_owed_reg || stash_dat_req_reg || stash_dat_owed_reg;
       assign mem_settled[e] = !wrdata_pend_reg && !(with_data_reg && !snpdata_got_reg) && !rd_pend_reg && mw_all_done;
       assign expect_wrdata[e] = wrdata_pend_reg;
       assign expect_snpdata[e] = snp_pend_reg || (with_data_reg && !snpdata_got_reg);
@@ -594,7 +690,7 @@ module gha_trk_retire #(
       assign ready[e] = busy[e] && !closing[e] && decided_reg && !snp_pend_reg && !ack_pend_reg &&
           !wrdata_pend_reg && snoops_ok && !rd_pend_reg && mw_all_done && !final_pend_reg &&
           !hf_wait_reg && !fill_pend_reg && !retry_pend_reg && !(wildcard_reg && !wildcard_done_reg) &&
-          !owes_message[e];
+          !owes_message[e] && !stash_fin_req_reg && (!stash_live[e] || stash_t_done);
     end
   endgenerate
 
@@ -638,11 +734,14 @@ module gha_trk_retire #(
       egr2_err <= {ERR_W{1'b0}};
       egr2_single <= 1'b0;
       egr2_beat <= 1'b0;
+      egr2_stash <= 1'b0;
+      egr2_sel_stash_reg <= 1'b0;
     end else begin
       if (egr2_sel_load) begin
         egr2_sel_valid_reg <= egr2_pick_valid;
         egr2_sel_trk_reg   <= egr2_pick_index;
         egr2_sel_dbid_reg  <= |(egr2_pick_onehot & dbid_req);
+        egr2_sel_stash_reg <= |(egr2_pick_onehot & stash_dat_only);
       end
       if (egr2_out_load) begin
         egr2_valid <= egr2_sel_valid_reg;
@@ -660,6 +759,19 @@ module gha_trk_retire #(
         egr2_err <= err_arr[egr2_sel_trk_reg];
         egr2_single <= atomic_live[egr2_sel_trk_reg];
         egr2_beat <= atomic_beat[egr2_sel_trk_reg];
+        egr2_stash <= egr2_sel_stash_reg;
+        // T's CompData: its poison and err come from the data buffer in egress
+        if (egr2_sel_stash_reg) begin
+          egr2_kind <= `GHA_EGR_COMP_DATA;
+          egr2_tgt <= stash_tgt_arr[egr2_sel_trk_reg];
+          egr2_txn_id <= stash_txn_arr[egr2_sel_trk_reg];
+          egr2_state <= stash_grant_e[egr2_sel_trk_reg] ? `GHA_ST_E : `GHA_ST_S;
+          egr2_ack_cnt <= {ACK_W{1'b0}};
+          egr2_fwd <= 1'b0;
+          egr2_err <= `GHA_ERR_OK;
+          egr2_single <= 1'b0;
+          egr2_beat <= 1'b0;
+        end
       end
     end
   end
@@ -704,7 +816,8 @@ module gha_trk_retire #(
   end
 
   // unexpected CompAck
-  wire ack_expected = ack_pend[ack_trk] && busy[ack_trk];
+  // T's CompAck to a stash is expected only after T's CompData has left.
+  wire ack_expected = (ack_pend[ack_trk] || stash_ack_ok[ack_trk]) && busy[ack_trk];
   always @(posedge clk) begin
     if (!rst_n) begin
       ack_error_valid <= 1'b0;
