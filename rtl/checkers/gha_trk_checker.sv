@@ -52,10 +52,43 @@ module gha_trk_checker #(
     input wire s5_b_kind_recall,
     input wire [`GHA_REQ_OP_W-1:0] s5_b_opcode,
     input wire s5_b_stash,
-    input wire [`GHA_NODE_W-1:0] s5_b_stash_tgt
+    input wire [`GHA_NODE_W-1:0] s5_b_stash_tgt,
+
+    // stashing
+    input wire upd_stash_go,
+    input wire upd_ack_pend,
+    input wire upd_final_pend,
+    input wire upd_rd_issued,
+    input wire [N_TRK-1:0] stash_live,
+    input wire [N_TRK-1:0] stash_answered,
+    input wire [N_TRK*$clog2(N_REQ)-1:0] stash_tgt_flat,
+    input wire [N_TRK-1:0] ack_pend,
+    input wire [N_TRK-1:0] fill_pend,
+    input wire [N_TRK-1:0] retry_pend,
+    input wire stash_rsp_valid,
+    input wire [$clog2(N_TRK)-1:0] stash_rsp_trk,
+    input wire stash_rsp_pull,
+    input wire [`GHA_TXN_W-1:0] stash_rsp_txn,
+    input wire ack_valid,
+    input wire [$clog2(N_TRK)-1:0] ack_trk,
+    input wire [$clog2(N_REQ)-1:0] ack_src,
+    input wire ack_error_valid,
+    input wire [N_TRK-1:0] stash_ack_in,
+    input wire rd_done_valid,
+    input wire [$clog2(N_TRK)-1:0] rd_done_trk,
+    input wire wr_done_valid,
+    input wire [$clog2(N_TRK)-1:0] wr_done_trk,
+    input wire dat_sent_valid,
+    input wire [$clog2(N_TRK)-1:0] dat_sent_trk,
+    input wire egr2_stash,
+    input wire [$clog2(N_REQ)-1:0] egr2_tgt,
+    input wire [`GHA_TXN_W-1:0] egr2_txn_id,
+    input wire [`GHA_ACKCNT_W-1:0] egr2_ack_cnt,
+    input wire [`GHA_STATE_W-1:0] egr2_state
 );
 
   localparam TRK_W = $clog2(N_TRK);
+  localparam REQ_W = $clog2(N_REQ);
   localparam SH_BASE = N_REQ + 4;
 
   default clocking cb @(posedge clk);
@@ -156,6 +189,121 @@ module gha_trk_checker #(
       (!s5_b_stash || may_stash(s5_b_kind_recall, s5_b_opcode)) &&
           (s5_b_stash || s5_b_stash_tgt == '0));
 
+  // stashing
+  // The checker keeps its own record of each stash from the ports: T's answer and txn id, the
+  // memory read and write in flight, T's CompData and T's CompAck.
+  reg [N_TRK-1:0] pulled_seen;
+  reg [N_TRK-1:0] declined_seen;
+  reg [N_TRK-1:0] t_dat_out;
+  reg [N_TRK-1:0] t_dat_sent;
+  reg [N_TRK-1:0] t_ack_seen;
+  reg [N_TRK-1:0] rd_out;
+  reg [N_TRK-1:0] wr_out;
+  reg [`GHA_TXN_W-1:0] pull_txn[0:N_TRK-1];
+  wire [N_TRK-1:0] t_done = declined_seen | t_ack_seen;
+
+  function automatic logic [REQ_W-1:0] target(input logic [TRK_W-1:0] trk);
+    return stash_tgt_flat[trk*REQ_W+:REQ_W];
+  endfunction
+
+  wire egr2_take = egr2_valid && egr2_ready;
+  wire mw_take = mw_valid && mw_ready;
+  wire t_ack = ack_valid && stash_live[ack_trk] && t_dat_sent[ack_trk] && !t_ack_seen[ack_trk] &&
+      (ack_src == target(ack_trk));
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      pulled_seen <= '0;
+      declined_seen <= '0;
+      t_dat_out <= '0;
+      t_dat_sent <= '0;
+      t_ack_seen <= '0;
+      rd_out <= '0;
+      wr_out <= '0;
+    end else begin
+      if (stash_rsp_valid) begin
+        pulled_seen[stash_rsp_trk] <= stash_rsp_pull;
+        declined_seen[stash_rsp_trk] <= !stash_rsp_pull;
+        pull_txn[stash_rsp_trk] <= stash_rsp_txn;
+      end
+      if (egr2_take && egr2_stash) begin
+        t_dat_out[egr2_trk] <= 1'b1;
+      end
+      if (dat_sent_valid && t_dat_out[dat_sent_trk]) begin
+        t_dat_out[dat_sent_trk] <= 1'b0;
+        t_dat_sent[dat_sent_trk] <= 1'b1;
+      end
+      if (t_ack) begin
+        t_ack_seen[ack_trk] <= 1'b1;
+      end
+      if (upd_valid && upd_rd_issued) begin
+        rd_out[upd_trk] <= 1'b1;
+      end
+      if (rd_done_valid) begin
+        rd_out[rd_done_trk] <= 1'b0;
+      end
+      if (mw_take) begin
+        wr_out[mw_trk] <= 1'b1;
+      end
+      if (wr_done_valid) begin
+        wr_out[wr_done_trk] <= 1'b0;
+      end
+      if (free_valid) begin
+        pulled_seen[free_trk] <= 1'b0;
+        declined_seen[free_trk] <= 1'b0;
+        t_dat_out[free_trk] <= 1'b0;
+        t_dat_sent[free_trk] <= 1'b0;
+        t_ack_seen[free_trk] <= 1'b0;
+      end
+    end
+  end
+
+  // Every accepted stash waits for a FINAL op, and never for a CompAck of its own.
+  a_stash_go_final :
+  assert property (upd_valid && upd_stash_go |-> upd_final_pend && !upd_ack_pend);
+  a_stash_no_ack_pend :
+  assert property (upd_valid && stash_live[upd_trk] |-> !upd_ack_pend);
+  a_stash_answer_once :
+  assert property (stash_rsp_valid |-> busy[stash_rsp_trk] && stash_live[stash_rsp_trk] &&
+      !stash_answered[stash_rsp_trk]);
+
+  // no final entry op of a live stash before T's answer, the last R beat, the B and T's entry
+  a_stash_final_late :
+  assert property (head_done_valid && stash_live[head_done_trk] |-> t_done[head_done_trk] &&
+      !rd_out[head_done_trk] && !wr_out[head_done_trk] && mem_settled[head_done_trk] &&
+      !fill_pend[head_done_trk] && !retry_pend[head_done_trk]);
+  a_stash_no_handoff :
+  assert property (hf_grant && (hf_type == `GHA_OP_HANDOFF) |-> !stash_live[hf_trk]);
+  a_stash_final_type :
+  assert property (hf_valid && stash_live[hf_trk] |-> hf_type == `GHA_OP_FINAL);
+
+  // CompData to T only after a pull, once, with T's txn id and no acks to count
+  a_stash_dat_pulled :
+  assert property (egr2_take && egr2_stash |-> stash_live[egr2_trk] && pulled_seen[egr2_trk] &&
+      !t_dat_out[egr2_trk] && !t_dat_sent[egr2_trk] && (egr2_kind == `GHA_EGR_COMP_DATA) &&
+      (egr2_tgt == target(egr2_trk)) && (egr2_txn_id == pull_txn[egr2_trk]) &&
+      (egr2_ack_cnt == '0) && ((egr2_state == `GHA_ST_E) || (egr2_state == `GHA_ST_S)));
+
+  // T's CompAck is taken only from T, after its CompData, and any other CompAck to a stash
+  // tracker that waits for none of its own is logged.
+  genvar e;
+  generate
+    for (e = 0; e < N_TRK; e = e + 1) begin : g_stash_ack
+      a_stash_ack_from_t :
+      assert property (!$past(stash_ack_in[e]) && stash_ack_in[e] |-> $past(t_ack && (ack_trk == e)));
+    end
+  endgenerate
+  a_stash_ack_other :
+  assert property (ack_valid && busy[ack_trk] && stash_live[ack_trk] && !ack_pend[ack_trk] && !t_ack |=>
+      ack_error_valid);
+  a_stash_ack_taken :
+  assert property (t_ack |=> stash_ack_in[$past(ack_trk)] && !ack_error_valid);
+
+  // a stash tracker closes only once T is done with it
+  a_stash_free :
+  assert property (free_valid && stash_live[free_trk] |-> t_done[free_trk] && !t_dat_out[free_trk] &&
+      (!pulled_seen[free_trk] || t_dat_sent[free_trk]));
+
 endmodule
 
 bind gha_trk gha_trk_checker #(
@@ -221,5 +369,35 @@ bind gha_trk gha_trk_checker #(
     .s5_b_kind_recall(s5_b_kind_recall),
     .s5_b_opcode(s5_b_opcode),
     .s5_b_stash(s5_b_stash),
-    .s5_b_stash_tgt(s5_b_stash_tgt)
+    .s5_b_stash_tgt(s5_b_stash_tgt),
+    .upd_stash_go(upd_stash_go),
+    .upd_ack_pend(upd_ack_pend),
+    .upd_final_pend(upd_final_pend),
+    .upd_rd_issued(upd_rd_issued),
+    .stash_live(stash_live),
+    .stash_answered(stash_answered),
+    .stash_tgt_flat(stash_tgt_flat),
+    .ack_pend(ack_pend),
+    .fill_pend(fill_pend),
+    .retry_pend(retry_pend),
+    .stash_rsp_valid(stash_rsp_valid),
+    .stash_rsp_trk(stash_rsp_trk),
+    .stash_rsp_pull(stash_rsp_pull),
+    .stash_rsp_txn(stash_rsp_txn),
+    .ack_valid(ack_valid),
+    .ack_trk(ack_trk),
+    .ack_src(ack_src),
+    .ack_error_valid(ack_error_valid),
+    .stash_ack_in(stash_ack_in),
+    .rd_done_valid(rd_done_valid),
+    .rd_done_trk(rd_done_trk),
+    .wr_done_valid(wr_done_valid),
+    .wr_done_trk(wr_done_trk),
+    .dat_sent_valid(dat_sent_valid),
+    .dat_sent_trk(dat_sent_trk),
+    .egr2_stash(egr2_stash),
+    .egr2_tgt(egr2_tgt),
+    .egr2_txn_id(egr2_txn_id),
+    .egr2_ack_cnt(egr2_ack_cnt),
+    .egr2_state(egr2_state)
 );

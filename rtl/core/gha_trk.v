@@ -554,6 +554,7 @@ module gha_trk #(
   // Read by the checkers.
   wire [N_TRK-1:0] stash_ack_in;
   wire [N_TRK-1:0] stash_dat_sent;
+  wire [N_TRK-1:0] retry_pend;
   // verilator lint_on UNUSEDSIGNAL
 
   gha_trk_retire #(
@@ -661,6 +662,7 @@ module gha_trk #(
       .rd_issued(rd_issued),
       .wildcard_done(wildcard_done),
       .way_wait(way_wait),
+      .retry_pend(retry_pend),
       .owes_message(owes_message),
       .mem_settled(mem_settled),
       .stash_fin_valid(stash_fin_valid),

@@ -120,6 +120,7 @@ module gha_trk_retire #(
     output wire [N_TRK-1:0] rd_issued,
     output wire [N_TRK-1:0] wildcard_done,
     output wire [N_TRK-1:0] way_wait,
+    output wire [N_TRK-1:0] retry_pend,
     output wire [N_TRK-1:0] owes_message,
     output wire [N_TRK-1:0] mem_settled,
 
@@ -654,6 +655,7 @@ module gha_trk_retire #(
       assign pass_dirty[e] = pass_dirty_reg;
       assign rd_issued[e] = rd_issued_reg;
       assign wildcard_done[e] = wildcard_done_reg;
+      assign retry_pend[e] = retry_pend_reg;
       assign way_wait[e] = retry_pend_reg && !(wildcard_reg && !wildcard_done_reg);
       assign mw_req[e] = mw_req_reg;
       assign egr2_req[e] = egr2_req_reg || dbid_req_reg || stash_dat_req_reg;
