@@ -19,9 +19,11 @@ module gha_dbuf_checker #(
 
     input logic rda_valid,
     input logic rda_ready,
+    input logic [$clog2(N_TRK)-1:0] rda_trk,
     input logic rda_data_valid,
     input logic rdb_valid,
     input logic rdb_ready,
+    input logic [$clog2(N_TRK)-1:0] rdb_trk,
     input logic rdb_data_valid,
 
     input logic slot_clear_valid,
@@ -55,7 +57,15 @@ module gha_dbuf_checker #(
     input logic ex_ready,
     input logic ex_done_valid,
     input logic [1:0] ex_wr_bank,
-    input logic m_operand_reg
+    input logic m_operand_reg,
+
+    input logic r_stash,
+    input logic r_to_merge,
+    input logic r_meets_dec,
+    input logic rm_valid_reg,
+    input logic [$clog2(N_TRK)-1:0] rm_slot_reg,
+    input logic m_from_r_reg,
+    input logic merge_pop
 );
 
   localparam CREDITS = `GHA_DAT_IN_CREDITS;
@@ -90,13 +100,34 @@ module gha_dbuf_checker #(
   a_merge_no_overflow :
   assert property (@(posedge clk) disable iff (!rst_n) dec_merge |-> !merge_full);
   a_merge_read_has_entry :
-  assert property (@(posedge clk) disable iff (!rst_n) merge_rd |-> !merge_empty);
+  assert property (@(posedge clk) disable iff (!rst_n) merge_rd |-> !merge_empty || rm_valid_reg);
+  a_merge_pop_mesh_only :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      merge_pop == (merge_wr_fire && !m_from_r_reg));
   a_merge_own_bank :
   assert property (@(posedge clk) disable iff (!rst_n)
       merge_wr_fire |-> !(c_valid_reg && (c_beat_reg == m_beat || c_slot_reg == m_slot)));
   a_r_waits_for_mesh :
   assert property (@(posedge clk) disable iff (!rst_n)
       (r_wr_valid && c_valid_reg && c_beat_reg == r_wr_beat) |-> !r_wr_ready);
+
+  // R beats of a stash slot: one held for the merge at a time, never taken beside a mesh beat of
+  // the same beat in the decode, and the slot not read before it is merged
+  a_stash_r_held_once :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (r_wr_valid && r_wr_ready && r_to_merge) |-> !rm_valid_reg);
+  a_stash_r_apart_from_decode :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (r_wr_valid && r_wr_ready && r_stash) |-> !r_meets_dec);
+  a_stash_r_merge_only :
+  assert property (@(posedge clk) disable iff (!rst_n) r_to_merge |-> r_stash);
+  a_stash_held_unread :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      rm_valid_reg |-> !(rda_valid && rda_ready && rda_trk == rm_slot_reg) &&
+          !(rdb_valid && rdb_ready && rdb_trk == rm_slot_reg));
+  a_stash_held_until_merged :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (rm_valid_reg && !(merge_wr_fire && m_from_r_reg)) |=> rm_valid_reg);
 
   // read data one cycle after the grant
   a_rda_data_after_grant :
@@ -168,9 +199,11 @@ bind gha_dbuf gha_dbuf_checker #(
     .r_wr_beat         (r_wr_beat),
     .rda_valid         (rda_valid),
     .rda_ready         (rda_ready),
+    .rda_trk           (rda_trk),
     .rda_data_valid    (rda_data_valid),
     .rdb_valid         (rdb_valid),
     .rdb_ready         (rdb_ready),
+    .rdb_trk           (rdb_trk),
     .rdb_data_valid    (rdb_data_valid),
     .slot_clear_valid  (slot_clear_valid),
     .slot_clear_trk    (slot_clear_trk),
@@ -200,5 +233,12 @@ bind gha_dbuf gha_dbuf_checker #(
     .ex_ready          (ex_ready),
     .ex_done_valid     (ex_done_valid),
     .ex_wr_bank        (ex_wr_bank),
-    .m_operand_reg     (m_operand_reg)
+    .m_operand_reg     (m_operand_reg),
+    .r_stash           (r_stash),
+    .r_to_merge        (r_to_merge),
+    .r_meets_dec       (r_meets_dec),
+    .rm_valid_reg      (rm_valid_reg),
+    .rm_slot_reg       (rm_slot_reg),
+    .m_from_r_reg      (m_from_r_reg),
+    .merge_pop         (merge_pop)
 );

@@ -10,7 +10,9 @@
 // the WrData of a WriteUniquePtl brings byte enables. We note at allocation which
 // trackers serve one and take every other WrData as a full line. An atomic's WrData
 // is its operand, which goes through the merge queue into an operand RAM, and the
-// atomic itself runs in gha_dbuf_exec on the slot's beat and that operand.
+// atomic itself runs in gha_dbuf_exec on the slot's beat and that operand. A
+// WriteUniquePtl with a stash also reads memory, and its R beats fill only the
+// bytes that neither message has written.
 module gha_dbuf #(
     parameter N_REQ = 16,
     parameter N_TRK = 128
@@ -215,7 +217,10 @@ module gha_dbuf #(
   // since the direct stage cannot wait. A WrData beat without byte enables stays direct and
   // loses the bank instead, because its SnpRespData would go direct too and could overtake it.
   wire dec_empty_wr = dec_is_wr && partial_reg[dec_slot] && (in_be_reg == {BE_W{1'b0}});
-  wire dec_merge = dec_take && ((dec_is_wr ? full_reg[dec_idx] : (dec_mask != {BE_W{1'b0}})) ||
+  // Owner data of a stash slot queues behind an R beat already taken, which may still wait to
+  // be merged, so that the R beat can never overwrite it.
+  wire dec_snp_merge = (dec_mask != {BE_W{1'b0}}) || (stash_reg[dec_slot] && full_reg[dec_idx]);
+  wire dec_merge = dec_take && ((dec_is_wr ? full_reg[dec_idx] : dec_snp_merge) ||
       dec_operand || (ex_wr_bank_next[in_beat_reg] && !dec_empty_wr));
   wire dec_direct = dec_take && !dec_merge;
   wire dec_kind = dec_is_snp ? KIND_SNP : KIND_WR;
@@ -260,6 +265,7 @@ module gha_dbuf #(
   wire merge_full;
   wire [$clog2(MERGE_DEPTH+1)-1:0] merge_count;
   wire merge_wr_fire;
+  wire merge_pop;
 
   gha_fifo #(
       .WIDTH(M_ENTRY_W),
@@ -269,7 +275,7 @@ module gha_dbuf #(
       .rst_n    (rst_n),
       .push     (dec_merge),
       .push_data(merge_push_data),
-      .pop      (merge_wr_fire),
+      .pop      (merge_pop),
       .pop_data (merge_head),
       .empty    (merge_empty),
       .full     (merge_full),
@@ -288,6 +294,7 @@ module gha_dbuf #(
   reg m_kind_reg;
   reg m_poison_reg;
   reg m_operand_reg;
+  reg m_from_r_reg;
   wire [TRK_W-1:0] m_slot = m_slot_reg;
   wire m_beat = m_beat_reg;
   wire m_kind = m_kind_reg;
@@ -295,14 +302,25 @@ module gha_dbuf #(
   wire [DATA_W-1:0] m_data = merge_head[M_DATA_LSB+:DATA_W];
   wire [IDX_W-1:0] m_idx = {m_slot, m_beat};
   wire [IDX_W-1:0] m_other_idx = {m_slot, ~m_beat};
-  wire m_done = m_operand_reg || (m_kind ? written_snp_reg[m_other_idx] : written_wr_reg[m_other_idx]);
+  wire m_done = !m_from_r_reg &&
+      (m_operand_reg || (m_kind ? written_snp_reg[m_other_idx] : written_wr_reg[m_other_idx]));
 
   reg [1:0] merge_state_reg;
   reg [DATA_W-1:0] merged_reg;
   wire [DATA_W-1:0] bank_rd_data[0:BEATS-1];
   wire [DATA_W-1:0] merge_stored = bank_rd_data[m_beat];
-  wire merge_rd = (merge_state_reg == MERGE_IDLE) && !merge_empty &&
-      (head_operand || !ex_claim[head_beat]);
+
+  // R beat of a stash slot waiting to be merged, taken ahead of the queue
+  reg rm_valid_reg;
+  reg [TRK_W-1:0] rm_slot_reg;
+  reg rm_beat_reg;
+  reg [DATA_W-1:0] rm_data_reg;
+
+  wire [TRK_W-1:0] src_slot = rm_valid_reg ? rm_slot_reg : head_slot;
+  wire src_beat = rm_valid_reg ? rm_beat_reg : head_beat;
+  wire src_operand = !rm_valid_reg && head_operand;
+  wire merge_rd = (merge_state_reg == MERGE_IDLE) && (rm_valid_reg || !merge_empty) &&
+      (src_operand || !ex_claim[src_beat]);
 
   // The merge write gives way to a direct write of the same bank or slot, and
   // to one that completes a message when the merge would too, so that at most
@@ -313,6 +331,7 @@ module gha_dbuf #(
   assign merge_wr_fire = (merge_state_reg == MERGE_WRITE) &&
       !(c_valid_reg && ((c_beat_reg == m_beat) || (c_slot_reg == m_slot) || (c_done && m_done))) &&
       !merge_ex_busy;
+  assign merge_pop = merge_wr_fire && !m_from_r_reg;
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -339,38 +358,80 @@ module gha_dbuf #(
     end
   end
 
+  // An R beat keeps only the bytes that no message of its slot has brought so far. Those that
+  // come later are queued behind it and overwrite it.
+  wire [BE_W-1:0] rm_keep = ~(mask_reg[{m_idx, {$clog2(BE_W) {1'b0}}}+:BE_W] |
+      {BE_W{seen_snp_reg[m_idx]}});
+  wire [BE_W-1:0] overlay_keep = m_from_r_reg ? rm_keep : m_keep;
+  wire [DATA_W-1:0] overlay_data = m_from_r_reg ? rm_data_reg : m_data;
+
   // byte overlay
   integer byte_index;
   reg [DATA_W-1:0] merged_next;
   always @(*) begin
     for (byte_index = 0; byte_index < BE_W; byte_index = byte_index + 1) begin
-      merged_next[byte_index*8+:8] = m_keep[byte_index] ?
-          m_data[byte_index*8+:8] : merge_stored[byte_index*8+:8];
+      merged_next[byte_index*8+:8] = overlay_keep[byte_index] ?
+          overlay_data[byte_index*8+:8] : merge_stored[byte_index*8+:8];
     end
   end
 
   always @(posedge clk) begin
     if (merge_rd) begin
-      m_slot_reg <= head_slot;
-      m_beat_reg <= head_beat;
+      m_slot_reg <= src_slot;
+      m_beat_reg <= src_beat;
       m_kind_reg <= merge_head[M_KIND_BIT];
       m_poison_reg <= merge_head[M_POISON_BIT];
-      m_operand_reg <= head_operand;
+      m_operand_reg <= src_operand;
+      m_from_r_reg <= rm_valid_reg;
     end
     if (merge_state_reg == MERGE_READ) begin
       merged_reg <= merged_next;
     end
   end
 
+  // A stash slot's R beat also waits while another is held for the merge, and while a mesh
+  // beat of its own slot and beat sits in the decode, which could still go to the direct stage
+  // and overwrite it there.
+  wire r_stash = stash_reg[r_wr_trk];
+  wire r_meets_dec = in_valid_reg && (dec_slot == r_wr_trk) && (in_beat_reg == r_wr_beat);
+  wire r_stash_wait = r_stash && (rm_valid_reg || r_meets_dec);
+
   // R beats wait for a mesh or merge write to their bank
   wire r_blocked = (c_valid_reg && (c_beat_reg == r_wr_beat)) ||
-      (merge_wr_fire && !m_operand_reg && (m_beat == r_wr_beat)) || ex_wr_bank[r_wr_beat];
+      (merge_wr_fire && !m_operand_reg && (m_beat == r_wr_beat)) || ex_wr_bank[r_wr_beat] ||
+      r_stash_wait;
   wire r_fire = r_wr_valid && !r_blocked;
   wire [IDX_W-1:0] r_idx = {r_wr_trk, r_wr_beat};
+
+  // A stash slot's R beat is written whole while its beat has no mesh data yet, and otherwise
+  // merged under that data.
+  wire r_to_merge = r_stash && (seen_wr_reg[r_idx] || seen_snp_reg[r_idx]);
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      rm_valid_reg <= 1'b0;
+    end else if (r_fire && r_to_merge) begin
+      rm_valid_reg <= 1'b1;
+    end else if (merge_wr_fire && m_from_r_reg) begin
+      rm_valid_reg <= 1'b0;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (r_fire && r_to_merge) begin
+      rm_slot_reg <= r_wr_trk;
+      rm_beat_reg <= r_wr_beat;
+      rm_data_reg <= r_wr_data;
+    end
+  end
 
   // Owner data of an atomic's line stays over the memory beat, whichever came first.
   wire r_under_snp = atomic_reg[r_wr_trk] && seen_snp_reg[r_idx];
   assign r_wr_ready = !r_blocked;
+
+  // Neither client reads a slot whose R beat is still held for the merge.
+  wire rda_held = rm_valid_reg && (rm_slot_reg == rda_trk);
+  wire rdb_held = rm_valid_reg && (rm_slot_reg == rdb_trk);
 
   // banks and read arbitration
   wire rda_atomic = atomic_reg[rda_trk];
@@ -386,7 +447,7 @@ module gha_dbuf #(
       wire e_hit = ex_wr_bank[bank];
       wire c_hit = c_valid_reg && (c_beat_reg == BANK_ID);
       wire m_hit = merge_wr_fire && !m_operand_reg && (m_beat == BANK_ID);
-      wire r_hit = r_fire && !r_under_snp && (r_wr_beat == BANK_ID);
+      wire r_hit = r_fire && !r_under_snp && !r_to_merge && (r_wr_beat == BANK_ID);
       wire wr_en = e_hit || c_hit || m_hit || r_hit;
       wire [TRK_W-1:0] wr_addr = e_hit ? ex_wr_trk : c_hit ? c_slot_reg : m_hit ? m_slot : r_wr_trk;
       wire [DATA_W-1:0] wr_data = e_hit ? ex_wr_data[bank] : c_hit ? c_data_reg :
@@ -395,13 +456,13 @@ module gha_dbuf #(
       // An execute reads ahead of every other client. Client A reads the bank for an atomic
       // tracker too, and takes the old value from the operand RAM read alongside.
       wire e_rd = ex_rd_bank[bank];
-      wire m_rd = merge_rd && !head_operand && (head_beat == BANK_ID);
-      wire a_req = rda_valid && !ex_valid && (rda_beat == BANK_ID);
-      wire b_req = rdb_valid && (rdb_beat == BANK_ID);
+      wire m_rd = merge_rd && !src_operand && (src_beat == BANK_ID);
+      wire a_req = rda_valid && !ex_valid && !rda_held && (rda_beat == BANK_ID);
+      wire b_req = rdb_valid && !rdb_held && (rdb_beat == BANK_ID);
       assign a_grant[bank] = a_req && !m_rd && (!b_req || !prio_b_reg[bank]);
       assign b_grant[bank] = b_req && !ex_claim[bank] && !m_rd && (!a_req || prio_b_reg[bank]);
       wire rd_en = e_rd || m_rd || a_grant[bank] || b_grant[bank];
-      wire [TRK_W-1:0] rd_addr = e_rd ? ex_trk : m_rd ? head_slot : a_grant[bank] ? rda_trk : rdb_trk;
+      wire [TRK_W-1:0] rd_addr = e_rd ? ex_trk : m_rd ? src_slot : a_grant[bank] ? rda_trk : rdb_trk;
 
       // client A and B take turns on a conflict
       always @(posedge clk) begin
@@ -503,14 +564,14 @@ module gha_dbuf #(
 
     // beats written
     if (c_valid_reg) begin
-      beat_poison_next[c_idx] = c_poison_reg;
+      beat_poison_next[c_idx] = c_poison_reg | (stash_reg[c_slot_reg] & beat_poison_reg[c_idx]);
       if (c_kind_reg == KIND_SNP) begin
         written_snp_next[c_idx] = 1'b1;
       end else begin
         written_wr_next[c_idx] = 1'b1;
       end
     end
-    if (merge_wr_fire && !m_operand_reg) begin
+    if (merge_wr_fire && !m_operand_reg && !m_from_r_reg) begin
       beat_poison_next[m_idx] = beat_poison_reg[m_idx] | m_poison;
       if (m_kind == KIND_SNP) begin
         written_snp_next[m_idx] = 1'b1;
@@ -522,9 +583,11 @@ module gha_dbuf #(
       full_next[r_idx] = 1'b1;
     end
 
-    // Each entry checks its own owner data, which keeps the R index off the flag's select.
+    // Each entry checks its own owner data, which keeps the R index off the flag's select. A
+    // stash slot keeps the poison of its messages alone, and its failed read is applied per
+    // byte when the slot is read.
     for (entry = 0; entry < N_TRK * BEATS; entry = entry + 1) begin
-      if (r_fire && (r_idx == entry[IDX_W-1:0]) &&
+      if (r_fire && (r_idx == entry[IDX_W-1:0]) && !stash_reg[entry/BEATS] &&
           !(atomic_reg[entry/BEATS] && seen_snp_reg[entry])) begin
         beat_poison_next[entry] = r_wr_poison;
       end
@@ -658,9 +721,24 @@ module gha_dbuf #(
   reg rdb_data_valid_reg;
   reg rdb_bank_reg;
   reg [BE_W-1:0] rdb_strb_reg;
-  wire [IDX_W-1:0] rda_idx = {rda_trk, rda_beat};
   wire [IDX_W-1:0] rdb_idx = {rdb_trk, rdb_beat};
   wire [BE_W-1:0] rdb_mask = mask_reg[{rdb_idx, {$clog2(BE_W) {1'b0}}}+:BE_W];
+
+  // After a failed read a stash slot's beat is poisoned where it needed memory, and memory is
+  // written with the requester's bytes and the owner's beats alone.
+  wire [BEATS*BE_W-1:0] rda_slot_mask = mask_reg[rda_trk*BEATS*BE_W+:BEATS*BE_W];
+  wire [BEATS-1:0] rda_slot_snp = seen_snp_reg[rda_trk*BEATS+:BEATS];
+  wire rda_failed_stash = stash_reg[rda_trk] && failed_reg[rda_trk];
+  wire [BEATS-1:0] rda_slot_poison;
+  genvar poison_beat;
+  generate
+    for (poison_beat = 0; poison_beat < BEATS; poison_beat = poison_beat + 1) begin : g_poison
+      wire needed_read = !rda_slot_snp[poison_beat] && !(&rda_slot_mask[poison_beat*BE_W+:BE_W]);
+      assign rda_slot_poison[poison_beat] = beat_poison_reg[rda_trk*BEATS+poison_beat] ||
+          (rda_failed_stash && needed_read);
+    end
+  endgenerate
+  wire rdb_failed_stash = stash_reg[rdb_trk] && failed_reg[rdb_trk];
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -675,14 +753,14 @@ module gha_dbuf #(
   always @(posedge clk) begin
     if (rda_valid && rda_ready) begin
       rda_bank_reg <= rda_beat;
-      rda_poison_reg <= rda_atomic ? (|beat_poison_reg[rda_trk*BEATS+:BEATS]) :
-          beat_poison_reg[rda_idx];
-      rda_poison_any_reg <= |beat_poison_reg[rda_trk*BEATS+:BEATS];
+      rda_poison_reg <= rda_atomic ? (|rda_slot_poison) : rda_slot_poison[rda_beat];
+      rda_poison_any_reg <= |rda_slot_poison;
       rda_operand_reg <= rda_atomic;
     end
     if (rdb_valid && rdb_ready) begin
       rdb_bank_reg <= rdb_beat;
-      rdb_strb_reg <= full_reg[rdb_idx] ? {BE_W{1'b1}} : rdb_mask;
+      rdb_strb_reg <= (full_reg[rdb_idx] && !rdb_failed_stash) ? {BE_W{1'b1}} :
+          (rdb_mask | {BE_W{seen_snp_reg[rdb_idx]}});
     end
   end
 
@@ -702,7 +780,7 @@ module gha_dbuf #(
   wire crd_pulse = (crd_owed_reg != {CRD_W{1'b0}});
   wire crd_from_dec = in_valid_reg && !dec_merge;
   wire [CRD_W-1:0] crd_owed_next = crd_owed_reg + (crd_grant ? DAT_CREDITS : {CRD_W{1'b0}}) +
-      {{(CRD_W - 1) {1'b0}}, crd_from_dec} + {{(CRD_W - 1) {1'b0}}, merge_wr_fire} -
+      {{(CRD_W - 1) {1'b0}}, crd_from_dec} + {{(CRD_W - 1) {1'b0}}, merge_pop} -
       {{(CRD_W - 1) {1'b0}}, crd_pulse};
 
   always @(posedge clk) begin
@@ -725,7 +803,7 @@ module gha_dbuf #(
   // The merge queue cannot fill while credits are kept, and only the bound
   // checker reads its flags. Node ids above REQ_W bits are zero in the small
   // build.
-  wire unused_ok = &{1'b0, merge_full, merge_count, in_src_reg, stash_reg};
+  wire unused_ok = &{1'b0, merge_full, merge_count, in_src_reg};
   // verilator lint_on UNUSEDSIGNAL
 
   // atomic execution
