@@ -291,6 +291,7 @@ module gha_dec #(
   wire [WAY_W-1:0] dec_way = op_handoff ? s5_b_way : s5_a_way;
   wire dec_stash = op_handoff ? s5_b_stash : s5_a_stash;
   wire [`GHA_NODE_W-1:0] dec_stash_tgt = op_handoff ? s5_b_stash_tgt : s5_a_stash_tgt;
+  wire dec_stash_live = !op_handoff && s5_a_stash_live;
 
   // A miss other than the retry leaves a new way to the older misses of its set that wait for one.
   wire dec_yield = s5_set_retry_wait && (s5_type != `GHA_OP_RETRY);
@@ -311,11 +312,13 @@ module gha_dec #(
   wire table_egr1_valid;
   wire table_err_valid;
   wire [`GHA_ERRC_W-1:0] table_err_class;
+  wire table_stash_go;
+  wire table_ss_valid;
   wire table_stash_drop;
   wire table_stash_target_err;
   // verilator lint_off UNUSEDSIGNAL
-  // Every stash is dropped while no stash snoop is sent, so the refusal has no effect of its
-  // own yet. The decision unit testbench reads it and checks each reason against its reference.
+  // The refusal acts through the drop and the go. The decision unit testbench reads it and checks
+  // each reason against its reference.
   wire table_stash_refused;
   // verilator lint_on UNUSEDSIGNAL
 
@@ -343,6 +346,7 @@ module gha_dec #(
       .dec_yield(dec_yield),
       .dec_stash(dec_stash),
       .dec_stash_tgt(dec_stash_tgt),
+      .dec_stash_live(dec_stash_live),
       .ent_valid(|ent_presence),
       .ent_presence(ent_presence),
       .ent_owner_valid(ent_owner_valid),
@@ -418,6 +422,12 @@ module gha_dec #(
       .egr1_ack_cnt(egr1_ack_cnt),
       .egr1_fwd(egr1_fwd),
       .egr1_err(egr1_err),
+      .stash_go(table_stash_go),
+      .stash_grant_e(upd_stash_grant_e),
+      .ss_valid(table_ss_valid),
+      .ss_tgt(ss_tgt),
+      .ss_opcode(ss_opcode),
+      .ss_after_job(ss_after_job),
       .stash_drop(table_stash_drop),
       .stash_refused(table_stash_refused),
       .stash_target_err(table_stash_target_err),
@@ -450,32 +460,53 @@ module gha_dec #(
   assign fill_miss_trk = s5_trk;
   assign fill_recall_trk = s5_trk2;
 
+  // Final entry of a live stash, from T's answer. A pull with E leaves T alone as owner, a pull
+  // with S the entry as read. After a decline T's bit leaves the head's own final entry, which for
+  // a StashOnceUnique is empty because its sharers were invalidated.
+  wire [REQ_W-1:0] stash_tgt = s5_a_stash_tgt[REQ_W-1:0];
+  wire [N_REQ-1:0] stash_bit = {{(N_REQ - 1) {1'b0}}, 1'b1} << stash_tgt;
+  wire stash_final = op_final && s5_a_stash_live;
+  wire head_sou = (s5_a_opcode == `GHA_REQ_STASH_ONCE_UNIQUE);
+  reg [N_REQ-1:0] stash_presence;
+  reg stash_owner_valid;
+  always @(*) begin
+    if (s5_a_stash_pulled && s5_a_stash_grant_e) begin
+      stash_presence = stash_bit;
+      stash_owner_valid = 1'b1;
+    end else if (s5_a_stash_pulled) begin
+      stash_presence = fresh_presence;
+      stash_owner_valid = 1'b0;
+    end else begin
+      stash_presence = head_sou ? {N_REQ{1'b0}} : (final_presence & ~stash_bit);
+      stash_owner_valid = !head_sou && final_owner_valid && (final_owner != stash_tgt);
+    end
+  end
+  wire [REQ_W-1:0] stash_owner = (s5_a_stash_pulled && s5_a_stash_grant_e) ? stash_tgt : final_owner;
+
   // Row write. A HANDOFF writes the successor's entry when its decision writes one and the head's
-  // final entry otherwise, and a FILL writes the miss's new entry into its reserved way.
+  // final entry otherwise, and a FILL writes the miss's new entry into its reserved way. The fill
+  // of a live stash writes T's entry.
   wire head_write = (op_final || (op_handoff && !table_wr_en)) && s5_hit;
-  wire [N_REQ-1:0] fill_bit = {{(N_REQ - 1) {1'b0}}, 1'b1} << s5_a_src;
+  wire [REQ_W-1:0] fill_node = s5_a_stash_live ? stash_tgt : s5_a_src;
+  wire [N_REQ-1:0] fill_bit = {{(N_REQ - 1) {1'b0}}, 1'b1} << fill_node;
+  wire [N_REQ-1:0] head_write_presence = stash_final ? stash_presence : head_presence;
+  wire head_write_owner_valid = stash_final ? stash_owner_valid : head_owner_valid;
+  wire [REQ_W-1:0] head_write_owner = stash_final ? stash_owner : final_owner;
 
   assign wr_en = (op_decide && table_wr_en) || head_write || op_fill;
   assign wr_way = op_fill ? s5_a_way : (head_write ? s5_hit_way : table_wr_way);
-  assign wr_valid = op_fill || (head_write ? (|head_presence) : table_wr_valid);
-  assign wr_presence = op_fill ? fill_bit : (head_write ? head_presence : table_wr_presence);
-  assign wr_owner_valid = op_fill || (head_write ? head_owner_valid : table_wr_owner_valid);
-  assign wr_owner = (op_fill || head_write) ? (op_fill ? s5_a_src : final_owner) : table_wr_owner;
+  assign wr_valid = op_fill || (head_write ? (|head_write_presence) : table_wr_valid);
+  assign wr_presence = op_fill ? fill_bit : (head_write ? head_write_presence : table_wr_presence);
+  assign wr_owner_valid = op_fill || (head_write ? head_write_owner_valid : table_wr_owner_valid);
+  assign wr_owner = (op_fill || head_write) ? (op_fill ? fill_node : head_write_owner)
+      : table_wr_owner;
 
-  assign evt_stash_drop = op_decide && table_stash_drop;
-
-  // stash service, not yet accepted
-  // verilator lint_off UNUSEDSIGNAL
-  wire stash_state_unused = s5_a_stash_live ^ s5_a_stash_pulled ^ s5_a_stash_grant_e;
-  // verilator lint_on UNUSEDSIGNAL
-  assign upd_stash_go = 1'b0;
-  assign upd_stash_grant_e = 1'b0;
-  assign ss_valid = 1'b0;
+  // stash service and drop
+  assign upd_stash_go = op_decide && table_stash_go;
+  assign ss_valid = op_decide && table_ss_valid;
   assign ss_trk = dec_trk;
   assign ss_line = s5_line;
-  assign ss_tgt = dec_stash_tgt[REQ_W-1:0];
-  assign ss_opcode = `GHA_SNP_STASH_UNIQUE;
-  assign ss_after_job = 1'b0;
+  assign evt_stash_drop = op_decide && table_stash_drop;
 
   // Error log, one cycle late. A stash is carried only by requests that have no protocol error of
   // their own, so the two classes never meet in one decision.

@@ -33,6 +33,7 @@ module gha_dec_table #(
     input wire dec_yield,
     input wire dec_stash,
     input wire [`GHA_NODE_W-1:0] dec_stash_tgt,
+    input wire dec_stash_live,
 
     // entry it sees, offline requesters already removed
     input wire ent_valid,
@@ -125,7 +126,13 @@ module gha_dec_table #(
     output wire egr1_fwd,
     output wire [`GHA_ERR_W-1:0] egr1_err,
 
-    // stash drop
+    // stash service and drop
+    output wire stash_go,
+    output wire stash_grant_e,
+    output wire ss_valid,
+    output wire [$clog2(N_REQ)-1:0] ss_tgt,
+    output wire [`GHA_SNP_OP_W-1:0] ss_opcode,
+    output wire ss_after_job,
     output wire stash_drop,
     output wire stash_refused,
     output wire stash_target_err,
@@ -159,8 +166,9 @@ module gha_dec_table #(
   wire op_store = (dec_opcode == `GHA_REQ_ATOMIC_STORE);
   wire op_atomic = op_store || (dec_opcode == `GHA_REQ_ATOMIC_LOAD)
       || (dec_opcode == `GHA_REQ_ATOMIC_SWAP) || (dec_opcode == `GHA_REQ_ATOMIC_COMPARE);
-  wire op_stash_once = (dec_opcode == `GHA_REQ_STASH_ONCE_SHARED)
-      || (dec_opcode == `GHA_REQ_STASH_ONCE_UNIQUE);
+  wire op_sos = (dec_opcode == `GHA_REQ_STASH_ONCE_SHARED);
+  wire op_sou = (dec_opcode == `GHA_REQ_STASH_ONCE_UNIQUE);
+  wire op_stash_once = op_sos || op_sou;
   wire op_illegal = (dec_opcode > `GHA_REQ_STASH_ONCE_UNIQUE);
   wire op_malformed = op_atomic && dec_malformed;
   wire op_bad = op_illegal || op_malformed;
@@ -172,13 +180,17 @@ module gha_dec_table #(
   // Flows. A recall of the exit walk carries the DomainExit opcode and the exiting requester, and
   // it meets a wildcard like a request does. The DomainExit request itself only waits for its walk,
   // and a StashOnce in a wildcard set drops its stash and sends no broadcast.
+  //
+  // A retry of a live stash only looks for the target's way: its own row was decided with the
+  // stash, so it sends nothing again.
   wire recall_flow = dec_recall;
   wire walk_flow = dec_recall && op_exit;
   wire bad_flow = !dec_recall && op_bad;
-  wire wild_kind = dec_recall ? op_exit : !(op_exit || op_stash_once);
+  wire live_retry = !dec_recall && dec_stash_live;
+  wire wild_kind = dec_recall ? op_exit : !(op_exit || op_stash_once || dec_stash_live);
   wire wild_flow = wild_kind && !op_bad && !in_way && uncorrectable && !dec_wildcard_done
       && (|online);
-  wire request = !dec_recall && !op_bad && !wild_flow;
+  wire request = !dec_recall && !op_bad && !wild_flow && !dec_stash_live;
   wire f_exit = request && op_exit;
 
   wire f_err_owner = request && read_any && owner_is_req;
@@ -197,10 +209,10 @@ module gha_dec_table #(
   wire f_ci_now = request && op_ci && !ent_valid;
   wire f_stash_once = request && op_stash_once;
 
-  // Stash drop, in the decision of the request's own row. The reasons below refuse a stash, and
-  // every stash that passes them is dropped too, because the home sends no stash snoop yet. Only
-  // a target at or above N_REQ is seen outside, in the error log.
-  wire [N_REQ-1:0] target_bit = {{(N_REQ - 1) {1'b0}}, 1'b1} << dec_stash_tgt[REQ_W-1:0];
+  // Stash, in the decision of the request's own row. A stash that none of the reasons below
+  // refuses is served, and the rest are dropped. Only a target at or above N_REQ is logged.
+  wire [REQ_W-1:0] target = dec_stash_tgt[REQ_W-1:0];
+  wire [N_REQ-1:0] target_bit = {{(N_REQ - 1) {1'b0}}, 1'b1} << target;
   wire target_high;
   generate
     if (`GHA_NODE_W > REQ_W) begin : g_target_high
@@ -214,9 +226,30 @@ module gha_dec_table #(
   wire once_held = op_stash_once && (ent_owner_valid || (|(target_bit & ent_presence))
       || (uncorrectable && !in_way));
   wire stash_decided = request && dec_stash;
-  assign stash_drop = stash_decided;
   assign stash_refused = target_high || target_self || target_away || !stash_en || once_held;
+  assign stash_drop = stash_decided && stash_refused;
+  assign stash_go = stash_decided && !stash_refused;
   assign stash_target_err = stash_decided && target_high;
+
+  // The target's entry: its bit added to the line's entry, or a new entry taken like a read miss
+  // from the target. A retry of a live stash comes back here alone.
+  wire stash_wu = op_wuf || op_wup;
+  wire target_serve = stash_go || live_retry;
+  wire target_add = target_serve && ent_valid;
+  wire target_new = target_serve && !ent_valid;
+
+  // StashOnceShared grants S beside other sharers, every other stash E
+  assign stash_grant_e = !(op_sos && ent_valid);
+
+  // The write's own snoops reach T when T holds the line or under the forced broadcast; the stash
+  // snoop then waits for T's answer. A StashOnceUnique's SnpInv is widened the same way.
+  wire stash_job = stash_go && ent_valid && (stash_wu || op_sou);
+  assign ss_valid = stash_go;
+  assign ss_tgt = target;
+  assign ss_opcode = op_sos ? `GHA_SNP_STASH_SHARED : `GHA_SNP_STASH_UNIQUE;
+  assign ss_after_job = stash_job && (ent_presence[target] || force_bcast);
+  wire sou_inv = stash_go && op_sou && ent_valid;
+  wire stash_read = stash_go && (op_stash_once || op_wup);
 
   // Atomics read memory in every row and take the line away from every cache. The owner, the
   // requester included, is cleaned to home because E and M look alike here. The entry is freed by
@@ -230,11 +263,13 @@ module gha_dec_table #(
   wire walk_holds = walk_flow && !wild_flow && in_way && present;
 
   // Victim recall from a miss. A miss that yields to an older waiting miss of its set takes no new
-  // way and waits for a retry behind it; its line's own way is never contended.
+  // way and waits for a retry behind it; its line's own way is never contended. A stash target's
+  // new entry takes its way the same way.
   wire take_way = way_valid && !(dec_yield && !in_way);
   wire miss_way_here = in_way || (take_way && way_free);
-  wire miss_recall = f_miss && !miss_way_here && take_way && rc_avail;
-  wire miss_retry = f_miss && !miss_way_here && !(take_way && rc_avail);
+  wire miss_any = f_miss || target_new;
+  wire miss_recall = miss_any && !miss_way_here && take_way && rc_avail;
+  wire miss_retry = miss_any && !miss_way_here && !(take_way && rc_avail);
   wire [N_REQ-1:0] victim_seen = victim_presence & online;
   wire victim_owner_seen = victim_owner_valid && victim_seen[victim_owner];
   wire victim_snoop = miss_recall && !victim_busy && (|victim_seen);
@@ -254,7 +289,7 @@ module gha_dec_table #(
   wire first_valid = (f_fwd || f_cs_snp || f_at_owned
       || (((f_wu && op_wup) || f_ci_snp || recall_holds || victim_snoop) && snoop_owner_valid));
   wire inv_row = ru_fwd || f_ru_mem || f_upg || (f_wu && ent_valid) || f_ci_snp || recall_holds
-      || victim_snoop || at_snoop;
+      || victim_snoop || at_snoop || sou_inv;
   wire [N_REQ-1:0] exclude = (ack_to_req ? req_bit : {N_REQ{1'b0}})
       | (first_valid ? snoop_owner_bit : {N_REQ{1'b0}});
   wire [N_REQ-1:0] target_pool = force_bcast ? online : snoop_presence;
@@ -341,26 +376,32 @@ module gha_dec_table #(
   wire read_inv_any = |read_inv_pool;
   wire unique_final = (f_ru_mem || f_upg) && !read_inv_any;
   wire add_req = f_fwd || f_rs_mem || ((f_ru_mem || f_upg) && read_inv_any);
-  wire own_req = unique_final || (f_miss && miss_way_here);
+  //
+  // The stash target's bit is added or its new entry written in place of the requester's, so one
+  // node select stands in front of the same entry terms.
+  wire own_target = target_new && miss_way_here;
+  wire own_req = unique_final || (f_miss && miss_way_here) || own_target;
   wire drop_req = f_wb_own || ((f_wb_stale || f_ev) && present);
   wire free_way = ((f_wu && !ent_valid) || f_ci_now) && in_way;
   wire write_row = f_fwd || f_rs_mem || f_ru_mem || f_upg || (f_miss && miss_way_here) || drop_req
-      || free_way;
+      || free_way || own_target || target_add;
+  wire [REQ_W-1:0] node = target_serve ? target : dec_req;
+  wire [N_REQ-1:0] node_bit = target_serve ? target_bit : req_bit;
 
   reg [N_REQ-1:0] write_presence;
   reg write_owner_valid;
   reg [REQ_W-1:0] write_owner;
   always @(*) begin
     if (own_req) begin
-      write_presence = req_bit;
+      write_presence = node_bit;
       write_owner_valid = 1'b1;
-      write_owner = dec_req;
+      write_owner = node;
     end else if (drop_req) begin
       write_presence = without_req;
       write_owner_valid = ent_owner_valid && !owner_is_req;
       write_owner = ent_owner;
-    end else if (add_req) begin
-      write_presence = ent_presence | req_bit;
+    end else if (add_req || target_add) begin
+      write_presence = ent_presence | node_bit;
       write_owner_valid = ent_owner_valid;
       write_owner = ent_owner;
     end else begin
@@ -371,7 +412,7 @@ module gha_dec_table #(
   end
 
   assign wr_en = write_row;
-  assign wr_way = (f_miss && !in_way) ? way : hit_way;
+  assign wr_way = (miss_any && !in_way) ? way : hit_way;
   assign wr_valid = |write_presence;
   assign wr_presence = write_presence;
   assign wr_owner_valid = write_owner_valid;
@@ -389,7 +430,7 @@ module gha_dec_table #(
   // memory read
   wire read_flow = f_miss || f_rs_mem || f_ru_mem;
   wire at_read = atomic || wild_atomic;
-  assign ar_valid = (read_flow || at_read) && !dec_rd_issued;
+  assign ar_valid = (read_flow || at_read || stash_read) && !dec_rd_issued;
   assign ar_trk   = dec_trk;
   assign ar_line  = line;
 
@@ -418,16 +459,16 @@ module gha_dec_table #(
 
   // Tracker update. A request holds the way its line sits in, or the way its miss takes, so that
   // the victim choice sees the line as busy until the tracker is freed.
-  wire miss_way_kept = f_miss && (miss_way_here || miss_recall);
+  wire miss_way_kept = miss_any && (miss_way_here || miss_recall);
   assign upd_way_valid = recall_flow ? dec_way_valid : (in_way || miss_way_kept);
   assign upd_way = recall_flow ? dec_way : (in_way ? hit_way : way);
   assign upd_ack_pend = f_miss || f_fwd || f_rs_mem || f_ru_mem || f_upg;
   assign upd_wrdata_pend = dbid;
   assign upd_rd_issued = ar_valid;
   assign upd_snp_pend = f_fwd || (f_wu && ent_valid) || f_cs_snp || f_ci_snp || wild_flow
-      || recall_holds || walk_holds || at_snoop;
+      || recall_holds || walk_holds || at_snoop || sou_inv;
   assign upd_final_pend = f_fwd || ((f_ru_mem || f_upg) && read_inv_any) || (f_wu && ent_valid)
-      || f_cs_snp || f_ci_snp || walk_holds || at_snoop;
+      || f_cs_snp || f_ci_snp || walk_holds || at_snoop || target_serve;
   assign upd_fill_pend = miss_recall;
   assign upd_retry_pend = miss_retry;
   assign upd_wildcard = wild_flow && !op_atomic;
