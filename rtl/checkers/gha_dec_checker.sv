@@ -53,8 +53,17 @@ module gha_dec_checker #(
     input logic dec_recall,
     input logic [`GHA_REQ_OP_W-1:0] dec_opcode,
     input logic dec_stash,
+    input logic dec_stash_live,
+    input logic [$clog2(N_REQ)-1:0] dec_req,
     input logic table_wr_en,
-    input logic evt_stash_drop
+    input logic evt_stash_drop,
+    input logic upd_final_pend,
+    input logic upd_stash_go,
+    input logic upd_stash_grant_e,
+    input logic ss_valid,
+    input logic [$clog2(N_REQ)-1:0] ss_tgt,
+    input logic [`GHA_SNP_OP_W-1:0] ss_opcode,
+    input logic ss_after_job
 );
 
   function automatic int unsigned ones(input logic [N_REQ-1:0] mask);
@@ -137,15 +146,63 @@ module gha_dec_checker #(
   a_error_logged :
   assert property (@(posedge clk) disable iff (!rst_n) err_valid |-> $past(egr1_valid));
 
-  // A StashOnce is answered in its decision with a Comp in state I and err OK and leaves its
-  // entry and the caches alone.
+  // A StashOnce is answered in its decision with a Comp in state I and err OK. When its stash is
+  // dropped it leaves its entry and the caches alone.
   wire stash_once = (dec_opcode == `GHA_REQ_STASH_ONCE_SHARED)
       || (dec_opcode == `GHA_REQ_STASH_ONCE_UNIQUE);
+  wire live_retry = upd_valid && !dec_recall && dec_stash_live;
   a_stash_once_comp :
   assert property (@(posedge clk) disable iff (!rst_n)
-      (upd_valid && !dec_recall && stash_once) |-> egr1_valid && (egr1_kind == `GHA_EGR_COMP) &&
-          (egr1_state == `GHA_ST_I) && (egr1_err == `GHA_ERR_OK) && (egr1_ack_cnt == '0) &&
-          upd_done_now && !sj_valid && !ar_valid && !rc_alloc && !table_wr_en && evt_stash_drop);
+      (upd_valid && !dec_recall && !dec_stash_live && stash_once) |-> egr1_valid &&
+          (egr1_kind == `GHA_EGR_COMP) && (egr1_state == `GHA_ST_I) &&
+          (egr1_err == `GHA_ERR_OK) && (egr1_ack_cnt == '0) && (evt_stash_drop != upd_stash_go));
+  a_stash_once_dropped :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (upd_valid && !dec_recall && !dec_stash_live && stash_once && evt_stash_drop) |->
+          upd_done_now && !sj_valid && !ar_valid && !rc_alloc && !table_wr_en && !ss_valid);
+
+  // A stash is served only by the decision of its request's own row, with its snoop to a target
+  // that is online and not the requester, and it is never both served and dropped.
+  a_stash_go_decision :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      upd_stash_go |-> upd_valid && !dec_recall && dec_stash && !dec_stash_live);
+  a_stash_go_or_drop :
+  assert property (@(posedge clk) disable iff (!rst_n) !(upd_stash_go && evt_stash_drop));
+  a_stash_snoop_with_go :
+  assert property (@(posedge clk) disable iff (!rst_n) ss_valid == upd_stash_go);
+  a_stash_snoop_target :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      ss_valid |-> (ss_tgt != dec_req) && online[ss_tgt]);
+  a_stash_snoop_opcode :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      ss_valid |-> ss_opcode == ((dec_opcode == `GHA_REQ_STASH_ONCE_SHARED) ?
+          `GHA_SNP_STASH_SHARED : `GHA_SNP_STASH_UNIQUE));
+  a_stash_grant :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (upd_stash_go && dec_opcode != `GHA_REQ_STASH_ONCE_SHARED) |-> upd_stash_grant_e);
+
+  // The stash snoop waits for the job exactly when the decision's own job reaches T. A job that
+  // goes to a victim recall started here is not the stash tracker's own.
+  wire job_reaches_target = sj_valid && !(rc_alloc && rc_snp_sent) &&
+      (sj_inv_mask[ss_tgt] || (sj_fwd_valid && sj_fwd_tgt == ss_tgt));
+  a_stash_after_job :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      ss_valid |-> ss_after_job == job_reaches_target);
+
+  // T's bit is written in the decision, or its way is waited for
+  a_stash_target_entry :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      upd_stash_go |-> (wr_en && wr_valid && wr_presence[ss_tgt]) || upd_fill_pend ||
+          upd_retry_pend);
+
+  // a live stash keeps its final write, and its retry only looks for T's way
+  a_stash_final_pend :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (upd_stash_go || live_retry) |-> upd_final_pend && !upd_done_now);
+  a_stash_retry_quiet :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      live_retry |-> !egr1_valid && !ar_valid && !ss_valid && !evt_stash_drop &&
+          !(sj_valid && !(rc_alloc && sj_trk == rc_trk)));
 
   // a stash is dropped only by the decision of a request that carries one, which answers at once
   a_stash_drop_decision :
@@ -203,6 +260,15 @@ bind gha_dec gha_dec_checker #(
     .dec_recall(dec_recall),
     .dec_opcode(dec_opcode),
     .dec_stash(dec_stash),
+    .dec_stash_live(dec_stash_live),
+    .dec_req(dec_req),
     .table_wr_en(table_wr_en),
-    .evt_stash_drop(evt_stash_drop)
+    .evt_stash_drop(evt_stash_drop),
+    .upd_final_pend(upd_final_pend),
+    .upd_stash_go(upd_stash_go),
+    .upd_stash_grant_e(upd_stash_grant_e),
+    .ss_valid(ss_valid),
+    .ss_tgt(ss_tgt),
+    .ss_opcode(ss_opcode),
+    .ss_after_job(ss_after_job)
 );
