@@ -43,6 +43,9 @@ typedef struct {
   bit a_malformed;
   bit a_stash;
   int a_stash_tgt;
+  bit a_stash_live;
+  bit a_stash_pulled;
+  bit a_stash_grant_e;
   bit b_recall;
   int b_opcode;
   int b_src;
@@ -135,7 +138,15 @@ typedef struct {
   int err_class;
   int err_src;
   bit [`GHA_LINE_W-1:0] err_line;
-  // stash drop event, and whether one of the refusal reasons holds for that stash
+  // stash served or dropped, and whether one of the refusal reasons holds for that stash
+  bit upd_stash_go;
+  bit upd_stash_grant_e;
+  bit ss_valid;
+  int ss_trk;
+  bit [`GHA_LINE_W-1:0] ss_line;
+  int ss_tgt;
+  int ss_opcode;
+  bit ss_after_job;
   bit evt_stash_drop;
   bit stash_refused;
 } dec_out_t;
@@ -295,23 +306,19 @@ class dec_model;
     o.err_line = in.line;
   endfunction
 
-  // read of a line with no entry: E from memory, a way for the new entry
-  static function void miss(inout dec_out_t o, input dec_in_t in, int trk, int req, int txn,
-                            bit rd_issued, bit in_way, int hit_way);
-    bit take_way;
-    read_memory(o, trk, in.line, rd_issued);
-    o.upd_compdata = 1'b1;
-    o.upd_dat_state = `GHA_ST_E;
-    o.upd_ack_cnt = 0;
-    o.upd_ack_pend = 1'b1;
+  // A new entry for a line with no entry, owned by node: the line's own way, a free way, a victim
+  // recall or a retry. A read miss takes it for its requester, a stash for its target.
+  static function void take_way(inout dec_out_t o, input dec_in_t in, int trk, int req, int txn,
+                                bit in_way, int hit_way, int node);
+    bit may_take;
     // an older miss of the set waits for a way: only the retry op itself may take a new one
-    take_way = in.way_valid && !(in.set_retry_wait && in.op_type != `GHA_OP_RETRY && !in_way);
-    if (in_way || (take_way && in.way_free)) begin
+    may_take = in.way_valid && !(in.set_retry_wait && in.op_type != `GHA_OP_RETRY && !in_way);
+    if (in_way || (may_take && in.way_free)) begin
       int way = in_way ? hit_way : in.way;
-      write_entry(o, way, make_entry(bit_of(req), 1'b1, req));
+      write_entry(o, way, make_entry(bit_of(node), 1'b1, node));
       o.upd_way_valid = 1'b1;
       o.upd_way = way;
-    end else if (take_way && in.rc_avail) begin
+    end else if (may_take && in.rc_avail) begin
       entry_t victim = seen(1'b1, in.victim_presence, in.victim_owner_valid, in.victim_owner,
                             in.online);
       o.rc_alloc = 1'b1;
@@ -331,6 +338,53 @@ class dec_model;
     end else begin
       o.upd_retry_pend = 1'b1;
     end
+  endfunction
+
+  // read of a line with no entry: E from memory, a way for the new entry
+  static function void miss(inout dec_out_t o, input dec_in_t in, int trk, int req, int txn,
+                            bit rd_issued, bit in_way, int hit_way);
+    read_memory(o, trk, in.line, rd_issued);
+    o.upd_compdata = 1'b1;
+    o.upd_dat_state = `GHA_ST_E;
+    o.upd_ack_cnt = 0;
+    o.upd_ack_pend = 1'b1;
+    take_way(o, in, trk, req, txn, in_way, hit_way, req);
+  endfunction
+
+  // T's entry: its bit added to the line's entry, owner unchanged, or a new entry of its own
+  static function void target_entry(inout dec_out_t o, input dec_in_t in, int trk, int req,
+                                    int txn, entry_t e, bit in_way, int hit_way, int tgt);
+    if (e.valid) write_entry(o, hit_way, make_entry(e.presence | bit_of(tgt), e.owner_valid,
+                                                    e.owner));
+    else take_way(o, in, trk, req, txn, in_way, hit_way, tgt);
+  endfunction
+
+  // Stash that passed the drop reasons, on top of its request's own row: the stash snoop, T's
+  // entry, the StashOnceUnique's SnpInv to the holders, the memory read and the final write.
+  static function void serve_stash(inout dec_out_t o, input dec_in_t in, int trk, int opcode,
+                                   int req, int txn, bit rd_issued, entry_t e, bit in_way,
+                                   int hit_way, int tgt);
+    bit write_stash = (opcode == `GHA_REQ_WRITE_UNIQUE_FULL) ||
+        (opcode == `GHA_REQ_WRITE_UNIQUE_PTL);
+    bit job = e.valid && (write_stash || opcode == `GHA_REQ_STASH_ONCE_UNIQUE);
+    o.upd_stash_go = 1'b1;
+    o.upd_stash_grant_e = !(opcode == `GHA_REQ_STASH_ONCE_SHARED && e.valid);
+    o.ss_valid = 1'b1;
+    o.ss_trk = trk;
+    o.ss_line = in.line;
+    o.ss_tgt = tgt;
+    o.ss_opcode = (opcode == `GHA_REQ_STASH_ONCE_SHARED) ? `GHA_SNP_STASH_SHARED
+        : `GHA_SNP_STASH_UNIQUE;
+    // the write's own snoops, or the StashOnceUnique's, reach T: the stash snoop waits for them
+    o.ss_after_job = job && (e.presence[tgt] || in.force_bcast);
+    if (opcode == `GHA_REQ_STASH_ONCE_UNIQUE && e.valid) begin
+      send_job(o, trk, in.line, req, txn, 1'b0, 0, 0,
+               widen(e.presence, in.online, in.force_bcast, '0), `GHA_SNP_INV, 1'b0);
+      o.upd_snp_pend = 1'b1;
+    end
+    if (opcode != `GHA_REQ_WRITE_UNIQUE_FULL) read_memory(o, trk, in.line, rd_issued);
+    o.upd_final_pend = 1'b1;
+    target_entry(o, in, trk, req, txn, e, in_way, hit_way, tgt);
   endfunction
 
   static function bit is_atomic(int opcode);
@@ -385,7 +439,7 @@ class dec_model;
                                       int req, int txn, bit rd_issued, bit wildcard_done,
                                       entry_t e, bit in_way, int hit_way, bit first = 1'b0,
                                       bit malformed = 1'b0, bit stash = 1'b0,
-                                      int stash_tgt = 0);
+                                      int stash_tgt = 0, bit live = 1'b0);
     mask_t online = in.online;
     mask_t others;
     mask_t inv;
@@ -412,6 +466,14 @@ class dec_model;
     end
     if (is_atomic(opcode) && malformed) begin
       protocol_error(o, in, trk, req, txn, `GHA_ERRC_ATOMIC_MALFORMED);
+      finish_upd(o);
+      return;
+    end
+
+    // a retry of a live stash only looks for T's way and sends nothing of its own row again
+    if (live) begin
+      o.upd_final_pend = 1'b1;
+      target_entry(o, in, trk, req, txn, e, in_way, hit_way, stash_tgt);
       finish_upd(o);
       return;
     end
@@ -582,12 +644,12 @@ class dec_model;
       default: ;
     endcase
 
-    // The request is served by its own row, and its stash is dropped in this decision: for one
-    // of the refusal reasons, or because the home offers no stash yet. Only a target at or
-    // above N_REQ is logged.
+    // The request is served by its own row, and its stash is served on top of it or dropped for
+    // one of the refusal reasons. Only a target at or above N_REQ is logged.
     if (stash) begin
-      o.evt_stash_drop = 1'b1;
       o.stash_refused = stash_refused(in, opcode, req, stash_tgt, e, in_way);
+      if (o.stash_refused) o.evt_stash_drop = 1'b1;
+      else serve_stash(o, in, trk, opcode, req, txn, rd_issued, e, in_way, hit_way, stash_tgt);
       if (stash_tgt >= N_REQ) begin
         o.err_valid = 1'b1;
         o.err_class = `GHA_ERRC_STASH_TARGET;
@@ -625,6 +687,18 @@ class dec_model;
     finish_upd(o);
   endfunction
 
+  // Final entry of a live stash: T alone after a pull in E, the entry as read after a pull in S,
+  // and after a decline the request's own final entry without T (empty for a StashOnceUnique,
+  // whose SnpInv cleared the holders).
+  static function entry_t stash_final(dec_in_t in, entry_t fresh, entry_t own);
+    int tgt = in.a_stash_tgt;
+    if (in.a_stash_pulled && in.a_stash_grant_e) return make_entry(bit_of(tgt), 1'b1, tgt);
+    if (in.a_stash_pulled) return make_entry(fresh.presence, 1'b0, 0);
+    if (in.a_opcode == `GHA_REQ_STASH_ONCE_UNIQUE) return make_entry('0, 1'b0, 0);
+    return make_entry(own.presence & ~bit_of(tgt), own.owner_valid && own.owner != tgt,
+                      own.owner);
+  endfunction
+
   static function dec_out_t decide(dec_in_t in);
     dec_out_t o;
     entry_t fresh;
@@ -643,7 +717,7 @@ class dec_model;
           decide_request(o, in, in.trk, in.a_opcode, in.a_src, in.a_txn, in.a_rd_issued,
                          in.a_wildcard_done, fresh, in.hit, in.hit_way,
                          in.op_type == `GHA_OP_NEW, in.a_malformed, in.a_stash,
-                         in.a_stash_tgt);
+                         in.a_stash_tgt, in.a_stash_live);
         end
       end
 
@@ -652,6 +726,7 @@ class dec_model;
         o.head_done_trk = in.trk;
         if (in.hit) begin
           head_final = final_entry(in.a_opcode, in.a_src, fresh, in.a_from_buf, in.a_pass_dirty);
+          if (in.a_stash_live) head_final = stash_final(in, fresh, head_final);
           write_entry(o, in.hit_way, head_final);
         end
       end
@@ -677,7 +752,8 @@ class dec_model;
       end
 
       `GHA_OP_FILL: begin
-        write_entry(o, in.a_way, make_entry(bit_of(in.a_src), 1'b1, in.a_src));
+        int node = in.a_stash_live ? in.a_stash_tgt : in.a_src;
+        write_entry(o, in.a_way, make_entry(bit_of(node), 1'b1, node));
         o.fill_done_valid = 1'b1;
         o.fill_miss_trk = in.trk;
         o.fill_recall_trk = in.trk2;

@@ -53,6 +53,9 @@ module tb_dec;
   logic s5_a_malformed;
   logic s5_a_stash;
   logic [`GHA_NODE_W-1:0] s5_a_stash_tgt;
+  logic s5_a_stash_live;
+  logic s5_a_stash_pulled;
+  logic s5_a_stash_grant_e;
   logic [REQ_W-1:0] s5_a_src;
   logic [`GHA_TXN_W-1:0] s5_a_txn_id;
   logic s5_a_way_valid;
@@ -148,6 +151,14 @@ module tb_dec;
   logic [REQ_W-1:0] err_src;
   logic [`GHA_LINE_W-1:0] err_line;
   logic evt_stash_drop;
+  logic upd_stash_go;
+  logic upd_stash_grant_e;
+  logic ss_valid;
+  logic [TRK_W-1:0] ss_trk;
+  logic [`GHA_LINE_W-1:0] ss_line;
+  logic [REQ_W-1:0] ss_tgt;
+  logic [`GHA_SNP_OP_W-1:0] ss_opcode;
+  logic ss_after_job;
 
   gha_dec #(
       .N_REQ(N_REQ),
@@ -185,6 +196,9 @@ module tb_dec;
       .s5_a_malformed(s5_a_malformed),
       .s5_a_stash(s5_a_stash),
       .s5_a_stash_tgt(s5_a_stash_tgt),
+      .s5_a_stash_live(s5_a_stash_live),
+      .s5_a_stash_pulled(s5_a_stash_pulled),
+      .s5_a_stash_grant_e(s5_a_stash_grant_e),
       .s5_a_src(s5_a_src),
       .s5_a_txn_id(s5_a_txn_id),
       .s5_a_way_valid(s5_a_way_valid),
@@ -237,6 +251,8 @@ module tb_dec;
       .upd_fwd(upd_fwd),
       .upd_rsp_now(upd_rsp_now),
       .upd_done_now(upd_done_now),
+      .upd_stash_go(upd_stash_go),
+      .upd_stash_grant_e(upd_stash_grant_e),
       .head_done_valid(head_done_valid),
       .head_done_trk(head_done_trk),
       .rc_alloc(rc_alloc),
@@ -263,6 +279,12 @@ module tb_dec;
       .sj_inv_opcode(sj_inv_opcode),
       .sj_ack_to_req(sj_ack_to_req),
       .sj_home_cnt(sj_home_cnt),
+      .ss_valid(ss_valid),
+      .ss_trk(ss_trk),
+      .ss_line(ss_line),
+      .ss_tgt(ss_tgt),
+      .ss_opcode(ss_opcode),
+      .ss_after_job(ss_after_job),
       .ar_valid(ar_valid),
       .ar_trk(ar_trk),
       .ar_line(ar_line),
@@ -295,6 +317,18 @@ module tb_dec;
   int unsigned seen_stash_drop = 0;
   int unsigned seen_stash_refused = 0;
   int unsigned seen_stash_target = 0;
+  int unsigned seen_stash_go = 0;
+  int unsigned seen_stash_bit = 0;
+  int unsigned seen_stash_new = 0;
+  int unsigned seen_stash_recall = 0;
+  int unsigned seen_stash_retry = 0;
+  int unsigned seen_stash_after_job = 0;
+  int unsigned seen_stash_inv = 0;
+  int unsigned seen_live_retry = 0;
+  int unsigned seen_live_fill = 0;
+  int unsigned seen_final_pull_e = 0;
+  int unsigned seen_final_pull_s = 0;
+  int unsigned seen_final_decline = 0;
   bit expect_err_valid = 1'b0;
   dec_out_t expect_err;
   dec_in_t last_in;
@@ -326,6 +360,9 @@ module tb_dec;
     s5_a_malformed = in.a_malformed;
     s5_a_stash = in.a_stash;
     s5_a_stash_tgt = in.a_stash_tgt[`GHA_NODE_W-1:0];
+    s5_a_stash_live = in.a_stash_live;
+    s5_a_stash_pulled = in.a_stash_pulled;
+    s5_a_stash_grant_e = in.a_stash_grant_e;
     s5_a_src = in.a_src[REQ_W-1:0];
     s5_a_txn_id = in.a_txn[`GHA_TXN_W-1:0];
     s5_a_way_valid = in.a_way_valid;
@@ -412,6 +449,8 @@ module tb_dec;
       `CHECK("upd_fwd", upd_fwd, e.upd_fwd)
       `CHECK("upd_rsp_now", upd_rsp_now, e.upd_rsp_now)
       `CHECK("upd_done_now", upd_done_now, e.upd_done_now)
+      `CHECK("upd_stash_go", upd_stash_go, e.upd_stash_go)
+      if (e.upd_stash_go) `CHECK("upd_stash_grant_e", upd_stash_grant_e, e.upd_stash_grant_e)
     end
     if (e.upd_compdata && e.upd_ack_cnt == 0 && e.upd_ack_pend) seen_zero_ack++;
     if (e.egr1_valid && e.egr1_state == `GHA_ST_M && e.egr1_ack_cnt == 0) seen_zero_ack++;
@@ -480,12 +519,42 @@ module tb_dec;
       `CHECK("egr1_err", egr1_err, e.egr1_err[`GHA_ERR_W-1:0])
     end
 
+    `CHECK("ss_valid", ss_valid, e.ss_valid)
+    if (e.ss_valid && ss_valid) begin
+      `CHECK("ss_trk", ss_trk, e.ss_trk[TRK_W-1:0])
+      `CHECK("ss_line", ss_line, e.ss_line)
+      `CHECK("ss_tgt", ss_tgt, e.ss_tgt[REQ_W-1:0])
+      `CHECK("ss_opcode", ss_opcode, e.ss_opcode[`GHA_SNP_OP_W-1:0])
+      `CHECK("ss_after_job", ss_after_job, e.ss_after_job)
+    end
+
     `CHECK("evt_stash_drop", evt_stash_drop, e.evt_stash_drop)
-    if (e.evt_stash_drop) begin
+    if (e.evt_stash_drop || e.upd_stash_go) begin
       `CHECK("stash_refused", dut.table_stash_refused, e.stash_refused)
+    end
+    if (e.evt_stash_drop) begin
       seen_stash_drop++;
       if (e.stash_refused) seen_stash_refused++;
       if (e.err_valid && e.err_class == `GHA_ERRC_STASH_TARGET) seen_stash_target++;
+    end
+    if (e.upd_stash_go) begin
+      seen_stash_go++;
+      if (e.wr_en && e.wr_owner_valid && e.wr_owner == e.ss_tgt && e.wr_presence == bit_of_tb(e.ss_tgt))
+        seen_stash_new++;
+      else if (e.wr_en) seen_stash_bit++;
+      if (e.rc_alloc) seen_stash_recall++;
+      if (e.upd_retry_pend) seen_stash_retry++;
+      if (e.ss_after_job) seen_stash_after_job++;
+      if (e.sj_valid && !e.rc_snp_sent) seen_stash_inv++;
+    end
+    if (in.valid && in.a_stash_live) begin
+      if (in.op_type == `GHA_OP_RETRY && !in.a_recall) seen_live_retry++;
+      if (in.op_type == `GHA_OP_FILL) seen_live_fill++;
+      if (in.op_type == `GHA_OP_FINAL && in.hit) begin
+        if (in.a_stash_pulled && in.a_stash_grant_e) seen_final_pull_e++;
+        else if (in.a_stash_pulled) seen_final_pull_s++;
+        else seen_final_decline++;
+      end
     end
   endtask
 
@@ -512,10 +581,17 @@ module tb_dec;
     if (!stash) tgt = 0;
   endfunction
 
+  // The tracker holds a stash live only for a request whose stash was served, so its target is a
+  // requester of the build.
+  function automatic void live_stash(inout dec_in_t in);
+    if (!in.a_stash || in.a_recall || in.a_stash_tgt >= N_REQ) in.a_stash_live = 1'b0;
+  endfunction
+
   task automatic run(input dec_in_t in);
     dec_out_t e;
     carried_stash(in.a_opcode, in.a_recall, in.a_stash, in.a_stash_tgt);
     carried_stash(in.b_opcode, in.b_recall, in.b_stash, in.b_stash_tgt);
+    live_stash(in);
     apply(in);
     #1;
     e = dec_model::decide(in);
@@ -562,6 +638,12 @@ module tb_dec;
     in.b_stash_tgt = random_target();
     in.exiting = ($urandom_range(7) == 0) ? mask_t'(bit_of_tb($urandom_range(N_REQ - 1))) : '0;
     in.stash_en = ($urandom_range(7) != 0);
+    // a retry, fill or final op may belong to a live stash
+    if (op_type == `GHA_OP_RETRY || op_type == `GHA_OP_FILL || op_type == `GHA_OP_FINAL) begin
+      in.a_stash_live = ($urandom_range(2) == 0);
+    end
+    in.a_stash_pulled = $urandom_range(1);
+    in.a_stash_grant_e = $urandom_range(1);
     return in;
   endfunction
 
@@ -916,8 +998,7 @@ module tb_dec;
     end
   endtask
 
-  // Stash rows against literal expectations, besides the model. Every stash is dropped in its
-  // decision and the request is served by its own row.
+  // Stash rows against literal expectations, besides the model
   task automatic expect_stash(input string name, input logic got, input logic want);
     if (got !== want) begin
       errors++;
@@ -925,7 +1006,8 @@ module tb_dec;
     end
   endtask
 
-  // a StashOnce: Comp with state I and err OK at the decision, and nothing else
+  // a StashOnce whose stash is dropped: Comp with state I and err OK at the decision, and nothing
+  // else
   task automatic expect_stash_once_comp(input string name);
     expect_stash({name, ": Comp"}, egr1_valid && egr1_kind == `GHA_EGR_COMP &&
                  egr1_state == `GHA_ST_I && egr1_err == `GHA_ERR_OK && egr1_ack_cnt == 0 &&
@@ -934,6 +1016,24 @@ module tb_dec;
                  rc_alloc, 1'b0);
     expect_stash({name, ": done now"}, upd_valid && upd_done_now && upd_rsp_now, 1'b1);
     expect_stash({name, ": dropped"}, evt_stash_drop, 1'b1);
+    expect_stash({name, ": no stash snoop"}, ss_valid || upd_stash_go, 1'b0);
+  endtask
+
+  // a served stash: the stash snoop to T in the decision, the memory read and the final write
+  task automatic expect_served(input string name, input int tgt, input int snp_opcode,
+                               input bit after_job, input bit grant_e, input bit read);
+    expect_stash({name, ": served"}, upd_valid && upd_stash_go && !evt_stash_drop, 1'b1);
+    expect_stash({name, ": stash snoop"}, ss_valid && ss_tgt == REQ_W'(tgt) &&
+                 ss_opcode == snp_opcode && ss_trk == upd_trk, 1'b1);
+    expect_stash({name, ": after the job"}, ss_after_job, after_job);
+    expect_stash({name, ": grant E"}, upd_stash_grant_e, grant_e);
+    expect_stash({name, ": memory read"}, ar_valid && upd_rd_issued, read);
+    expect_stash({name, ": final write pending"}, upd_final_pend && !upd_done_now, 1'b1);
+  endtask
+
+  task automatic expect_comp_only(input string name);
+    expect_stash({name, ": Comp"}, egr1_valid && egr1_kind == `GHA_EGR_COMP &&
+                 egr1_state == `GHA_ST_I && egr1_err == `GHA_ERR_OK && egr1_ack_cnt == 0, 1'b1);
   endtask
 
   task automatic stash_once_row(input string name, input int opcode, input int req,
@@ -958,14 +1058,136 @@ module tb_dec;
     int tgt = 2;
     mask_t others = bit_of_tb(0) | bit_of_tb(3);
 
-    // rows the interface specification would offer, dropped here
-    stash_once_row("StashOnceShared, no entry", `GHA_REQ_STASH_ONCE_SHARED, req, tgt, '0, -1, 0,
-                   1'b0);
-    stash_once_row("StashOnceShared, sharers without T", `GHA_REQ_STASH_ONCE_SHARED, req, tgt,
-                   others, -1, 0, 1'b0);
-    // a dropped StashOnceUnique sends no SnpInv to the sharers
-    stash_once_row("StashOnceUnique, sharers without T", `GHA_REQ_STASH_ONCE_UNIQUE, req, tgt,
-                   others | bit_of_tb(req), -1, 0, 1'b0);
+    // StashOnceShared, no entry: Comp, AR, SnpStashShared, new entry {T} in a free way, grant E
+    in = base(`GHA_OP_NEW);
+    in.a_opcode = `GHA_REQ_STASH_ONCE_SHARED;
+    in.a_src = req;
+    in.a_stash_tgt = tgt;
+    in.exiting = '0;
+    in.stash_en = 1'b1;
+    in.set_retry_wait = 1'b0;
+    set_miss(in, 0);
+    run(in);
+    expect_comp_only("StashOnceShared, no entry");
+    expect_served("StashOnceShared, no entry", tgt, `GHA_SNP_STASH_SHARED, 1'b0, 1'b1, 1'b1);
+    expect_stash("StashOnceShared, no entry: T's new entry", wr_en && wr_valid &&
+                 wr_way == in.way[WAY_W-1:0] && wr_presence == bit_of_tb(tgt) && wr_owner_valid &&
+                 wr_owner == REQ_W'(tgt) && upd_way_valid && upd_way == in.way[WAY_W-1:0], 1'b1);
+    expect_stash("StashOnceShared, no entry: no snoop job", sj_valid, 1'b0);
+
+    // StashOnceShared beside sharers: T's bit added, grant S
+    in.line = {$urandom, $urandom};
+    set_hit(in, others, -1);
+    run(in);
+    expect_comp_only("StashOnceShared, sharers");
+    expect_served("StashOnceShared, sharers", tgt, `GHA_SNP_STASH_SHARED, 1'b0, 1'b0, 1'b1);
+    expect_stash("StashOnceShared, sharers: T's bit added", wr_en && wr_way == in.hit_way[WAY_W-1:0]
+                 && wr_presence == (others | bit_of_tb(tgt)) && !wr_owner_valid, 1'b1);
+
+    // StashOnceUnique beside sharers, the requester among them: SnpInv to each, answers home
+    in.a_opcode = `GHA_REQ_STASH_ONCE_UNIQUE;
+    in.force_bcast = 1'b0;
+    set_hit(in, others | bit_of_tb(req), -1);
+    run(in);
+    expect_comp_only("StashOnceUnique, sharers");
+    expect_served("StashOnceUnique, sharers", tgt, `GHA_SNP_STASH_UNIQUE, 1'b0, 1'b1, 1'b1);
+    expect_stash("StashOnceUnique, sharers: SnpInv to P", sj_valid && !sj_fwd_valid &&
+                 sj_inv_mask == (others | bit_of_tb(req)) && sj_inv_opcode == `GHA_SNP_INV &&
+                 !sj_ack_to_req && sj_home_cnt == 3 && upd_snp_pend, 1'b1);
+    // under the forced broadcast the SnpInv reaches T, so the stash snoop waits for its answer
+    in.force_bcast = 1'b1;
+    run(in);
+    expect_served("StashOnceUnique, forced broadcast", tgt, `GHA_SNP_STASH_UNIQUE, 1'b1, 1'b1,
+                  1'b1);
+    expect_stash("StashOnceUnique, forced broadcast: SnpInv to every online requester",
+                 sj_valid && sj_inv_mask == in.online, 1'b1);
+    in.force_bcast = 1'b0;
+
+    // StashOnceUnique, no entry, full set: a victim recall for T's way, the stash snoop still
+    // leaves now
+    in = base(`GHA_OP_NEW);
+    in.a_opcode = `GHA_REQ_STASH_ONCE_UNIQUE;
+    in.a_src = req;
+    in.a_stash_tgt = tgt;
+    in.exiting = '0;
+    in.stash_en = 1'b1;
+    in.set_retry_wait = 1'b0;
+    in.force_bcast = 1'b0;
+    in.rc_avail = 1'b1;
+    set_miss(in, 1);
+    run(in);
+    expect_served("StashOnceUnique, victim", tgt, `GHA_SNP_STASH_UNIQUE, 1'b0, 1'b1, 1'b1);
+    expect_stash("StashOnceUnique, victim: recall", rc_alloc && rc_miss_trk == upd_trk &&
+                 rc_way == in.way[WAY_W-1:0] && upd_fill_pend && !upd_retry_pend && rc_snp_sent &&
+                 sj_trk == in.rc_trk[TRK_W-1:0] && !wr_en, 1'b1);
+    // no recall tracker: the way is retried
+    in.rc_avail = 1'b0;
+    run(in);
+    expect_served("StashOnceUnique, no recall tracker", tgt, `GHA_SNP_STASH_UNIQUE, 1'b0, 1'b1,
+                  1'b1);
+    expect_stash("StashOnceUnique, no recall tracker: retry", upd_retry_pend && !rc_alloc &&
+                 !wr_en && !sj_valid, 1'b1);
+
+    // the retry of that live stash takes T's free way and sends nothing else
+    in.op_type = `GHA_OP_RETRY;
+    in.a_stash_live = 1'b1;
+    in.a_rd_issued = 1'b1;
+    set_miss(in, 0);
+    run(in);
+    expect_stash("live retry: T's entry", wr_en && wr_presence == bit_of_tb(tgt) &&
+                 wr_owner_valid && wr_owner == REQ_W'(tgt) && wr_way == in.way[WAY_W-1:0], 1'b1);
+    expect_stash("live retry: nothing sent", egr1_valid || sj_valid || ar_valid || ss_valid ||
+                 upd_stash_go || evt_stash_drop, 1'b0);
+    expect_stash("live retry: waits for its final write", upd_final_pend && !upd_retry_pend &&
+                 !upd_ack_pend && !upd_wrdata_pend && !upd_compdata && !upd_comp_deferred, 1'b1);
+    // and a live retry that finds no way yet waits again
+    set_miss(in, 4);
+    run(in);
+    expect_stash("live retry again", upd_retry_pend && !wr_en && !egr1_valid && !ss_valid, 1'b1);
+
+    // the fill of a live stash writes T's entry, not the requester's
+    in = base(`GHA_OP_FILL);
+    in.a_opcode = `GHA_REQ_STASH_ONCE_UNIQUE;
+    in.a_src = req;
+    in.a_stash = 1'b1;
+    in.a_stash_tgt = tgt;
+    in.a_stash_live = 1'b1;
+    set_miss(in, 1);
+    run(in);
+    expect_stash("live fill: T's entry", wr_en && wr_way == in.a_way[WAY_W-1:0] && wr_valid &&
+                 wr_presence == bit_of_tb(tgt) && wr_owner_valid && wr_owner == REQ_W'(tgt) &&
+                 fill_done_valid, 1'b1);
+
+    // final writes of a live stash
+    in = base(`GHA_OP_FINAL);
+    in.a_opcode = `GHA_REQ_STASH_ONCE_SHARED;
+    in.a_src = req;
+    in.a_stash = 1'b1;
+    in.a_stash_tgt = tgt;
+    in.a_stash_live = 1'b1;
+    set_hit(in, others | bit_of_tb(tgt), -1);
+    in.a_stash_pulled = 1'b1;
+    in.a_stash_grant_e = 1'b0;
+    run(in);
+    expect_stash("final, pull S: entry as read", wr_en && wr_valid &&
+                 wr_presence == (others | bit_of_tb(tgt)) && !wr_owner_valid, 1'b1);
+    in.a_stash_pulled = 1'b0;
+    run(in);
+    expect_stash("final, StashOnceShared declined: sharers without T", wr_en && wr_valid &&
+                 wr_presence == others && !wr_owner_valid, 1'b1);
+    in.a_opcode = `GHA_REQ_STASH_ONCE_UNIQUE;
+    run(in);
+    expect_stash("final, StashOnceUnique declined: way freed", wr_en && !wr_valid, 1'b1);
+    in.a_opcode = `GHA_REQ_WRITE_UNIQUE_FULL;
+    set_hit(in, bit_of_tb(tgt), tgt);
+    run(in);
+    expect_stash("final, write declined: way freed", wr_en && !wr_valid, 1'b1);
+    in.a_stash_pulled = 1'b1;
+    in.a_stash_grant_e = 1'b1;
+    set_hit(in, others | bit_of_tb(tgt), -1);
+    run(in);
+    expect_stash("final, pull E: T alone as owner", wr_en && wr_valid &&
+                 wr_presence == bit_of_tb(tgt) && wr_owner_valid && wr_owner == REQ_W'(tgt), 1'b1);
 
     // refusals that need the entry
     stash_once_row("StashOnce, owner", `GHA_REQ_STASH_ONCE_UNIQUE, req, tgt, others, 3, 0,
@@ -1032,7 +1254,8 @@ module tb_dec;
                    err_class == `GHA_ERRC_STASH_TARGET && err_line == in.line, 1'b1);
     end
 
-    // A write with a stash is served by its own row: no entry, DBIDResp and nothing for T.
+    // A partial write with a stash and no entry: its own row, the stash snoop, the memory read and
+    // T's new entry.
     in = base(`GHA_OP_NEW);
     in.a_opcode = `GHA_REQ_WRITE_UNIQUE_PTL;
     in.a_src = req;
@@ -1040,13 +1263,37 @@ module tb_dec;
     in.a_stash_tgt = tgt;
     in.exiting = '0;
     in.stash_en = 1'b1;
+    in.set_retry_wait = 1'b0;
+    in.force_bcast = 1'b0;
     set_miss(in, 0);
     run(in);
-    expect_stash("write, no entry: DBIDResp", egr1_valid && egr1_kind == `GHA_EGR_DBID, 1'b1);
-    expect_stash("write, no entry: no snoop, read or new entry", sj_valid || ar_valid ||
-                 (wr_en && wr_valid) || rc_alloc, 1'b0);
-    expect_stash("write, no entry: dropped", evt_stash_drop, 1'b1);
+    expect_stash("write, no entry: DBIDResp", egr1_valid && egr1_kind == `GHA_EGR_DBID &&
+                 upd_wrdata_pend && upd_comp_deferred, 1'b1);
+    expect_served("write, no entry", tgt, `GHA_SNP_STASH_UNIQUE, 1'b0, 1'b1, 1'b1);
+    expect_stash("write, no entry: T's new entry, no snoop job", wr_en &&
+                 wr_presence == bit_of_tb(tgt) && wr_owner_valid && !sj_valid, 1'b1);
     expect_stash("write, no entry: not refused", dut.table_stash_refused, 1'b0);
+    // a full write reads nothing
+    in.a_opcode = `GHA_REQ_WRITE_UNIQUE_FULL;
+    run(in);
+    expect_served("full write, no entry", tgt, `GHA_SNP_STASH_UNIQUE, 1'b0, 1'b1, 1'b0);
+
+    // A write whose own SnpInv reaches T sends the stash snoop after T's answer.
+    in.line = {$urandom, $urandom};
+    set_hit(in, others | bit_of_tb(tgt), -1);
+    run(in);
+    expect_served("write, T holds the line", tgt, `GHA_SNP_STASH_UNIQUE, 1'b1, 1'b1, 1'b0);
+    expect_stash("write, T holds the line: own SnpInv", sj_valid &&
+                 sj_inv_mask == (others | bit_of_tb(tgt)) && upd_snp_pend, 1'b1);
+    set_hit(in, others, -1);
+    run(in);
+    expect_served("write, T not in P", tgt, `GHA_SNP_STASH_UNIQUE, 1'b0, 1'b1, 1'b0);
+    expect_stash("write, T not in P: T's bit added", wr_en &&
+                 wr_presence == (others | bit_of_tb(tgt)), 1'b1);
+    in.force_bcast = 1'b1;
+    run(in);
+    expect_served("write, forced broadcast", tgt, `GHA_SNP_STASH_UNIQUE, 1'b1, 1'b1, 1'b0);
+    in.force_bcast = 1'b0;
 
     // In a wildcard set the write's broadcast comes first, and its stash is dropped at the retry
     // that serves its own row.
@@ -1055,6 +1302,8 @@ module tb_dec;
     in.a_src = req;
     in.a_stash = 1'b1;
     in.a_stash_tgt = tgt;
+    in.exiting = '0;
+    in.stash_en = 1'b1;
     set_miss(in, 5);
     run(in);
     expect_stash("write, wildcard: broadcast", upd_wildcard && sj_valid, 1'b1);
@@ -1064,7 +1313,8 @@ module tb_dec;
     run(in);
     expect_stash("write, wildcard retry: DBIDResp", egr1_valid && egr1_kind == `GHA_EGR_DBID,
                  1'b1);
-    expect_stash("write, wildcard retry: dropped", evt_stash_drop, 1'b1);
+    expect_stash("write, wildcard retry: stash served, T answered the broadcast already",
+                 upd_stash_go && ss_valid && !ss_after_job && !evt_stash_drop, 1'b1);
 
     // illegal codes of the fifth bit are answered like any illegal opcode
     in = base(`GHA_OP_NEW);
@@ -1118,15 +1368,21 @@ module tb_dec;
     $display("tb_dec: %0d vectors, %0d snoop jobs, %0d writes, %0d recalls, %0d reads, %0d errors logged, %0d retries, %0d wildcards, %0d zero AckCnt",
              vectors, seen_snoop, seen_write, seen_recall, seen_ar, seen_error, seen_retry,
              seen_wildcard, seen_zero_ack);
-    // Stashes that no reason refuses would be offered to their target by the specification's
-    // flows. This step drops them, so they are counted apart.
-    $display("tb_dec: %0d stashes dropped, %0d refused, %0d not refused, %0d STASH_TARGET",
-             seen_stash_drop, seen_stash_refused, seen_stash_drop - seen_stash_refused,
-             seen_stash_target);
-    if (seen_stash_drop == 0 || seen_stash_refused == 0 || seen_stash_refused == seen_stash_drop)
-      begin
+    $display("tb_dec: %0d stashes dropped, %0d of them refused, %0d STASH_TARGET",
+             seen_stash_drop, seen_stash_refused, seen_stash_target);
+    $display("tb_dec: %0d stashes served: %0d bits added, %0d new entries, %0d recalls, %0d retries, %0d after the job, %0d with SnpInv",
+             seen_stash_go, seen_stash_bit, seen_stash_new, seen_stash_recall, seen_stash_retry,
+             seen_stash_after_job, seen_stash_inv);
+    $display("tb_dec: live stash ops: %0d retries, %0d fills, final after pull E %0d, pull S %0d, decline %0d",
+             seen_live_retry, seen_live_fill, seen_final_pull_e, seen_final_pull_s,
+             seen_final_decline);
+    if (seen_stash_drop == 0 || seen_stash_refused != seen_stash_drop || seen_stash_go == 0 ||
+        seen_stash_bit == 0 || seen_stash_new == 0 || seen_stash_recall == 0 ||
+        seen_stash_retry == 0 || seen_stash_after_job == 0 || seen_stash_inv == 0 ||
+        seen_live_retry == 0 || seen_live_fill == 0 || seen_final_pull_e == 0 ||
+        seen_final_pull_s == 0 || seen_final_decline == 0) begin
       errors++;
-      $error("tb_dec: stash drops were not reached both with and without a refusal");
+      $error("tb_dec: a stash case was not reached, or a stash was dropped without a reason");
     end
     if (errors == 0) begin
       $display("tb_dec: 1 passed, 0 failed");
