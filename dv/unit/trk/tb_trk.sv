@@ -43,6 +43,7 @@ module tb_trk;
   localparam F_RETRY = 9;
   localparam F_WILD = 10;
   localparam F_ATOMIC = 11;
+  localparam F_SONCE = 12;
 
   logic clk;
   logic rst_n;
@@ -203,6 +204,19 @@ module tb_trk;
   wire evt_handoff;
   wire evt_atomic_exec;
   logic [`GHA_ATOP_W-1:0] s2_atomic_op;
+  logic s2_stash;
+  logic [`GHA_NODE_W-1:0] s2_stash_tgt;
+  logic upd_stash_go;
+  logic upd_stash_grant_e;
+  wire s5_a_stash_live;
+  wire s5_a_stash_pulled;
+  wire s5_a_stash_grant_e;
+  logic stash_rsp_valid;
+  logic [TRK_W-1:0] stash_rsp_trk;
+  logic stash_rsp_pull;
+  logic [`GHA_TXN_W-1:0] stash_rsp_txn;
+  wire egr2_stash;
+  wire [N_REQ-1:0] req_live;
   logic [`GHA_ATSIZE_W-1:0] s2_atomic_size;
   logic [`GHA_OFFSET_W-1:0] s2_atomic_offset;
   logic exec_ready;
@@ -247,8 +261,8 @@ module tb_trk;
       .s2_atomic_size(s2_atomic_size),
       .s2_atomic_offset(s2_atomic_offset),
       .s2_malformed(1'b0),
-      .s2_stash(1'b0),
-      .s2_stash_tgt('0),
+      .s2_stash(s2_stash),
+      .s2_stash_tgt(s2_stash_tgt),
       .s2_alloc_trk(s2_alloc_trk),
       .trk_can_alloc(trk_can_alloc),
       .s3_chained(s3_chained),
@@ -283,9 +297,9 @@ module tb_trk;
       .s5_b_wildcard_done(s5_b_wildcard_done),
       .s5_b_stash(),
       .s5_b_stash_tgt(),
-      .s5_a_stash_live(),
-      .s5_a_stash_pulled(),
-      .s5_a_stash_grant_e(),
+      .s5_a_stash_live(s5_a_stash_live),
+      .s5_a_stash_pulled(s5_a_stash_pulled),
+      .s5_a_stash_grant_e(s5_a_stash_grant_e),
       .s5_set_retry_wait(s5_set_retry_wait),
       .rc_avail(rc_avail),
       .rc_trk(rc_trk),
@@ -308,8 +322,8 @@ module tb_trk;
       .upd_err(upd_err),
       .upd_fwd(upd_fwd),
       .upd_rsp_now(upd_rsp_now),
-      .upd_stash_go(1'b0),
-      .upd_stash_grant_e(1'b0),
+      .upd_stash_go(upd_stash_go),
+      .upd_stash_grant_e(upd_stash_grant_e),
       .upd_done_now(upd_done_now),
       .head_done_valid(head_done_valid),
       .head_done_trk(head_done_trk),
@@ -335,10 +349,10 @@ module tb_trk;
       .ack_src(ack_src),
       .resp_valid(resp_valid),
       .resp_one_left(resp_one_left),
-      .stash_rsp_valid(1'b0),
-      .stash_rsp_trk('0),
-      .stash_rsp_pull(1'b0),
-      .stash_rsp_txn('0),
+      .stash_rsp_valid(stash_rsp_valid),
+      .stash_rsp_trk(stash_rsp_trk),
+      .stash_rsp_pull(stash_rsp_pull),
+      .stash_rsp_txn(stash_rsp_txn),
       .wrdata_done_valid(wrdata_done_valid),
       .wrdata_done_trk(wrdata_done_trk),
       .snpdata_done_valid(snpdata_done_valid),
@@ -388,7 +402,7 @@ module tb_trk;
       .egr2_err(egr2_err),
       .egr2_single(egr2_single),
       .egr2_beat(egr2_beat),
-      .egr2_stash(),
+      .egr2_stash(egr2_stash),
       .egr2_ready(egr2_ready),
       .hf_valid(hf_valid),
       .hf_type(hf_type),
@@ -413,7 +427,7 @@ module tb_trk;
       .retry_valid(retry_valid),
       .retry_trk(retry_trk),
       .exit_release('0),
-      .req_live(),
+      .req_live(req_live),
       .busy_live(),
       .fill_look_trk(fill_look_trk),
       .fill_look_line(fill_look_line),
@@ -447,6 +461,7 @@ module tb_trk;
   int p_ready;  // percent of cycles with mw_ready and egr2_ready
   int p_bank;  // percent of cycles in which a bank has no issue slot
   int p_err;  // percent of read, write and WrData completions that carry an error
+  int p_stash;  // percent of WriteUnique requests that carry a stash, and of those the share accepted
   int max_delay;
   int rc_delay;
   longint snp_force_cycle;
@@ -595,6 +610,40 @@ module tb_trk;
   int n_atomic_no_write;
   int n_atomic_wake;
 
+  // stashing: the request's target, and the stash state of each tracker
+  int req_stash_tgt[int];
+  bit m_stash[N_TRK];
+  int m_st_tgt[N_TRK];
+  bit m_st_grant_e[N_TRK];
+  bit m_st_answered[N_TRK];
+  bit m_st_pulled[N_TRK];
+  int m_st_txn[N_TRK];
+  bit m_st_dat_out[N_TRK];
+  bit m_st_dat_sent[N_TRK];
+  bit m_st_ack_in[N_TRK];
+  bit m_st_fin_raised[N_TRK];
+  bit m_st_ack_before_b[N_TRK];
+  longint m_st_go_cycle[N_TRK];
+  longint m_st_fin_ok_cycle[N_TRK];
+  longint t_st_rsp[N_TRK];
+  longint t_st_dat[N_TRK];
+  longint t_st_ack[N_TRK];
+  longint t_st_early[N_TRK];
+  int n_stash_go;
+  int n_stash_dropped;
+  int n_stash_once;
+  int n_stash_pull;
+  int n_stash_decline;
+  int n_stash_dat;
+  int n_stash_ack;
+  int n_stash_wrong_ack;
+  int n_stash_early_ack;
+  int n_stash_final;
+  int n_stash_ack_before_b;
+  int n_stash_late_b;
+  int n_stash_rd_err;
+  int n_stash_ptl_held;
+
   // event due cycles, 0 when none
   longint t_snp[N_TRK];
   longint t_ack[N_TRK];
@@ -672,7 +721,23 @@ module tb_trk;
         !m_hf_wait[t] && !m_wrdata_pend[t] && !m_rd_pend[t] && !m_snpdata_pend[t] && !m_mw_need[t] &&
         !m_wr_pend[t] && !m_comp_def[t] && !m_compdata[t] && !m_fill_pend[t] && (m_rsp_owed[t] == 0) &&
         (m_dat_owed[t] == 0) && !m_rc_done_due[t] && !m_retry_due[t] && !m_retry_wait[t] &&
-        !(m_wild[t] && !m_wild_done[t]) && !m_dbid_owed[t] && !m_exec_wait[t];
+        !(m_wild[t] && !m_wild_done[t]) && !m_dbid_owed[t] && !m_exec_wait[t] &&
+        (!m_stash[t] || (m_st_answered[t] && (!m_st_pulled[t] || m_st_ack_in[t])));
+  endfunction
+
+  // A live stash's FINAL may be raised once T has answered (CompAck after a pull), every own
+  // answer, WrData, the last R beat and the B are in, and T's entry has been written.
+  function automatic bit stash_final_ok(int t);
+    return m_busy[t] && m_stash[t] && m_decided[t] && m_final_pend[t] && m_st_answered[t] &&
+        (!m_st_pulled[t] || m_st_ack_in[t]) && !m_snp_pend[t] && !m_snpdata_pend[t] && !m_wrdata_pend[t] &&
+        !m_rd_pend[t] && !m_mw_need[t] && !m_wr_pend[t] && !m_fill_pend[t] && !m_retry_due[t] &&
+        !m_retry_wait[t] && !(m_wild[t] && !m_wild_done[t]);
+  endfunction
+
+  // T's CompData may leave once T has pulled and the line is whole, without waiting for the B.
+  function automatic bit stash_dat_ok(int t);
+    return m_stash[t] && m_st_pulled[t] && !m_snp_pend[t] && !m_snpdata_pend[t] && !m_wrdata_pend[t] &&
+        !m_rd_pend[t] && !m_fill_pend[t] && !m_retry_due[t] && !m_retry_wait[t];
   endfunction
 
   function automatic bit atomic_opcode(int op);
@@ -749,6 +814,8 @@ module tb_trk;
     upd_fwd = 1'b0;
     upd_rsp_now = 1'b0;
     upd_done_now = 1'b0;
+    upd_stash_go = 1'b0;
+    upd_stash_grant_e = 1'b0;
     head_done_valid = 1'b0;
     head_done_trk = '0;
     rc_alloc = 1'b0;
@@ -792,6 +859,20 @@ module tb_trk;
     return -1;
   endfunction
 
+  task automatic stash_go(int t, bit grant_e);
+    upd_stash_go = 1'b1;
+    upd_stash_grant_e = grant_e;
+    upd_final_pend = 1'b1;
+    m_final_pend[t] = 1'b1;
+    m_stash[t] = 1'b1;
+    m_st_tgt[t] = req_stash_tgt[m_req[t]];
+    m_st_grant_e[t] = grant_e;
+    m_st_go_cycle[t] = cycle;
+    // a few targets answer long after the rest of the transaction
+    t_st_rsp[t] = cycle + (chance(10) ? rnd(100, 300) : rnd(2, max_delay));
+    n_stash_go++;
+  endtask
+
   task automatic decide(int t, int force_flow);
     int flow = force_flow;
     int op = m_opcode[t];
@@ -813,6 +894,7 @@ module tb_trk;
         `GHA_REQ_WRITE_UNIQUE_FULL: flow = F_WUF;
         `GHA_REQ_WRITE_UNIQUE_PTL: flow = F_PTL;
         `GHA_REQ_CLEAN_SHARED: flow = F_CLEAN;
+        `GHA_REQ_STASH_ONCE_SHARED, `GHA_REQ_STASH_ONCE_UNIQUE: flow = F_SONCE;
         `GHA_REQ_ATOMIC_STORE, `GHA_REQ_ATOMIC_LOAD, `GHA_REQ_ATOMIC_SWAP, `GHA_REQ_ATOMIC_COMPARE:
         flow = F_ATOMIC;
         default: flow = F_EVICT;
@@ -962,6 +1044,39 @@ module tb_trk;
           m_mw_masked[t] = !m_with_data[t];
           if (m_with_data[t]) t_snpdata[t] = cycle + rnd(4, max_delay);
         end
+        // A stash the decision accepts; a partial one reads memory in the decision.
+        if (req_stash_tgt.exists(m_req[t])) begin
+          if (chance(75)) begin
+            stash_go(t, 1'b1);
+            if (flow == F_PTL) begin
+              upd_rd_issued = 1'b1;
+              m_rd_pend[t] = 1'b1;
+              m_rd_issued[t] = 1'b1;
+              t_rd[t] = cycle + rnd(3, max_delay);
+            end
+          end else begin
+            n_stash_dropped++;
+          end
+        end
+      end
+      F_SONCE: begin
+        // Comp and AR in the decision; a StashOnceUnique may also invalidate sharers.
+        upd_rsp_now = 1'b1;
+        upd_rd_issued = 1'b1;
+        upd_final_pend = 1'b1;
+        m_rsp_owed[t]++;
+        t_rsp[t] = cycle + rnd(1, 6);
+        m_rd_pend[t] = 1'b1;
+        m_rd_issued[t] = 1'b1;
+        t_rd[t] = cycle + rnd(3, max_delay);
+        m_final_pend[t] = 1'b1;
+        if (m_opcode[t] == `GHA_REQ_STASH_ONCE_UNIQUE && chance(50)) begin
+          upd_snp_pend = 1'b1;
+          m_snp_pend[t] = 1'b1;
+          t_snp[t] = cycle + rnd(4, max_delay);
+        end
+        stash_go(t, (m_opcode[t] == `GHA_REQ_STASH_ONCE_UNIQUE) || chance(50));
+        n_stash_once++;
       end
       F_CLEAN: begin
         upd_snp_pend = 1'b1;
@@ -1053,7 +1168,7 @@ module tb_trk;
         t_rsp[t] = cycle + rnd(1, 6);
       end
     endcase
-    upd_done_now = !(upd_snp_pend || upd_ack_pend || upd_wrdata_pend || upd_rd_issued || upd_final_pend ||
+    upd_done_now = !(upd_snp_pend || upd_ack_pend || upd_wrdata_pend || upd_rd_issued || upd_final_pend || upd_stash_go ||
                      upd_fill_pend || upd_comp_deferred || upd_compdata || upd_retry_pend || upd_wildcard);
   endtask
 
@@ -1079,9 +1194,19 @@ module tb_trk;
           fail($sformatf("S5 kind of tracker %0d wrong", p5.trk));
         if (s5_a_rd_issued != m_rd_issued[p5.trk])
           fail($sformatf("read issued of %0d not shown at S5", p5.trk));
+        if (s5_a_stash_live) fail($sformatf("tracker %0d shows a live stash before its decision", p5.trk));
         decide(p5.trk, F_NONE);
       end
       `GHA_OP_HANDOFF, `GHA_OP_FINAL: begin
+        if (s5_a_stash_live != m_stash[p5.trk] || (m_stash[p5.trk] &&
+            (s5_a_stash_pulled != m_st_pulled[p5.trk] || s5_a_stash_grant_e != m_st_grant_e[p5.trk])))
+          fail($sformatf("S5 stash state of %0d wrong", p5.trk));
+        if (m_stash[p5.trk]) begin
+          if (!stash_final_ok(p5.trk)) fail($sformatf("stash FINAL of %0d at S5 before T, memory or the entry", p5.trk));
+          if (p5.typ != `GHA_OP_FINAL) fail($sformatf("stash tracker %0d hands off", p5.trk));
+          n_stash_final++;
+          if (m_st_pulled[p5.trk] && m_st_ack_in[p5.trk] && m_st_ack_before_b[p5.trk]) n_stash_ack_before_b++;
+        end
         head_done_valid = 1'b1;
         head_done_trk = p5.trk[TRK_W-1:0];
         m_final_pend[p5.trk] = 1'b0;
@@ -1155,6 +1280,10 @@ module tb_trk;
     rsp_sent_trk = '0;
     dat_sent_valid = 1'b0;
     dat_sent_trk = '0;
+    stash_rsp_valid = 1'b0;
+    stash_rsp_trk = '0;
+    stash_rsp_pull = 1'b0;
+    stash_rsp_txn = '0;
     ack_this = -1;
     snp_this = -1;
     resp_this = -1;
@@ -1227,7 +1356,7 @@ module tb_trk;
           t_snp[t] = 0;
           snp_done_next = t;
           resp_this = t;
-          if (m_final_pend[t] && !m_ack_pend[t]) model_hf_request(t);
+          if (m_final_pend[t] && !m_ack_pend[t] && !m_stash[t]) model_hf_request(t);
         end
       end
     end
@@ -1254,6 +1383,64 @@ module tb_trk;
       ack_this = t;
       if (m_final_pend[t] && !m_snp_pend[t]) model_hf_request(t);
       else if (!m_final_pend[t] && successor(t) >= 0) model_hf_request(t);
+    end
+
+    // T's answer to the stash snoop, on a port of its own
+    t = due(t_st_rsp);
+    if (t >= 0) begin
+      t_st_rsp[t] = 0;
+      stash_rsp_valid = 1'b1;
+      stash_rsp_trk = t[TRK_W-1:0];
+      stash_rsp_pull = chance(65);
+      stash_rsp_txn = $urandom;
+      m_st_answered[t] = 1'b1;
+      m_st_pulled[t] = stash_rsp_pull;
+      m_st_txn[t] = stash_rsp_txn;
+      if (stash_rsp_pull) begin
+        n_stash_pull++;
+        // T's CompAck sent before its CompData can have left
+        if (chance(15)) t_st_early[t] = cycle + 1;
+      end else begin
+        n_stash_decline++;
+      end
+    end
+
+    // CompAcks from T, when the response port is free: one too early, one from another
+    // requester, and T's own after its CompData
+    if (!ack_valid && !resp_valid) begin
+      t = due(t_st_early);
+      if (t >= 0) begin
+        t_st_early[t] = 0;
+        if (!m_st_dat_sent[t]) begin
+          ack_valid = 1'b1;
+          ack_trk = t[TRK_W-1:0];
+          ack_src = m_st_tgt[t][REQ_W-1:0];
+          err_src_q.push_back(m_st_tgt[t]);
+          err_expected++;
+          n_stash_early_ack++;
+        end
+      end
+    end
+    if (!ack_valid && !resp_valid) begin
+      t = due(t_st_ack);
+      if (t >= 0) begin
+        ack_valid = 1'b1;
+        ack_trk = t[TRK_W-1:0];
+        if (chance(10)) begin
+          int other = (m_st_tgt[t] + rnd(1, N_REQ - 1)) % N_REQ;
+          ack_src = other[REQ_W-1:0];
+          err_src_q.push_back(other);
+          err_expected++;
+          n_stash_wrong_ack++;
+          t_st_ack[t] = cycle + rnd(1, 4);
+        end else begin
+          t_st_ack[t] = 0;
+          ack_src = m_st_tgt[t][REQ_W-1:0];
+          m_st_ack_in[t] = 1'b1;
+          m_st_ack_before_b[t] = m_mw_need[t] || m_wr_pend[t];
+          n_stash_ack++;
+        end
+      end
     end
 
     t = due(t_wrdata);
@@ -1294,7 +1481,9 @@ module tb_trk;
       m_rd_pend[t] = 1'b0;
       if (chance(p_err)) begin
         rd_done_err = 1'b1;
-        m_err[t] = `GHA_ERR_DATA;
+        // the read of a stash leaves the requester's err alone
+        if (m_stash[t]) n_stash_rd_err++;
+        else m_err[t] = `GHA_ERR_DATA;
         m_rd_failed[t] = 1'b1;
         err_trks.push_back(t);
       end
@@ -1334,6 +1523,17 @@ module tb_trk;
       dat_sent_trk = t[TRK_W-1:0];
       m_dat_owed[t]--;
       if (m_ack_pend[t] && !m_ack_manual[t]) t_ack[t] = cycle + rnd(2, max_delay);
+    end else begin
+      t = due(t_st_dat);
+      if (t >= 0) begin
+        t_st_dat[t] = 0;
+        dat_sent_valid = 1'b1;
+        dat_sent_trk = t[TRK_W-1:0];
+        m_st_dat_out[t] = 1'b0;
+        m_st_dat_sent[t] = 1'b1;
+        t_st_ack[t] = cycle + rnd(2, max_delay);
+        n_stash_dat++;
+      end
     end
   endtask
 
@@ -1404,6 +1604,8 @@ module tb_trk;
       else begin
         if (m_wrdata_pend[t] || m_snpdata_pend[t]) fail($sformatf("memory write for %0d before its data", t));
         if ((m_flow[t] == F_PTL) && m_snp_pend[t]) fail($sformatf("partial write for %0d before the snoops", t));
+        if (m_stash[t] && m_rd_pend[t]) fail($sformatf("partial stash write for %0d before its last R beat", t));
+        if (m_stash[t] && m_flow[t] == F_PTL) n_stash_ptl_held++;
         if (mw_masked != m_mw_masked[t]) fail($sformatf("memory write mask of %0d wrong", t));
         if (mw_line != line_of[m_lid[t]]) fail($sformatf("memory write line of %0d wrong", t));
         if (m_atomic[t]) begin
@@ -1412,10 +1614,24 @@ module tb_trk;
         end
         m_mw_need[t] = 1'b0;
         m_wr_pend[t] = 1'b1;
-        t_wr[t] = cycle + ((!m_recall[t] && m_req[t] == written_req) ? 300 : rnd(2, max_delay));
+        if (!m_recall[t] && m_req[t] == written_req) t_wr[t] = cycle + 300;
+        else if (m_stash[t] && chance(30)) begin
+          t_wr[t] = cycle + rnd(60, 200);
+          n_stash_late_b++;
+        end else t_wr[t] = cycle + rnd(2, max_delay);
       end
     end
-    if (egr2_valid && egr2_ready) begin
+    if (egr2_valid && egr2_ready && egr2_stash) begin
+      t = egr2_trk;
+      if (!m_busy[t] || !stash_dat_ok(t) || m_st_dat_out[t] || m_st_dat_sent[t])
+        fail($sformatf("CompData to the stash target of %0d not due", t));
+      if (egr2_kind != `GHA_EGR_COMP_DATA || egr2_tgt != m_st_tgt[t][REQ_W-1:0] ||
+          egr2_txn_id != m_st_txn[t][`GHA_TXN_W-1:0] || egr2_ack_cnt != 0 || egr2_single ||
+          egr2_err != `GHA_ERR_OK || egr2_state != (m_st_grant_e[t] ? `GHA_ST_E : `GHA_ST_S))
+        fail($sformatf("CompData to the stash target of %0d carries the wrong fields", t));
+      m_st_dat_out[t] = 1'b1;
+      t_st_dat[t] = cycle + rnd(1, max_delay);
+    end else if (egr2_valid && egr2_ready) begin
       t = egr2_trk;
       if (egr2_kind == `GHA_EGR_DBID) begin
         if (!m_dbid_owed[t]) fail($sformatf("DBIDResp for tracker %0d not owed", t));
@@ -1530,6 +1746,19 @@ module tb_trk;
 
   // every done tracker must be freed in bounded time
   task automatic check_liveness();
+    for (int t = 0; t < N_TRK; t++) begin
+      if (stash_final_ok(t) && !m_st_fin_raised[t]) begin
+        if (m_st_fin_ok_cycle[t] == 0) m_st_fin_ok_cycle[t] = cycle;
+        else if (cycle - m_st_fin_ok_cycle[t] > 16) begin
+          fail($sformatf("stash FINAL of %0d due but not raised", t));
+          m_st_fin_ok_cycle[t] = cycle;
+        end
+      end else begin
+        m_st_fin_ok_cycle[t] = 0;
+      end
+      if (m_busy[t] && m_stash[t] && cycle >= m_st_go_cycle[t] + 2 && !req_live[m_st_tgt[t]])
+        fail($sformatf("live stash of %0d does not name its target %0d in req_live", t, m_st_tgt[t]));
+    end
     for (int t = 0; t < N_TRK; t++) begin
       if (model_ready(t) && !m_pred_open[t]) begin
         if (m_ready_cycle[t] == 0) m_ready_cycle[t] = cycle;
@@ -1744,6 +1973,8 @@ module tb_trk;
     s2_src = p2.src[REQ_W-1:0];
     s2_txn_id = p2.txn[`GHA_TXN_W-1:0];
     s2_qos = 2'd0;
+    s2_stash = p2.valid && (p2.typ == `GHA_OP_NEW) && req_stash_tgt.exists(p2.req);
+    s2_stash_tgt = s2_stash ? req_stash_tgt[p2.req][`GHA_NODE_W-1:0] : '0;
     s2_atomic_op = req_atop.exists(p2.req) ? req_atop[p2.req][`GHA_ATOP_W-1:0] : '0;
     s2_atomic_size = req_size.exists(p2.req) ? req_size[p2.req][`GHA_ATSIZE_W-1:0] : '0;
     s2_atomic_offset = req_offset.exists(p2.req) ? req_offset[p2.req][`GHA_OFFSET_W-1:0] : '0;
@@ -1801,6 +2032,7 @@ module tb_trk;
     m_pred_open[a] = 1'b0;
     m_append_cycle[a] = 0;
     m_cmd_cycle[a] = 0;
+    clear_stash(a);
     req_trk[p2.req] = a;
     p2.trk = a;
   endtask
@@ -1871,8 +2103,29 @@ module tb_trk;
 
   // ------------------------------------------------------------------
   // cycle loop
+  task automatic clear_stash(int t);
+    m_stash[t] = 0;
+    m_st_tgt[t] = 0;
+    m_st_grant_e[t] = 0;
+    m_st_answered[t] = 0;
+    m_st_pulled[t] = 0;
+    m_st_txn[t] = 0;
+    m_st_dat_out[t] = 0;
+    m_st_dat_sent[t] = 0;
+    m_st_ack_in[t] = 0;
+    m_st_fin_raised[t] = 0;
+    m_st_ack_before_b[t] = 0;
+    m_st_go_cycle[t] = 0;
+    m_st_fin_ok_cycle[t] = 0;
+    t_st_rsp[t] = 0;
+    t_st_dat[t] = 0;
+    t_st_ack[t] = 0;
+    t_st_early[t] = 0;
+  endtask
+
   task automatic reset_model();
     for (int t = 0; t < N_TRK; t++) begin
+      clear_stash(t);
       m_busy[t] = 0;
       m_started[t] = 0;
       m_released[t] = 0;
@@ -1978,6 +2231,20 @@ module tb_trk;
     end
   endtask
 
+  // The tracker raises a stash's FINAL from its registers and queues it in a cycle without an
+  // answer's raise. The model takes the queue place from the DUT and checks that it was due.
+  task automatic observe_stash_final();
+    int t;
+    if (!dut.u_chain.stash_push) return;
+    t = dut.u_chain.stash_hold_trk_reg;
+    if (!stash_final_ok(t) || m_hf_wait[t] || m_st_fin_raised[t]) begin
+      fail($sformatf("stash FINAL of %0d raised before it was due", t));
+      return;
+    end
+    m_st_fin_raised[t] = 1'b1;
+    model_hf_request(t);
+  endtask
+
   task automatic one_cycle();
     bit free_woke;
     @(negedge clk);
@@ -2024,6 +2291,7 @@ module tb_trk;
         end
       end
     end
+    observe_stash_final();
     stage3_check();
     stage4_check();
     check_lookups();
@@ -2035,6 +2303,7 @@ module tb_trk;
   task automatic do_reset();
     rst_n = 1'b0;
     clear_s5_outputs();
+    stash_rsp_valid = 1'b0;
     s1_op = '{default: 0};
     hf_grant = 1'b0;
     wake_grant = 1'b0;
@@ -2087,6 +2356,10 @@ module tb_trk;
     r.opcode = opcode;
     r.txn = rnd(0, 255);
     r.due = at;
+    if (!sweep_mode && ((opcode == `GHA_REQ_STASH_ONCE_SHARED) || (opcode == `GHA_REQ_STASH_ONCE_UNIQUE) ||
+        (((opcode == `GHA_REQ_WRITE_UNIQUE_FULL) || (opcode == `GHA_REQ_WRITE_UNIQUE_PTL)) && chance(p_stash))))
+      req_stash_tgt[req] = (r.src + rnd(1, N_REQ - 1)) % N_REQ;
+    else req_stash_tgt.delete(req);
     arrivals.push_back(r);
     req_done[req] = 0;
   endtask
@@ -2146,13 +2419,15 @@ module tb_trk;
   // random traffic over a few hot lines
   task automatic random_test();
     int req = 0;
-    int opcodes[7] = '{`GHA_REQ_READ_SHARED, `GHA_REQ_READ_UNIQUE, `GHA_REQ_WRITE_BACK, `GHA_REQ_EVICT,
-                       `GHA_REQ_WRITE_UNIQUE_FULL, `GHA_REQ_WRITE_UNIQUE_PTL, `GHA_REQ_CLEAN_SHARED};
+    int opcodes[9] = '{`GHA_REQ_READ_SHARED, `GHA_REQ_READ_UNIQUE, `GHA_REQ_WRITE_BACK, `GHA_REQ_EVICT,
+                       `GHA_REQ_WRITE_UNIQUE_FULL, `GHA_REQ_WRITE_UNIQUE_PTL, `GHA_REQ_CLEAN_SHARED,
+                       `GHA_REQ_STASH_ONCE_SHARED, `GHA_REQ_STASH_ONCE_UNIQUE};
+    int n_opcodes = (p_stash > 0) ? 9 : 7;
     sweep_mode = 1'b0;
     do_reset();
     while (req < n_requests) begin
       if (arrivals.size() < 24 && chance(p_arrive)) begin
-        add_request(req, rnd(0, N_LINES - 1), opcodes[rnd(0, 6)], cycle);
+        add_request(req, rnd(0, N_LINES - 1), opcodes[rnd(0, n_opcodes - 1)], cycle);
         req++;
       end
       one_cycle();
@@ -2172,6 +2447,16 @@ module tb_trk;
              n_err_checked);
     if (p_err > 0 && (n_err_checked == 0 || n_err_upd_other == 0 || n_err_alone == 0))
       fail("data errors not covered");
+    $display("stash: %0d accepted (%0d StashOnce), %0d dropped, %0d pulled, %0d declined, %0d CompData to T, %0d CompAcks from T (%0d before the B)",
+             n_stash_go, n_stash_once, n_stash_dropped, n_stash_pull, n_stash_decline, n_stash_dat, n_stash_ack,
+             n_stash_ack_before_b);
+    $display("stash: %0d FINAL ops, %0d CompAcks from another requester, %0d from T too early, %0d late Bs, %0d failed reads, %0d partial writes",
+             n_stash_final, n_stash_wrong_ack, n_stash_early_ack, n_stash_late_b, n_stash_rd_err, n_stash_ptl_held);
+    if (p_stash > 0 && (n_stash_go == 0 || n_stash_once == 0 || n_stash_dropped == 0 || n_stash_pull == 0 ||
+        n_stash_decline == 0 || n_stash_dat == 0 || n_stash_ack == 0 || n_stash_ack_before_b == 0 ||
+        n_stash_final == 0 || n_stash_wrong_ack == 0 || n_stash_early_ack == 0 || n_stash_late_b == 0 ||
+        n_stash_ptl_held == 0 || (p_err > 0 && n_stash_rd_err == 0)))
+      fail("stash cases not all covered");
   endtask
 
   // CompAck to a chain head and a same-line request, offset by off cycles.
@@ -2361,6 +2646,7 @@ module tb_trk;
     if (!$value$plusargs("ready=%d", p_ready)) p_ready = 70;
     if (!$value$plusargs("bank=%d", p_bank)) p_bank = 10;
     if (!$value$plusargs("err=%d", p_err)) p_err = 10;
+    if (!$value$plusargs("stash=%d", p_stash)) p_stash = 40;
     if (!$value$plusargs("delay=%d", max_delay)) max_delay = 30;
     if (!$value$plusargs("rc_delay=%d", rc_delay)) rc_delay = max_delay;
     for (int l = 0; l < N_LINES; l++) begin
