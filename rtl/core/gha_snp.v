@@ -3,8 +3,9 @@
 // A snoop job names one tracker, an optional first snoop (a forward, or the owner's clean snoop) and
 // a mask of SnpInv targets, and we send the first snoop and then one SnpInv a cycle while snoop
 // credits last. Jobs that find the engine busy wait in a table indexed by tracker, behind a queue of
-// tracker indices. Each SnpResp is counted against its tracker's expected answers, and snp_done
-// reports the last one.
+// tracker indices. A stash snoop goes ahead of the job flits, or waits for the last answer of its
+// tracker's job, and T's answer to it is reported apart. Every other SnpResp is counted against its
+// tracker's expected answers, and snp_done reports the last one.
 `include "gha_defs.vh"
 
 module gha_snp #(
@@ -56,10 +57,7 @@ module gha_snp #(
     // response port, inbound
     input wire s_rsp_valid,
     input wire [`GHA_RSP_OP_W-1:0] s_rsp_opcode,
-    // verilator lint_off UNUSEDSIGNAL
-    // node ids above REQ_W bits are zero in the small build
     input wire [`GHA_NODE_W-1:0] s_rsp_src,
-    // verilator lint_on UNUSEDSIGNAL
     input wire [`GHA_HTID_W-1:0] s_rsp_htid,
     // verilator lint_off UNUSEDSIGNAL
     // the state a snooped cache kept is not needed at the home
@@ -157,6 +155,22 @@ module gha_snp #(
   wire [TRK_W-1:0] queue_head;
   wire [JOB_W-1:0] table_rd_data;
 
+  // stash snoops
+  reg [N_TRK-1:0] stash_held_reg;
+  reg [N_TRK-1:0] stash_ready_reg;
+  reg [N_TRK-1:0] stash_wait_reg;
+  reg [N_TRK*REQ_W-1:0] stash_tgt_reg;
+  reg [N_TRK-1:0] stash_shared_reg;
+  reg st_rd_reg;
+  reg [TRK_W-1:0] st_trk_reg;
+  reg ss_valid_reg;
+  reg done_valid_reg;
+  reg [TRK_W-1:0] done_trk_reg;
+  integer trk;
+
+  wire credit_any = (credit_reg != {CRD_W{1'b0}});
+  wire ss_direct = ss_valid && !ss_after_job;
+
   // source of this cycle's flit: current job, job read from the table, or the new job itself
   wire use_bypass = sj_valid && !cur_valid_reg && !rd_pending_reg && queue_empty;
   wire src_valid = cur_valid_reg || rd_pending_reg || use_bypass;
@@ -224,11 +238,15 @@ module gha_snp #(
     end
   end
 
-  // flit pick and what is left of the job
+  // Flit pick. A stash snoop from the decision goes first. A stored one yields only to a job that
+  // bypasses an idle engine, so that a stash never delays the first snoop of a handed-off successor.
+  wire send_ss = ss_direct && credit_any;
+  wire send_st = st_rd_reg && credit_any && !ss_direct && !use_bypass;
   wire src_any = src_fwd_valid || (|src_inv_mask);
-  wire send = src_valid && src_any && (credit_reg != {CRD_W{1'b0}});
-  wire send_fwd = send && src_fwd_valid;
-  wire send_inv = send && !src_fwd_valid;
+  wire send_job = src_valid && src_any && credit_any && !send_ss && !send_st;
+  wire send = send_job || send_ss || send_st;
+  wire send_fwd = send_job && src_fwd_valid;
+  wire send_inv = send_job && !src_fwd_valid;
 
   wire rest_fwd_valid = src_fwd_valid && !send_fwd;
   wire [N_REQ-1:0] rest_inv_mask = send_inv ? (src_inv_mask & ~inv_onehot) : src_inv_mask;
@@ -253,11 +271,35 @@ module gha_snp #(
     end
   end
 
-  wire held_send = credit_reg != {CRD_W{1'b0}};
-  wire held_rest_any = held_send ? (held_fwd_valid ? held_inv_seen : held_inv_many)
-                                 : (held_fwd_valid || held_inv_seen);
+  // A stored stash blocks the table read, so only a stash from the decision can take the held
+  // job's flit here. It selects between two finished terms to keep it at the end of the path.
+  wire held_rest_send = held_fwd_valid ? held_inv_seen : held_inv_many;
+  wire held_rest_wait = held_fwd_valid || held_inv_seen;
+  wire held_rest_any = (credit_any && !ss_direct) ? held_rest_send : held_rest_wait;
 
-  wire start_read = !queue_empty && !(held_valid && held_rest_any);
+  // stored stash pick, one at a time through the table read port
+  wire [N_TRK-1:0] st_grant;
+  reg [TRK_W-1:0] st_pick_trk;
+  wire st_pick = (|stash_ready_reg) && !st_rd_reg;
+
+  always @(*) begin
+    st_pick_trk = {TRK_W{1'b0}};
+    for (req = 0; req < N_TRK; req = req + 1) begin
+      if (st_grant[req]) st_pick_trk = st_pick_trk | req[TRK_W-1:0];
+    end
+  end
+
+  gha_rr_arbiter #(
+      .N(N_TRK)
+  ) u_stash_pick (
+      .clk(clk),
+      .rst_n(rst_n),
+      .request(stash_ready_reg),
+      .advance(st_pick),
+      .grant(st_grant)
+  );
+
+  wire start_read = !queue_empty && !st_rd_reg && !st_pick && !(held_valid && held_rest_any);
   wire queue_push = sj_valid && !use_bypass;
 
   always @(posedge clk) begin
@@ -297,8 +339,28 @@ module gha_snp #(
     end
   end
 
+  wire [REQ_W-1:0] st_tgt = stash_tgt_reg[st_trk_reg*REQ_W+:REQ_W];
+  wire [`GHA_SNP_OP_W-1:0] st_opcode =
+      stash_shared_reg[st_trk_reg] ? `GHA_SNP_STASH_SHARED : `GHA_SNP_STASH_UNIQUE;
+
   always @(posedge clk) begin
-    if (send) begin
+    if (send_ss) begin
+      m_snp_opcode_reg <= ss_opcode;
+      m_snp_tgt_reg <= ss_tgt;
+      m_snp_htid_reg <= ss_trk;
+      m_snp_line_reg <= ss_line;
+      m_snp_fwd_id_reg <= {REQ_W{1'b0}};
+      m_snp_fwd_txn_reg <= {`GHA_TXN_W{1'b0}};
+      m_snp_ack_to_req_reg <= 1'b0;
+    end else if (send_st) begin
+      m_snp_opcode_reg <= st_opcode;
+      m_snp_tgt_reg <= st_tgt;
+      m_snp_htid_reg <= st_trk_reg;
+      m_snp_line_reg <= table_rd_data[JOB_LINE_LSB+:`GHA_LINE_W];
+      m_snp_fwd_id_reg <= {REQ_W{1'b0}};
+      m_snp_fwd_txn_reg <= {`GHA_TXN_W{1'b0}};
+      m_snp_ack_to_req_reg <= 1'b0;
+    end else if (send) begin
       m_snp_opcode_reg <= src_fwd_valid ? src_fwd_opcode : src_inv_opcode;
       m_snp_tgt_reg <= src_fwd_valid ? src_fwd_tgt : inv_tgt;
       m_snp_htid_reg <= src_trk;
@@ -345,6 +407,13 @@ module gha_snp #(
       .count(queue_count)
   );
 
+  // A stash snoop that cannot leave at once keeps its line in its tracker's row. Its decision
+  // gives no job, or a job of the same line, and the tracker gets no other job while the stash
+  // waits, so the row is not needed for anything else then.
+  wire ss_keep = ss_valid && !send_ss;
+  wire table_write = queue_push || ss_keep;
+  wire [TRK_W-1:0] table_wr_trk = sj_valid ? sj_trk : ss_trk;
+
   wire [JOB_W-1:0] sj_record = {
     sj_ack_to_req,
     sj_inv_opcode,
@@ -354,7 +423,7 @@ module gha_snp #(
     sj_fwd_valid,
     sj_req_txn,
     sj_req,
-    sj_line
+    sj_valid ? sj_line : ss_line
   };
 
   gha_ram_1r1w #(
@@ -362,13 +431,62 @@ module gha_snp #(
       .WIDTH(JOB_W)
   ) u_job_table (
       .clk(clk),
-      .wr_en(queue_push),
-      .wr_addr(sj_trk),
+      .wr_en(table_write),
+      .wr_addr(table_wr_trk),
       .wr_data(sj_record),
-      .rd_en(start_read),
-      .rd_addr(queue_head),
+      .rd_en(start_read || st_pick),
+      .rd_addr(st_pick ? st_pick_trk : queue_head),
       .rd_data(table_rd_data)
   );
+
+  // stash state a tracker: held for its job, ready to send, answer awaited
+  wire held_done = done_valid_reg && stash_held_reg[done_trk_reg];
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      st_rd_reg <= 1'b0;
+    end else if (st_pick) begin
+      st_rd_reg <= 1'b1;
+    end else if (send_st) begin
+      st_rd_reg <= 1'b0;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (st_pick) begin
+      st_trk_reg <= st_pick_trk;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      stash_held_reg  <= {N_TRK{1'b0}};
+      stash_ready_reg <= {N_TRK{1'b0}};
+    end else begin
+      for (trk = 0; trk < N_TRK; trk = trk + 1) begin
+        if (ss_valid && ss_after_job && (ss_trk == trk[TRK_W-1:0])) begin
+          stash_held_reg[trk] <= 1'b1;
+        end else if (held_done && (done_trk_reg == trk[TRK_W-1:0])) begin
+          stash_held_reg[trk] <= 1'b0;
+        end
+        if ((ss_direct && !credit_any && (ss_trk == trk[TRK_W-1:0]))
+            || (held_done && (done_trk_reg == trk[TRK_W-1:0]))) begin
+          stash_ready_reg[trk] <= 1'b1;
+        end else if (st_pick && st_grant[trk]) begin
+          stash_ready_reg[trk] <= 1'b0;
+        end
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    for (trk = 0; trk < N_TRK; trk = trk + 1) begin
+      if (ss_valid && (ss_trk == trk[TRK_W-1:0])) begin
+        stash_tgt_reg[trk*REQ_W+:REQ_W] <= ss_tgt;
+        stash_shared_reg[trk] <= (ss_opcode == `GHA_SNP_STASH_SHARED);
+      end
+    end
+  end
 
   // Flits waiting, for the high-water mark. Jobs and sent flits are both counted one cycle late,
   // so the level never dips below zero when a bypassed flit leaves in its job's own cycle.
@@ -388,11 +506,14 @@ module gha_snp #(
   always @(posedge clk) begin
     if (!rst_n) begin
       job_valid_reg <= 1'b0;
+      ss_valid_reg <= 1'b0;
       flits_waiting_reg <= {FLIT_CNT_W{1'b0}};
     end else begin
       job_valid_reg <= sj_valid;
+      ss_valid_reg <= ss_valid;
       flits_waiting_reg <= flits_waiting_reg
           + (job_valid_reg ? job_flits : {FLIT_CNT_W{1'b0}})
+          + {{(FLIT_CNT_W - 1) {1'b0}}, ss_valid_reg}
           - {{(FLIT_CNT_W - 1) {1'b0}}, m_snp_valid_reg};
     end
   end
@@ -418,8 +539,6 @@ module gha_snp #(
   reg [N_TRK-1:0] pass_dirty_reg;
   reg [N_TRK-1:0] with_data_reg;
 
-  reg done_valid_reg;
-  reg [TRK_W-1:0] done_trk_reg;
   reg done_from_buf_reg;
   reg done_pass_dirty_reg;
   reg done_with_data_reg;
@@ -428,6 +547,12 @@ module gha_snp #(
   reg [REQ_W-1:0] err_src_reg;
   reg resp_evt_reg;
   reg pull_evt_reg;
+  reg decline_evt_reg;
+
+  reg stash_rsp_valid_reg;
+  reg [TRK_W-1:0] stash_rsp_trk_reg;
+  reg stash_rsp_pull_reg;
+  reg [`GHA_TXN_W-1:0] stash_rsp_txn_reg;
 
 
   reg [RSP_CRD_W-1:0] rsp_crd_owed_reg;
@@ -444,31 +569,71 @@ module gha_snp #(
     end
   endgenerate
 
+  wire rsp_src_ok;
+  generate
+    if (`GHA_NODE_W > REQ_W) begin : g_src_range
+      assign rsp_src_ok = (s_rsp_src[`GHA_NODE_W-1:REQ_W] == {(`GHA_NODE_W - REQ_W) {1'b0}});
+    end else begin : g_src_full
+      assign rsp_src_ok = 1'b1;
+    end
+  endgenerate
+
   wire is_snp_resp = (s_rsp_opcode == `GHA_RSP_SNP_RESP);
   wire is_comp_ack = (s_rsp_opcode == `GHA_RSP_COMP_ACK);
   wire is_pull = (s_rsp_opcode == `GHA_RSP_SNP_RESP_PULL);
   wire [HOME_CNT_W-1:0] rsp_cnt = expect_cnt_reg[rsp_trk*HOME_CNT_W+:HOME_CNT_W];
   wire rsp_expected = rsp_trk_ok && (rsp_cnt != {HOME_CNT_W{1'b0}});
 
-  wire resp_take = s_rsp_valid && is_snp_resp && rsp_expected;
-  wire resp_last = resp_take && (rsp_cnt == {{(HOME_CNT_W - 1) {1'b0}}, 1'b1});
-  wire ack_take = s_rsp_valid && is_comp_ack && rsp_trk_ok;
-  wire rsp_bad = s_rsp_valid && !resp_take && !ack_take;
-
-  // An entry counts its own answers from its own count, so the port only
-  // decodes the HTID and no count passes through the 128-way select.
-  wire rsp_snp = s_rsp_valid && is_snp_resp && rsp_trk_ok;
-  reg [N_TRK-1:0] entry_take;
+  // An answer from T to a tracker that awaits T's stash answer belongs to the stash. Each entry
+  // compares the source with its own T, so only the one-hot HTID select follows the port.
+  reg [N_TRK-1:0] rsp_entry;
+  reg [N_TRK-1:0] stash_from_tgt;
   integer entry;
   always @(*) begin
     for (entry = 0; entry < N_TRK; entry = entry + 1) begin
-      entry_take[entry] = rsp_snp && (rsp_trk == entry[TRK_W-1:0]) &&
+      rsp_entry[entry] = rsp_trk_ok && (rsp_trk == entry[TRK_W-1:0]);
+      stash_from_tgt[entry] = rsp_src_ok && stash_wait_reg[entry]
+          && (stash_tgt_reg[entry*REQ_W+:REQ_W] == s_rsp_src[REQ_W-1:0]);
+    end
+  end
+
+  wire stash_match = |(rsp_entry & stash_from_tgt);
+  wire stash_answer = is_pull || (is_snp_resp && !s_rsp_with_data);
+  wire stash_take = s_rsp_valid && stash_match && stash_answer;
+
+  wire resp_take = s_rsp_valid && is_snp_resp && rsp_expected && !stash_match;
+  wire resp_last = resp_take && (rsp_cnt == {{(HOME_CNT_W - 1) {1'b0}}, 1'b1});
+  wire ack_take = s_rsp_valid && is_comp_ack && rsp_trk_ok;
+  wire rsp_bad = s_rsp_valid && !resp_take && !ack_take && !stash_take;
+
+  // An entry counts its own answers from its own count, so the port only
+  // decodes the HTID and no count passes through the 128-way select.
+  wire rsp_snp_any = s_rsp_valid && is_snp_resp;
+  wire rsp_snp = rsp_snp_any && rsp_trk_ok && !stash_match;
+  reg [N_TRK-1:0] entry_take;
+  always @(*) begin
+    for (entry = 0; entry < N_TRK; entry = entry + 1) begin
+      entry_take[entry] = rsp_snp_any && rsp_entry[entry] && !stash_from_tgt[entry] &&
           (expect_cnt_reg[entry*HOME_CNT_W+:HOME_CNT_W] != {HOME_CNT_W{1'b0}});
     end
   end
 
+  // T's answer awaited from the stash flit until it comes
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      stash_wait_reg <= {N_TRK{1'b0}};
+    end else begin
+      for (trk = 0; trk < N_TRK; trk = trk + 1) begin
+        if ((send_ss && (ss_trk == trk[TRK_W-1:0])) || (send_st && (st_trk_reg == trk[TRK_W-1:0]))) begin
+          stash_wait_reg[trk] <= 1'b1;
+        end else if (s_rsp_valid && stash_answer && rsp_entry[trk] && stash_from_tgt[trk]) begin
+          stash_wait_reg[trk] <= 1'b0;
+        end
+      end
+    end
+  end
+
   // expected answers a tracker; a new job overwrites its tracker's entry
-  integer trk;
   always @(posedge clk) begin
     if (!rst_n) begin
       expect_cnt_reg <= {(N_TRK * HOME_CNT_W) {1'b0}};
@@ -504,11 +669,23 @@ module gha_snp #(
       err_valid_reg  <= 1'b0;
       resp_evt_reg   <= 1'b0;
       pull_evt_reg   <= 1'b0;
+      decline_evt_reg <= 1'b0;
+      stash_rsp_valid_reg <= 1'b0;
     end else begin
       done_valid_reg <= resp_last;
       err_valid_reg  <= rsp_bad;
-      resp_evt_reg   <= s_rsp_valid && is_snp_resp;
+      resp_evt_reg   <= rsp_snp_any;
       pull_evt_reg   <= s_rsp_valid && is_pull;
+      decline_evt_reg <= stash_take && is_snp_resp;
+      stash_rsp_valid_reg <= stash_take;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (stash_take) begin
+      stash_rsp_trk_reg  <= rsp_trk;
+      stash_rsp_pull_reg <= is_pull;
+      stash_rsp_txn_reg  <= s_rsp_txn_id;
     end
   end
 
@@ -573,10 +750,10 @@ module gha_snp #(
 
   assign s_rsp_crd_rtn = rsp_crd_rtn_reg;
 
-  assign stash_rsp_valid = 1'b0;
-  assign stash_rsp_trk = {TRK_W{1'b0}};
-  assign stash_rsp_pull = 1'b0;
-  assign stash_rsp_txn = {`GHA_TXN_W{1'b0}};
-  assign evt_stash_decline = 1'b0;
+  assign stash_rsp_valid = stash_rsp_valid_reg;
+  assign stash_rsp_trk = stash_rsp_trk_reg;
+  assign stash_rsp_pull = stash_rsp_pull_reg;
+  assign stash_rsp_txn = stash_rsp_txn_reg;
+  assign evt_stash_decline = decline_evt_reg;
 
 endmodule
