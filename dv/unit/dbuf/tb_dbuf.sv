@@ -50,13 +50,17 @@ module tb_dbuf;
     int slot;
     bit partial;
     bit atomic;
+    bit stash;
   } alloc_t;
 
+  // SLOT_STASH is a WriteUniquePtl with a stash that reads memory. One whose stash was dropped
+  // is a SLOT_MESH slot allocated with the stash flag.
   typedef enum int {
     SLOT_IDLE,
     SLOT_MESH,
     SLOT_R,
-    SLOT_ATOMIC
+    SLOT_ATOMIC,
+    SLOT_STASH
   } slot_kind_e;
 
   // one atomic, with the line it works on and the cycles to wait before it is offered
@@ -281,6 +285,15 @@ module tb_dbuf;
   int r_refused;
   int r_with_mesh;
   int merged_orders;
+  bit stash_reads_queued[N_TRK];
+  int stash_orders;
+  int stash_lines;
+  int stash_failed_lines;
+  int stash_poisoned_beats;
+  int stash_r_merged;
+  int stash_r_direct;
+  int stash_reads_held;
+  int stash_r_waits;
   int full_line_reads;
   int reserved_slots;
 
@@ -327,6 +340,49 @@ module tb_dbuf;
       end
     end
     return value;
+  endfunction
+
+  // A partial write with a stash: the requester's bytes, else the owner's, else memory. After a
+  // failed read memory gets the requester's bytes and the owner's beats alone, and a CompData
+  // beat is poisoned where it needed the read or where its own messages were.
+  function automatic bit stash_failed(input int slot);
+    return r_poison[slot][0] || r_poison[slot][1];
+  endfunction
+
+  function automatic beat_be_t stash_covered(input int slot, input int beat);
+    if (want_snp[slot]) return '1;
+    return want_wr[slot] ? wr_be[slot][beat] : '0;
+  endfunction
+
+  function automatic beat_be_t stash_strb(input int slot, input int beat);
+    return stash_failed(slot) ? stash_covered(slot, beat) : '1;
+  endfunction
+
+  function automatic beat_data_t stash_data(input int slot, input int beat);
+    beat_data_t value;
+    for (int index = 0; index < BEAT_BYTES; index++) begin
+      if (want_wr[slot] && wr_be[slot][beat][index]) begin
+        value[index*8+:8] = wr_data[slot][beat][index*8+:8];
+      end else if (want_snp[slot]) begin
+        value[index*8+:8] = snp_data[slot][beat][index*8+:8];
+      end else begin
+        value[index*8+:8] = r_data[slot][beat][index*8+:8];
+      end
+    end
+    return value;
+  endfunction
+
+  function automatic bit stash_poison(input int slot, input int beat);
+    return (want_wr[slot] && wr_poison[slot][beat]) || (want_snp[slot] && snp_poison[slot][beat]) ||
+        (stash_failed(slot) && stash_covered(slot, beat) != '1);
+  endfunction
+
+  function automatic bit same_bytes(input beat_data_t value, input beat_data_t expected,
+                                    input beat_be_t strb);
+    for (int index = 0; index < BEAT_BYTES; index++) begin
+      if (strb[index] && value[index*8+:8] !== expected[index*8+:8]) return 1'b0;
+    end
+    return 1'b1;
   endfunction
 
   function automatic bit slot_complete(input int slot);
@@ -440,7 +496,7 @@ module tb_dbuf;
         alloc_trk <= TRK_W'(next.slot);
         alloc_partial <= next.partial;
         alloc_atomic <= next.atomic;
-        alloc_stash <= 1'b0;
+        alloc_stash <= next.stash;
       end
     end
   end
@@ -473,8 +529,8 @@ module tb_dbuf;
       end else if (wrdata_done_valid) begin
         int slot;
         slot = wrdata_done_trk;
-        check(kind[slot] == SLOT_MESH && want_wr[slot], $sformatf("WrData done for slot %0d", slot
-              ));
+        check((kind[slot] == SLOT_MESH || kind[slot] == SLOT_STASH) && want_wr[slot], $sformatf(
+              "WrData done for slot %0d", slot));
         check(!wr_reported[slot], $sformatf("WrData done twice for slot %0d", slot));
         check(wr_taken[slot][0] && wr_taken[slot][1], $sformatf("WrData done early, slot %0d", slot
               ));
@@ -482,7 +538,7 @@ module tb_dbuf;
               "WrData poison of slot %0d", slot));
         wr_reported[slot] = 1'b1;
         expect_wrdata[slot] <= 1'b0;
-        if (slot_complete(slot)) begin
+        if (kind[slot] == SLOT_MESH && slot_complete(slot)) begin
           b_queue.push_back('{slot: slot, beat: 1'b0});
           b_queue.push_back('{slot: slot, beat: 1'b1});
         end
@@ -490,7 +546,7 @@ module tb_dbuf;
       if (snpdata_done_valid) begin
         int slot;
         slot = snpdata_done_trk;
-        check((kind[slot] == SLOT_MESH || kind[slot] == SLOT_ATOMIC) && want_snp[slot], $sformatf(
+        check((kind[slot] != SLOT_IDLE && kind[slot] != SLOT_R) && want_snp[slot], $sformatf(
               "SnpRespData done for slot %0d", slot));
         check(!snp_reported[slot], $sformatf("SnpRespData done twice for slot %0d", slot));
         check(snp_taken[slot][0] && snp_taken[slot][1], $sformatf(
@@ -509,6 +565,34 @@ module tb_dbuf;
         check(expected_src.size() > 0, "error report without a dropped beat");
         if (expected_src.size() > 0) begin
           check(int'(err_src) == expected_src.pop_front(), "error source");
+        end
+      end
+    end
+  end
+
+  // A stash slot is read by both clients once its messages are reported and both R beats are
+  // taken. The reads are queued in the cycle that the last of them is seen, so that they can meet
+  // an R beat still held for the merge.
+  always @(posedge clk) begin
+    if (rst_n) begin
+      if (r_wr_valid && r_wr_ready && kind[r_wr_trk] == SLOT_STASH) begin
+        if (u_dut.r_to_merge) stash_r_merged++;
+        else stash_r_direct++;
+      end
+      if (r_wr_valid && !r_wr_ready && u_dut.r_stash_wait) stash_r_waits++;
+      if (u_dut.rm_valid_reg && ((rda_valid && rda_trk == u_dut.rm_slot_reg) ||
+                                 (rdb_valid && rdb_trk == u_dut.rm_slot_reg)))
+        stash_reads_held++;
+      for (int slot = 0; slot < N_TRK; slot++) begin
+        if (kind[slot] == SLOT_STASH && !stash_reads_queued[slot] && r_written[slot] == 2 &&
+            slot_complete(slot)) begin
+          stash_reads_queued[slot] = 1'b1;
+          stash_lines++;
+          if (stash_failed(slot)) stash_failed_lines++;
+          for (int beat = 0; beat < 2; beat++) begin
+            a_queue.push_back('{slot: slot, beat: beat[0]});
+            b_queue.push_back('{slot: slot, beat: beat[0]});
+          end
         end
       end
     end
@@ -535,6 +619,24 @@ module tb_dbuf;
               line_data[b_granted.slot][b_granted.beat]
               ));
         line_reads_left--;
+      end else if (rdb_data_valid && kind[b_granted.slot] == SLOT_STASH) begin
+        int slot;
+        int beat;
+        beat_be_t strb;
+        slot = b_granted.slot;
+        beat = b_granted.beat;
+        strb = stash_strb(slot, beat);
+        check(b_pending, "client B data without a grant");
+        check(rdb_strb === strb, $sformatf(
+              "stash slot %0d beat %0d strobes %h, expected %h", slot, beat, rdb_strb, strb));
+        check(same_bytes(rdb_data, stash_data(slot, beat), strb), $sformatf(
+              "stash slot %0d beat %0d memory write data", slot, beat));
+        reads_left[slot]--;
+        if (reads_left[slot] == 0) begin
+          kind[slot] = SLOT_IDLE;
+          clear_queue.push_back(slot);
+          slots_open--;
+        end
       end else if (rdb_data_valid) begin
         int slot;
         int beat;
@@ -596,13 +698,39 @@ module tb_dbuf;
               "slot %0d old value %h, expected %h", a_granted.slot, rda_data, expected));
         check(rda_poison === line_poison[a_granted.slot], $sformatf(
               "slot %0d old value poison", a_granted.slot));
+        check(rda_poison_any === line_poison[a_granted.slot], $sformatf(
+              "slot %0d old value poison of either beat", a_granted.slot));
         old_reads_left--;
+      end else if (rda_data_valid && kind[a_granted.slot] == SLOT_STASH) begin
+        int slot;
+        int beat;
+        bit any;
+        slot = a_granted.slot;
+        beat = a_granted.beat;
+        any = stash_poison(slot, 0) || stash_poison(slot, 1);
+        check(a_pending, "client A data without a grant");
+        check(same_bytes(rda_data, stash_data(slot, beat), stash_strb(slot, beat)), $sformatf(
+              "stash slot %0d beat %0d CompData %h, expected %h", slot, beat, rda_data,
+              stash_data(slot, beat)));
+        check(rda_poison === stash_poison(slot, beat), $sformatf(
+              "stash slot %0d beat %0d CompData poison %0d", slot, beat, rda_poison));
+        check(rda_poison_any === any, $sformatf(
+              "stash slot %0d beat %0d poison of either beat %0d", slot, beat, rda_poison_any));
+        if (rda_poison) stash_poisoned_beats++;
+        reads_left[slot]--;
+        if (reads_left[slot] == 0) begin
+          kind[slot] = SLOT_IDLE;
+          clear_queue.push_back(slot);
+          slots_open--;
+        end
       end else if (rda_data_valid) begin
         int slot;
         int beat;
         slot = a_granted.slot;
         beat = a_granted.beat;
         check(a_pending, "client A data without a grant");
+        check(rda_poison_any === (r_poison[slot][0] || r_poison[slot][1]), $sformatf(
+              "slot %0d beat %0d R poison of either beat", slot, beat));
         check(rda_data === r_data[slot][beat], $sformatf(
               "slot %0d beat %0d R data %h, expected %h", slot, beat, rda_data, r_data[slot][beat]
               ));
@@ -649,7 +777,7 @@ module tb_dbuf;
 
   // open a slot as the trackers would at allocation
   task automatic open_slot(input int slot, input slot_kind_e slot_kind, input bit with_wr,
-                           input bit with_snp, input bit is_partial);
+                           input bit with_snp, input bit is_partial, input bit with_stash = 1'b0);
     kind[slot] = slot_kind;
     want_wr[slot] = with_wr;
     want_snp[slot] = with_snp;
@@ -659,7 +787,8 @@ module tb_dbuf;
     wr_reported[slot] = 1'b0;
     snp_reported[slot] = 1'b0;
     r_written[slot] = 0;
-    reads_left[slot] = (slot_kind == SLOT_R) ? 2 * A_REREADS : 2;
+    reads_left[slot] = (slot_kind == SLOT_R) ? 2 * A_REREADS : (slot_kind == SLOT_STASH) ? 4 : 2;
+    stash_reads_queued[slot] = 1'b0;
     slots_open++;
     for (int beat = 0; beat < 2; beat++) begin
       wr_data[slot][beat] = random_beat();
@@ -673,7 +802,7 @@ module tb_dbuf;
     end
     expect_wrdata[slot]  <= with_wr;
     expect_snpdata[slot] <= with_snp;
-    alloc_queue.push_back('{slot: slot, partial: is_partial, atomic: 1'b0});
+    alloc_queue.push_back('{slot: slot, partial: is_partial, atomic: 1'b0, stash: with_stash});
     wait_alloc();
   endtask
 
@@ -698,7 +827,7 @@ module tb_dbuf;
       flit_t flit = flits[index];
       int slot = flit.htid;
       bit take = 1'b0;
-      if (slot < N_TRK && kind[slot] == SLOT_MESH) begin
+      if (slot < N_TRK && (kind[slot] == SLOT_MESH || kind[slot] == SLOT_STASH)) begin
         if (flit.opcode == `GHA_DAT_WR_DATA && want_wr[slot] && !wr_taken[slot][flit.beat]) begin
           take = 1'b1;
           wr_taken[slot][flit.beat] = 1'b1;
@@ -764,6 +893,59 @@ module tb_dbuf;
     wait_idle(order);
   endtask
 
+  // A partial write with a stash in a fixed arrival order such as "R0W1S0R1W0S1", each beat
+  // handed to its driver after up to max_gap cycles. The R beats fail as asked, and message
+  // poison is drawn at random unless poison_messages asks for it on one beat of each.
+  task automatic directed_stash(input int slot, input string order, input bit with_snp,
+                                input int max_gap, input bit fail[2], input bit poison_messages);
+    open_slot(slot, SLOT_STASH, 1'b1, with_snp, 1'b1, 1'b1);
+    for (int beat = 0; beat < 2; beat++) r_poison[slot][beat] = fail[beat];
+    if (poison_messages) begin
+      int beat = $urandom_range(1);
+      wr_poison[slot][beat] = 1'b1;
+      wr_poison[slot][!beat] = 1'b0;
+      snp_poison[slot][!beat] = 1'b1;
+      snp_poison[slot][beat] = 1'b0;
+    end
+    for (int index = 0; index + 1 < order.len(); index += 2) begin
+      int beat = order[index+1] - "0";
+      repeat ($urandom_range(max_gap)) @(posedge clk);
+      if (order[index] == "R") begin
+        r_queue.push_back('{slot: slot, beat: beat[0], data: r_data[slot][beat],
+                          poison: r_poison[slot][beat]});
+      end else begin
+        flit_t flits[$];
+        flits.push_back(message_beat(slot, order[index] == "S", beat, 0));
+        send_flits(flits);
+      end
+    end
+    stash_orders++;
+    wait_idle(order);
+  endtask
+
+  // Every arrival order of the given beats in which R0 comes before R1, as AXI gives them.
+  function automatic void stash_orders_of(input string tokens[$], ref string orders[$]);
+    int count = tokens.size();
+    int total = 1;
+    for (int index = 2; index <= count; index++) total *= index;
+    for (int code = 0; code < total; code++) begin
+      string left[$] = tokens;
+      string order = "";
+      int rest = code;
+      int r0_at = -1;
+      int r1_at = -1;
+      for (int place = 0; place < count; place++) begin
+        int pick = rest % left.size();
+        rest = rest / left.size();
+        if (left[pick] == "R0") r0_at = place;
+        if (left[pick] == "R1") r1_at = place;
+        order = {order, left[pick]};
+        left.delete(pick);
+      end
+      if (r0_at < r1_at) orders.push_back(order);
+    end
+  endfunction
+
   // many slots at once, beats of every message shuffled together, junk beats
   // among them, R beats alongside
   task automatic random_round(input int round);
@@ -782,7 +964,16 @@ module tb_dbuf;
         int shape = $urandom_range(5);
         bit with_wr = (shape != 0);
         bit with_snp = (shape != 1);
-        open_slot(slot, SLOT_MESH, with_wr, with_snp, $urandom_range(3) != 0);
+        bit is_partial = $urandom_range(3) != 0;
+        int stash_pick = (with_wr && is_partial) ? $urandom_range(3) : 3;
+        // a stash that reads memory, one that was dropped, or none
+        if (stash_pick == 0) begin
+          open_slot(slot, SLOT_STASH, with_wr, with_snp, 1'b1, 1'b1);
+          pending_r.push_back(slot);
+          next_beat[slot] = 0;
+        end else begin
+          open_slot(slot, SLOT_MESH, with_wr, with_snp, is_partial, stash_pick == 1);
+        end
         mesh_slots.push_back(slot);
         for (int beat = 0; beat < 2; beat++) begin
           if (with_wr) flits.push_back(message_beat(slot, 1'b0, beat, 0));
@@ -928,7 +1119,7 @@ module tb_dbuf;
     r_written[slot] = 0;
     expect_wrdata[slot]  <= 1'b1;
     expect_snpdata[slot] <= with_snp;
-    alloc_queue.push_back('{slot: slot, partial: 1'b0, atomic: 1'b1});
+    alloc_queue.push_back('{slot: slot, partial: 1'b0, atomic: 1'b1, stash: 1'b0});
     wait_alloc();
   endtask
 
@@ -1405,6 +1596,14 @@ module tb_dbuf;
     r_refused = 0;
     r_with_mesh = 0;
     merged_orders = 0;
+    stash_orders = 0;
+    stash_lines = 0;
+    stash_failed_lines = 0;
+    stash_poisoned_beats = 0;
+    stash_r_merged = 0;
+    stash_r_direct = 0;
+    stash_reads_held = 0;
+    stash_r_waits = 0;
     full_line_reads = 0;
     reserved_slots = 0;
     rerouted = 0;
@@ -1458,6 +1657,28 @@ module tb_dbuf;
     directed_order(slot, "W1W0S1S0", 1'b1, 1'b1, 1, 1'b1, 1'b0);
     slot = (slot + 2) % N_TRK;
 
+    // a partial write with a stash: every arrival order of WrData, owner data and R, with and
+    // without owner data, reads good and failed on either beat, and poisoned messages
+    begin
+      string with_owner[$];
+      string without_owner[$];
+      stash_orders_of('{"W0", "W1", "S0", "S1", "R0", "R1"}, with_owner);
+      stash_orders_of('{"W0", "W1", "R0", "R1"}, without_owner);
+      foreach (with_owner[index]) begin
+        automatic bit fail[2] = '{index % 4 == 1, index % 4 == 2};
+        directed_stash(slot, with_owner[index], 1'b1, (index % 3 == 0) ? 0 : 3, fail,
+                       index % 4 == 3);
+        slot = (slot + 2) % N_TRK;
+      end
+      foreach (without_owner[index]) begin
+        for (int variant = 0; variant < 4; variant++) begin
+          automatic bit fail[2] = '{variant == 1, variant == 2};
+          directed_stash(slot, without_owner[index], 1'b0, (variant % 2) * 3, fail, variant == 3);
+          slot = (slot + 2) % N_TRK;
+        end
+      end
+    end
+
     for (int round = 0; round < RANDOM_ROUNDS; round++) random_round(round);
 
     // atomics: every operation and size at its edges, then runs passing the line
@@ -1487,6 +1708,15 @@ module tb_dbuf;
     check(r_refused > 0, "no R beat waited for a mesh write");
     check(r_with_mesh > 0, "no R beat was written beside a mesh beat");
     check(full_line_reads > 0, "no full-line WrData with partial byte enables was read back");
+    check(stash_lines > 0 && stash_failed_lines > 0, "no stash line, or none after a failed read");
+    check(stash_poisoned_beats > 0, "no poisoned CompData beat of a stash");
+    check(stash_r_merged > 0 && stash_r_direct > 0, "stash R beats not both merged and direct");
+    check(stash_reads_held > 0, "no read met an R beat held for the merge");
+    check(stash_r_waits > 0, "no stash R beat waited for the merge or the decode");
+    $display("dbuf: %0d stash orders, %0d stash lines, %0d after a failed read", stash_orders,
+             stash_lines, stash_failed_lines);
+    $display("dbuf: stash R beats %0d merged, %0d written whole, %0d waits, %0d reads held",
+             stash_r_merged, stash_r_direct, stash_r_waits, stash_reads_held);
     $display("dbuf: %0d merge orders, %0d dropped beats, %0d R beats refused", merged_orders,
              errors_expected, r_refused);
     $display("dbuf: %0d full-line WrData beats with partial byte enables read back",
