@@ -223,20 +223,22 @@ module gha_dec_table #(
   endgenerate
   wire target_self = !target_high && (dec_stash_tgt[REQ_W-1:0] == dec_req);
   wire target_away = !(|(target_bit & online & ~exiting));
-  wire once_held = op_stash_once && (ent_owner_valid || (|(target_bit & ent_presence))
-      || (uncorrectable && !in_way));
+  wire once_wild = op_stash_once && uncorrectable && !in_way;
+  wire once_held = op_stash_once && (ent_owner_valid || (|(target_bit & ent_presence)));
+  wire refused_early = target_high || target_self || target_away || !stash_en || once_wild;
   wire stash_decided = request && dec_stash;
-  assign stash_refused = target_high || target_self || target_away || !stash_en || once_held;
+  assign stash_refused = refused_early || once_held;
   assign stash_drop = stash_decided && stash_refused;
   assign stash_go = stash_decided && !stash_refused;
   assign stash_target_err = stash_decided && target_high;
 
   // The target's entry: its bit added to the line's entry, or a new entry taken like a read miss
-  // from the target. A retry of a live stash comes back here alone.
+  // from the target. A retry of a live stash comes back here alone. With no entry a StashOnce has
+  // no holder to refuse it for, so the new entry leaves out the entry's refusal terms and keeps
+  // the way choice as short as a read miss's.
   wire stash_wu = op_wuf || op_wup;
-  wire target_serve = stash_go || live_retry;
-  wire target_add = target_serve && ent_valid;
-  wire target_new = target_serve && !ent_valid;
+  wire target_add = (stash_go || live_retry) && ent_valid;
+  wire target_new = ((request && dec_stash && !refused_early) || live_retry) && !ent_valid;
 
   // StashOnceShared grants S beside other sharers, every other stash E
   assign stash_grant_e = !(op_sos && ent_valid);
@@ -377,16 +379,18 @@ module gha_dec_table #(
   wire unique_final = (f_ru_mem || f_upg) && !read_inv_any;
   wire add_req = f_fwd || f_rs_mem || ((f_ru_mem || f_upg) && read_inv_any);
   //
-  // The stash target's bit is added or its new entry written in place of the requester's, so one
-  // node select stands in front of the same entry terms.
+  // The stash target's bit is added, or its new entry written, through the requester's entry terms.
+  // The node is chosen by the tracker's stash flags, which are early: the rows that write the
+  // requester's own bit never carry a stash.
   wire own_target = target_new && miss_way_here;
   wire own_req = unique_final || (f_miss && miss_way_here) || own_target;
   wire drop_req = f_wb_own || ((f_wb_stale || f_ev) && present);
   wire free_way = ((f_wu && !ent_valid) || f_ci_now) && in_way;
   wire write_row = f_fwd || f_rs_mem || f_ru_mem || f_upg || (f_miss && miss_way_here) || drop_req
       || free_way || own_target || target_add;
-  wire [REQ_W-1:0] node = target_serve ? target : dec_req;
-  wire [N_REQ-1:0] node_bit = target_serve ? target_bit : req_bit;
+  wire node_target = dec_stash || dec_stash_live;
+  wire [REQ_W-1:0] node = node_target ? target : dec_req;
+  wire [N_REQ-1:0] node_bit = node_target ? target_bit : req_bit;
 
   reg [N_REQ-1:0] write_presence;
   reg write_owner_valid;
@@ -468,7 +472,7 @@ module gha_dec_table #(
   assign upd_snp_pend = f_fwd || (f_wu && ent_valid) || f_cs_snp || f_ci_snp || wild_flow
       || recall_holds || walk_holds || at_snoop || sou_inv;
   assign upd_final_pend = f_fwd || ((f_ru_mem || f_upg) && read_inv_any) || (f_wu && ent_valid)
-      || f_cs_snp || f_ci_snp || walk_holds || at_snoop || target_serve;
+      || f_cs_snp || f_ci_snp || walk_holds || at_snoop || stash_go || live_retry;
   assign upd_fill_pend = miss_recall;
   assign upd_retry_pend = miss_retry;
   assign upd_wildcard = wild_flow && !op_atomic;
