@@ -481,7 +481,8 @@ module gha_dec #(
       stash_owner_valid = !head_sou && final_owner_valid && (final_owner != stash_tgt);
     end
   end
-  wire [REQ_W-1:0] stash_owner = (s5_a_stash_pulled && s5_a_stash_grant_e) ? stash_tgt : final_owner;
+  wire [REQ_W-1:0] stash_owner = (s5_a_stash_pulled && s5_a_stash_grant_e) ? stash_tgt
+      : final_owner;
 
   // Row write. A HANDOFF writes the successor's entry when its decision writes one and the head's
   // final entry otherwise, and a FILL writes the miss's new entry into its reserved way. The fill

@@ -539,7 +539,8 @@ module tb_dec;
     end
     if (e.upd_stash_go) begin
       seen_stash_go++;
-      if (e.wr_en && e.wr_owner_valid && e.wr_owner == e.ss_tgt && e.wr_presence == bit_of_tb(e.ss_tgt))
+      if (e.wr_en && e.wr_owner_valid && e.wr_owner == e.ss_tgt &&
+          e.wr_presence == bit_of_tb(e.ss_tgt))
         seen_stash_new++;
       else if (e.wr_en) seen_stash_bit++;
       if (e.rc_alloc) seen_stash_recall++;
