@@ -966,6 +966,8 @@ module tb_trk;
             m_mw_masked[r] = 1'b0;
             m_ack_manual[r] = 1'b0;
             m_err[r] = `GHA_ERR_OK;
+            m_rd_issued[r] = 1'b0;
+            clear_stash(r);
             if (chained) begin
               // linked behind the first live member, decided when woken
               int f = first_live(v);
