@@ -913,6 +913,10 @@ module gha_trk_chain_formal #(
   a_link :
   assert property (@(posedge clk) !rst_n || !started || !PROOF || link_fail == 0);
 
+  // no stash source here, so its raise register stays empty
+  a_stash_hold_idle :
+  assert property (@(posedge clk) !rst_n || !started || !dut.stash_hold_valid_reg);
+
 
   // same-line order by arrival
   a_start_order :

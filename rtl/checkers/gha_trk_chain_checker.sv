@@ -44,7 +44,16 @@ module gha_trk_chain_checker #(
     input wire link_held_any,
     input wire link_held_push,
     input wire link_has_next,
-    input wire [$clog2(N_TRK)-1:0] link_next
+    input wire [$clog2(N_TRK)-1:0] link_next,
+    input wire rsp_trigger,
+    input wire stash_push,
+    input wire [$clog2(N_TRK)-1:0] stash_hold_trk_reg,
+    input wire [N_TRK-1:0] stash_live,
+    input wire [N_TRK-1:0] snp_armed,
+    input wire [N_TRK-1:0] final_pend,
+    input wire [N_TRK-1:0] hf_wait,
+    input wire hf_grant,
+    input wire hf_is_handoff
 );
 
   localparam LINE_W = `GHA_LINE_W;
@@ -429,6 +438,18 @@ module gha_trk_chain_checker #(
 
   // end of close and recall link proofs
 
+  // A stash FINAL enters the op queue only in a cycle without an answer's raise, for a live
+  // stash that waits for it, and a live stash neither arms on its last SnpResp nor hands off.
+  a_stash_push_alone :
+  assert property (stash_push |-> !rsp_trigger);
+  a_stash_push_due :
+  assert property (stash_push |-> busy[stash_hold_trk_reg] && stash_live[stash_hold_trk_reg] &&
+      final_pend[stash_hold_trk_reg] && hf_wait[stash_hold_trk_reg]);
+  a_stash_not_armed :
+  assert property ((snp_armed & stash_live) == '0);
+  a_stash_no_handoff :
+  assert property (hf_grant && hf_is_handoff |-> !stash_live[hf_sel]);
+
 endmodule
 
 bind gha_trk_chain gha_trk_chain_checker #(
@@ -473,5 +494,14 @@ bind gha_trk_chain gha_trk_chain_checker #(
     .link_held_any(link_held_any),
     .link_held_push(link_held_push),
     .link_has_next(link_has_next),
-    .link_next(link_next)
+    .link_next(link_next),
+    .rsp_trigger(rsp_trigger),
+    .stash_push(stash_push),
+    .stash_hold_trk_reg(stash_hold_trk_reg),
+    .stash_live(stash_live),
+    .snp_armed(snp_armed),
+    .final_pend(final_pend),
+    .hf_wait(hf_wait),
+    .hf_grant(hf_grant),
+    .hf_is_handoff(hf_is_handoff)
 );
