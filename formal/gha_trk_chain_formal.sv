@@ -38,6 +38,11 @@ module gha_trk_chain_formal #(
     input wire ack_valid,
     input wire [$clog2(N_TRK)-1:0] ack_trk,
 
+    // stashes: accepted at a decision, FINAL raised by the tracker once the stash is done
+    input wire decide_stash,
+    input wire stash_raise,
+    input wire [$clog2(N_TRK)-1:0] stash_raise_trk,
+
     // atomics: kind at allocation, execute pick, line passed
     input wire new_atomic,
     input wire [N_TRK-1:0] exec_take,
@@ -67,6 +72,9 @@ module gha_trk_chain_formal #(
   reg [N_TRK-1:0] snp_pend_reg;
   reg [N_TRK-1:0] final_pend_reg;
   reg [N_TRK-1:0] hf_wait_reg;
+  reg [N_TRK-1:0] stash_reg;
+  wire stash_fin_ready;
+  wire stash_take = stash_raise && stash_fin_ready;
 
   reg [N_TRK*LINE_W-1:0] line_flat;
   reg [N_TRK*SET_W-1:0] set_flat;
@@ -163,10 +171,10 @@ module gha_trk_chain_formal #(
       .ack_pend(ack_pend_reg),
       .final_pend(final_pend_reg),
       .hf_wait(hf_wait_reg),
-      .stash_live({N_TRK{1'b0}}),
-      .stash_fin_valid(1'b0),
-      .stash_fin_trk({TRK_W{1'b0}}),
-      .stash_fin_ready(),
+      .stash_live(stash_reg & busy_reg),
+      .stash_fin_valid(stash_raise),
+      .stash_fin_trk(stash_raise_trk),
+      .stash_fin_ready(stash_fin_ready),
       .snp_done_valid(snp_done_valid),
       .snp_done_trk(snp_done_trk),
       .ack_valid(ack_valid),
@@ -294,6 +302,7 @@ module gha_trk_chain_formal #(
       snp_pend_reg <= 0;
       final_pend_reg <= 0;
       hf_wait_reg <= 0;
+      stash_reg <= 0;
       atomic_reg <= 0;
       exec_started_reg <= 0;
     end else begin
@@ -331,6 +340,7 @@ module gha_trk_chain_formal #(
         ack_pend_reg[decide_trk] <= decide_ack;
         final_pend_reg[decide_trk] <= decide_final;
         snp_pend_reg[decide_trk] <= decide_snp;
+        stash_reg[decide_trk] <= decide_stash;
       end
       if (s5_hf) begin
         final_pend_reg[stage_trk[5]] <= 1'b0;
@@ -342,6 +352,7 @@ module gha_trk_chain_formal #(
         busy_reg[rc_want_trk] <= 1'b1;
         line_reg[rc_want_trk] <= rc_want_line;
         atomic_reg[rc_want_trk] <= 1'b0;
+        stash_reg[rc_want_trk] <= 1'b0;
         if (!rc_chain) begin
           decided_reg[rc_want_trk] <= 1'b1;
           ack_exp_reg[rc_want_trk] <= 1'b0;
@@ -356,6 +367,7 @@ module gha_trk_chain_formal #(
       if (snp_done_valid) snp_pend_reg[snp_done_trk] <= 1'b0;
       if (hf_req_a) hf_wait_reg[hf_req_a_trk] <= 1'b1;
       if (hf_req_b) hf_wait_reg[hf_req_b_trk] <= 1'b1;
+      if (stash_take) hf_wait_reg[stash_raise_trk] <= 1'b1;
 
       // execute pick, and a member that takes a passed line is decided without an op
       exec_started_reg <= exec_started_reg | exec_take;
@@ -371,6 +383,7 @@ module gha_trk_chain_formal #(
         snp_pend_reg[free_trk] <= 1'b0;
         final_pend_reg[free_trk] <= 1'b0;
         hf_wait_reg[free_trk] <= 1'b0;
+        stash_reg[free_trk] <= 1'b0;
       end
     end
   end
@@ -570,6 +583,17 @@ module gha_trk_chain_formal #(
   // that one is an atomic that has not been picked. The result of the head comes after the pass,
   // so the head is not closing then. A recall of the line may still come while a member is picked
   // or holds a passed line (the exit walk's recall of a wildcard way).
+  // A stash waits for a FINAL of its own and never for a CompAck. Its FINAL is raised once its
+  // snoop answers are in, while it waits for that op and for nothing it has raised already.
+  always @(*) begin
+    if (decide_valid && decide_stash) assume (decide_final && !decide_ack && !atomic_reg[decide_trk]);
+    if (stash_raise) begin
+      assume (rst_n);
+      assume (busy_reg[stash_raise_trk] && stash_reg[stash_raise_trk] && decided_reg[stash_raise_trk] &&
+          final_pend_reg[stash_raise_trk] && !hf_wait_reg[stash_raise_trk] && !snp_pend_reg[stash_raise_trk]);
+    end
+  end
+
   always @(*) begin
     assume (!decide_valid || !atomic_reg[decide_trk] || !decide_ack);
     for (t = 0; t < N_TRK; t = t + 1) begin
@@ -796,6 +820,7 @@ module gha_trk_chain_formal #(
         if ({1'b0, slot} < hf_count && hf_store[word*TRK_W+:TRK_W] == t[TRK_W-1:0]) hf_places = hf_places + 1'b1;
       end
       if (dut.hf_head_valid_reg && dut.hf_head_trk_reg == t) hf_places = hf_places + 1'b1;
+      if (dut.stash_hold_valid_reg && dut.stash_hold_trk_reg == t) hf_places = hf_places + 1'b1;
       if (handed_reg[t] && hf_places != 0) link_fail[38] = 1'b1;
       for (int stage = 2; stage <= 5; stage = stage + 1) begin
         if (stage_valid[stage] && stage_kind[stage] == KIND_HF && stage_trk[stage] == t) hf_places = hf_places + 1'b1;
@@ -913,9 +938,26 @@ module gha_trk_chain_formal #(
   a_link :
   assert property (@(posedge clk) !rst_n || !started || !PROOF || link_fail == 0);
 
-  // no stash source here, so its raise register stays empty
-  a_stash_hold_idle :
-  assert property (@(posedge clk) !rst_n || !started || !dut.stash_hold_valid_reg);
+  // A stash expects no CompAck, and the raise waiting for the queue is for a stash that waits for
+  // its FINAL.
+  reg stash_fail;
+  always @(*) begin
+    stash_fail = 1'b0;
+    for (int t = 0; t < N_TRK; t = t + 1) begin
+      if (stash_reg[t] && (!busy_reg[t] || ack_exp_reg[t] || ack_pend_reg[t] || atomic_reg[t])) stash_fail = 1'b1;
+    end
+    if (dut.stash_hold_valid_reg && !(busy_reg[dut.stash_hold_trk_reg] && stash_reg[dut.stash_hold_trk_reg] &&
+        final_pend_reg[dut.stash_hold_trk_reg] && hf_wait_reg[dut.stash_hold_trk_reg]))
+      stash_fail = 1'b1;
+  end
+
+  a_stash :
+  assert property (@(posedge clk) !rst_n || !started || !PROOF || !stash_fail);
+
+  // a stash never hands off
+  a_stash_no_handoff :
+  assert property (@(posedge clk) !rst_n || !started || !PROOF || !(hf_grant && hf_type == `GHA_OP_HANDOFF &&
+      stash_reg[hf_trk]));
 
 
   // same-line order by arrival
@@ -995,6 +1037,12 @@ module gha_trk_chain_formal #(
 
       c_recall_woken :
       cover property (@(posedge clk) rst_n && inherit_valid && recall_reg[inherit_trk]);
+
+      c_stash_final :
+      cover property (@(posedge clk) rst_n && hf_grant && stash_reg[hf_trk]);
+
+      c_stash_final_queued :
+      cover property (@(posedge clk) rst_n && dut.stash_push && dut.hf_head_valid_reg);
 
       // the two cases of a stale predecessor link
       c_link_handoff :
