@@ -167,6 +167,7 @@ module gha_snp #(
   reg done_valid_reg;
   reg [TRK_W-1:0] done_trk_reg;
   integer trk;
+  integer index;
 
   wire credit_any = (credit_reg != {CRD_W{1'b0}});
   wire ss_direct = ss_valid && !ss_after_job;
@@ -271,21 +272,24 @@ module gha_snp #(
     end
   end
 
-  // A stored stash blocks the table read, so only a stash from the decision can take the held
-  // job's flit here. It selects between two finished terms to keep it at the end of the path.
-  wire held_rest_send = held_fwd_valid ? held_inv_seen : held_inv_many;
-  wire held_rest_wait = held_fwd_valid || held_inv_seen;
-  wire held_rest_any = (credit_any && !ss_direct) ? held_rest_send : held_rest_wait;
+  wire held_send = credit_any;
+  wire held_rest_any = held_send ? (held_fwd_valid ? held_inv_seen : held_inv_many)
+                                 : (held_fwd_valid || held_inv_seen);
+
+  // The read decision ignores the stash port as well. When a stash snoop from the decision takes
+  // the cycle of a held job's last flit, that flit stays in the current job and the job just read
+  // waits in the table's read data, which holds until the next read. Both reads wait until then.
+  wire rd_waits = rd_pending_reg && cur_valid_reg;
 
   // stored stash pick, one at a time through the table read port
   wire [N_TRK-1:0] st_grant;
   reg [TRK_W-1:0] st_pick_trk;
-  wire st_pick = (|stash_ready_reg) && !st_rd_reg;
+  wire st_pick = (|stash_ready_reg) && !st_rd_reg && !rd_waits;
 
   always @(*) begin
     st_pick_trk = {TRK_W{1'b0}};
-    for (req = 0; req < N_TRK; req = req + 1) begin
-      if (st_grant[req]) st_pick_trk = st_pick_trk | req[TRK_W-1:0];
+    for (index = 0; index < N_TRK; index = index + 1) begin
+      if (st_grant[index]) st_pick_trk = st_pick_trk | index[TRK_W-1:0];
     end
   end
 
@@ -299,7 +303,7 @@ module gha_snp #(
       .grant(st_grant)
   );
 
-  wire start_read = !queue_empty && !st_rd_reg && !st_pick && !(held_valid && held_rest_any);
+  wire start_read = !queue_empty && !st_rd_reg && !st_pick && !rd_waits && !(held_valid && held_rest_any);
   wire queue_push = sj_valid && !use_bypass;
 
   always @(posedge clk) begin
@@ -308,7 +312,7 @@ module gha_snp #(
       rd_pending_reg <= 1'b0;
     end else begin
       cur_valid_reg  <= cur_valid_next;
-      rd_pending_reg <= start_read;
+      rd_pending_reg <= start_read || rd_waits;
     end
   end
 
@@ -618,13 +622,13 @@ module gha_snp #(
     end
   end
 
-  // T's answer awaited from the stash flit until it comes
+  // T's answer awaited from the cycle after the stash flit until it comes
   always @(posedge clk) begin
     if (!rst_n) begin
       stash_wait_reg <= {N_TRK{1'b0}};
     end else begin
       for (trk = 0; trk < N_TRK; trk = trk + 1) begin
-        if ((send_ss && (ss_trk == trk[TRK_W-1:0])) || (send_st && (st_trk_reg == trk[TRK_W-1:0]))) begin
+        if (evt_stash_snp && (m_snp_htid_reg == trk[TRK_W-1:0])) begin
           stash_wait_reg[trk] <= 1'b1;
         end else if (s_rsp_valid && stash_answer && rsp_entry[trk] && stash_from_tgt[trk]) begin
           stash_wait_reg[trk] <= 1'b0;
