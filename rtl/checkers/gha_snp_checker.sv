@@ -57,6 +57,8 @@ module gha_snp_checker #(
     input logic start_read,
     input logic queue_empty,
     input logic cur_valid_reg,
+    input logic cur_fwd_valid_reg,
+    input logic [N_REQ-1:0] cur_inv_mask_reg,
     input logic rd_pending_reg,
     input logic [$clog2(N_TRK)-1:0] queue_head,
     input logic [$clog2(N_TRK)-1:0] cur_trk_reg,
@@ -130,8 +132,10 @@ module gha_snp_checker #(
   assert property (@(posedge clk) disable iff (!rst_n) queue_push |-> !queue_full);
   a_read_from_queue :
   assert property (@(posedge clk) disable iff (!rst_n) start_read |-> !queue_empty);
+  // a job read waits beside the current one only behind a last flit that a stash snoop held back
   a_engine_exclusive :
-  assert property (@(posedge clk) disable iff (!rst_n) !(cur_valid_reg && rd_pending_reg));
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (cur_valid_reg && rd_pending_reg) |-> 32'(cur_fwd_valid_reg) + ones(cur_inv_mask_reg) == 1);
 
   // response counting
   a_count_no_underflow :
@@ -225,6 +229,10 @@ module gha_snp_checker #(
   a_stash_one :
   assert property (@(posedge clk) disable iff (!rst_n)
       ss_valid |-> !stash_given[ss_trk] && !stash_awaited[ss_trk]);
+  a_stash_not_queued :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      ss_valid |-> !queued[ss_trk] && !(cur_valid_reg && cur_trk_reg == ss_trk)
+          && !(rd_pending_reg && rd_trk_reg == ss_trk));
   a_stash_no_job_while_given :
   assert property (@(posedge clk) disable iff (!rst_n) sj_valid |-> !stash_given[sj_trk]);
 
@@ -324,6 +332,8 @@ bind gha_snp gha_snp_checker #(
     .start_read(start_read),
     .queue_empty(queue_empty),
     .cur_valid_reg(cur_valid_reg),
+    .cur_fwd_valid_reg(cur_fwd_valid_reg),
+    .cur_inv_mask_reg(cur_inv_mask_reg),
     .rd_pending_reg(rd_pending_reg),
     .queue_head(queue_head),
     .cur_trk_reg(cur_trk_reg),

@@ -277,6 +277,8 @@ module tb_snp;
     sj_fwd_tgt = $urandom_range(N_REQ - 1);
     if (!online[sj_fwd_tgt]) sj_fwd_valid = 1'b0;
     mask = $urandom & online;
+    // short jobs in some phases, so that the engine often runs dry and new jobs bypass it
+    if ((cycle / 2500) % 4 == 3) mask = mask & (N_REQ'(1) << $urandom_range(N_REQ - 1));
     if (sj_fwd_valid) mask[sj_fwd_tgt] = 1'b0;
     if (!sj_fwd_valid && mask == '0) begin
       ok = 1'b0;
@@ -384,6 +386,7 @@ module tb_snp;
                               cycle < CYCLES + 5000)) begin
       int credits_now;
       int credit_rate;
+      logic quiet;
       @(posedge clk);
       #1;
       sj_valid = 1'b0;
@@ -399,7 +402,10 @@ module tb_snp;
       credits_now = snp_credits_held - (m_snp_valid ? 1 : 0);
 
       // new job, sometimes in bursts to fill the queue, and now and then a stash snoop with it
-      if (sweep_done && cycle < CYCLES && ($urandom_range(99) < ((cycle / 2000) % 2 ? 240 / N_REQ : 60 / N_REQ))) begin
+      // a quiet spell lets the queue drain before the phase of short jobs
+      quiet = (cycle / 2500) % 4 == 3 && (cycle % 2500) < (N_REQ > 4 ? 2200 : 1200);
+      if (sweep_done && cycle < CYCLES && !quiet &&
+          ($urandom_range(99) < ((cycle / 2000) % 2 ? 240 / N_REQ : 60 / N_REQ))) begin
         make_job(ok);
         if (ok) begin
           sj_valid = 1'b1;
