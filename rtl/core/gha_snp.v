@@ -281,9 +281,22 @@ module gha_snp #(
   // waits in the table's read data, which holds until the next read. Both reads wait until then.
   wire rd_waits = rd_pending_reg && cur_valid_reg;
 
-  // stored stash pick, one at a time through the table read port
-  wire [N_TRK-1:0] st_grant;
+  // Stored stash pick, one at a time through the table read port, round robin from the tracker
+  // after the last one picked. The lowest request is isolated by the carry of an increment, which
+  // synthesis builds as a tree, rather than by a chain through every tracker.
+  reg [TRK_W-1:0] st_last_reg;
+  reg [N_TRK-1:0] st_above;
   reg [TRK_W-1:0] st_pick_trk;
+
+  always @(*) begin
+    for (index = 0; index < N_TRK; index = index + 1) begin
+      st_above[index] = (index[TRK_W-1:0] > st_last_reg);
+    end
+  end
+
+  wire [N_TRK-1:0] st_above_ready = stash_ready_reg & st_above;
+  wire [N_TRK-1:0] st_candidates = (|st_above_ready) ? st_above_ready : stash_ready_reg;
+  wire [N_TRK-1:0] st_grant = st_candidates & (~st_candidates + {{(N_TRK - 1) {1'b0}}, 1'b1});
   wire st_pick = (|stash_ready_reg) && !st_rd_reg && !rd_waits;
 
   always @(*) begin
@@ -292,16 +305,6 @@ module gha_snp #(
       if (st_grant[index]) st_pick_trk = st_pick_trk | index[TRK_W-1:0];
     end
   end
-
-  gha_rr_arbiter #(
-      .N(N_TRK)
-  ) u_stash_pick (
-      .clk(clk),
-      .rst_n(rst_n),
-      .request(stash_ready_reg),
-      .advance(st_pick),
-      .grant(st_grant)
-  );
 
   wire start_read = !queue_empty && !st_rd_reg && !st_pick && !rd_waits && !(held_valid && held_rest_any);
   wire queue_push = sj_valid && !use_bypass;
@@ -453,6 +456,14 @@ module gha_snp #(
       st_rd_reg <= 1'b1;
     end else if (send_st) begin
       st_rd_reg <= 1'b0;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      st_last_reg <= {TRK_W{1'b0}};
+    end else if (st_pick) begin
+      st_last_reg <= st_pick_trk;
     end
   end
 

@@ -1,6 +1,5 @@
 rtl/lib/gha_fifo.v
 rtl/lib/gha_ram_1r1w.v
-rtl/lib/gha_rr_arbiter.v
 rtl/lib/models/fakeregfile_128x64.v
 rtl/lib/models/fakeregfile_64x64.v
 rtl/lib/models/fakeregfile_32x46.v
