@@ -343,6 +343,9 @@ module gha_dbuf_formal #(
         (dut.u_exec.insert_valid_reg && dut.u_exec.insert_dest_reg == SLOT))
       link_fail[ATOMIC_BIT] = 1'b1;
 
+    // No slot serves a stash here, so no R beat waits for the merge.
+    if (dut.stash_reg != 0 || dut.rm_valid_reg || (merge_busy && dut.m_from_r_reg)) link_fail[23] = 1'b1;
+
     // the watched slot
     if (dut.partial_reg[SLOT] != watched_open) link_fail[3] = 1'b1;
     if ((wr_got || snp_got) && !watched_open) link_fail[3] = 1'b1;
@@ -706,7 +709,7 @@ module gha_dbuf_formal #(
   reg [DATA_W-1:0] queue_data;
   always @(*) begin
     exec_fail = 0;
-    if (link_fail[2:0] != 0) exec_fail[0] = 1'b1;
+    if (link_fail[2:0] != 0 || link_fail[23]) exec_fail[0] = 1'b1;
 
     // nothing is poisoned
     if (dut.beat_poison_reg != 0 || dut.msg_poison_wr_reg != 0 || dut.msg_poison_snp_reg != 0 || dut.failed_reg != 0)
