@@ -446,7 +446,7 @@ module gha_snp #(
       .rd_data(table_rd_data)
   );
 
-  // stash state a tracker: held for its job, ready to send, answer awaited
+  // stash snoops held for their job and ready to send
   wire held_done = done_valid_reg && stash_held_reg[done_trk_reg];
 
   always @(posedge clk) begin
