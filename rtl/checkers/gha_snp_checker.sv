@@ -66,6 +66,9 @@ module gha_snp_checker #(
     input logic resp_take,
     input logic [4:0] rsp_cnt,
     input logic [N_TRK*5-1:0] expect_cnt_reg,
+    input logic [N_TRK-1:0] stash_ready_reg,
+    input logic st_pick,
+    input logic [$clog2(N_TRK)-1:0] st_pick_trk,
     input logic [3:0] rsp_crd_owed_reg,
     input logic rsp_crd_granted_reg
 );
@@ -261,6 +264,33 @@ module gha_snp_checker #(
       (sj_valid && !cur_valid_reg && !rd_pending_reg && queue_empty && (credit_reg != '0)
           && !(ss_valid && !ss_after_job)) |=> m_snp_valid && !m_snp_stash && (m_snp_trk == $past(sj_trk)));
 
+  // Stored stash snoops are picked in turn, so no tracker is picked twice while another one waits.
+  logic [N_TRK-1:0] picked_while_ready[N_TRK];
+  logic pick_repeated;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      for (int t = 0; t < N_TRK; t++) picked_while_ready[t] <= '0;
+    end else begin
+      for (int t = 0; t < N_TRK; t++) begin
+        if (!stash_ready_reg[t] || (st_pick && st_pick_trk == t)) picked_while_ready[t] <= '0;
+        else if (st_pick) picked_while_ready[t][st_pick_trk] <= 1'b1;
+      end
+    end
+  end
+
+  always_comb begin
+    pick_repeated = 1'b0;
+    for (int t = 0; t < N_TRK; t++) begin
+      if (st_pick && stash_ready_reg[t] && st_pick_trk != t && picked_while_ready[t][st_pick_trk]) pick_repeated = 1'b1;
+    end
+  end
+
+  a_stash_pick_in_turn :
+  assert property (@(posedge clk) disable iff (!rst_n) !pick_repeated);
+  a_stash_pick_ready :
+  assert property (@(posedge clk) disable iff (!rst_n) st_pick |-> stash_ready_reg[st_pick_trk]);
+
   // T's answer: reported apart, counted nowhere else
   a_stash_answer_reported :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -341,6 +371,9 @@ bind gha_snp gha_snp_checker #(
     .resp_take(resp_take),
     .rsp_cnt(rsp_cnt),
     .expect_cnt_reg(expect_cnt_reg),
+    .stash_ready_reg(stash_ready_reg),
+    .st_pick(st_pick),
+    .st_pick_trk(st_pick_trk),
     .rsp_crd_owed_reg(rsp_crd_owed_reg),
     .rsp_crd_granted_reg(rsp_crd_granted_reg)
 );
