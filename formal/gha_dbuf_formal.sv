@@ -1,4 +1,4 @@
-// Formal harness for the merge and the atomics of gha_dbuf
+// Formal harness for the merges and the atomics of gha_dbuf
 `default_nettype none
 `include "gha_defs.vh"
 
@@ -30,6 +30,7 @@ module gha_dbuf_formal #(
     input wire [$clog2(N_TRK)-1:0] alloc_trk,
     input wire alloc_partial,
     input wire alloc_atomic,
+    input wire alloc_stash,
     input wire slot_clear_valid,
     input wire [$clog2(N_TRK)-1:0] slot_clear_trk,
     input wire [N_TRK-1:0] expect_wrdata,
@@ -56,7 +57,10 @@ module gha_dbuf_formal #(
   localparam EXEC = 1;
   localparam REACH = 2;
   localparam EXEC_REACH = 3;
-  localparam WATCH_MERGE = GROUP == MERGE || GROUP == REACH;
+  localparam STASH = 4;
+  localparam STASH_REACH = 5;
+  localparam WATCH_STASH = GROUP == STASH || GROUP == STASH_REACH;
+  localparam WATCH_MERGE = GROUP == MERGE || GROUP == REACH || WATCH_STASH;
   localparam WATCH_EXEC = GROUP == EXEC || GROUP == EXEC_REACH;
 
   localparam TRK_W = $clog2(N_TRK);
@@ -115,7 +119,7 @@ module gha_dbuf_formal #(
       .alloc_trk(alloc_trk),
       .alloc_partial(alloc_partial),
       .alloc_atomic(alloc_atomic),
-      .alloc_stash(1'b0),
+      .alloc_stash(alloc_stash),
       .slot_clear_valid(slot_clear_valid),
       .slot_clear_trk(slot_clear_trk),
       .expect_wrdata(expect_wrdata),
@@ -178,10 +182,45 @@ module gha_dbuf_formal #(
     end
   end
 
+  // R beats of the watched slot, and the one held on the port
+  reg [1:0] r_slot_taken;
+  reg r_failed;
+  reg r_watched_got;
+  reg [7:0] r_byte;
+  reg r_stalled;
+  reg [TRK_W-1:0] r_stalled_trk;
+  reg r_stalled_beat;
+  reg r_stalled_poison;
+  wire r_slot_take = r_wr_valid && r_wr_ready && r_wr_trk == SLOT;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      r_slot_taken <= 2'b00;
+      r_failed <= 1'b0;
+      r_watched_got <= 1'b0;
+      r_stalled <= 1'b0;
+    end else begin
+      if (r_slot_take) begin
+        r_slot_taken[r_wr_beat] <= 1'b1;
+        if (r_wr_poison) r_failed <= 1'b1;
+        if (r_wr_beat == BEAT) begin
+          r_watched_got <= 1'b1;
+          r_byte <= r_wr_data[BYTE*8+:8];
+        end
+      end
+      r_stalled <= r_wr_valid && !r_wr_ready;
+    end
+    r_stalled_trk <= r_wr_trk;
+    r_stalled_beat <= r_wr_beat;
+    r_stalled_poison <= r_wr_poison;
+  end
+
   // The watched slot serves one WriteUniquePtl for the whole run. It is allocated once, takes no
   // data before that, expects both messages, is never cleared and reads no memory. The other slot
   // is free, and may serve atomics. An execute command never names the watched slot, since it is
-  // not an atomic's, and is otherwise free.
+  // not an atomic's, and is otherwise free. In the stash proof the watched WriteUniquePtl carries
+  // a stash and reads memory, each of its R beats is taken once, and an R beat that waits stays
+  // on the port unchanged, as the AXI unit holds it. No other slot serves a stash.
   reg watched_open;
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -202,8 +241,16 @@ module gha_dbuf_formal #(
       assume (watched_open || !s_dat_valid || s_dat_htid != SLOT);
       assume (expect_wrdata[SLOT] && expect_snpdata[SLOT]);
       assume (!slot_clear_valid || slot_clear_trk != SLOT);
-      assume (!r_wr_valid || r_wr_trk != SLOT);
       assume (!ex_valid || (ex_trk != SLOT && (!ex_pass || ex_pass_trk != SLOT)));
+    end
+    if (WATCH_STASH) begin
+      assume (!alloc_valid || alloc_stash == (alloc_trk == SLOT));
+      assume (!r_wr_valid || r_wr_trk != SLOT || (watched_open && !r_slot_taken[r_wr_beat]));
+      if (r_stalled) assume (r_wr_valid && r_wr_trk == r_stalled_trk && r_wr_beat == r_stalled_beat &&
+          r_wr_poison == r_stalled_poison);
+    end else begin
+      assume (!alloc_valid || !alloc_stash);
+      if (WATCH_MERGE) assume (!r_wr_valid || r_wr_trk != SLOT);
     end
   end
 
@@ -254,7 +301,7 @@ module gha_dbuf_formal #(
       check_alone <= 1'b0;
     end else begin
       check_merged <= read_watched && wr_done_seen && snp_done_seen;
-      check_alone <= read_watched && wr_done_seen && !snp_got && !snp_in;
+      check_alone <= read_watched && wr_done_seen && !snp_got && !snp_in && !r_watched_got;
       expect_byte <= wr_keep ? wr_byte : snp_byte;
       expect_keep <= wr_keep;
     end
@@ -299,6 +346,9 @@ module gha_dbuf_formal #(
   wire [PTR_W:0] queue_count = dut.u_merge_queue.count_reg;
   wire merge_busy = dut.merge_state_reg != 2'd0;
   wire merge_watched = merge_busy && dut.m_slot_reg == SLOT && dut.m_beat_reg == BEAT;
+  wire merge_mesh = merge_busy && !dut.m_from_r_reg;
+  wire r_held = dut.rm_valid_reg && dut.rm_slot_reg == SLOT && dut.rm_beat_reg == BEAT;
+  wire r_written = r_watched_got && !r_held;
   wire [7:0] merged_byte = dut.merged_reg[BYTE*8+:8];
   wire [7:0] final_byte = wr_keep ? wr_byte : snp_byte;
 
@@ -323,9 +373,9 @@ module gha_dbuf_formal #(
     if (dut.crd_granted_reg != sweep_seen) link_fail[0] = 1'b1;
     if (queue_count > DEPTH) link_fail[1] = 1'b1;
     if (dut.u_merge_queue.wr_ptr_reg != queue_rd_ptr + queue_count[PTR_W-1:0]) link_fail[1] = 1'b1;
-    if (dut.merge_state_reg == 2'd3 || (merge_busy && queue_count == 0)) link_fail[2] = 1'b1;
+    if (dut.merge_state_reg == 2'd3 || (merge_mesh && queue_count == 0)) link_fail[2] = 1'b1;
     queue_head = dut.u_merge_queue.store_reg[queue_rd_ptr];
-    if (merge_busy && (dut.m_slot_reg != queue_head[M_SLOT_LSB+:TRK_W] || dut.m_beat_reg != queue_head[M_BEAT_BIT] ||
+    if (merge_mesh && (dut.m_slot_reg != queue_head[M_SLOT_LSB+:TRK_W] || dut.m_beat_reg != queue_head[M_BEAT_BIT] ||
         dut.m_kind_reg != queue_head[M_KIND_BIT]))
       link_fail[2] = 1'b1;
 
@@ -343,13 +393,41 @@ module gha_dbuf_formal #(
         (dut.u_exec.insert_valid_reg && dut.u_exec.insert_dest_reg == SLOT))
       link_fail[ATOMIC_BIT] = 1'b1;
 
-    // No slot serves a stash here, so no R beat waits for the merge.
-    if (dut.stash_reg != 0 || dut.rm_valid_reg || (merge_busy && dut.m_from_r_reg)) link_fail[23] = 1'b1;
+    // Without a stash no R beat waits for the merge. In the stash proof only the watched slot has
+    // one, and a held R beat is that slot's, taken after a message of its beat, and is the beat
+    // that a merge from R works on.
+    if (!WATCH_STASH && (dut.stash_reg != 0 || dut.rm_valid_reg || (merge_busy && dut.m_from_r_reg)))
+      link_fail[23] = 1'b1;
+    if (r_watched_got != r_slot_taken[BEAT] || (!WATCH_STASH && r_slot_taken != 0)) link_fail[24] = 1'b1;
+    if (WATCH_STASH) begin
+      if (dut.stash_reg != ({{(N_TRK - 1) {1'b0}}, watched_open} << SLOT)) link_fail[23] = 1'b1;
+      if (dut.rm_valid_reg && !(dut.rm_slot_reg == SLOT && r_slot_taken[dut.rm_beat_reg])) link_fail[23] = 1'b1;
+      if (r_held && !(seen_wr || seen_snp)) link_fail[23] = 1'b1;
+      if (r_held && dut.rm_data_reg[BYTE*8+:8] != r_byte) link_fail[23] = 1'b1;
+      if (merge_busy && dut.m_from_r_reg && !(dut.rm_valid_reg && dut.m_slot_reg == dut.rm_slot_reg &&
+          dut.m_beat_reg == dut.rm_beat_reg))
+        link_fail[23] = 1'b1;
+      if (dut.failed_reg[SLOT] != (r_failed || (r_stalled && r_stalled_trk == SLOT && r_stalled_poison)))
+        link_fail[24] = 1'b1;
+      if (r_stalled && r_stalled_trk == SLOT && r_slot_taken[r_stalled_beat]) link_fail[24] = 1'b1;
+      if ((r_slot_taken != 0) && !watched_open) link_fail[24] = 1'b1;
+
+      // R merge of the watched beat: its overlay holds memory's byte unless a message had the
+      // byte when the stored row was read
+      if (merge_watched && dut.m_from_r_reg && dut.merge_state_reg == 2'd2 && !seen_snp && !(seen_wr && wr_keep) &&
+          merged_byte != r_byte)
+        link_fail[25] = 1'b1;
+      if (merge_watched && dut.m_from_r_reg && dut.merge_state_reg == 2'd2 && (written_snp || (written_wr && wr_keep)) &&
+          merged_byte != stored_byte)
+        link_fail[25] = 1'b1;
+      // memory's byte stays in the bank until a message that has the byte is written over it
+      if (r_written && !seen_snp && !(seen_wr && wr_keep) && stored_byte != r_byte) link_fail[25] = 1'b1;
+    end
 
     // the watched slot
     if (dut.partial_reg[SLOT] != watched_open) link_fail[3] = 1'b1;
     if ((wr_got || snp_got) && !watched_open) link_fail[3] = 1'b1;
-    if (dut.full_reg[WATCHED] != seen_snp) link_fail[4] = 1'b1;
+    if (dut.full_reg[WATCHED] != (seen_snp || r_watched_got)) link_fail[4] = 1'b1;
     if (!seen_wr && mask != 0) link_fail[4] = 1'b1;
     if (seen_wr && mask[BYTE] != wr_keep) link_fail[4] = 1'b1;
 
@@ -386,7 +464,7 @@ module gha_dbuf_formal #(
         if (c_watched) link_fail[9] = 1'b1;
       end
     end
-    if (queue_wr != 0 && mask == 0 && !seen_snp) link_fail[9] = 1'b1;
+    if (queue_wr != 0 && mask == 0 && !seen_snp && !r_watched_got) link_fail[9] = 1'b1;
     wr_behind = queue_wr != 0 && queue_snp != 0 && wr_offset > snp_offset;
     if (queue_snp != 0 && snp_keep != !(seen_wr && wr_keep && !wr_behind)) link_fail[8] = 1'b1;
     if (wr_behind && !(in_wr || seen_wr)) link_fail[8] = 1'b1;
@@ -396,10 +474,10 @@ module gha_dbuf_formal #(
     if (seen_wr != (c_wr + queue_wr + written_wr == 1) || (c_wr + queue_wr + written_wr > 1)) link_fail[10] = 1'b1;
     if (seen_snp != (c_snp + queue_snp + written_snp == 1) || (c_snp + queue_snp + written_snp > 1))
       link_fail[11] = 1'b1;
-    if (c_wr && (c_byte != wr_byte || seen_snp)) link_fail[12] = 1'b1;
+    if (c_wr && (c_byte != wr_byte || seen_snp || r_watched_got)) link_fail[12] = 1'b1;
     // An execute write takes the bank only from a WrData beat without strobes.
     if (c_watched && dut.ex_wr_bank[BEAT] && !(c_wr && mask == 0)) link_fail[22] = 1'b1;
-    if (c_snp && (c_byte != snp_byte || (seen_wr && mask != 0))) link_fail[13] = 1'b1;
+    if (c_snp && (c_byte != snp_byte || (seen_wr && mask != 0) || r_watched_got)) link_fail[13] = 1'b1;
 
     // bank contents
     if (written_wr && !written_snp && wr_keep && stored_byte != wr_byte) link_fail[14] = 1'b1;
@@ -408,10 +486,12 @@ module gha_dbuf_formal #(
 
     // A merge of the watched beat reads the stored row and holds the overlay until its write.
     if (merge_watched && dut.merge_state_reg == 2'd1 && bank_read[BYTE*8+:8] != stored_byte) link_fail[18] = 1'b1;
-    if (merge_watched && dut.merge_state_reg == 2'd2 && merged_byte != (queue_head[M_KEEP_LSB+BYTE] ?
-        queue_head[BYTE*8+:8] : stored_byte))
+    if (merge_watched && !dut.m_from_r_reg && dut.merge_state_reg == 2'd2 &&
+        merged_byte != (queue_head[M_KEEP_LSB+BYTE] ? queue_head[BYTE*8+:8] : stored_byte))
       link_fail[19] = 1'b1;
-    if (merge_watched && dut.m_kind_reg == KIND_SNP && !queue_head[M_KEEP_LSB+BYTE] && !written_wr) link_fail[17] = 1'b1;
+    if (merge_watched && !dut.m_from_r_reg && dut.m_kind_reg == KIND_SNP && !queue_head[M_KEEP_LSB+BYTE] &&
+        !written_wr)
+      link_fail[17] = 1'b1;
 
     // done reports
     if (dut.wrdata_done_reg && dut.done_trk_reg == SLOT && !written_wr) link_fail[20] = 1'b1;
@@ -434,6 +514,58 @@ module gha_dbuf_formal #(
   a_alone :
   assert property (@(posedge clk) !rst_n || !WATCH_MERGE || !check_alone || (rdb_data_valid &&
       rdb_strb[BYTE] == expect_keep && (!expect_keep || read_byte == expect_byte)));
+
+  // A read of the watched beat of the stash slot once WrData, both R beats and any owner data are
+  // in gives the requester's byte where its strobe is set, else the owner's, else memory's. After
+  // a failed read memory gets only the requester's and the owner's bytes, and the byte's value is
+  // then checked only where it is written.
+  wire stash_settled = wr_done_seen && (snp_done_seen || (!snp_got && !snp_in)) && r_slot_taken == 2'b11;
+  wire [7:0] stash_byte = wr_keep ? wr_byte : snp_got ? snp_byte : r_byte;
+  wire stash_strobe = !r_failed || wr_keep || snp_got;
+  wire read_watched_a = rda_valid && rda_ready && rda_trk == SLOT && rda_beat == BEAT;
+  reg check_stash_b;
+  reg check_stash_a;
+  reg [7:0] expect_stash_byte;
+  reg expect_stash_strobe;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      check_stash_b <= 1'b0;
+      check_stash_a <= 1'b0;
+    end else begin
+      check_stash_b <= WATCH_STASH && read_watched && stash_settled;
+      check_stash_a <= WATCH_STASH && read_watched_a && stash_settled;
+    end
+    expect_stash_byte <= stash_byte;
+    expect_stash_strobe <= stash_strobe;
+  end
+
+  a_stash_memory_write :
+  assert property (@(posedge clk) !rst_n || !check_stash_b || (rdb_data_valid &&
+      rdb_strb[BYTE] == expect_stash_strobe && (!expect_stash_strobe || read_byte == expect_stash_byte)));
+
+  a_stash_comp_data :
+  assert property (@(posedge clk) !rst_n || !check_stash_a || (rda_data_valid &&
+      (!expect_stash_strobe || rda_data[BYTE*8+:8] == expect_stash_byte)));
+
+  // reachability of the stash checks, run by hand with the stash_reach task: memory's byte merged
+  // under a message, a failed read, and the owner's byte over memory
+  generate
+    if (GROUP == STASH_REACH) begin : g_stash_reach
+      c_stash_held :
+      cover property (@(posedge clk) rst_n && r_held && dut.merge_state_reg == 2'd2 && dut.m_from_r_reg);
+
+      c_stash_memory_byte :
+      cover property (@(posedge clk) rst_n && check_stash_b && expect_stash_strobe && !wr_keep && !snp_got &&
+          dut.seen_wr_reg[WATCHED]);
+
+      c_stash_failed :
+      cover property (@(posedge clk) rst_n && check_stash_b && !expect_stash_strobe);
+
+      c_stash_owner :
+      cover property (@(posedge clk) rst_n && check_stash_a && snp_got && !wr_keep && r_failed);
+    end
+  endgenerate
 
   // reachability of both checks, run by hand with the reach task
   generate
