@@ -220,9 +220,9 @@ Events
 =====  =============  ===============================================================================================================
 Event  Name           Source
 =====  =============  ===============================================================================================================
-26     STASH_SNP      the snoop flit register with a stash opcode, in the cycle of the flit, so it never occurs while no stash snoop is sent
+26     STASH_SNP      the snoop flit register with a stash opcode, in the cycle of the flit
 27     STASH_PULL     a SnpRespPull on the response port, registered in the snoop unit like SNP_RESP
-28     STASH_DECLINE  held at 0, because no SnpResp can answer a stash snoop yet
+28     STASH_DECLINE  a SnpResp from T that answers its stash snoop, registered in the snoop unit like SNP_RESP
 29     STASH_DROP     the decision at S5, registered in the top for the counters like RECALL
 =====  =============  ===============================================================================================================
 
