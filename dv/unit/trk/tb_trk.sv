@@ -2386,6 +2386,13 @@ module tb_trk;
       $display("  hf_q %p wake_q %p fill_q %p arrivals %0d", hf_q, wake_q, fill_q, arrivals.size());
       $finish;
     end
+    // every stray CompAck sent so far has been logged
+    repeat (4) one_cycle();
+    if (err_expected != 0) begin
+      fail($sformatf("%0d unexpected CompAcks not logged", err_expected));
+      err_expected = 0;
+      err_src_q.delete();
+    end
   endtask
 
   // Atomics mixed with other requests over four lines, so that many are appended behind a head
