@@ -352,7 +352,8 @@ module gha_trk_chain #(
 
   // A live stash raises its own FINAL from registers once T and memory are done. The request
   // waits in a register and enters in a cycle without an answer's raise, because the queue
-  // takes one op a cycle. It always goes through the head register, never straight to issue.
+  // takes one op a cycle. The op always goes through the head register, and the head's set is
+  // read for both sources ahead of the select, so the raise only picks between them.
   reg stash_hold_valid_reg;
   reg [TRK_W-1:0] stash_hold_trk_reg;
   wire stash_push = stash_hold_valid_reg && !rsp_trigger;
@@ -362,7 +363,7 @@ module gha_trk_chain #(
     if (!rst_n) begin
       stash_hold_valid_reg <= 1'b0;
     end else if (stash_hold_valid_reg) begin
-      stash_hold_valid_reg <= rsp_trigger;
+      stash_hold_valid_reg <= !stash_push;
     end else begin
       stash_hold_valid_reg <= stash_fin_valid;
     end
@@ -426,7 +427,7 @@ module gha_trk_chain #(
         hf_head_set_reg <= set_arr[hf_rest_head];
       end else begin
         hf_head_trk_reg <= hf_push_trk;
-        hf_head_set_reg <= set_arr[hf_push_trk];
+        hf_head_set_reg <= stash_push ? set_arr[stash_hold_trk_reg] : set_arr[ack_trk];
       end
     end
   end
