@@ -65,7 +65,8 @@ module gha_dbuf_checker #(
     input logic rm_valid_reg,
     input logic [$clog2(N_TRK)-1:0] rm_slot_reg,
     input logic m_from_r_reg,
-    input logic merge_pop
+    input logic merge_pop,
+    input logic r_merge_mask
 );
 
   localparam CREDITS = `GHA_DAT_IN_CREDITS;
@@ -125,6 +126,8 @@ module gha_dbuf_checker #(
   assert property (@(posedge clk) disable iff (!rst_n)
       rm_valid_reg |-> !(rda_valid && rda_ready && rda_trk == rm_slot_reg) &&
           !(rdb_valid && rdb_ready && rdb_trk == rm_slot_reg));
+  a_stash_mask_lookup :
+  assert property (@(posedge clk) disable iff (!rst_n) r_merge_mask |-> !(rdb_valid && rdb_ready));
   a_stash_held_until_merged :
   assert property (@(posedge clk) disable iff (!rst_n)
       (rm_valid_reg && !(merge_wr_fire && m_from_r_reg)) |=> rm_valid_reg);
@@ -240,5 +243,6 @@ bind gha_dbuf gha_dbuf_checker #(
     .rm_valid_reg      (rm_valid_reg),
     .rm_slot_reg       (rm_slot_reg),
     .m_from_r_reg      (m_from_r_reg),
-    .merge_pop         (merge_pop)
+    .merge_pop         (merge_pop),
+    .r_merge_mask      (r_merge_mask)
 );

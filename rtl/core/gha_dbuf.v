@@ -172,6 +172,7 @@ module gha_dbuf #(
   reg [N_TRK-1:0] msg_poison_wr_reg;
   reg [N_TRK-1:0] msg_poison_snp_reg;
   reg [N_TRK*BEATS*BE_W-1:0] mask_reg;
+  reg [N_TRK*BEATS-1:0] whole_wr_reg;
   reg [N_TRK-1:0] partial_reg;
   reg [N_TRK-1:0] atomic_reg;
   reg [N_TRK-1:0] stash_reg;
@@ -359,9 +360,13 @@ module gha_dbuf #(
   end
 
   // An R beat keeps only the bytes that no message of its slot has brought so far. Those that
-  // come later are queued behind it and overwrite it.
-  wire [BE_W-1:0] rm_keep = ~(mask_reg[{m_idx, {$clog2(BE_W) {1'b0}}}+:BE_W] |
-      {BE_W{seen_snp_reg[m_idx]}});
+  // come later are queued behind it and overwrite it. It looks up the requester's mask through
+  // client B's multiplexer, which gives way to it for that cycle, because a second multiplexer
+  // over every beat of every slot would be as large as that one.
+  wire r_merge_mask = (merge_state_reg == MERGE_READ) && m_from_r_reg;
+  wire [IDX_W-1:0] mask_idx = r_merge_mask ? m_idx : {rdb_trk, rdb_beat};
+  wire [BE_W-1:0] shared_mask = mask_reg[{mask_idx, {$clog2(BE_W) {1'b0}}}+:BE_W];
+  wire [BE_W-1:0] rm_keep = ~(shared_mask | {BE_W{seen_snp_reg[m_idx]}});
   wire [BE_W-1:0] overlay_keep = m_from_r_reg ? rm_keep : m_keep;
   wire [DATA_W-1:0] overlay_data = m_from_r_reg ? rm_data_reg : m_data;
 
@@ -397,10 +402,14 @@ module gha_dbuf #(
   wire r_stash_wait = r_stash && (rm_valid_reg || r_meets_dec);
 
   // R beats wait for a mesh or merge write to their bank
-  wire r_blocked = (c_valid_reg && (c_beat_reg == r_wr_beat)) ||
-      (merge_wr_fire && !m_operand_reg && (m_beat == r_wr_beat)) || ex_wr_bank[r_wr_beat] ||
-      r_stash_wait;
+  wire r_bank_busy = (c_valid_reg && (c_beat_reg == r_wr_beat)) ||
+      (merge_wr_fire && !m_operand_reg && (m_beat == r_wr_beat)) || ex_wr_bank[r_wr_beat];
+  wire r_blocked = r_bank_busy || r_stash_wait;
   wire r_fire = r_wr_valid && !r_blocked;
+
+  // The poison flags of the other slots take the R beat without the stash wait, which is always
+  // clear for them. That keeps the stash lookup off their wide enable.
+  wire r_fire_plain = r_wr_valid && !r_bank_busy;
   wire [IDX_W-1:0] r_idx = {r_wr_trk, r_wr_beat};
 
   // A stash slot's R beat is written whole while its beat has no mesh data yet, and otherwise
@@ -458,7 +467,7 @@ module gha_dbuf #(
       wire e_rd = ex_rd_bank[bank];
       wire m_rd = merge_rd && !src_operand && (src_beat == BANK_ID);
       wire a_req = rda_valid && !ex_valid && !rda_held && (rda_beat == BANK_ID);
-      wire b_req = rdb_valid && !rdb_held && (rdb_beat == BANK_ID);
+      wire b_req = rdb_valid && !rdb_held && !r_merge_mask && (rdb_beat == BANK_ID);
       assign a_grant[bank] = a_req && !m_rd && (!b_req || !prio_b_reg[bank]);
       assign b_grant[bank] = b_req && !ex_claim[bank] && !m_rd && (!a_req || prio_b_reg[bank]);
       wire rd_en = e_rd || m_rd || a_grant[bank] || b_grant[bank];
@@ -525,6 +534,7 @@ module gha_dbuf #(
   reg [N_TRK-1:0] msg_poison_wr_next;
   reg [N_TRK-1:0] msg_poison_snp_next;
   reg [N_TRK*BEATS*BE_W-1:0] mask_next;
+  reg [N_TRK*BEATS-1:0] whole_wr_next;
   reg [N_TRK-1:0] operand_beat_next;
   reg [N_TRK-1:0] dirty_next;
   reg [N_TRK-1:0] failed_next;
@@ -541,6 +551,7 @@ module gha_dbuf #(
     msg_poison_wr_next = msg_poison_wr_reg;
     msg_poison_snp_next = msg_poison_snp_reg;
     mask_next = mask_reg;
+    whole_wr_next = whole_wr_reg;
     operand_beat_next = operand_beat_reg;
     dirty_next = dirty_reg;
     failed_next = failed_reg;
@@ -554,6 +565,7 @@ module gha_dbuf #(
         operand_beat_next[dec_slot] = in_beat_reg;
       end else begin
         mask_next[{dec_idx, {$clog2(BE_W) {1'b0}}}+:BE_W] = dec_be;
+        whole_wr_next[dec_idx] = (dec_be == {BE_W{1'b1}});
       end
     end
     if (dec_take && dec_is_snp) begin
@@ -587,7 +599,7 @@ module gha_dbuf #(
     // stash slot keeps the poison of its messages alone, and its failed read is applied per
     // byte when the slot is read.
     for (entry = 0; entry < N_TRK * BEATS; entry = entry + 1) begin
-      if (r_fire && (r_idx == entry[IDX_W-1:0]) && !stash_reg[entry/BEATS] &&
+      if (r_fire_plain && (r_idx == entry[IDX_W-1:0]) && !stash_reg[entry/BEATS] &&
           !(atomic_reg[entry/BEATS] && seen_snp_reg[entry])) begin
         beat_poison_next[entry] = r_wr_poison;
       end
@@ -619,6 +631,7 @@ module gha_dbuf #(
         msg_poison_wr_next[slot] = 1'b0;
         msg_poison_snp_next[slot] = 1'b0;
         mask_next[slot*BEATS*BE_W+:BEATS*BE_W] = {(BEATS * BE_W) {1'b0}};
+        whole_wr_next[slot*BEATS+:BEATS] = {BEATS{1'b0}};
         dirty_next[slot] = 1'b0;
         failed_next[slot] = 1'b0;
       end
@@ -636,6 +649,7 @@ module gha_dbuf #(
       msg_poison_wr_reg <= {N_TRK{1'b0}};
       msg_poison_snp_reg <= {N_TRK{1'b0}};
       mask_reg <= {(N_TRK * BEATS * BE_W) {1'b0}};
+      whole_wr_reg <= {(N_TRK * BEATS) {1'b0}};
       dirty_reg <= {N_TRK{1'b0}};
       failed_reg <= {N_TRK{1'b0}};
     end else begin
@@ -648,6 +662,7 @@ module gha_dbuf #(
       msg_poison_wr_reg <= msg_poison_wr_next;
       msg_poison_snp_reg <= msg_poison_snp_next;
       mask_reg <= mask_next;
+      whole_wr_reg <= whole_wr_next;
       dirty_reg <= dirty_next;
       failed_reg <= failed_next;
     end
@@ -722,18 +737,18 @@ module gha_dbuf #(
   reg rdb_bank_reg;
   reg [BE_W-1:0] rdb_strb_reg;
   wire [IDX_W-1:0] rdb_idx = {rdb_trk, rdb_beat};
-  wire [BE_W-1:0] rdb_mask = mask_reg[{rdb_idx, {$clog2(BE_W) {1'b0}}}+:BE_W];
+  wire [BE_W-1:0] rdb_mask = shared_mask;
 
   // After a failed read a stash slot's beat is poisoned where it needed memory, and memory is
   // written with the requester's bytes and the owner's beats alone.
-  wire [BEATS*BE_W-1:0] rda_slot_mask = mask_reg[rda_trk*BEATS*BE_W+:BEATS*BE_W];
+  wire [BEATS-1:0] rda_slot_whole = whole_wr_reg[rda_trk*BEATS+:BEATS];
   wire [BEATS-1:0] rda_slot_snp = seen_snp_reg[rda_trk*BEATS+:BEATS];
   wire rda_failed_stash = stash_reg[rda_trk] && failed_reg[rda_trk];
   wire [BEATS-1:0] rda_slot_poison;
   genvar poison_beat;
   generate
     for (poison_beat = 0; poison_beat < BEATS; poison_beat = poison_beat + 1) begin : g_poison
-      wire needed_read = !rda_slot_snp[poison_beat] && !(&rda_slot_mask[poison_beat*BE_W+:BE_W]);
+      wire needed_read = !rda_slot_snp[poison_beat] && !rda_slot_whole[poison_beat];
       assign rda_slot_poison[poison_beat] = beat_poison_reg[rda_trk*BEATS+poison_beat] ||
           (rda_failed_stash && needed_read);
     end
