@@ -351,12 +351,13 @@ module gha_trk_chain #(
   wire rsp_trigger = ack_trigger || snp_trigger;
 
   // A live stash raises its own FINAL from registers once T and memory are done. The request
-  // waits in a register and enters in a cycle without an answer's raise, because the queue
-  // takes one op a cycle. The op always goes through the head register, and the head's set is
-  // read for both sources ahead of the select, so the raise only picks between them.
+  // waits in a register and enters the queue in a cycle with no answer on the port, since the
+  // queue takes one op a cycle. It tests the port's valid bits rather than the answer's raise,
+  // which would put the armed lookup in front of the select of the head's set. The op always
+  // goes through the head register.
   reg stash_hold_valid_reg;
   reg [TRK_W-1:0] stash_hold_trk_reg;
-  wire stash_push = stash_hold_valid_reg && !rsp_trigger;
+  wire stash_push = stash_hold_valid_reg && !ack_valid && !resp_valid;
   assign stash_fin_ready = !stash_hold_valid_reg;
 
   always @(posedge clk) begin
