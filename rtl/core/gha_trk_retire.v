@@ -215,13 +215,17 @@ module gha_trk_retire #(
   wire sf_pick_valid;
   wire [N_TRK-1:0] sf_pick_onehot;
   wire [TRK_W-1:0] sf_pick_index;
+  wire [N_TRK-1:0] sf_pick_above;
+  wire sf_high_valid;
+  wire [N_TRK-1:0] sf_high_onehot;
+  wire [TRK_W-1:0] sf_high_index;
+  wire [N_TRK-1:0] sf_high_above;
   // verilator lint_off UNUSEDSIGNAL
   // The job picks take the lowest entry and need no mask above it.
   wire [N_TRK-1:0] mw_pick_above;
   wire [N_TRK-1:0] egr2_pick_above;
   wire [N_TRK-1:0] rc_pick_above;
   wire [N_TRK-1:0] wc_pick_above;
-  wire [N_TRK-1:0] sf_pick_above;
   // verilator lint_on UNUSEDSIGNAL
 
   gha_trk_pick #(
@@ -264,6 +268,10 @@ module gha_trk_retire #(
       .index(wc_pick_index)
   );
 
+  // Stash FINALs are picked round robin, the lowest due entry above the last pick first, so that
+  // a stream of low entries cannot hold a high one back.
+  reg [N_TRK-1:0] sf_mask_reg;
+
   gha_trk_pick #(
       .N(N_TRK)
   ) u_sf_pick (
@@ -274,8 +282,28 @@ module gha_trk_retire #(
       .index(sf_pick_index)
   );
 
+  gha_trk_pick #(
+      .N(N_TRK)
+  ) u_sf_high_pick (
+      .req(stash_fin_req & sf_mask_reg),
+      .valid(sf_high_valid),
+      .onehot(sf_high_onehot),
+      .above(sf_high_above),
+      .index(sf_high_index)
+  );
+
+  wire [N_TRK-1:0] sf_onehot = sf_high_valid ? sf_high_onehot : sf_pick_onehot;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      sf_mask_reg <= {N_TRK{1'b1}};
+    end else if (stash_fin_ready && sf_pick_valid) begin
+      sf_mask_reg <= sf_high_valid ? sf_high_above : sf_pick_above;
+    end
+  end
+
   assign stash_fin_valid = sf_pick_valid;
-  assign stash_fin_trk = sf_pick_index;
+  assign stash_fin_trk = sf_high_valid ? sf_high_index : sf_pick_index;
 
   reg mw_sel_valid_reg;
   reg [TRK_W-1:0] mw_sel_trk_reg;
@@ -298,7 +326,7 @@ module gha_trk_retire #(
   wire [N_TRK-1:0] mw_taken = mw_sel_load ? mw_pick_onehot : {N_TRK{1'b0}};
   wire [N_TRK-1:0] egr2_taken = egr2_sel_load ? egr2_pick_onehot : {N_TRK{1'b0}};
   wire [N_TRK-1:0] rc_taken = rc_pick_onehot;
-  wire [N_TRK-1:0] sf_taken = stash_fin_ready ? sf_pick_onehot : {N_TRK{1'b0}};
+  wire [N_TRK-1:0] sf_taken = stash_fin_ready ? sf_onehot : {N_TRK{1'b0}};
 
   // A retry decided at S5 goes out at once; a finished wildcard broadcast
   // waits for a cycle without one.
@@ -372,7 +400,6 @@ module gha_trk_retire #(
       reg stash_dat_owed_reg;
       reg stash_dat_sent_reg;
       reg stash_ack_in_reg;
-      reg stash_fin_req_reg;
 
       // memory write once its data is in
       wire is_ptl = (opcode == `GHA_REQ_WRITE_UNIQUE_PTL);
@@ -409,7 +436,7 @@ module gha_trk_retire #(
           snoops_ok && !wrdata_pend_reg && !rd_pend_reg && entry_written;
       wire stash_ack_wait = stash_live[e] && stash_pulled[e] && stash_dat_sent_reg && !stash_ack_in_reg;
       wire stash_t_done = stash_answered[e] && (!stash_pulled[e] || stash_ack_in_reg);
-      wire stash_fin_fire = stash_live[e] && final_pend_reg && !hf_wait_reg && decided_reg && stash_t_done &&
+      wire stash_fin_due = stash_live[e] && final_pend_reg && !hf_wait_reg && decided_reg && stash_t_done &&
           snoops_ok && !wrdata_pend_reg && !rd_pend_reg && mw_all_done && entry_written;
 
       // recall done, wildcard broadcast done
@@ -465,7 +492,6 @@ module gha_trk_retire #(
           stash_dat_owed_reg <= 1'b0;
           stash_dat_sent_reg <= 1'b0;
           stash_ack_in_reg <= 1'b0;
-          stash_fin_req_reg <= 1'b0;
         end else begin
           // decision at S5, or a recall started by the miss's own decision
           if (upd_hit) begin
@@ -529,7 +555,7 @@ module gha_trk_retire #(
           end else if (head_hit) begin
             final_pend_reg <= 1'b0;
           end
-          if (hf_hit || stash_fin_fire) begin
+          if (hf_hit || sf_taken[e]) begin
             hf_wait_reg <= 1'b1;
           end else if (head_hit) begin
             hf_wait_reg <= 1'b0;
@@ -629,11 +655,6 @@ module gha_trk_retire #(
           if (stash_ack_hit) begin
             stash_ack_in_reg <= 1'b1;
           end
-          if (stash_fin_fire) begin
-            stash_fin_req_reg <= 1'b1;
-          end else if (sf_taken[e]) begin
-            stash_fin_req_reg <= 1'b0;
-          end
 
           if (rc_fire) begin
             rc_done_sent_reg <= 1'b1;
@@ -660,7 +681,7 @@ module gha_trk_retire #(
       assign mw_req[e] = mw_req_reg;
       assign egr2_req[e] = egr2_req_reg || dbid_req_reg || stash_dat_req_reg;
       assign stash_dat_only[e] = stash_dat_req_reg && !egr2_req_reg && !dbid_req_reg;
-      assign stash_fin_req[e] = stash_fin_req_reg;
+      assign stash_fin_req[e] = stash_fin_due;
       assign stash_ack_ok[e] = stash_ack_wait && (ack_src == stash_tgt_arr[e]);
       assign stash_ack_in[e] = stash_ack_in_reg;
       assign stash_dat_sent[e] = stash_dat_sent_reg;
@@ -692,7 +713,7 @@ module gha_trk_retire #(
       assign ready[e] = busy[e] && !closing[e] && decided_reg && !snp_pend_reg && !ack_pend_reg &&
           !wrdata_pend_reg && snoops_ok && !rd_pend_reg && mw_all_done && !final_pend_reg &&
           !hf_wait_reg && !fill_pend_reg && !retry_pend_reg && !(wildcard_reg && !wildcard_done_reg) &&
-          !owes_message[e] && !stash_fin_req_reg && (!stash_live[e] || stash_t_done);
+          !owes_message[e] && (!stash_live[e] || stash_t_done);
     end
   endgenerate
 

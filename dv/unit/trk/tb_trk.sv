@@ -625,6 +625,8 @@ module tb_trk;
   bit m_st_ack_before_b[N_TRK];
   longint m_st_go_cycle[N_TRK];
   longint m_st_fin_ok_cycle[N_TRK];
+  int m_st_fin_idle[N_TRK];
+  longint n_stash_fin_wait_max;
   longint t_st_rsp[N_TRK];
   longint t_st_dat[N_TRK];
   longint t_st_ack[N_TRK];
@@ -1749,14 +1751,21 @@ module tb_trk;
   // every done tracker must be freed in bounded time
   task automatic check_liveness();
     for (int t = 0; t < N_TRK; t++) begin
+      // The raise waits for a cycle with no answer on the response port, so only such cycles
+      // count towards its bound.
       if (stash_final_ok(t) && !m_st_fin_raised[t]) begin
         if (m_st_fin_ok_cycle[t] == 0) m_st_fin_ok_cycle[t] = cycle;
-        else if (cycle - m_st_fin_ok_cycle[t] > 16) begin
-          fail($sformatf("stash FINAL of %0d due but not raised", t));
-          m_st_fin_ok_cycle[t] = cycle;
+        if (!ack_valid && !resp_valid) m_st_fin_idle[t]++;
+        if (m_st_fin_idle[t] > 16) begin
+          fail($sformatf("stash FINAL of %0d due for %0d cycles without an answer on the port, not raised", t,
+                         m_st_fin_idle[t]));
+          m_st_fin_idle[t] = 0;
         end
       end else begin
+        if (m_st_fin_ok_cycle[t] != 0 && cycle - m_st_fin_ok_cycle[t] > n_stash_fin_wait_max)
+          n_stash_fin_wait_max = cycle - m_st_fin_ok_cycle[t];
         m_st_fin_ok_cycle[t] = 0;
+        m_st_fin_idle[t] = 0;
       end
       if (m_busy[t] && m_stash[t] && cycle >= m_st_go_cycle[t] + 2 && !req_live[m_st_tgt[t]])
         fail($sformatf("live stash of %0d does not name its target %0d in req_live", t, m_st_tgt[t]));
@@ -2119,6 +2128,7 @@ module tb_trk;
     m_st_ack_before_b[t] = 0;
     m_st_go_cycle[t] = 0;
     m_st_fin_ok_cycle[t] = 0;
+    m_st_fin_idle[t] = 0;
     t_st_rsp[t] = 0;
     t_st_dat[t] = 0;
     t_st_ack[t] = 0;
@@ -2461,6 +2471,7 @@ module tb_trk;
              n_stash_ack_before_b);
     $display("stash: %0d FINAL ops, %0d CompAcks from another requester, %0d from T too early, %0d late Bs, %0d failed reads, %0d partial writes",
              n_stash_final, n_stash_wrong_ack, n_stash_early_ack, n_stash_late_b, n_stash_rd_err, n_stash_ptl_held);
+    $display("stash: longest wait of a due FINAL for its raise %0d cycles", n_stash_fin_wait_max);
     if (p_stash > 0 && (n_stash_go == 0 || n_stash_once == 0 || n_stash_dropped == 0 || n_stash_pull == 0 ||
         n_stash_decline == 0 || n_stash_dat == 0 || n_stash_ack == 0 || n_stash_ack_before_b == 0 ||
         n_stash_final == 0 || n_stash_wrong_ack == 0 || n_stash_early_ack == 0 || n_stash_late_b == 0 ||
