@@ -400,6 +400,7 @@ module gha_trk_retire #(
       reg stash_dat_owed_reg;
       reg stash_dat_sent_reg;
       reg stash_ack_in_reg;
+      reg stash_fin_due_reg;
 
       // memory write once its data is in
       wire is_ptl = (opcode == `GHA_REQ_WRITE_UNIQUE_PTL);
@@ -492,6 +493,7 @@ module gha_trk_retire #(
           stash_dat_owed_reg <= 1'b0;
           stash_dat_sent_reg <= 1'b0;
           stash_ack_in_reg <= 1'b0;
+          stash_fin_due_reg <= 1'b0;
         end else begin
           // decision at S5, or a recall started by the miss's own decision
           if (upd_hit) begin
@@ -655,6 +657,9 @@ module gha_trk_retire #(
           if (stash_ack_hit) begin
             stash_ack_in_reg <= 1'b1;
           end
+          // The due bit is registered ahead of the pick, and an entry taken now must not stay due
+          // while its hf_wait is still being set.
+          stash_fin_due_reg <= stash_fin_due && !sf_taken[e];
 
           if (rc_fire) begin
             rc_done_sent_reg <= 1'b1;
@@ -681,7 +686,7 @@ module gha_trk_retire #(
       assign mw_req[e] = mw_req_reg;
       assign egr2_req[e] = egr2_req_reg || dbid_req_reg || stash_dat_req_reg;
       assign stash_dat_only[e] = stash_dat_req_reg && !egr2_req_reg && !dbid_req_reg;
-      assign stash_fin_req[e] = stash_fin_due;
+      assign stash_fin_req[e] = stash_fin_due_reg;
       assign stash_ack_ok[e] = stash_ack_wait && (ack_src == stash_tgt_arr[e]);
       assign stash_ack_in[e] = stash_ack_in_reg;
       assign stash_dat_sent[e] = stash_dat_sent_reg;
