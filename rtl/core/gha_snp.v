@@ -163,6 +163,7 @@ module gha_snp #(
   reg [N_TRK-1:0] stash_shared_reg;
   reg st_rd_reg;
   reg [TRK_W-1:0] st_trk_reg;
+  wire [`GHA_LINE_W-1:0] st_line;
   reg ss_valid_reg;
   reg done_valid_reg;
   reg [TRK_W-1:0] done_trk_reg;
@@ -276,13 +277,13 @@ module gha_snp #(
   wire held_rest_any = held_send ? (held_fwd_valid ? held_inv_seen : held_inv_many)
                                  : (held_fwd_valid || held_inv_seen);
 
-  // The read decision ignores the stash port as well. When a stash snoop from the decision takes
-  // the cycle of a held job's last flit, that flit stays in the current job and the job just read
-  // waits in the table's read data, which holds until the next read. Both reads wait until then.
+  // The read decision ignores the stash flits as well. When a stash snoop takes the cycle of a held
+  // job's last flit, that flit stays in the current job and the job just read waits in the table's
+  // read data, which holds until the next read. The next read waits until then.
   wire rd_waits = rd_pending_reg && cur_valid_reg;
 
-  // Stored stash pick, one at a time through the table read port, round robin from the tracker
-  // after the last one picked. The lowest request is isolated by the carry of an increment, which
+  // Stored stash pick, one at a time from the stash line store, round robin from the tracker after
+  // the last one picked. The lowest request is isolated by the carry of an increment, which
   // synthesis builds as a tree, rather than by a chain through every tracker.
   reg [TRK_W-1:0] st_last_reg;
   reg [N_TRK-1:0] st_above;
@@ -297,7 +298,7 @@ module gha_snp #(
   wire [N_TRK-1:0] st_above_ready = stash_ready_reg & st_above;
   wire [N_TRK-1:0] st_candidates = (|st_above_ready) ? st_above_ready : stash_ready_reg;
   wire [N_TRK-1:0] st_grant = st_candidates & (~st_candidates + {{(N_TRK - 1) {1'b0}}, 1'b1});
-  wire st_pick = (|stash_ready_reg) && !st_rd_reg && !rd_waits;
+  wire st_pick = (|stash_ready_reg) && !st_rd_reg;
 
   always @(*) begin
     st_pick_trk = {TRK_W{1'b0}};
@@ -306,7 +307,7 @@ module gha_snp #(
     end
   end
 
-  wire start_read = !queue_empty && !st_rd_reg && !st_pick && !rd_waits && !(held_valid && held_rest_any);
+  wire start_read = !queue_empty && !rd_waits && !(held_valid && held_rest_any);
   wire queue_push = sj_valid && !use_bypass;
 
   always @(posedge clk) begin
@@ -363,7 +364,7 @@ module gha_snp #(
       m_snp_opcode_reg <= st_opcode;
       m_snp_tgt_reg <= st_tgt;
       m_snp_htid_reg <= st_trk_reg;
-      m_snp_line_reg <= table_rd_data[JOB_LINE_LSB+:`GHA_LINE_W];
+      m_snp_line_reg <= st_line;
       m_snp_fwd_id_reg <= {REQ_W{1'b0}};
       m_snp_fwd_txn_reg <= {`GHA_TXN_W{1'b0}};
       m_snp_ack_to_req_reg <= 1'b0;
@@ -414,13 +415,6 @@ module gha_snp #(
       .count(queue_count)
   );
 
-  // A stash snoop that cannot leave at once keeps its line in its tracker's row. Its decision
-  // gives no job, or a job of the same line, and the tracker gets no other job while the stash
-  // waits, so the row is not needed for anything else then.
-  wire ss_keep = ss_valid && !send_ss;
-  wire table_write = queue_push || ss_keep;
-  wire [TRK_W-1:0] table_wr_trk = sj_valid ? sj_trk : ss_trk;
-
   wire [JOB_W-1:0] sj_record = {
     sj_ack_to_req,
     sj_inv_opcode,
@@ -430,7 +424,7 @@ module gha_snp #(
     sj_fwd_valid,
     sj_req_txn,
     sj_req,
-    sj_valid ? sj_line : ss_line
+    sj_line
   };
 
   gha_ram_1r1w #(
@@ -438,12 +432,30 @@ module gha_snp #(
       .WIDTH(JOB_W)
   ) u_job_table (
       .clk(clk),
-      .wr_en(table_write),
-      .wr_addr(table_wr_trk),
+      .wr_en(queue_push),
+      .wr_addr(sj_trk),
       .wr_data(sj_record),
-      .rd_en(start_read || st_pick),
-      .rd_addr(st_pick ? st_pick_trk : queue_head),
+      .rd_en(start_read),
+      .rd_addr(queue_head),
       .rd_data(table_rd_data)
+  );
+
+  // A stash snoop that cannot leave at once keeps its line in a store of its own. A victim recall
+  // gives its job to another tracker in the stash's decision, so the job table's write port can be
+  // taken by that job in the same cycle.
+  wire ss_keep = ss_valid && !send_ss;
+
+  gha_ram_1r1w #(
+      .DEPTH(N_TRK),
+      .WIDTH(`GHA_LINE_W)
+  ) u_stash_lines (
+      .clk(clk),
+      .wr_en(ss_keep),
+      .wr_addr(ss_trk),
+      .wr_data(ss_line),
+      .rd_en(st_pick),
+      .rd_addr(st_pick_trk),
+      .rd_data(st_line)
   );
 
   // stash snoops held for their job and ready to send
