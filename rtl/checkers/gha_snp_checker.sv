@@ -161,12 +161,14 @@ module gha_snp_checker #(
   assert property (@(posedge clk) disable iff (!rst_n) ss_valid |-> ss_is_stash_op);
   a_stash_online :
   assert property (@(posedge clk) disable iff (!rst_n) ss_valid |-> online[ss_tgt] && sweep_done);
+  // A job beside a stash snoop is either the stash tracker's own, on the same line, or the
+  // victim recall of T's new entry, on another tracker and line.
   a_stash_with_its_job :
   assert property (@(posedge clk) disable iff (!rst_n)
-      (ss_valid && sj_valid) |-> (sj_trk == ss_trk) && (sj_line == ss_line));
+      (ss_valid && sj_valid) |-> ((sj_trk == ss_trk) ? (sj_line == ss_line) : (sj_line != ss_line)));
   a_stash_after_job_has_job :
   assert property (@(posedge clk) disable iff (!rst_n)
-      (ss_valid && ss_after_job) |-> sj_valid && !sj_ack_to_req && (sj_home_cnt != '0));
+      (ss_valid && ss_after_job) |-> sj_valid && (sj_trk == ss_trk) && !sj_ack_to_req && (sj_home_cnt != '0));
 
   // A model of what each tracker still owes or expects, taken from the ports alone: job flits
   // not yet sent, answers not yet in, and the stash snoop given, sent and answered.

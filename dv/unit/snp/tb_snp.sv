@@ -195,6 +195,8 @@ module tb_snp;
   int unsigned stash_after_job_given = 0;
   int unsigned stash_alone_given = 0;
   int unsigned stash_stored = 0;
+  int unsigned stash_beside_recall = 0;
+  int unsigned stash_kept_beside_queued = 0;
   int unsigned stash_flits = 0;
   int unsigned stash_bypass_checked = 0;
   int unsigned stash_pulls = 0;
@@ -411,6 +413,21 @@ module tb_snp;
           sj_valid = 1'b1;
           if ($urandom_range(5) == 0) begin
             make_stash(sj_trk, 1'b1, !sj_ack_to_req && $urandom_range(1));
+          end else if ($urandom_range(3) == 0) begin
+            // the job stands for the victim recall of T's new entry, on another tracker and line
+            int trk;
+            trk = $urandom_range(N_TRK - 1);
+            if (tracker_free(trk)) begin
+              make_stash(trk, 1'b0, 1'b0);
+              if (ss_valid) begin
+                if (ss_line == sj_line) ss_line[0] = ~ss_line[0];
+                st_line[trk] = ss_line;
+                stash_alone_given--;
+                stash_beside_recall++;
+                if (credits_now == 0 && flits_expected.size() > $countones(sj_inv_mask) + sj_fwd_valid)
+                  stash_kept_beside_queued++;
+              end
+            end
           end
           // nothing queued and a credit in hand: the flit must leave in the next cycle, unless a
           // stash snoop of the same decision goes first
@@ -577,11 +594,14 @@ module tb_snp;
     $display("tb_snp: %0d last SnpResps flagged in their port cycle", resp_last_seen);
     $display("tb_snp: %0d stash snoops given (%0d after their job, %0d alone, %0d without a credit), %0d sent, %0d bypass checks",
              stash_given, stash_after_job_given, stash_alone_given, stash_stored, stash_flits, stash_bypass_checked);
+    $display("tb_snp: %0d stash snoops beside another tracker's job, %0d of them kept without a credit while that job was queued",
+             stash_beside_recall, stash_kept_beside_queued);
     $display("tb_snp: %0d pulls, %0d declines, %0d stash answers with data and %0d stray pulls logged",
              pulls_sent, declines_sent, stash_data_errors, stray_pulls);
     if (resp_last_seen != dones_seen) fail($sformatf("%0d last SnpResps for %0d rounds done", resp_last_seen, dones_seen));
     if (errors == 0 && jobs_sent > 100 && dones_seen > 50 && bypass_checked > 10 && bad_seen > 5 &&
         stash_flits > 50 && stash_after_job_given > 10 && stash_alone_given > 10 && stash_stored > 3 &&
+        stash_beside_recall > 10 && stash_kept_beside_queued > 3 &&
         stash_bypass_checked > 10 && pulls_sent > 10 && declines_sent > 10 && stash_data_errors > 2 && stray_pulls > 5)
       $display("tb_snp: 1 passed, 0 failed");
     else begin
@@ -672,8 +692,8 @@ module tb_snp;
         end else begin
           if (m_snp_opcode != st_op[trk] || m_snp_tgt != st_tgt[trk] || m_snp_addr != {st_line[trk], 6'b0} ||
               m_snp_fwd_id != 0 || m_snp_fwd_txn_id != 0 || m_snp_ack_to_req !== 1'b0)
-            fail($sformatf("stash snoop of tracker %0d: op %0d tgt %0d, expected op %0d tgt %0d", trk,
-                           m_snp_opcode, m_snp_tgt, st_op[trk], st_tgt[trk]));
+            fail($sformatf("stash snoop of tracker %0d: op %0d tgt %0d line %0h, expected op %0d tgt %0d line %0h", trk,
+                           m_snp_opcode, m_snp_tgt, m_snp_addr[`GHA_ADDR_W-1:6], st_op[trk], st_tgt[trk], st_line[trk]));
           if (st_after_job[trk] && (answers_left[trk] != 0 || flits_left[trk] != 0))
             fail($sformatf("stash snoop of tracker %0d before its job's last answer (%0d flits, %0d answers left)",
                            trk, flits_left[trk], answers_left[trk]));
