@@ -252,8 +252,10 @@ module gha_snp #(
 
   wire rest_fwd_valid = src_fwd_valid && !send_fwd;
   wire [N_REQ-1:0] rest_inv_mask = send_inv ? (src_inv_mask & ~inv_onehot) : src_inv_mask;
-  wire rest_any = rest_fwd_valid || (|rest_inv_mask);
-  wire cur_valid_next = src_valid && rest_any;
+  // send_job settles late, behind the stash port, so it only selects between the rest of the job
+  // after a flit and the whole job.
+  wire sent_rest_any = src_fwd_valid ? (|src_inv_mask) : (|(src_inv_mask & ~inv_onehot));
+  wire cur_valid_next = src_valid && (send_job ? sent_rest_any : src_any);
 
   // The table is read only while the queue holds a job, and then no new job can bypass it, so the
   // read decision looks at the held job alone. That keeps the job port off the queue pointers.
@@ -283,27 +285,54 @@ module gha_snp #(
   wire rd_waits = rd_pending_reg && cur_valid_reg;
 
   // Stored stash pick, one at a time from the stash line store, round robin from the tracker after
-  // the last one picked. The lowest request is isolated by the carry of an increment, which
-  // synthesis builds as a tree, rather than by a chain through every tracker.
-  reg [TRK_W-1:0] st_last_reg;
-  reg [N_TRK-1:0] st_above;
+  // the last one picked. The lowest candidate is found in two levels, first its group of eight
+  // trackers and then its place in the group, and the trackers above it are kept as a mask for the
+  // next pick. Synthesis built the carry of an increment over every tracker as a ripple chain, and
+  // that and a compare with the last index picked missed the clock.
+  localparam ST_GROUP_W = 3;
+  localparam ST_GROUP = 1 << ST_GROUP_W;
+  localparam ST_GROUPS = N_TRK / ST_GROUP;
+
+  reg [N_TRK-1:0] st_above_reg;
+  reg [N_TRK-1:0] st_above_next;
+  reg [ST_GROUPS-1:0] st_group_any;
+  reg [ST_GROUPS-1:0] st_group_first;
+  reg [ST_GROUP-1:0] st_group_bits;
+  reg [ST_GROUP-1:0] st_bit_first;
+  reg [N_TRK-1:0] st_grant;
   reg [TRK_W-1:0] st_pick_trk;
+  integer group;
+  integer place;
 
-  always @(*) begin
-    for (index = 0; index < N_TRK; index = index + 1) begin
-      st_above[index] = (index[TRK_W-1:0] > st_last_reg);
-    end
-  end
-
-  wire [N_TRK-1:0] st_above_ready = stash_ready_reg & st_above;
+  wire [N_TRK-1:0] st_above_ready = stash_ready_reg & st_above_reg;
   wire [N_TRK-1:0] st_candidates = (|st_above_ready) ? st_above_ready : stash_ready_reg;
-  wire [N_TRK-1:0] st_grant = st_candidates & (~st_candidates + {{(N_TRK - 1) {1'b0}}, 1'b1});
   wire st_pick = (|stash_ready_reg) && !st_rd_reg;
 
   always @(*) begin
+    for (group = 0; group < ST_GROUPS; group = group + 1) begin
+      st_group_any[group] = |st_candidates[group*ST_GROUP+:ST_GROUP];
+    end
+    st_group_bits = {ST_GROUP{1'b0}};
+    for (group = 0; group < ST_GROUPS; group = group + 1) begin
+      st_group_first[group] = st_group_any[group]
+          && !(|(st_group_any & ((1 << group) - 1)));
+      st_group_bits = st_group_bits
+          | (st_candidates[group*ST_GROUP+:ST_GROUP] & {ST_GROUP{st_group_first[group]}});
+    end
+    for (place = 0; place < ST_GROUP; place = place + 1) begin
+      st_bit_first[place] = st_group_bits[place] && !(|(st_group_bits & ((1 << place) - 1)));
+    end
     st_pick_trk = {TRK_W{1'b0}};
+    for (group = 0; group < ST_GROUPS; group = group + 1) begin
+      if (st_group_first[group]) st_pick_trk = st_pick_trk | (group[TRK_W-1:0] << ST_GROUP_W);
+    end
+    for (place = 0; place < ST_GROUP; place = place + 1) begin
+      if (st_bit_first[place]) st_pick_trk = st_pick_trk | place[TRK_W-1:0];
+    end
     for (index = 0; index < N_TRK; index = index + 1) begin
-      if (st_grant[index]) st_pick_trk = st_pick_trk | index[TRK_W-1:0];
+      st_grant[index] = st_group_first[index/ST_GROUP] && st_bit_first[index%ST_GROUP];
+      st_above_next[index] = (|(st_group_first & ((1 << (index / ST_GROUP)) - 1)))
+          || (st_group_first[index/ST_GROUP] && (|(st_bit_first & ((1 << (index % ST_GROUP)) - 1))));
     end
   end
 
@@ -473,9 +502,9 @@ module gha_snp #(
 
   always @(posedge clk) begin
     if (!rst_n) begin
-      st_last_reg <= {TRK_W{1'b0}};
+      st_above_reg <= {{(N_TRK - 1) {1'b1}}, 1'b0};
     end else if (st_pick) begin
-      st_last_reg <= st_pick_trk;
+      st_above_reg <= st_above_next;
     end
   end
 
