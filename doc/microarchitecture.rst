@@ -214,6 +214,8 @@ One tracker can owe the writer's Comp and T's CompData at the same time. They go
 
 The egress checker requires that every stash job is a two-beat CompData to a target below N_REQ with state E or S and ``ack_cnt`` 0, that a poisoned stash beat comes with ``rda_poison_any``, and that both beats of a stash CompData leave with the same ``err``, which is DATA exactly when a beat of the slot is poisoned.
 
+The stash flag adds one bit to each data job and a two-way choice of ``err`` and poison at the beat register. With it, ``make synth-unit UNIT=gha_egr`` gives 16,175 cells and meets the clock with 641 ps to spare by the estimate and 656 ps with the ideal clock, against 15,955 cells and 584 ps in the release 1.1 run. The worst path still runs from ``egr2_kind`` to ``egr2_ready``.
+
 Events
 ~~~~~~
 
