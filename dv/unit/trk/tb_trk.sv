@@ -2438,15 +2438,19 @@ module tb_trk;
   // random traffic over a few hot lines
   task automatic random_test();
     int req = 0;
-    int opcodes[9] = '{`GHA_REQ_READ_SHARED, `GHA_REQ_READ_UNIQUE, `GHA_REQ_WRITE_BACK, `GHA_REQ_EVICT,
-                       `GHA_REQ_WRITE_UNIQUE_FULL, `GHA_REQ_WRITE_UNIQUE_PTL, `GHA_REQ_CLEAN_SHARED,
-                       `GHA_REQ_STASH_ONCE_SHARED, `GHA_REQ_STASH_ONCE_UNIQUE};
-    int n_opcodes = (p_stash > 0) ? 9 : 7;
+    int opcodes[7] = '{`GHA_REQ_READ_SHARED, `GHA_REQ_READ_UNIQUE, `GHA_REQ_WRITE_BACK, `GHA_REQ_EVICT,
+                       `GHA_REQ_WRITE_UNIQUE_FULL, `GHA_REQ_WRITE_UNIQUE_PTL, `GHA_REQ_CLEAN_SHARED};
+    int opcode;
     sweep_mode = 1'b0;
     do_reset();
     while (req < n_requests) begin
       if (arrivals.size() < 24 && chance(p_arrive)) begin
-        add_request(req, rnd(0, N_LINES - 1), opcodes[rnd(0, n_opcodes - 1)], cycle);
+        // StashOnce takes a share of its own, so that the mix of the other requests, and with it
+        // the recall load of the recall run, stays as it was
+        opcode = opcodes[rnd(0, 6)];
+        if (p_stash > 0 && chance(p_stash / 4))
+          opcode = chance(50) ? `GHA_REQ_STASH_ONCE_SHARED : `GHA_REQ_STASH_ONCE_UNIQUE;
+        add_request(req, rnd(0, N_LINES - 1), opcode, cycle);
         req++;
       end
       one_cycle();
