@@ -357,7 +357,8 @@ module gha_trk_chain #(
   // goes through the head register.
   reg stash_hold_valid_reg;
   reg [TRK_W-1:0] stash_hold_trk_reg;
-  wire stash_push = stash_hold_valid_reg && !ack_valid && !resp_valid;
+  wire port_busy = ack_valid || resp_valid;
+  wire stash_push = stash_hold_valid_reg && !port_busy;
   assign stash_fin_ready = !stash_hold_valid_reg;
 
   always @(posedge clk) begin
@@ -396,7 +397,12 @@ module gha_trk_chain #(
   wire hf_push = (rsp_trigger || stash_push) && hf_head_valid_reg;
   wire hf_raise_held = (rsp_trigger && !hf_grant) || stash_push;
   wire hf_to_rest = hf_push && !(hf_load && hf_rest_empty);
-  wire [TRK_W-1:0] hf_push_trk = stash_push ? stash_hold_trk_reg : ack_trk;
+  wire [TRK_W-1:0] hf_push_trk = port_busy ? ack_trk : stash_hold_trk_reg;
+
+  // The tail slot is written in every cycle that could push, picked by the port's valid bits
+  // alone. The answer's raise is late and only moves the write pointer. A write without a push
+  // lands in the free tail slot, which the rest never fills because the head holds one op.
+  wire hf_tail_write = port_busy || stash_hold_valid_reg;
 
   gha_trk_queue #(
       .WIDTH(TRK_W),
@@ -404,7 +410,7 @@ module gha_trk_chain #(
   ) u_hf_queue (
       .clk(clk),
       .rst_n(rst_n),
-      .write(hf_push),
+      .write(hf_tail_write),
       .push(hf_to_rest),
       .push_data(hf_push_trk),
       .pop(hf_load && !hf_rest_empty),
