@@ -84,7 +84,10 @@ module gha_trk_checker #(
     input wire [$clog2(N_REQ)-1:0] egr2_tgt,
     input wire [`GHA_TXN_W-1:0] egr2_txn_id,
     input wire [`GHA_ACKCNT_W-1:0] egr2_ack_cnt,
-    input wire [`GHA_STATE_W-1:0] egr2_state
+    input wire [`GHA_STATE_W-1:0] egr2_state,
+    input wire [`GHA_ERR_W-1:0] egr2_err,
+    input wire rd_done_err,
+    input wire [N_TRK*`GHA_REQ_OP_W-1:0] opcode_flat
 );
 
   localparam TRK_W = $clog2(N_TRK);
@@ -199,6 +202,7 @@ module gha_trk_checker #(
   reg [N_TRK-1:0] t_ack_seen;
   reg [N_TRK-1:0] rd_out;
   reg [N_TRK-1:0] wr_out;
+  reg [N_TRK-1:0] rd_failed;
   reg [`GHA_TXN_W-1:0] pull_txn[0:N_TRK-1];
   wire [N_TRK-1:0] t_done = declined_seen | t_ack_seen;
 
@@ -220,6 +224,7 @@ module gha_trk_checker #(
       t_ack_seen <= '0;
       rd_out <= '0;
       wr_out <= '0;
+      rd_failed <= '0;
     end else begin
       if (stash_rsp_valid) begin
         pulled_seen[stash_rsp_trk] <= stash_rsp_pull;
@@ -241,6 +246,7 @@ module gha_trk_checker #(
       end
       if (rd_done_valid) begin
         rd_out[rd_done_trk] <= 1'b0;
+        rd_failed[rd_done_trk] <= rd_failed[rd_done_trk] || rd_done_err;
       end
       if (mw_take) begin
         wr_out[mw_trk] <= 1'b1;
@@ -254,6 +260,7 @@ module gha_trk_checker #(
         t_dat_out[free_trk] <= 1'b0;
         t_dat_sent[free_trk] <= 1'b0;
         t_ack_seen[free_trk] <= 1'b0;
+        rd_failed[free_trk] <= 1'b0;
       end
     end
   end
@@ -283,6 +290,16 @@ module gha_trk_checker #(
       !t_dat_out[egr2_trk] && !t_dat_sent[egr2_trk] && (egr2_kind == `GHA_EGR_COMP_DATA) &&
       (egr2_tgt == target(egr2_trk)) && (egr2_txn_id == pull_txn[egr2_trk]) &&
       (egr2_ack_cnt == '0) && ((egr2_state == `GHA_ST_E) || (egr2_state == `GHA_ST_S)));
+
+  // A StashOnce whose read failed sends T its CompData with err DATA, any other stash with OK.
+  function automatic logic stash_once(input logic [TRK_W-1:0] trk);
+    logic [`GHA_REQ_OP_W-1:0] opcode;
+    opcode = opcode_flat[trk*`GHA_REQ_OP_W+:`GHA_REQ_OP_W];
+    return (opcode == `GHA_REQ_STASH_ONCE_SHARED) || (opcode == `GHA_REQ_STASH_ONCE_UNIQUE);
+  endfunction
+  a_stash_dat_err :
+  assert property (egr2_take && egr2_stash |->
+      egr2_err == ((stash_once(egr2_trk) && rd_failed[egr2_trk]) ? `GHA_ERR_DATA : `GHA_ERR_OK));
 
   // T's CompAck is taken only from T, after its CompData, and any other CompAck to a stash
   // tracker that waits for none of its own is logged.
@@ -399,5 +416,8 @@ bind gha_trk gha_trk_checker #(
     .egr2_tgt(egr2_tgt),
     .egr2_txn_id(egr2_txn_id),
     .egr2_ack_cnt(egr2_ack_cnt),
-    .egr2_state(egr2_state)
+    .egr2_state(egr2_state),
+    .egr2_err(egr2_err),
+    .rd_done_err(rd_done_err),
+    .opcode_flat(opcode_flat)
 );

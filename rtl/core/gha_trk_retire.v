@@ -185,6 +185,7 @@ module gha_trk_retire #(
   wire [N_TRK-1:0] dbid_req;
   wire [N_TRK-1:0] fwd_vec;
   wire [N_TRK-1:0] stash_dat_only;
+  wire [N_TRK-1:0] stash_dat_bad;
   wire [N_TRK-1:0] stash_fin_req;
   wire [N_TRK-1:0] stash_ack_ok;
 
@@ -401,10 +402,12 @@ module gha_trk_retire #(
       reg stash_dat_sent_reg;
       reg stash_ack_in_reg;
       reg stash_fin_due_reg;
+      reg stash_rd_err_reg;
 
       // memory write once its data is in
       wire is_ptl = (opcode == `GHA_REQ_WRITE_UNIQUE_PTL);
       wire is_exit = (opcode == `GHA_REQ_DOMAIN_EXIT);
+      wire is_stash_once = (opcode == `GHA_REQ_STASH_ONCE_SHARED) || (opcode == `GHA_REQ_STASH_ONCE_UNIQUE);
       wire exit_held = is_exit && !kind_recall[e] && !exit_release[src_arr[e]];
       wire snoops_ok = !snp_pend_reg && (!with_data_reg || snpdata_got_reg);
 
@@ -494,6 +497,7 @@ module gha_trk_retire #(
           stash_dat_sent_reg <= 1'b0;
           stash_ack_in_reg <= 1'b0;
           stash_fin_due_reg <= 1'b0;
+          stash_rd_err_reg <= 1'b0;
         end else begin
           // decision at S5, or a recall started by the miss's own decision
           if (upd_hit) begin
@@ -657,6 +661,10 @@ module gha_trk_retire #(
           if (stash_ack_hit) begin
             stash_ack_in_reg <= 1'b1;
           end
+          // A StashOnce has no line of its own, so a failed read leaves T's CompData with no good data.
+          if (rd_hit && rd_done_err && is_stash_once) begin
+            stash_rd_err_reg <= 1'b1;
+          end
           // The due bit is registered ahead of the pick, and an entry taken now must not stay due
           // while its hf_wait is still being set.
           stash_fin_due_reg <= stash_fin_due && !sf_taken[e];
@@ -690,6 +698,7 @@ module gha_trk_retire #(
       assign stash_ack_ok[e] = stash_ack_wait && (ack_src == stash_tgt_arr[e]);
       assign stash_ack_in[e] = stash_ack_in_reg;
       assign stash_dat_sent[e] = stash_dat_sent_reg;
+      assign stash_dat_bad[e] = stash_rd_err_reg;
       assign stash_tgt_arr[e] = stash_tgt_flat[e*REQ_W+:REQ_W];
       assign stash_txn_arr[e] = stash_txn_flat[e*`GHA_TXN_W+:`GHA_TXN_W];
       assign dbid_req[e] = dbid_req_reg;
@@ -788,7 +797,7 @@ module gha_trk_retire #(
         egr2_single <= atomic_live[egr2_sel_trk_reg];
         egr2_beat <= atomic_beat[egr2_sel_trk_reg];
         egr2_stash <= egr2_sel_stash_reg;
-        // T's CompData: its poison and err come from the data buffer in egress
+        // T's CompData. A write stash takes its poison and err from the data buffer in egress.
         if (egr2_sel_stash_reg) begin
           egr2_kind <= `GHA_EGR_COMP_DATA;
           egr2_tgt <= stash_tgt_arr[egr2_sel_trk_reg];
@@ -796,7 +805,7 @@ module gha_trk_retire #(
           egr2_state <= stash_grant_e[egr2_sel_trk_reg] ? `GHA_ST_E : `GHA_ST_S;
           egr2_ack_cnt <= {ACK_W{1'b0}};
           egr2_fwd <= 1'b0;
-          egr2_err <= `GHA_ERR_OK;
+          egr2_err <= stash_dat_bad[egr2_sel_trk_reg] ? `GHA_ERR_DATA : `GHA_ERR_OK;
           egr2_single <= 1'b0;
           egr2_beat <= 1'b0;
         end
