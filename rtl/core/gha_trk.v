@@ -341,6 +341,7 @@ module gha_trk #(
   wire [N_TRK-1:0] stash_answered;
   wire [N_TRK-1:0] stash_pulled;
   wire [N_TRK-1:0] stash_pull_now;
+  wire [N_TRK-1:0] stash_decline_now;
   wire [N_TRK*REQ_W-1:0] stash_tgt_flat;
   wire [N_TRK*TXN_W-1:0] stash_txn_flat;
 
@@ -496,6 +497,7 @@ module gha_trk #(
       assign stash_answered[e] = stash_answered_reg;
       assign stash_pulled[e] = stash_pulled_reg;
       assign stash_pull_now[e] = stash_rsp_hit && stash_rsp_pull;
+      assign stash_decline_now[e] = stash_rsp_hit && !stash_rsp_pull;
       assign atomic_beat[e] = atomic_offset_reg[OFFSET_W-1];
       assign atomic_op_flat[e*ATOP_W+:ATOP_W] = atomic_op_reg;
       assign atomic_size_flat[e*ATSIZE_W+:ATSIZE_W] = atomic_size_reg;
@@ -581,6 +583,7 @@ module gha_trk #(
       .stash_answered(stash_answered),
       .stash_pulled(stash_pulled),
       .stash_pull_now(stash_pull_now),
+      .stash_decline_now(stash_decline_now),
       .stash_grant_e(stash_grant_e),
       .stash_tgt_flat(stash_tgt_flat),
       .stash_txn_flat(stash_txn_flat),

@@ -27,6 +27,7 @@ module gha_trk_retire #(
     input wire [N_TRK-1:0] stash_answered,
     input wire [N_TRK-1:0] stash_pulled,
     input wire [N_TRK-1:0] stash_pull_now,
+    input wire [N_TRK-1:0] stash_decline_now,
     input wire [N_TRK-1:0] stash_grant_e,
     input wire [N_TRK*$clog2(N_REQ)-1:0] stash_tgt_flat,
     input wire [N_TRK*`GHA_TXN_W-1:0] stash_txn_flat,
@@ -436,7 +437,7 @@ module gha_trk_retire #(
       wire egr2_fire = comp_fire || compdata_fire;
 
       // stash: CompData to T, T's CompAck and the FINAL op
-      // T's CompData and the FINAL take the pull, the last R beat, T's CompAck and the B in their
+      // T's CompData and the FINAL take T's answer, the last R beat, T's CompAck and the B in their
       // own port cycle rather than a cycle later from the wait bits.
       wire entry_written = !fill_pend_reg && !retry_pend_reg && !(wildcard_reg && !wildcard_done_reg);
       wire rd_in_now = !rd_pend_reg || rd_hit;
@@ -444,7 +445,8 @@ module gha_trk_retire #(
           decided_reg && snoops_ok && !wrdata_pend_reg && rd_in_now && entry_written;
       wire stash_ack_wait = stash_live[e] && stash_pulled[e] && stash_dat_sent_reg && !stash_ack_in_reg;
       wire stash_t_done = stash_answered[e] && (!stash_pulled[e] || stash_ack_in_reg);
-      wire stash_t_done_now = stash_answered[e] && (!stash_pulled[e] || stash_ack_in_reg || stash_ack_hit);
+      wire stash_t_done_now = (stash_answered[e] && (!stash_pulled[e] || stash_ack_in_reg || stash_ack_hit)) ||
+          stash_decline_now[e];
       wire mw_done_now = (!mw_needed || mw_started_reg) && !mw_fire && !mw_req_reg && (!wr_pend_reg || wr_hit);
       wire stash_fin_due = stash_live[e] && final_pend_reg && !hf_wait_reg && decided_reg && stash_t_done_now &&
           snoops_ok && !wrdata_pend_reg && rd_in_now && mw_done_now && entry_written;
