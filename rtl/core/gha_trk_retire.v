@@ -655,7 +655,7 @@ module gha_trk_retire #(
           // A stash tracker has no CompData of its own, so its data sent is T's.
           if (stash_dat_fire) begin
             stash_dat_fired_reg <= 1'b1;
-            stash_dat_req_reg <= !(egr2_taken[e] && stash_dat_only[e]);
+            stash_dat_req_reg <= 1'b1;
             stash_dat_owed_reg <= 1'b1;
           end else begin
             if (egr2_taken[e] && stash_dat_only[e]) begin
@@ -700,9 +700,8 @@ module gha_trk_retire #(
       assign retry_pend[e] = retry_pend_reg;
       assign way_wait[e] = retry_pend_reg && !(wildcard_reg && !wildcard_done_reg);
       assign mw_req[e] = mw_req_reg;
-      // T's CompData is offered to the pick in its fire cycle and is taken at once when it wins.
-      assign egr2_req[e] = egr2_req_reg || dbid_req_reg || stash_dat_req_reg || stash_dat_fire;
-      assign stash_dat_only[e] = (stash_dat_req_reg || stash_dat_fire) && !egr2_req_reg && !dbid_req_reg;
+      assign egr2_req[e] = egr2_req_reg || dbid_req_reg || stash_dat_req_reg;
+      assign stash_dat_only[e] = stash_dat_req_reg && !egr2_req_reg && !dbid_req_reg;
       assign stash_fin_req[e] = stash_fin_due_reg;
       assign stash_ack_ok[e] = stash_ack_wait && (ack_src == stash_tgt_arr[e]);
       assign stash_ack_in[e] = stash_ack_in_reg;
