@@ -46,6 +46,10 @@ module gha_trk_chain #(
     input wire [N_TRK-1:0] ack_pend,
     input wire [N_TRK-1:0] final_pend,
     input wire [N_TRK-1:0] hf_wait,
+    input wire [N_TRK-1:0] stash_live,
+    input wire stash_fin_valid,
+    input wire [$clog2(N_TRK)-1:0] stash_fin_trk,
+    output wire stash_fin_ready,
     input wire snp_done_valid,
     input wire [$clog2(N_TRK)-1:0] snp_done_trk,
     input wire ack_valid,
@@ -336,7 +340,8 @@ module gha_trk_chain #(
       assign ack_armed[a] = busy[a] && ack_pend[a] && !hf_wait[a] &&
           (final_pend[a] ? (!snp_pend[a] || snp_same) : has_next[a]);
       assign ack_issue_ok[a] = ack_armed[a] && hf_set_free[a];
-      assign snp_armed[a] = resp_one_left[a] && busy[a] && final_pend[a] && !ack_pend[a] && !hf_wait[a];
+      assign snp_armed[a] = resp_one_left[a] && busy[a] && final_pend[a] && !ack_pend[a] && !hf_wait[a] &&
+          !stash_live[a];
       assign snp_issue_ok[a] = snp_armed[a] && hf_set_free[a];
     end
   endgenerate
@@ -344,6 +349,33 @@ module gha_trk_chain #(
   wire ack_trigger = ack_valid && ack_armed[ack_trk];
   wire snp_trigger = resp_valid && snp_armed[ack_trk];
   wire rsp_trigger = ack_trigger || snp_trigger;
+
+  // A live stash raises its own FINAL from registers once T and memory are done. The request
+  // waits in a register and enters the queue in a cycle with no answer on the port, since the
+  // queue takes one op a cycle. It tests the port's valid bits rather than the answer's raise,
+  // which would put the armed lookup in front of the select of the head's set. The op always
+  // goes through the head register.
+  reg stash_hold_valid_reg;
+  reg [TRK_W-1:0] stash_hold_trk_reg;
+  wire port_busy = ack_valid || resp_valid;
+  wire stash_push = stash_hold_valid_reg && !port_busy;
+  assign stash_fin_ready = !stash_hold_valid_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      stash_hold_valid_reg <= 1'b0;
+    end else if (stash_hold_valid_reg) begin
+      stash_hold_valid_reg <= !stash_push;
+    end else begin
+      stash_hold_valid_reg <= stash_fin_valid;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (!stash_hold_valid_reg) begin
+      stash_hold_trk_reg <= stash_fin_trk;
+    end
+  end
 
   // The oldest queued op waits in a head register with its set, so the
   // issue pick compares flops. Behind it is a queue of indices.
@@ -362,9 +394,15 @@ module gha_trk_chain #(
 
   // An op raised with nothing queued and granted at once is never stored.
   wire hf_load = !hf_head_valid_reg || hf_grant;
-  wire hf_push = rsp_trigger && hf_head_valid_reg;
-  wire hf_raise_held = rsp_trigger && !hf_grant;
+  wire hf_push = (rsp_trigger || stash_push) && hf_head_valid_reg;
+  wire hf_raise_held = (rsp_trigger && !hf_grant) || stash_push;
   wire hf_to_rest = hf_push && !(hf_load && hf_rest_empty);
+  wire [TRK_W-1:0] hf_push_trk = port_busy ? ack_trk : stash_hold_trk_reg;
+
+  // The tail slot is written in every cycle that could push, picked by the port's valid bits
+  // alone. The answer's raise is late and only moves the write pointer. A write without a push
+  // lands in the free tail slot, which the rest never fills because the head holds one op.
+  wire hf_tail_write = port_busy || stash_hold_valid_reg;
 
   gha_trk_queue #(
       .WIDTH(TRK_W),
@@ -372,9 +410,9 @@ module gha_trk_chain #(
   ) u_hf_queue (
       .clk(clk),
       .rst_n(rst_n),
-      .write(hf_push),
+      .write(hf_tail_write),
       .push(hf_to_rest),
-      .push_data(ack_trk),
+      .push_data(hf_push_trk),
       .pop(hf_load && !hf_rest_empty),
       .pop_data(hf_rest_head),
       .empty(hf_rest_empty),
@@ -395,8 +433,8 @@ module gha_trk_chain #(
         hf_head_trk_reg <= hf_rest_head;
         hf_head_set_reg <= set_arr[hf_rest_head];
       end else begin
-        hf_head_trk_reg <= ack_trk;
-        hf_head_set_reg <= set_arr[ack_trk];
+        hf_head_trk_reg <= hf_push_trk;
+        hf_head_set_reg <= stash_push ? set_arr[stash_hold_trk_reg] : set_arr[ack_trk];
       end
     end
   end
