@@ -91,6 +91,13 @@
     flit_t snoop_queue[$];
     longint snoop_ready[$];
 
+    // Stash snoops are answered at once, or after stash_delay cycles for a
+    // test of a late target. pull_pct replaces cfg.stash_pull_pct when set.
+    flit_t stash_queue[$];
+    longint stash_ready[$];
+    int stash_delay;
+    int pull_pct = -1;
+
     // flits toward the home, taken by the mesh
     flit_t out_req[$];
     flit_t out_rsp[$];
@@ -135,6 +142,8 @@
       stashes.delete();
       snoop_queue.delete();
       snoop_ready.delete();
+      stash_queue.delete();
+      stash_ready.delete();
       out_req.delete();
       out_rsp.delete();
       out_dat.delete();
@@ -176,8 +185,8 @@
     endfunction
 
     function bit idle();
-      return pending.num() == 0 && atomics.num() == 0 && stashes.num() == 0 && snoop_queue.size() == 0 && out_req.size() == 0
-          && out_rsp.size() == 0 && out_dat.size() == 0;
+      return pending.num() == 0 && atomics.num() == 0 && stashes.num() == 0 && snoop_queue.size() == 0
+          && stash_queue.size() == 0 && out_req.size() == 0 && out_rsp.size() == 0 && out_dat.size() == 0;
     endfunction
 
     // A pulled stash holds back the cache's own requests for its line until
@@ -339,7 +348,7 @@
       if (!send_request(full ? `GHA_REQ_WRITE_UNIQUE_FULL : `GHA_REQ_WRITE_UNIQUE_PTL, line, 0,
                         random_line_data(), strobe, stash_valid, stash_tgt)) return 0;
       if (stash_valid) begin
-        stash_writes[line].push_back('{writer: id, data: pending[line].write_data, strobe: strobe});
+        stash_writes[line].push_back('{writer: id, data: pending[line].write_data, strobe: strobe, applied: 0});
       end
       return 1;
     endfunction
@@ -442,6 +451,23 @@
 
     function void receive_snoop(flit_t f);
       longint ready;
+      line_t line;
+
+      // the home serves nothing else of the line until the CompAck
+      line = f.addr[`GHA_ADDR_W-1:`GHA_OFFSET_W];
+      if (stash_on_line(line)) begin
+        tb_error($sformatf("%s got snoop opcode %0d (tracker %0d) of line %h between its pull and its CompAck", name(),
+                           f.opcode, f.htid, line));
+      end
+      if (is_stash_snoop(f.opcode)) begin
+        if (stash_delay == 0) begin
+          answer_snoop(f);
+        end else begin
+          stash_queue.push_back(f);
+          stash_ready.push_back(cycle + longint'(stash_delay));
+        end
+        return;
+      end
       ready = cycle + rand_range(cfg.snp_delay_min, cfg.snp_delay_max);
       if (snoop_ready.size() > 0 && snoop_ready[$] > ready) ready = snoop_ready[$];
       snoop_queue.push_back(f);
@@ -553,7 +579,20 @@
       if (pending.exists(line) || atomic_on_line(line) || stash_on_line(line)) return 0;
       if (stashes.num() >= cfg.stash_buffers) return 0;
       if (state.num() + pending_reads + stashes.num() >= cfg.capacity) return 0;
-      return 1;
+      return chance(pull_pct >= 0 ? pull_pct : cfg.stash_pull_pct);
+    endfunction
+
+    function void log_answer(flit_t s, line_t line, bit pulled);
+      stash_answer_t a;
+      a = '{default: '0};
+      a.cache = id;
+      a.line = line;
+      a.htid = s.htid;
+      a.snoop = s.opcode[2:0];
+      a.pulled = pulled;
+      a.answered = cycle;
+      a.filled = -1;
+      stash_answer_log.push_back(a);
     endfunction
 
     function void answer_stash(flit_t s, line_t line, logic [2:0] current);
@@ -564,11 +603,13 @@
         tb_error($sformatf("%s got stash snoop opcode %0d for line %h while it holds the line in %s", name(), s.opcode,
                            line, state_name(current)));
       end
-      if (!may_pull(line, current) || !chance(cfg.stash_pull_pct) || !alloc_txn(txn)) begin
+      if (!may_pull(line, current) || !alloc_txn(txn)) begin
         trace(line, $sformatf("%s declines the stash of tracker %0d", name(), s.htid));
         send_rsp_home(`GHA_RSP_SNP_RESP, s.htid, `GHA_ST_I, 0, 0, 0);
+        log_answer(s, line, 0);
         return;
       end
+      log_answer(s, line, 1);
       st = '{default: '0};
       st.line = line;
       st.htid = s.htid;
@@ -605,12 +646,35 @@
         tb_error($sformatf("%s got stash CompData of line %h granting %s after stash snoop opcode %0d", name(), line,
                            state_name(f.state), stashes[key].snoop));
       end
+      if (stashes[key].beats != 2'b00 && f.state != stashes[key].grant) begin
+        tb_error($sformatf("%s got stash CompData beats of line %h granting %s and %s", name(), line,
+                           state_name(stashes[key].grant), state_name(f.state)));
+      end
       stashes[key].beats[f.beat] = 1'b1;
       stashes[key].data[f.beat*256+:256] = f.data;
       stashes[key].grant = f.state;
       stashes[key].poison |= f.poison;
+      stashes[key].poison_beats[f.beat] = f.poison;
+      stashes[key].err_beats[f.beat] = (f.err == `GHA_ERR_DATA);
       if (f.err != `GHA_ERR_OK) stashes[key].err = f.err;
+      if (f.err == `GHA_ERR_PROTOCOL) tb_error($sformatf("%s got stash CompData of line %h with err PROTOCOL", name(), line));
       if (stashes[key].beats != 2'b11) return;
+
+      // err DATA on both beats exactly when a beat is poisoned
+      if (stashes[key].err_beats != ((stashes[key].poison_beats != 0) ? 2'b11 : 2'b00)) begin
+        tb_error($sformatf("%s got stash CompData of line %h with poison %b and err DATA on beats %b", name(), line,
+                           stashes[key].poison_beats, stashes[key].err_beats));
+      end
+      foreach (stash_answer_log[i]) begin
+        if (stash_answer_log[i].cache == id && stash_answer_log[i].htid == stashes[key].htid && stash_answer_log[i].pulled
+            && stash_answer_log[i].filled < 0) begin
+          stash_answer_log[i].grant = stashes[key].grant;
+          stash_answer_log[i].poison_beats = stashes[key].poison_beats;
+          stash_answer_log[i].err = stashes[key].err;
+          stash_answer_log[i].data = stashes[key].data;
+          stash_answer_log[i].filled = cycle;
+        end
+      end
 
       if (stashes[key].poison || stashes[key].err != `GHA_ERR_OK) begin
         poisoned_fills++;
@@ -902,7 +966,9 @@
       end
       if (pending[line].op != `GHA_REQ_WRITE_UNIQUE_FULL && pending[line].op != `GHA_REQ_WRITE_UNIQUE_PTL) return;
       if (f.err == `GHA_ERR_OK) begin
-        image_store(line, merge_bytes(image_get(line), pending[line].write_data, pending[line].write_strobe));
+        if (!(pending[line].stash_valid && stash_write_applied(id, line))) begin
+          image_store(line, merge_bytes(image_get(line), pending[line].write_data, pending[line].write_strobe));
+        end
       end else begin
         unchecked[line] = 1'b1;
       end
@@ -925,6 +991,12 @@
 
     // One cycle: answer the snoops whose delay has run out.
     function void step();
+      while (stash_queue.size() > 0 && stash_ready[0] <= cycle) begin
+        flit_t s;
+        s = stash_queue.pop_front();
+        void'(stash_ready.pop_front());
+        answer_snoop(s);
+      end
       while (snoop_queue.size() > 0 && snoop_ready[0] <= cycle) begin
         flit_t s;
         s = snoop_queue.pop_front();
@@ -1269,7 +1341,9 @@
                            txn));
       end
       stashes.delete();
-      if (snoop_queue.size() > 0) tb_error($sformatf("%s has %0d snoops unanswered after its exit", name(), snoop_queue.size()));
+      if (snoop_queue.size() + stash_queue.size() > 0) begin
+        tb_error($sformatf("%s has %0d snoops unanswered after its exit", name(), snoop_queue.size() + stash_queue.size()));
+      end
       if (!mesh.requester_quiet(id)) tb_error($sformatf("%s has flits in the mesh after its exit completed", name()));
       buffers.delete();
       pending.delete();
@@ -1324,6 +1398,7 @@
                  stashes[txn].htid, stashes[txn].pulled, stashes[txn].beats);
       end
       if (snoop_queue.size() > 0) $display("  %s: %0d snoops waiting", name(), snoop_queue.size());
+      if (stash_queue.size() > 0) $display("  %s: %0d stash snoops waiting", name(), stash_queue.size());
       if (phase != PHASE_ONLINE) begin
         $display("  %s: %s, DomainExit txn %0d sent %0d, Comp %0d", name(), phase.name(), exit_txn, exit_sent, exit_comp);
       end

@@ -67,6 +67,24 @@ module gha_tb_inclusion_check #(
     return -1;
   endfunction
 
+  // presence and owner of the line's entry, for the final entry of a stash
+  function automatic bit entry_of(line_t line, output logic [MAX_REQ-1:0] present, output bit owned, output int owner);
+    int w;
+    row_t value;
+    logic [EW-1:0] way;
+    present = '0;
+    owned = 0;
+    owner = -1;
+    w = way_of(line);
+    if (w < 0) return 0;
+    value = read_row(set_of(line) % `GHA_SF_BANKS, set_of(line) / `GHA_SF_BANKS);
+    way = value[w*EW+:EW];
+    present = MAX_REQ'(way[1+TAG_W+:N_REQ]);
+    owned = way[1+TAG_W+N_REQ];
+    owner = owned ? int'(way[2+TAG_W+N_REQ+:REQ_W]) : -1;
+    return 1;
+  endfunction
+
   function automatic void check_set(int set);
     line_set_t lines;
     if (!set_lines.exists(set)) return;

@@ -25,6 +25,15 @@
     bit pulled;
     logic [`GHA_TXN_W-1:0] txn;
     logic [1:0] beats;
+    logic [2:0] snoop;
+    logic [4:0] op;
+    int writer;
+    longint arrival;
+    longint snooped;
+    longint answered;
+    longint data_first;
+    longint data_last;
+    longint acked;
   } port_stash_t;
 
   class gha_tb_port_check;
@@ -42,7 +51,11 @@
     int stash_carrier[HTID_NUM];
     logic [3:0] stash_carrier_tgt[HTID_NUM];
     line_t stash_carrier_line[HTID_NUM];
+    logic [4:0] stash_carrier_op[HTID_NUM];
+    longint stash_carrier_arrival[HTID_NUM];
     port_stash_t stash_live[int];
+    // stashes that ended at the port, in the order they ended
+    port_stash_t stash_ended[$];
     longint ar_time[HTID_NUM];
     bit compdata_beat0[HTID_NUM];
 
@@ -62,6 +75,7 @@
       line_queue.delete();
       snoop_wait.delete();
       stash_live.delete();
+      stash_ended.delete();
       for (int h = 0; h < HTID_NUM; h++) begin
         htid_holder[h] = -1;
         stash_carrier[h] = -1;
@@ -110,6 +124,15 @@
       r.stash = carries_stash(f);
       r.stash_tgt = f.stash_tgt;
       if (r.stash) stash_requests++;
+      // T's CompAck and its next request travel on different classes, so
+      // only a request before the CompData has left is sure to break rule 8
+      foreach (stash_live[h]) begin
+        if (stash_live[h].tgt == int'(f.src) && stash_live[h].line == r.line && stash_live[h].pulled
+            && stash_live[h].beats != 2'b11) begin
+          tb_error($sformatf("request opcode %0d of %s for line %h after its pull of tracker %0d, before the CompData",
+                             f.opcode, key_name(key), r.line, h));
+        end
+      end
       live[key] = r;
       // a malformed atomic takes no place in the line's order
       if (!r.malformed) line_queue[r.line].push_back(key);
@@ -155,6 +178,8 @@
         stash_carrier[htid] = live[key].stash ? key : -1;
         stash_carrier_tgt[htid] = live[key].stash_tgt;
         stash_carrier_line[htid] = live[key].line;
+        stash_carrier_op[htid] = live[key].op;
+        stash_carrier_arrival[htid] = live[key].arrival;
         live[key].htid = htid;
         live[key].htid_known = 1;
       end
@@ -263,6 +288,11 @@
           if (!live.exists(key)) return;
           case (f.opcode)
             `GHA_RSP_COMP: begin
+              if ((live[key].op == `GHA_REQ_WRITE_UNIQUE_FULL || live[key].op == `GHA_REQ_WRITE_UNIQUE_PTL)
+                  && (f.state != `GHA_ST_I || f.ack_cnt != 0 || f.fwd || f.err == `GHA_ERR_PROTOCOL)) begin
+                tb_error($sformatf("Comp of the WriteUnique of %s with state %0d, ack_cnt %0d, fwd %0d, err %0d",
+                                   key_name(key), f.state, f.ack_cnt, f.fwd, f.err));
+              end
               if (!is_read(live[key].op) || f.err == `GHA_ERR_PROTOCOL) finish(key, "Comp");
             end
             `GHA_RSP_COMP_STALE: begin
@@ -285,7 +315,7 @@
           if (f.opcode != `GHA_DAT_COMP_DATA) tb_error($sformatf("home sent data opcode %0d", f.opcode));
           if (stash_live.exists(int'(f.htid)) && stash_live[int'(f.htid)].pulled
               && stash_live[int'(f.htid)].tgt == int'(f.tgt) && stash_live[int'(f.htid)].txn == f.txn) begin
-            on_stash_data(f);
+            on_stash_data(f, when);
             return;
           end
           if (live.exists(key) && live[key].atomic) begin
@@ -323,7 +353,12 @@
           end else begin
             if (is_stash_snoop(5'(snoop_wait[skey]))) begin
               stash_declines++;
-              stash_live.delete(int'(f.htid));
+              if (f.state != `GHA_ST_I || f.with_data || f.pass_dirty || f.from_buf) begin
+                tb_error($sformatf("decline from requester %0d for the stash of tracker %0d with state %0d and flags", f.src,
+                                   f.htid, f.state));
+              end
+              stash_live[int'(f.htid)].answered = cycle + 1;
+              stash_end(int'(f.htid));
             end
             snoop_wait.delete(skey);
           end
@@ -336,6 +371,7 @@
             stash_pulls++;
             stash_live[int'(f.htid)].pulled = 1;
             stash_live[int'(f.htid)].txn = f.txn;
+            stash_live[int'(f.htid)].answered = cycle + 1;
           end
         end else if (f.opcode == `GHA_RSP_COMP_ACK && stash_live.exists(int'(f.htid))
                      && stash_live[int'(f.htid)].tgt == int'(f.src)) begin
@@ -343,7 +379,8 @@
             tb_error($sformatf("CompAck from requester %0d for the stash of tracker %0d before its CompData", f.src,
                                f.htid));
           end
-          stash_live.delete(int'(f.htid));
+          stash_live[int'(f.htid)].acked = cycle + 1;
+          stash_end(int'(f.htid));
         end else if (f.opcode == `GHA_RSP_COMP_ACK) begin
           if (htid_holder[f.htid] >= 0 && live[htid_holder[f.htid]].atomic) begin
             tb_error($sformatf("CompAck from requester %0d for tracker %0d, which serves an atomic", f.src, f.htid));
@@ -382,10 +419,17 @@
       end
     endfunction
 
+    function void stash_end(int h);
+      stash_ended.push_back(stash_live[h]);
+      stash_live.delete(h);
+    endfunction
+
     // A stash snoop goes to the target named by the request that holds its
-    // tracker, for that request's line, once per stash.
+    // tracker, for that request's line, once per stash. StashOnceShared
+    // offers with SnpStashShared, the others with SnpStashUnique.
     function void on_stash_snoop(flit_t f, longint when);
       port_stash_t st;
+      logic [2:0] expected_snoop;
       line_t line;
       line = f.addr[`GHA_ADDR_W-1:`GHA_OFFSET_W];
       stash_snoops++;
@@ -396,9 +440,19 @@
         head = line_queue[line][0];
         if (live[head].stash && !live[head].htid_known) start(head, f.htid, when, 1, "stash snoop");
       end
+      st = '{default: '0};
+      st.writer = -1;
       if (stash_carrier[f.htid] < 0) begin
         tb_error($sformatf("stash snoop of tracker %0d to requester %0d, whose request carried no stash", f.htid, f.tgt));
       end else begin
+        st.op = stash_carrier_op[f.htid];
+        st.arrival = stash_carrier_arrival[f.htid];
+        if (!is_stash_once(st.op)) st.writer = stash_carrier[f.htid] / 256;
+        expected_snoop = (st.op == REQ_STASH_ONCE_SHARED) ? `GHA_SNP_STASH_SHARED : `GHA_SNP_STASH_UNIQUE;
+        if (f.opcode[2:0] != expected_snoop) begin
+          tb_error($sformatf("stash snoop of tracker %0d has opcode %0d, its request (opcode %0d) calls for %0d", f.htid,
+                             f.opcode, st.op, expected_snoop));
+        end
         if (stash_carrier_tgt[f.htid] != f.tgt) begin
           tb_error($sformatf("stash snoop of tracker %0d to requester %0d, the request named requester %0d", f.htid,
                              f.tgt, stash_carrier_tgt[f.htid]));
@@ -415,15 +469,20 @@
       stash_carrier[f.htid] = -1;
       st.tgt = int'(f.tgt);
       st.line = line;
-      st.pulled = 0;
-      st.txn = '0;
-      st.beats = '0;
+      st.snoop = f.opcode[2:0];
+      st.snooped = when;
+      st.answered = -1;
+      st.data_first = -1;
+      st.data_last = -1;
+      st.acked = -1;
       stash_live[int'(f.htid)] = st;
     endfunction
 
-    function void on_stash_data(flit_t f);
+    function void on_stash_data(flit_t f, longint when);
       int h;
       h = int'(f.htid);
+      if (stash_live[h].data_first < 0) stash_live[h].data_first = when;
+      stash_live[h].data_last = when;
       if (stash_live[h].beats[f.beat]) tb_error($sformatf("stash CompData beat %0d of tracker %0d sent twice", f.beat, h));
       if (f.beat == 1'b1 && !stash_live[h].beats[0]) begin
         tb_error($sformatf("stash CompData beat 1 of tracker %0d sent before beat 0", h));

@@ -38,8 +38,26 @@
     logic [2:0] grant;
     bit poison;
     logic [1:0] err;
+    logic [1:0] poison_beats;
+    logic [1:0] err_beats;
     longint pulled;
   } stash_pull_t;
+
+  // every stash a target finished, pulled or declined, for the directed tests
+  typedef struct {
+    int cache;
+    line_t line;
+    logic [`GHA_HTID_W-1:0] htid;
+    logic [2:0] snoop;
+    bit pulled;
+    logic [2:0] grant;
+    logic [1:0] poison_beats;
+    logic [1:0] err;
+    line_data_t data;
+    longint answered;
+    longint filled;
+  } stash_answer_t;
+  stash_answer_t stash_answer_log[$];
 
   // counts from the ports, for the event identities of the stash events
   longint stash_requests;
@@ -51,10 +69,14 @@
   // Written lines of live WriteUniques with a stash. The target's CompData
   // may leave before the writer's Comp, which is where the image takes the
   // write, so the target may see either value.
+  // A write that a stashed line has shown is in the image from then on, and
+  // the writer's Comp leaves the image alone, because the target may store
+  // into its E copy before that Comp.
   typedef struct {
     int writer;
     line_data_t data;
     logic [63:0] strobe;
+    bit applied;
   } stash_write_t;
   stash_write_t stash_writes[line_t][$];
 
@@ -69,6 +91,26 @@
   function automatic void stash_model_reset();
     stash_counts_clear();
     stash_writes.delete();
+    stash_answer_log.delete();
+  endfunction
+
+  // whether the writer's live stash write is already in the image
+  function automatic bit stash_write_applied(int writer, line_t line);
+    if (!stash_writes.exists(line)) return 0;
+    foreach (stash_writes[line][i]) if (stash_writes[line][i].writer == writer) return stash_writes[line][i].applied;
+    return 0;
+  endfunction
+
+  function automatic int stash_answers(line_t line, int cache = -1, int pulled = -1);
+    int count;
+    count = 0;
+    foreach (stash_answer_log[i]) begin
+      if (stash_answer_log[i].line != line) continue;
+      if (cache >= 0 && stash_answer_log[i].cache != cache) continue;
+      if (pulled >= 0 && stash_answer_log[i].pulled != pulled) continue;
+      count++;
+    end
+    return count;
   endfunction
 
   function automatic void stash_write_done(int writer, line_t line);
@@ -89,7 +131,14 @@
     if (seen === expected) return;
     if (stash_writes.exists(line)) begin
       for (int i = 0; i < stash_writes[line].size(); i++) begin
-        if (seen === merge_bytes(expected, stash_writes[line][i].data, stash_writes[line][i].strobe)) return;
+        line_data_t merged;
+        if (stash_writes[line][i].applied) continue;
+        merged = merge_bytes(expected, stash_writes[line][i].data, stash_writes[line][i].strobe);
+        if (seen === merged) begin
+          image_store(line, merged);
+          stash_writes[line][i].applied = 1;
+          return;
+        end
       end
     end
     tb_error($sformatf("%s line %h: stashed data differs from the global image\n  expected %h\n  seen     %h", what,

@@ -166,3 +166,186 @@ task automatic clear_error_log();
   gha_tb.u_apb.write(REG_ERR_STATUS, 32'h103);
   gha_tb.u_apb.write(REG_INT_STATUS, INT_ALL_MASK);
 endtask
+
+// Stash flows
+
+// Send a stash request without waiting for it.
+task automatic send_stash(int cache, line_t line, int kind, int target);
+  case (kind)
+    STASH_ONCE_SHARED: while (!caches[cache].stash_once(line, 0, 4'(target))) wait_cycles(1);
+    STASH_ONCE_UNIQUE: while (!caches[cache].stash_once(line, 1, 4'(target))) wait_cycles(1);
+    STASH_WRITE_FULL: while (!caches[cache].write_unique(line, 1, 1, 4'(target))) wait_cycles(1);
+    default: while (!caches[cache].write_unique(line, 0, 1, 4'(target))) wait_cycles(1);
+  endcase
+endtask
+
+function automatic bit stash_open(line_t line);
+  foreach (port_check.stash_live[h]) if (port_check.stash_live[h].line == line) return 1;
+  return 0;
+endfunction
+
+function automatic bit line_open(line_t line);
+  if (stash_open(line) || port_check.line_queue.exists(line)) return 1;
+  for (int r = 0; r < cfg.n_req; r++) if (caches[r].line_busy(line)) return 1;
+  return 0;
+endfunction
+
+// Wait until every request and stash of the line has ended at the ports,
+// then give the home time for its final entry write.
+task automatic wait_stash_done(line_t line, int limit = 20000);
+  int waited;
+  waited = 0;
+  while (line_open(line) && waited < limit) begin
+    wait_cycles(1);
+    waited++;
+  end
+  if (line_open(line)) begin
+    tb_error($sformatf("line %h: requests or stash still open %0d cycles later", line, limit));
+    dump_state();
+  end
+  wait_cycles(30);
+endtask
+
+// the stash of the line that ended last at the port, and whether there was one
+function automatic bit last_stash(line_t line, output port_stash_t st);
+  for (int i = port_check.stash_ended.size() - 1; i >= 0; i--) begin
+    if (port_check.stash_ended[i].line == line) begin
+      st = port_check.stash_ended[i];
+      return 1;
+    end
+  end
+  st = '{default: '0};
+  return 0;
+endfunction
+
+function automatic bit last_answer(line_t line, output stash_answer_t a);
+  for (int i = stash_answer_log.size() - 1; i >= 0; i--) begin
+    if (stash_answer_log[i].line == line) begin
+      a = stash_answer_log[i];
+      return 1;
+    end
+  end
+  a = '{default: '0};
+  return 0;
+endfunction
+
+// The stash of the line went to the target with the given snoop, and the
+// target pulled (and holds the grant) or declined as expected.
+function automatic void expect_stash(string what, line_t line, int target, logic [2:0] snoop, bit pulled,
+                                     logic [2:0] grant = `GHA_ST_E);
+  port_stash_t st;
+  stash_answer_t a;
+  if (!last_stash(line, st)) begin
+    tb_error($sformatf("%s: no stash of line %h ended at the port", what, line));
+    return;
+  end
+  expect_equal({what, ": stash target"}, st.tgt, target);
+  expect_equal({what, ": stash snoop opcode"}, st.snoop, snoop);
+  expect_equal({what, ": target pulled"}, st.pulled, pulled);
+  if (!last_answer(line, a)) begin
+    tb_error($sformatf("%s: the target never answered a stash of line %h", what, line));
+    return;
+  end
+  if (!pulled) return;
+  expect_equal({what, ": CompData beats to the target"}, st.beats, 2'b11);
+  expect_equal({what, ": grant"}, a.grant, grant);
+  expect_state(target, line, grant);
+endfunction
+
+// The line's entry: its presence bits and owner (-1 for none), or no entry
+// when present is 0.
+function automatic void expect_entry(string what, line_t line, logic [MAX_REQ-1:0] present, int owner);
+  logic [MAX_REQ-1:0] seen;
+  bit owned;
+  int seen_owner;
+  bit found;
+  found = gha_tb.u_inclusion.entry_of(line, seen, owned, seen_owner);
+  if (present == '0) begin
+    if (found && seen != '0) tb_error($sformatf("%s: line %h still has an entry with presence %b", what, line, seen));
+    return;
+  end
+  if (!found) begin
+    tb_error($sformatf("%s: line %h has no entry, expected presence %b", what, line, present));
+    return;
+  end
+  if (seen != present) tb_error($sformatf("%s: line %h presence %b, expected %b", what, line, seen, present));
+  if (seen_owner != owner) tb_error($sformatf("%s: line %h owner %0d, expected %0d", what, line, seen_owner, owner));
+endfunction
+
+function automatic logic [MAX_REQ-1:0] bit_of(int requester);
+  return MAX_REQ'(1) << requester;
+endfunction
+
+// index in the snoop log of the line's stash snoop, -1 when none
+function automatic int stash_snoop_index(line_t line);
+  foreach (snoop_log[i]) if (snoop_log[i].line == line && is_stash_snoop(5'(snoop_log[i].opcode))) return i;
+  return -1;
+endfunction
+
+// first inbound flit on the response port from a requester with an HTID, or -1
+function automatic longint response_cycle(int source, logic [`GHA_HTID_W-1:0] htid, int opcode = -1);
+  foreach (mesh.home_in_log[i]) begin
+    if (mesh.home_in_log[i].flit.cls != CLS_RSP || mesh.home_in_log[i].flit.src != source
+        || mesh.home_in_log[i].flit.htid != htid) continue;
+    if (opcode >= 0 && mesh.home_in_log[i].flit.opcode != opcode) continue;
+    return mesh.home_in_log[i].when;
+  end
+  return -1;
+endfunction
+
+// cycle of the home's message of a class, opcode and target, -1 when none
+function automatic longint home_message_cycle(logic [1:0] cls, int opcode, int target, int after = 0);
+  int seen;
+  seen = 0;
+  foreach (mesh.home_out_log[i]) begin
+    if (mesh.home_out_log[i].flit.cls != cls || mesh.home_out_log[i].flit.opcode != opcode
+        || mesh.home_out_log[i].flit.tgt != target) continue;
+    if (seen == after) return mesh.home_out_log[i].when;
+    seen++;
+  end
+  return -1;
+endfunction
+
+// A line's first read from another requester: a miss that finds no entry.
+task automatic expect_read_miss(string what, int reader, line_t line);
+  clear_logs();
+  read_line(reader, line);
+  expect_equal({what, ": snoops of the later read"}, snoops_seen(line), 0);
+  expect_equal({what, ": memory reads of the later read"}, reads_of(line), 1);
+  expect_state(reader, line, `GHA_ST_E);
+endtask
+
+// A ReadShared from another requester is forwarded to the target, the owner.
+task automatic expect_forward_from(string what, int reader, line_t line, int owner);
+  clear_logs();
+  read_line(reader, line);
+  expect_equal({what, ": forward of the later read to the target"}, snoops_seen(line, `GHA_SNP_FWD_SHARED, owner), 1);
+  expect_equal({what, ": memory reads of the later read"}, reads_of(line), 0);
+  expect_state(reader, line, `GHA_ST_S);
+endtask
+
+function automatic flit_t rogue_response(int opcode, int source, logic [`GHA_HTID_W-1:0] htid);
+  flit_t f;
+  f = '0;
+  f.cls = CLS_RSP;
+  f.opcode = 5'(opcode);
+  f.src = 4'(source);
+  f.htid = htid;
+  return f;
+endfunction
+
+// The first error logged since the log was cleared, with its requester.
+task automatic expect_logged(string what, logic [3:0] error_class, int requester = -1);
+  logic [31:0] value;
+  gha_tb.u_apb.read(REG_ERR_STATUS, value);
+  expect_equal({what, ": error log valid"}, value[0], 1);
+  gha_tb.u_apb.read(REG_ERR_INFO, value);
+  expect_equal({what, ": logged class"}, value[3:0], error_class);
+  if (requester >= 0) expect_equal({what, ": logged requester"}, value[7:4], requester);
+endtask
+
+task automatic expect_nothing_logged(string what);
+  logic [31:0] value;
+  gha_tb.u_apb.read(REG_ERR_COUNT, value);
+  expect_equal({what, ": ERR_COUNT"}, value, 0);
+endtask
