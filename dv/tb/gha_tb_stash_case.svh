@@ -349,3 +349,87 @@ task automatic expect_nothing_logged(string what);
   gha_tb.u_apb.read(REG_ERR_COUNT, value);
   expect_equal({what, ": ERR_COUNT"}, value, 0);
 endtask
+
+// A write stash whose own snoop reaches the target: the target gets that
+// snoop (write_snoop) first and the stash snoop only after answering it,
+// never two snoops at once. slow delays the target's answers.
+task automatic stash_after_own_snoop(string what, line_t line, int writer, int target, int kind, bit pull,
+                                     int write_snoop, int slow);
+  int first;
+  int stash;
+  longint answer;
+  caches[target].pull_pct = pull ? 100 : 0;
+  mesh.home_extra_lat[CLS_RSP][target] = slow;
+  wait_memory_quiet(20);
+  clear_logs();
+  mesh.clear_port_logs();
+  send_stash(writer, line, kind, target);
+  wait_stash_done(line);
+  mesh.home_extra_lat[CLS_RSP][target] = 0;
+
+  expect_own_messages(what, writer, kind);
+  expect_equal({what, ": snoops to the target"}, snoops_seen(line, -1, target), 2);
+  expect_equal({what, ": the write's own snoop to the target"}, snoops_seen(line, write_snoop, target, 0), 1);
+  expect_equal({what, ": stash snoops to the target"}, snoops_seen(line, `GHA_SNP_STASH_UNIQUE, target, 0), 1);
+  first = -1;
+  stash = -1;
+  foreach (snoop_log[i]) begin
+    if (snoop_log[i].line != line || snoop_log[i].tgt != target) continue;
+    if (snoop_log[i].opcode == write_snoop && first < 0) first = i;
+    if (is_stash_snoop(5'(snoop_log[i].opcode))) stash = i;
+  end
+  if (first >= 0 && stash >= 0) begin
+    answer = response_cycle(target, snoop_log[first].htid, `GHA_RSP_SNP_RESP);
+    if (answer < 0 || snoop_log[stash].when <= answer) begin
+      tb_error($sformatf("%s: stash snoop in cycle %0d, the target answered the write's snoop in cycle %0d", what,
+                         snoop_log[stash].when, answer));
+    end
+  end
+  expect_stash(what, line, target, `GHA_SNP_STASH_UNIQUE, pull);
+  if (pull) expect_entry(what, line, bit_of(target), target);
+  else expect_entry(what, line, '0, -1);
+  expect_equal({what, ": memory writes"}, writes_of(line), 1);
+endtask
+
+// One StashOnce that the home offers to the target: Comp to the requester in
+// its decision (before the target's slow answer), one memory read, the stash
+// snoop, and SnpInv with acks to home to every requester in invalidated.
+task automatic stash_once_offer(string what, line_t line, int requester, int target, bit unique_stash, bit pull,
+                                logic [2:0] grant, logic [MAX_REQ-1:0] invalidated, int slow = 100);
+  int kind;
+  longint comp;
+  longint answer;
+  port_stash_t st;
+  kind = unique_stash ? STASH_ONCE_UNIQUE : STASH_ONCE_SHARED;
+  caches[target].pull_pct = pull ? 100 : 0;
+  mesh.home_extra_lat[CLS_RSP][target] = slow;
+  wait_memory_quiet(20);
+  clear_logs();
+  mesh.clear_port_logs();
+  send_stash(requester, line, kind, target);
+  wait_stash_done(line);
+  mesh.home_extra_lat[CLS_RSP][target] = 0;
+
+  expect_own_messages(what, requester, kind);
+  expect_equal({what, ": memory reads"}, reads_of(line), 1);
+  expect_equal({what, ": memory writes"}, writes_of(line), 0);
+  expect_equal({what, ": stash snoops"},
+               snoops_seen(line, unique_stash ? `GHA_SNP_STASH_UNIQUE : `GHA_SNP_STASH_SHARED, target, 0), 1);
+  for (int r = 0; r < cfg.n_req; r++) begin
+    if (r == target) continue;
+    expect_equal($sformatf("%s: SnpInv with acks to home to requester %0d", what, r), snoops_seen(line, `GHA_SNP_INV, r, 0),
+                 invalidated[r]);
+    if (invalidated[r]) expect_state(r, line, `GHA_ST_I);
+  end
+  expect_equal({what, ": snoops"}, snoops_seen(line), 1 + $countones(invalidated));
+  expect_stash(what, line, target, unique_stash ? `GHA_SNP_STASH_UNIQUE : `GHA_SNP_STASH_SHARED, pull, grant);
+
+  // the Comp leaves in the decision, ahead of the target's late answer
+  comp = home_message_cycle(CLS_RSP, `GHA_RSP_COMP, requester);
+  if (last_stash(line, st)) begin
+    answer = st.answered;
+    if (comp < 0 || answer < 0 || comp >= answer) begin
+      tb_error($sformatf("%s: Comp to the requester in cycle %0d, the target answered in cycle %0d", what, comp, answer));
+    end
+  end
+endtask

@@ -30,6 +30,7 @@ module gha_tb_test;
     endcase
     caches[TARGET].pull_pct = pull ? 100 : 0;
     mesh.home_extra_lat[CLS_RSP][OWNER] = SLOW;
+    wait_memory_quiet(20);
     clear_logs();
     mesh.clear_port_logs();
     send_stash(WRITER, line, kind, TARGET);
