@@ -433,3 +433,82 @@ task automatic stash_once_offer(string what, line_t line, int requester, int tar
     end
   end
 endtask
+
+// A write stash whose target pulls at once while the memory write's B is
+// late, with an AtomicLoad and a WriteUniqueFull of the line waiting behind
+// it. hold keeps the B until 100 cycles after the target's CompAck. Nothing
+// of the waiting requests may reach the line before the B, and the memory
+// model reports two accesses of the line in flight at once.
+task automatic stash_with_late_b(string what, line_t line, int writer, int target, int atomic_from, int write_from,
+                                 bit hold);
+  longint b_cycle;
+  longint acked;
+  longint first_action;
+  longint dbid;
+  int waited;
+  port_stash_t st;
+  caches[target].pull_pct = 100;
+  wait_memory_quiet(20);
+  clear_logs();
+  mesh.clear_port_logs();
+  gha_tb.u_axi.b_seen.delete();
+  mem_write_hold = hold;
+  send_stash(writer, line, STASH_WRITE_FULL, target);
+  waited = 0;
+  while (arrival_of(writer, line) < 0 && waited < 1000) begin
+    wait_cycles(1);
+    waited++;
+  end
+  if (atomic_from >= 0) do_atomic(atomic_from, `GHA_REQ_ATOMIC_LOAD, line, 6'h08, `GHA_ATOP_ADD, `GHA_ATSIZE_8, 64'h11);
+  if (write_from >= 0) do_write_unique(write_from, line, 1);
+
+  // the B is let go 100 cycles after the CompAck
+  b_cycle = -1;
+  acked = -1;
+  waited = 0;
+  while ((line_open(line) || (atomic_from >= 0 && caches[atomic_from].atomics.num() > 0)) && waited < 20000) begin
+    wait_cycles(1);
+    waited++;
+    if (acked < 0 && last_stash(line, st) && st.acked >= 0) acked = st.acked;
+    // without a CompAck the B is let go after 2,000 cycles, and the case fails below
+    if (hold && ((acked >= 0 && cycle >= acked + 100) || waited >= 2000) && mem_writes_open.num() > 0
+        && b_cycle < 0) begin
+      foreach (mem_writes_open[id]) mem_write_allow[id] = 1;
+      mem_write_hold = 0;
+    end
+    if (b_cycle < 0 && gha_tb.u_axi.b_seen.exists(line)) b_cycle = cycle;
+  end
+  mem_write_hold = 0;
+  wait_stash_done(line);
+  if (atomic_from >= 0) wait_atomics(atomic_from);
+  if (acked < 0 || b_cycle < 0) begin
+    tb_error($sformatf("%s: CompAck in cycle %0d, the write's B in cycle %0d", what, acked, b_cycle));
+    return;
+  end
+  if (acked >= b_cycle) tb_error($sformatf("%s: the target's CompAck (cycle %0d) came after the B (cycle %0d)", what,
+                                           acked, b_cycle));
+  expect_stash(what, line, target, `GHA_SNP_STASH_UNIQUE, 1);
+
+  // nothing of the later requests before the B, the DBIDResp of the atomic aside
+  foreach (ar_log[i]) begin
+    if (ar_log[i].line == line && ar_log[i].when <= b_cycle) begin
+      tb_error($sformatf("%s: AR of the line in cycle %0d, before the write's B in cycle %0d", what, ar_log[i].when,
+                         b_cycle));
+    end
+  end
+  first_action = first_home_action(line, acked);
+  if (first_action >= 0 && first_action <= b_cycle) begin
+    tb_error($sformatf("%s: snoop or AR of the line in cycle %0d, before the write's B in cycle %0d", what,
+                       first_action, b_cycle));
+  end
+  if (write_from >= 0) begin
+    dbid = home_message_cycle(CLS_RSP, `GHA_RSP_DBID, write_from);
+    if (dbid >= 0 && dbid <= b_cycle) begin
+      tb_error($sformatf("%s: DBIDResp of the later WriteUniqueFull in cycle %0d, before the B in cycle %0d", what, dbid,
+                         b_cycle));
+    end
+  end
+  if (atomic_from >= 0 || write_from >= 0) begin
+    expect_equal({what, ": the later requests snoop the target, which pulled"}, snoops_seen(line, -1, target) >= 2, 1);
+  end
+endtask
