@@ -452,6 +452,7 @@ task automatic stash_with_late_b(string what, line_t line, int writer, int targe
   clear_logs();
   mesh.clear_port_logs();
   gha_tb.u_axi.b_seen.delete();
+  mem_write_allow.delete();
   mem_write_hold = hold;
   send_stash(writer, line, STASH_WRITE_FULL, target);
   waited = 0;
@@ -471,11 +472,7 @@ task automatic stash_with_late_b(string what, line_t line, int writer, int targe
     waited++;
     if (acked < 0 && last_stash(line, st) && st.acked >= 0) acked = st.acked;
     // without a CompAck the B is let go after 2,000 cycles, and the case fails below
-    if (hold && ((acked >= 0 && cycle >= acked + 100) || waited >= 2000) && mem_writes_open.num() > 0
-        && b_cycle < 0) begin
-      foreach (mem_writes_open[id]) mem_write_allow[id] = 1;
-      mem_write_hold = 0;
-    end
+    if (mem_write_hold && ((acked >= 0 && cycle >= acked + 100) || waited >= 2000)) mem_write_hold = 0;
     if (b_cycle < 0 && gha_tb.u_axi.b_seen.exists(line)) b_cycle = cycle;
   end
   mem_write_hold = 0;
