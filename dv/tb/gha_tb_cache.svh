@@ -97,6 +97,8 @@
     longint stash_ready[$];
     int stash_delay;
     int pull_pct = -1;
+    // byte enables of the next partial writes, random when 0
+    logic [63:0] ptl_strobe;
 
     // flits toward the home, taken by the mesh
     flit_t out_req[$];
@@ -343,6 +345,7 @@
       end else begin
         strobe = {$urandom, $urandom};
         if (strobe == '1 || strobe == '0) strobe = 64'h0000_00ff_0f00_f00f;
+        if (ptl_strobe != '0) strobe = ptl_strobe;
       end
       void'(image_get(line));
       if (!send_request(full ? `GHA_REQ_WRITE_UNIQUE_FULL : `GHA_REQ_WRITE_UNIQUE_PTL, line, 0,
