@@ -67,6 +67,24 @@ module gha_tb_inclusion_check #(
     return -1;
   endfunction
 
+  // ways of the line's set that hold it, which must never be more than one
+  function automatic int ways_holding(line_t line);
+    int set;
+    int count;
+    row_t value;
+    logic [TAG_W-1:0] tag;
+    set = set_of(line);
+    tag = TAG_W'(line >> SET_W);
+    value = read_row(set % `GHA_SF_BANKS, set / `GHA_SF_BANKS);
+    count = 0;
+    for (int w = 0; w < SF_WAYS; w++) begin
+      logic [EW-1:0] way;
+      way = value[w*EW+:EW];
+      if (way[0] === 1'b1 && way[1+:TAG_W] == tag) count++;
+    end
+    return count;
+  endfunction
+
   // presence and owner of the line's entry, for the final entry of a stash
   function automatic bit entry_of(line_t line, output logic [MAX_REQ-1:0] present, output bit owned, output int owner);
     int w;

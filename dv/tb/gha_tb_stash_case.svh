@@ -509,3 +509,88 @@ task automatic stash_with_late_b(string what, line_t line, int writer, int targe
     expect_equal({what, ": the later requests snoop the target, which pulled"}, snoops_seen(line, -1, target) >= 2, 1);
   end
 endtask
+
+// A stash of a line that misses in a set whose every way is busy: requester
+// 0 owns every line of the set and requester 1 reads them all while the
+// forwards reach 0 late. Requester 2 sends the stash to 3, and the reader,
+// when there is one, reads the line right behind it. The stash snoop leaves
+// in the decision, the CompData and the final entry wait for the recall,
+// and the set never holds the line twice.
+task automatic busy_set_stash(string what, line_t base, int kind, bit pull, int reader, output longint data_wait);
+  int ways;
+  int slow;
+  int recalled;
+  int waited;
+  int stash_index;
+  longint recall_first;
+  longint recall_last;
+  line_t line;
+  port_stash_t st;
+  ways = (cfg.n_req > 4) ? 16 : 8;
+  slow = 400;
+  line = same_set_line(base, ways);
+  data_wait = -1;
+  cfg.miss_queue = 2 * ways;
+  cfg.capacity = 4 * ways;
+  for (int i = 0; i < ways; i++) read_line(0, same_set_line(base, i));
+  mesh.cache_extra_lat[CLS_SNP][0] = slow;
+  clear_logs();
+  mesh.clear_port_logs();
+  for (int i = 0; i < ways; i++) do_load(1, same_set_line(base, i));
+  for (int i = 0; i < ways; i++) begin
+    while (snoops_seen(same_set_line(base, i), `GHA_SNP_FWD_SHARED, 0) == 0) wait_cycles(1);
+  end
+  clear_logs();
+  caches[3].pull_pct = pull ? 100 : 0;
+  send_stash(2, line, kind, 3);
+  waited = 0;
+  while (arrival_of(2, line) < 0 && waited < 1000) begin
+    wait_cycles(1);
+    waited++;
+  end
+  if (reader >= 0) do_load(reader, line);
+  waited = 0;
+  while ((line_open(line) || caches[1].pending.num() > 0) && waited < 20000) begin
+    wait_cycles(1);
+    waited++;
+    if (gha_tb.u_inclusion.ways_holding(line) > 1) begin
+      tb_error($sformatf("%s: set %0d holds line %h in %0d ways", what, set_of(line), line,
+                         gha_tb.u_inclusion.ways_holding(line)));
+    end
+  end
+  mesh.cache_extra_lat[CLS_SNP][0] = 0;
+  wait_stash_done(line);
+  expect_equal({what, ": ways holding the line"}, gha_tb.u_inclusion.ways_holding(line), (pull || reader >= 0) ? 1 : 0);
+
+  // one line of the set recalled, after the stash snoop
+  recalled = 0;
+  recall_first = -1;
+  recall_last = -1;
+  for (int i = 0; i < ways; i++) begin
+    line_t other;
+    other = same_set_line(base, i);
+    if (caches[0].get_state(other) == `GHA_ST_I && caches[1].get_state(other) == `GHA_ST_I) recalled++;
+    foreach (snoop_log[k]) begin
+      if (snoop_log[k].line != other) continue;
+      if (recall_first < 0 || snoop_log[k].when < recall_first) recall_first = snoop_log[k].when;
+      if (snoop_log[k].when > recall_last) recall_last = snoop_log[k].when;
+    end
+  end
+  expect_equal({what, ": lines of the set recalled"}, recalled, 1);
+  stash_index = stash_snoop_index(line);
+  if (stash_index < 0 || recall_first < 0) begin
+    tb_error($sformatf("%s: stash snoop index %0d, first recall snoop in cycle %0d", what, stash_index, recall_first));
+  end else if (snoop_log[stash_index].when >= recall_first) begin
+    tb_error($sformatf("%s: stash snoop in cycle %0d, after the recall's first snoop in cycle %0d", what,
+                       snoop_log[stash_index].when, recall_first));
+  end
+  expect_stash(what, line, 3, kind == STASH_ONCE_SHARED ? `GHA_SNP_STASH_SHARED : `GHA_SNP_STASH_UNIQUE, pull);
+  if (pull && last_stash(line, st)) begin
+    if (st.data_first <= recall_last) begin
+      tb_error($sformatf("%s: CompData to the target in cycle %0d, before the recall's last snoop in cycle %0d", what,
+                         st.data_first, recall_last));
+    end
+    data_wait = st.data_first - st.answered;
+  end
+  if (reader >= 0) expect_equal({what, ": the reader holds the line"}, caches[reader].get_state(line) != `GHA_ST_I, 1);
+endtask
