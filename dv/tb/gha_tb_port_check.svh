@@ -139,6 +139,17 @@
       request_count++;
     endfunction
 
+    // A request of a line starts only after every stash of the line ended,
+    // apart from the request that carries the stash.
+    function void stash_ahead(int key, logic [`GHA_HTID_W-1:0] htid, string what);
+      foreach (stash_live[h]) begin
+        if (stash_live[h].line == live[key].line && h != int'(htid)) begin
+          tb_error($sformatf("%s starts %s (line %h) while the stash of tracker %0d to requester %0d has not ended", what,
+                             key_name(key), live[key].line, h, stash_live[h].tgt));
+        end
+      end
+    endfunction
+
     // first message of the home that names a request
     function void start(int key, logic [`GHA_HTID_W-1:0] htid, longint when, bit is_snoop, string what);
       int head;
@@ -147,6 +158,7 @@
       live[key].started = 1;
 
       // every earlier request of the line must have all its answers in
+      stash_ahead(key, htid, what);
       head = line_queue[live[key].line][0];
       if (head != key) begin
         tb_error($sformatf("%s starts %s (line %h, arrived cycle %0d) before %s, which arrived earlier, is done",
@@ -222,6 +234,7 @@
                              what, key_name(key), live[key].line, live[key].arrival, key_name(other)));
         end
       end
+      stash_ahead(key, f.htid, what);
       if (!live[key].got_dbid) tb_error($sformatf("%s of the atomic of %s before any DBIDResp", what, key_name(key)));
       if (live[key].wrdata_beats != 1) begin
         tb_error($sformatf("%s of the atomic of %s left with %0d operand beats in", what, key_name(key),

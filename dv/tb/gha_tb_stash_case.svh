@@ -594,3 +594,45 @@ task automatic busy_set_stash(string what, line_t base, int kind, bit pull, int 
   end
   if (reader >= 0) expect_equal({what, ": the reader holds the line"}, caches[reader].get_state(line) != `GHA_ST_I, 1);
 endtask
+
+// requests the target sends of a line it does not hold
+localparam int OWN_LOAD = 0;
+localparam int OWN_STORE = 1;
+localparam int OWN_WRITE_FULL = 2;
+localparam int OWN_WRITE_PTL = 3;
+localparam int OWN_ATOMIC = 4;
+localparam int OWN_CLEAN_SHARED = 5;
+localparam int OWN_CLEAN_INVALID = 6;
+localparam int OWN_STASH_ONCE = 7;
+localparam int OWN_KINDS = 8;
+
+function automatic string own_name(int own);
+  case (own)
+    OWN_LOAD: return "ReadShared";
+    OWN_STORE: return "ReadUnique";
+    OWN_WRITE_FULL: return "WriteUniqueFull";
+    OWN_WRITE_PTL: return "WriteUniquePtl";
+    OWN_ATOMIC: return "AtomicLoad";
+    OWN_CLEAN_SHARED: return "CleanShared";
+    OWN_CLEAN_INVALID: return "CleanInvalid";
+    default: return "StashOnceUnique";
+  endcase
+endfunction
+
+task automatic own_request(int cache, line_t line, int own, int other);
+  case (own)
+    OWN_LOAD: do_load(cache, line);
+    OWN_STORE: do_store(cache, line);
+    OWN_WRITE_FULL: do_write_unique(cache, line, 1);
+    OWN_WRITE_PTL: do_write_unique(cache, line, 0);
+    OWN_ATOMIC: do_atomic(cache, `GHA_REQ_ATOMIC_LOAD, line, 6'h10, `GHA_ATOP_ADD, `GHA_ATSIZE_4, 64'h5);
+    OWN_CLEAN_SHARED: do_clean(cache, line, 0);
+    OWN_CLEAN_INVALID: do_clean(cache, line, 1);
+    default: while (!caches[cache].stash_once(line, 1, 4'(other))) wait_cycles(1);
+  endcase
+endtask
+
+task automatic wait_own(int cache, line_t line);
+  wait_line(cache, line);
+  wait_atomics(cache);
+endtask
