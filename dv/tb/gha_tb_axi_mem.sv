@@ -270,6 +270,8 @@ module gha_tb_axi_mem #(
           mem_reads_open[id]--;
           if (mem_reads_open[id] <= 0) mem_reads_open.delete(id);
           access_end(reads[read_current].addr[`GHA_ADDR_W-1:`GHA_OFFSET_W], 1'b0, reads[read_current].id);
+          r_last_log.push_back('{when: cycle, id: reads[read_current].id,
+                                 line: reads[read_current].addr[`GHA_ADDR_W-1:`GHA_OFFSET_W]});
           reads.delete(read_current);
           read_current = -1;
           reads_in_flight--;

@@ -42,6 +42,8 @@
     line_t line;
   } ar_record_t;
   ar_record_t ar_log[$];
+  // last R beats, for the stash latency figures
+  ar_record_t r_last_log[$];
 
   // lines whose AXI accesses fail, with the response to give
   logic [1:0] mem_read_err[line_t];
