@@ -45,6 +45,8 @@
     bit poison_wrdata[MAX_REQ];
     // SnpRespData beats of a requester go out poisoned
     bit poison_snpdata[MAX_REQ];
+    // beats that the two poison knobs above poison, both by default
+    logic [1:0] poison_beats[MAX_REQ];
     // dom_req rises with the reset release instead of after the sweep
     bit dom_req_early;
     // outbound credit pulses driven while reset is low, which the home must ignore
@@ -68,6 +70,7 @@
         qos_force[r] = -1;
         poison_wrdata[r] = 0;
         poison_snpdata[r] = 0;
+        poison_beats[r] = 2'b11;
         for (int c = 0; c < 4; c++) begin
           home_extra_lat[c][r] = 0;
           cache_extra_lat[c][r] = 0;
@@ -130,11 +133,13 @@
     function void push_home(flit_t f);
       longint ready;
       if (f.cls == CLS_REQ && qos_force[f.src] >= 0) f.qos = 2'(qos_force[f.src]);
-      if (f.cls == CLS_DAT && f.opcode == `GHA_DAT_WR_DATA && poison_wrdata[f.src]) begin
+      if (f.cls == CLS_DAT && f.opcode == `GHA_DAT_WR_DATA && poison_wrdata[f.src] && poison_beats[f.src][f.beat]) begin
         f.poison = 1'b1;
         if (waits_write_comp(f.src, f.htid)) wrdata_poisoned[int'(f.src) * HTID_NUM + int'(f.htid)] = 1'b1;
       end
-      if (f.cls == CLS_DAT && f.opcode == `GHA_DAT_SNP_RESP_DATA && poison_snpdata[f.src]) f.poison = 1'b1;
+      if (f.cls == CLS_DAT && f.opcode == `GHA_DAT_SNP_RESP_DATA && poison_snpdata[f.src] && poison_beats[f.src][f.beat]) begin
+        f.poison = 1'b1;
+      end
       ready = latency_from(to_home_last[f.cls][f.src]) + home_extra_lat[f.cls][f.src];
       to_home_last[f.cls][f.src] = ready;
       to_home[f.cls][f.src].push_back(f);

@@ -636,3 +636,8 @@ task automatic wait_own(int cache, line_t line);
   wait_line(cache, line);
   wait_atomics(cache);
 endtask
+
+// evict the line when the cache holds it
+task automatic evict_if_held(int cache, line_t line);
+  if (caches[cache].get_state(line) != `GHA_ST_I) evict_line(cache, line);
+endtask
