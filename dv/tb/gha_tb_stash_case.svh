@@ -232,7 +232,7 @@ endfunction
 // The stash of the line went to the target with the given snoop, and the
 // target pulled (and holds the grant) or declined as expected.
 function automatic void expect_stash(string what, line_t line, int target, logic [2:0] snoop, bit pulled,
-                                     logic [2:0] grant = `GHA_ST_E);
+                                     logic [2:0] grant = `GHA_ST_E, bit held = 1);
   port_stash_t st;
   stash_answer_t a;
   if (!last_stash(line, st)) begin
@@ -249,7 +249,7 @@ function automatic void expect_stash(string what, line_t line, int target, logic
   if (!pulled) return;
   expect_equal({what, ": CompData beats to the target"}, st.beats, 2'b11);
   expect_equal({what, ": grant"}, a.grant, grant);
-  expect_state(target, line, grant);
+  if (held) expect_state(target, line, grant);
 endfunction
 
 // The line's entry: its presence bits and owner (-1 for none), or no entry
