@@ -20,8 +20,9 @@ module gha_tb_test;
     stash_counters_start();
     line = 42'h6_C000;
 
-    // The target pulls, and starts its exit while its CompData is on the way.
-    // The B is late, so the stash's transaction outlives the target's DomainExit.
+    // The target pulls and starts its exit while its CompData is on the way.
+    // Its Evict of the line waits behind the stash, whose B is late, and
+    // DomainExit follows the Evict.
     caches[TARGET].pull_pct = 100;
     mesh.cache_extra_lat[CLS_DAT][TARGET] = 100;
     gha_tb.u_axi.write_latency = 400;
@@ -50,9 +51,6 @@ module gha_tb_test;
     if (b_cycle < 0 || dom_ack_fall[TARGET] <= b_cycle) begin
       tb_error($sformatf("exit after a pull: dom_ack fell in cycle %0d, the stash's B came in cycle %0d",
                          dom_ack_fall[TARGET], b_cycle));
-    end
-    if (mesh.exit_on_port[TARGET] >= 0 && b_cycle >= 0 && mesh.exit_on_port[TARGET] > b_cycle) begin
-      tb_error("exit after a pull: the DomainExit arrived after the B, so the exit did not meet the live stash");
     end
     enter_domain(TARGET);
     line++;
