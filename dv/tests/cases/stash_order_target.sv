@@ -71,7 +71,7 @@ module gha_tb_test;
         waited++;
       end
       // the target evicts the line as soon as it may, which is after its CompAck
-      do_evict(TARGET, line);
+      if (caches[TARGET].stashes.num() > 0) do_evict(TARGET, line);
       wait_line(TARGET, line);
       wait_stash_done(line);
       mesh.cache_extra_lat[CLS_DAT][TARGET] = 0;
