@@ -484,7 +484,7 @@ task automatic stash_with_late_b(string what, line_t line, int writer, int targe
   end
   if (acked >= b_cycle) tb_error($sformatf("%s: the target's CompAck (cycle %0d) came after the B (cycle %0d)", what,
                                            acked, b_cycle));
-  expect_stash(what, line, target, `GHA_SNP_STASH_UNIQUE, 1);
+  expect_stash(what, line, target, `GHA_SNP_STASH_UNIQUE, 1, `GHA_ST_E, atomic_from < 0 && write_from < 0);
 
   // nothing of the later requests before the B, the DBIDResp of the atomic aside
   foreach (ar_log[i]) begin
@@ -537,9 +537,14 @@ task automatic busy_set_stash(string what, line_t base, int kind, bit pull, int 
   clear_logs();
   mesh.clear_port_logs();
   for (int i = 0; i < ways; i++) do_load(1, same_set_line(base, i));
+  waited = 0;
   for (int i = 0; i < ways; i++) begin
-    while (snoops_seen(same_set_line(base, i), `GHA_SNP_FWD_SHARED, 0) == 0) wait_cycles(1);
+    while (snoops_seen(same_set_line(base, i), `GHA_SNP_FWD_SHARED, 0) == 0 && waited < 5000) begin
+      wait_cycles(1);
+      waited++;
+    end
   end
+  if (waited >= 5000) tb_error($sformatf("%s: the reads of the set's lines were not all forwarded to requester 0", what));
   clear_logs();
   caches[3].pull_pct = pull ? 100 : 0;
   send_stash(2, line, kind, 3);
@@ -550,7 +555,8 @@ task automatic busy_set_stash(string what, line_t base, int kind, bit pull, int 
   end
   if (reader >= 0) do_load(reader, line);
   waited = 0;
-  while ((line_open(line) || caches[1].pending.num() > 0) && waited < 20000) begin
+  // until every snoop, the recall's included, has been answered
+  while ((line_open(line) || !all_idle()) && waited < 20000) begin
     wait_cycles(1);
     waited++;
     if (gha_tb.u_inclusion.ways_holding(line) > 1) begin
@@ -560,6 +566,7 @@ task automatic busy_set_stash(string what, line_t base, int kind, bit pull, int 
   end
   mesh.cache_extra_lat[CLS_SNP][0] = 0;
   wait_stash_done(line);
+  wait_memory_quiet(20);
   expect_equal({what, ": ways holding the line"}, gha_tb.u_inclusion.ways_holding(line), (pull || reader >= 0) ? 1 : 0);
 
   // one line of the set recalled, after the stash snoop

@@ -62,9 +62,9 @@ module gha_tb_test;
             tb_error($sformatf("%s: requests of other lines done in cycle %0d, the target answered in cycle %0d", what,
                                other_done, st.answered));
           end
-          if (home_message_cycle(CLS_DAT, `GHA_DAT_COMP_DATA, READER) <= st.answered
-              && home_message_cycle(CLS_RSP, `GHA_RSP_COMP, READER) <= st.answered) begin
-            tb_error($sformatf("%s: the read of the stash's line was served before the target answered", what));
+          if (last_done(READER, line).done <= st.answered) begin
+            tb_error($sformatf("%s: the read of the stash's line ended in cycle %0d, before the target answered in cycle %0d",
+                               what, last_done(READER, line).done, st.answered));
           end
         end
         evict_if_held(TARGET, line);
