@@ -447,11 +447,18 @@
       line = f.addr[`GHA_ADDR_W-1:`GHA_OFFSET_W];
       stash_snoops++;
 
-      // the stash snoop can be the first message of its request
-      if (stash_carrier[f.htid] < 0 && line_queue.exists(line)) begin
-        int head;
-        head = line_queue[line][0];
-        if (live[head].stash && !live[head].htid_known) start(head, f.htid, when, 1, "stash snoop");
+      // The stash snoop can be the first message of its request. A StashOnce
+      // ends at its Comp, so the carrier last bound to this tracker may be an
+      // earlier stash that was dropped.
+      if ((stash_carrier[f.htid] < 0 || stash_carrier_line[f.htid] != line) && line_queue.exists(line)) begin
+        foreach (line_queue[line][i]) begin
+          int candidate;
+          candidate = line_queue[line][i];
+          if (live[candidate].stash && !live[candidate].htid_known) begin
+            start(candidate, f.htid, when, 1, "stash snoop");
+            break;
+          end
+        end
       end
       st = '{default: '0};
       st.writer = -1;

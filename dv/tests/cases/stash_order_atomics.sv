@@ -7,6 +7,11 @@ module gha_tb_test;
 
   localparam int TARGET = 3;
 
+  function automatic bit atomics_arrived();
+    for (int r = 0; r < 3; r++) foreach (caches[r].atomics[txn]) if (caches[r].atomics[txn].arrival < 0) return 0;
+    return 1;
+  endfunction
+
   task automatic run();
     line_t line;
     longint b_cycle;
@@ -28,7 +33,13 @@ module gha_tb_test;
       gha_tb.u_axi.b_seen.delete();
       gha_tb.u_axi.write_latency = 100;
       for (int r = 0; r < 3; r++) do_atomic(r, `GHA_REQ_ATOMIC_LOAD, line, 6'h00, `GHA_ATOP_ADD, `GHA_ATSIZE_8, 64'(r + 1));
-      wait_cycles(2);
+
+      // the stash goes out once every atomic is at the home
+      waited = 0;
+      while (waited < 1000 && !atomics_arrived()) begin
+        wait_cycles(1);
+        waited++;
+      end
       send_stash(kind == STASH_WRITE_FULL ? 0 : 1, line, kind, TARGET);
       b_cycle = -1;
       waited = 0;
@@ -40,7 +51,10 @@ module gha_tb_test;
       for (int r = 0; r < 3; r++) wait_atomics(r);
       wait_stash_done(line);
       gha_tb.u_axi.write_latency = 20;
-      expect_equal({what, ": memory writes"}, writes_of(line), kind == STASH_WRITE_FULL ? 2 : 1);
+      // one run, or more when a member ended its run before the next atomic came
+      if (writes_of(line) - (kind == STASH_WRITE_FULL ? 1 : 0) < 1 || writes_of(line) - (kind == STASH_WRITE_FULL ? 1 : 0) > 3) begin
+        tb_error($sformatf("%s: %0d memory writes", what, writes_of(line)));
+      end
       if (last_stash(line, st) && (b_cycle < 0 || st.snooped <= b_cycle)) begin
         tb_error($sformatf("%s: stash snoop in cycle %0d, the run's B in cycle %0d", what, st.snooped, b_cycle));
       end
@@ -69,7 +83,7 @@ module gha_tb_test;
       wait_atomics(2);
       wait_stash_done(line);
       caches[TARGET].stash_delay = 0;
-      expect_stash(what, line, TARGET, `GHA_SNP_STASH_UNIQUE, 1);
+      expect_stash(what, line, TARGET, `GHA_SNP_STASH_UNIQUE, 1, `GHA_ST_E, 0);
       if (last_stash(line, st)) begin
         dbid = home_message_cycle(CLS_RSP, `GHA_RSP_DBID, 1);
         if (dbid < 0 || dbid >= st.answered) begin

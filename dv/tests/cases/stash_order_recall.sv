@@ -67,7 +67,7 @@ module gha_tb_test;
         end
       end
       expect_equal({what, ": recall snoops of the line"}, snoops_seen(line, `GHA_SNP_CLEAN_INV, TARGET), pull ? 1 : 0);
-      expect_stash(what, line, TARGET, `GHA_SNP_STASH_UNIQUE, pull);
+      expect_stash(what, line, TARGET, `GHA_SNP_STASH_UNIQUE, pull, `GHA_ST_E, 0);
       line = line + 16;
     end
     stash_counters_check("recall behind a stash", 0, 2);
