@@ -218,6 +218,17 @@ function automatic bit last_stash(line_t line, output port_stash_t st);
   return 0;
 endfunction
 
+function automatic bit first_stash(line_t line, output port_stash_t st);
+  foreach (port_check.stash_ended[i]) begin
+    if (port_check.stash_ended[i].line == line) begin
+      st = port_check.stash_ended[i];
+      return 1;
+    end
+  end
+  st = '{default: '0};
+  return 0;
+endfunction
+
 function automatic bit last_answer(line_t line, output stash_answer_t a);
   for (int i = stash_answer_log.size() - 1; i >= 0; i--) begin
     if (stash_answer_log[i].line == line) begin

@@ -14,7 +14,7 @@ module gha_tb_test;
 
   // Send the stream and return the delivered share of the offered rate in
   // the steady state, from the WARM-th request to the last.
-  task automatic stream(string what, line_t lines[$], output real share);
+  task automatic stream(string what, line_t lines[$], output real share, output int recalls);
     longint first;
     longint start;
     longint stop;
@@ -22,7 +22,9 @@ module gha_tb_test;
     int filled;
     int missed;
     int fills[line_t];
+    bit in_stream[line_t];
     stash_answer_log.delete();
+    clear_logs();
     wait_cycles(20);
     first = cycle;
     start = -1;
@@ -61,6 +63,11 @@ module gha_tb_test;
     end
     if (missed > 1) tb_error($sformatf("%s: %0d lines in all did not reach their target exactly once", what, missed));
     share = 100.0 * real'(filled) * real'(GAP) / real'(stop - start);
+
+    // snoops of lines outside the stream are those of the victim recalls
+    foreach (lines[i]) in_stream[lines[i]] = 1;
+    recalls = 0;
+    foreach (snoop_log[i]) if (!in_stream.exists(snoop_log[i].line)) recalls++;
     note($sformatf("%s: %0d lines reached their targets in %0d cycles of the steady state, %0d requests in %0d cycles", what,
                    filled, stop - start, REQUESTS, stop - first));
   endtask
@@ -71,6 +78,7 @@ module gha_tb_test;
     int sets;
     real cold;
     real full;
+    int recalls;
     quiet_mesh(4);
     cfg.capacity = 100000;
     cfg.miss_queue = 8;
@@ -82,7 +90,7 @@ module gha_tb_test;
 
     // cold snoop filter, distinct lines
     for (int i = 0; i < REQUESTS; i++) lines.push_back(42'h7_0000 + i * 5);
-    stream("cold snoop filter", lines, cold);
+    stream("cold snoop filter", lines, cold, recalls);
 
     // full sets: each line falls in a set already full of idle lines
     sets = REQUESTS / ways;
@@ -94,7 +102,8 @@ module gha_tb_test;
     end
     wait_memory_quiet(20);
     for (int i = 0; i < REQUESTS; i++) lines.push_back(same_set_line(42'h9_0000 + (i % sets) * 3, ways + i / sets));
-    stream("full sets", lines, full);
+    stream("full sets", lines, full, recalls);
+    if (recalls < REQUESTS) tb_error($sformatf("full sets: %0d recall snoops for %0d stashes", recalls, REQUESTS));
 
     figure("stash_stream_cold", cold, "%", cold >= 90.0);
     figure("stash_stream_full", full, "%", full >= 90.0);

@@ -38,8 +38,10 @@ module gha_tb_test;
         wait_stash_done(line);
 
         // the target declined, whatever its buffers, because its own request was outstanding
-        expect_stash(what, line, TARGET, `GHA_SNP_STASH_UNIQUE, 0);
-        if (last_stash(line, st) && st.answered >= 0) begin
+        if (!first_stash(line, st)) tb_error($sformatf("%s: no stash of the line ended at the port", what));
+        expect_equal({what, ": stash target"}, st.tgt, TARGET);
+        expect_equal({what, ": target pulled"}, st.pulled, 0);
+        if (st.answered >= 0) begin
           foreach (mesh.home_out_log[i]) begin
             if (mesh.home_out_log[i].flit.tgt == TARGET && mesh.home_out_log[i].flit.cls != CLS_SNP
                 && mesh.home_out_log[i].flit.opcode != `GHA_RSP_DBID && mesh.home_out_log[i].when < st.answered) begin

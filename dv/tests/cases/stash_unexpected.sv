@@ -93,6 +93,8 @@ module gha_tb_test;
         f.with_data = 1'b1;
         f.pass_dirty = 1'b1;
         mesh.rogue[CLS_RSP].push_back(f);
+        // the data beats a little later, so that the response is the first error logged
+        wait_cycles(4);
         for (int b = 0; b < 2; b++) begin
           f = '0;
           f.cls = CLS_DAT;
