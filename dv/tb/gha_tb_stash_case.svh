@@ -541,8 +541,9 @@ task automatic busy_set_stash(string what, line_t base, int kind, bit pull, int 
   slow = 400;
   line = same_set_line(base, ways);
   data_wait = -1;
+  // no eviction may take a line of the set away from requester 0
   cfg.miss_queue = 2 * ways;
-  cfg.capacity = 4 * ways;
+  cfg.capacity = 100000;
   for (int i = 0; i < ways; i++) read_line(0, same_set_line(base, i));
   mesh.cache_extra_lat[CLS_SNP][0] = slow;
   clear_logs();
