@@ -78,12 +78,13 @@ module gha_tb_test;
     line++;
 
     // Requester 1 holds the line in S and leaves, keeping it for the walk,
-    // while a StashOnceShared to the target waits 3,000 cycles for its answer.
+    // while a StashOnceShared to the target waits 8,000 cycles for its answer,
+    // longer than a pass of the walk in either build.
     read_line(0, line);
     read_line(1, line);
     evict_line(0, line);
     caches[TARGET].pull_pct = 100;
-    caches[TARGET].stash_delay = 3000;
+    caches[TARGET].stash_delay = 8000;
     clear_logs();
     send_stash(3, line, STASH_ONCE_SHARED, TARGET);
     waited = 0;
@@ -102,6 +103,11 @@ module gha_tb_test;
         if (snoop_log[i].line == line && snoop_log[i].tgt == 1 && snoop_log[i].when <= st.acked) begin
           tb_error($sformatf("walk recall behind a stash: recall in cycle %0d, before the stash ended in cycle %0d",
                              snoop_log[i].when, st.acked));
+        end
+        // the walk reached the line during the stash, so its recall leaves soon after the stash's end
+        if (snoop_log[i].line == line && snoop_log[i].tgt == 1 && snoop_log[i].when > st.acked + 100) begin
+          tb_error($sformatf("walk recall behind a stash: recall in cycle %0d, %0d cycles after the stash ended",
+                             snoop_log[i].when, snoop_log[i].when - st.acked));
         end
       end
     end
