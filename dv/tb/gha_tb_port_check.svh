@@ -34,6 +34,7 @@
     longint data_first;
     longint data_last;
     longint acked;
+    bit unresolved;
   } port_stash_t;
 
   class gha_tb_port_check;
@@ -182,9 +183,19 @@
           tb_error($sformatf("%s gives %s tracker %0d, still live for %s",
                              what, key_name(key), htid, key_name(htid_holder[htid])));
         end
-        if (stash_live.exists(int'(htid))) begin
+        // an unsettled stash snoop of this tracker was this request's own
+        if (stash_live.exists(int'(htid)) && !(stash_live[int'(htid)].unresolved && live[key].stash
+                                               && live[key].line == stash_live[int'(htid)].line)) begin
           tb_error($sformatf("%s gives %s tracker %0d, whose stash to requester %0d has not ended", what, key_name(key),
                              htid, stash_live[int'(htid)].tgt));
+        end
+
+        // one on another tracker belonged to the request bound there before
+        foreach (stash_live[other]) begin
+          if (other != int'(htid) && stash_live[other].unresolved && live[key].stash
+              && stash_live[other].line == live[key].line) begin
+            stash_resolve(other);
+          end
         end
         htid_holder[htid] = key;
         stash_carrier[htid] = live[key].stash ? key : -1;
@@ -192,6 +203,7 @@
         stash_carrier_line[htid] = live[key].line;
         stash_carrier_op[htid] = live[key].op;
         stash_carrier_arrival[htid] = live[key].arrival;
+        if (stash_live.exists(int'(htid)) && stash_live[int'(htid)].unresolved) stash_resolve(int'(htid));
         live[key].htid = htid;
         live[key].htid_known = 1;
       end
@@ -442,51 +454,17 @@
     // offers with SnpStashShared, the others with SnpStashUnique.
     function void on_stash_snoop(flit_t f, longint when);
       port_stash_t st;
-      logic [2:0] expected_snoop;
       line_t line;
+      int h;
+      int carrier;
+      int waiting;
+      h = int'(f.htid);
       line = f.addr[`GHA_ADDR_W-1:`GHA_OFFSET_W];
       stash_snoops++;
-
-      // The stash snoop can be the first message of its request. A StashOnce
-      // ends at its Comp, so the carrier last bound to this tracker may be an
-      // earlier stash that was dropped.
-      if ((stash_carrier[f.htid] < 0 || stash_carrier_line[f.htid] != line) && line_queue.exists(line)) begin
-        foreach (line_queue[line][i]) begin
-          int candidate;
-          candidate = line_queue[line][i];
-          if (live[candidate].stash && !live[candidate].htid_known) begin
-            start(candidate, f.htid, when, 1, "stash snoop");
-            break;
-          end
-        end
-      end
+      if (stash_live.exists(h)) tb_error($sformatf("second stash snoop of tracker %0d", h));
+      if (f.ack_to_req) tb_error($sformatf("stash snoop of tracker %0d with ack_to_req set", h));
       st = '{default: '0};
       st.writer = -1;
-      if (stash_carrier[f.htid] < 0) begin
-        tb_error($sformatf("stash snoop of tracker %0d to requester %0d, whose request carried no stash", f.htid, f.tgt));
-      end else begin
-        st.op = stash_carrier_op[f.htid];
-        st.arrival = stash_carrier_arrival[f.htid];
-        if (!is_stash_once(st.op)) st.writer = stash_carrier[f.htid] / 256;
-        expected_snoop = (st.op == REQ_STASH_ONCE_SHARED) ? `GHA_SNP_STASH_SHARED : `GHA_SNP_STASH_UNIQUE;
-        if (f.opcode[2:0] != expected_snoop) begin
-          tb_error($sformatf("stash snoop of tracker %0d has opcode %0d, its request (opcode %0d) calls for %0d", f.htid,
-                             f.opcode, st.op, expected_snoop));
-        end
-        if (stash_carrier_tgt[f.htid] != f.tgt) begin
-          tb_error($sformatf("stash snoop of tracker %0d to requester %0d, the request named requester %0d", f.htid,
-                             f.tgt, stash_carrier_tgt[f.htid]));
-        end
-        if (stash_carrier_line[f.htid] != line) begin
-          tb_error($sformatf("stash snoop of tracker %0d for line %h, the request was for line %h", f.htid, line,
-                             stash_carrier_line[f.htid]));
-        end
-      end
-      if (stash_live.exists(int'(f.htid))) begin
-        tb_error($sformatf("second stash snoop of tracker %0d", f.htid));
-      end
-      if (f.ack_to_req) tb_error($sformatf("stash snoop of tracker %0d with ack_to_req set", f.htid));
-      stash_carrier[f.htid] = -1;
       st.tgt = int'(f.tgt);
       st.line = line;
       st.snoop = f.opcode[2:0];
@@ -495,7 +473,61 @@
       st.data_first = -1;
       st.data_last = -1;
       st.acked = -1;
-      stash_live[int'(f.htid)] = st;
+
+      // a stash request of the line that has no tracker yet
+      waiting = -1;
+      if (line_queue.exists(line)) begin
+        foreach (line_queue[line][i]) begin
+          if (live[line_queue[line][i]].stash && !live[line_queue[line][i]].htid_known) begin
+            waiting = line_queue[line][i];
+            break;
+          end
+        end
+      end
+
+      // The request last bound to this tracker may still own the stash, since
+      // a StashOnce ends at its Comp and that can leave before the snoop, or
+      // its stash may have been dropped. When a stash request of the line
+      // waits without a tracker, its first message tells which it was.
+      carrier = stash_carrier[h];
+      if (carrier >= 0 && stash_carrier_line[h] == line && !live.exists(carrier) && waiting >= 0) begin
+        st.unresolved = 1;
+        stash_live[h] = st;
+        return;
+      end
+
+      // the snoop can be the first message of its request
+      if ((carrier < 0 || stash_carrier_line[h] != line) && waiting >= 0) start(waiting, f.htid, when, 1, "stash snoop");
+      stash_live[h] = st;
+      if (stash_carrier[h] < 0) begin
+        tb_error($sformatf("stash snoop of tracker %0d to requester %0d, whose request carried no stash", h, f.tgt));
+      end else begin
+        stash_resolve(h);
+      end
+    endfunction
+
+    // The stash snoop against the request that carried it: the target, the
+    // line, and SnpStashShared for StashOnceShared, SnpStashUnique otherwise.
+    function void stash_resolve(int h);
+      logic [2:0] expected_snoop;
+      stash_live[h].unresolved = 0;
+      stash_live[h].op = stash_carrier_op[h];
+      stash_live[h].arrival = stash_carrier_arrival[h];
+      stash_live[h].writer = is_stash_once(stash_carrier_op[h]) ? -1 : stash_carrier[h] / 256;
+      expected_snoop = (stash_carrier_op[h] == REQ_STASH_ONCE_SHARED) ? `GHA_SNP_STASH_SHARED : `GHA_SNP_STASH_UNIQUE;
+      if (stash_live[h].snoop != expected_snoop) begin
+        tb_error($sformatf("stash snoop of tracker %0d has opcode %0d, its request (opcode %0d) calls for %0d", h,
+                           stash_live[h].snoop, stash_carrier_op[h], expected_snoop));
+      end
+      if (stash_carrier_tgt[h] != stash_live[h].tgt) begin
+        tb_error($sformatf("stash snoop of tracker %0d to requester %0d, the request named requester %0d", h,
+                           stash_live[h].tgt, stash_carrier_tgt[h]));
+      end
+      if (stash_carrier_line[h] != stash_live[h].line) begin
+        tb_error($sformatf("stash snoop of tracker %0d for line %h, the request was for line %h", h, stash_live[h].line,
+                           stash_carrier_line[h]));
+      end
+      stash_carrier[h] = -1;
     endfunction
 
     function void on_stash_data(flit_t f, longint when);
