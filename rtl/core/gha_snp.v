@@ -163,6 +163,7 @@ module gha_snp #(
   reg [N_TRK-1:0] stash_shared_reg;
   reg st_rd_reg;
   reg [TRK_W-1:0] st_trk_reg;
+  wire [`GHA_LINE_W-1:0] st_line;
   reg ss_valid_reg;
   reg done_valid_reg;
   reg [TRK_W-1:0] done_trk_reg;
@@ -251,8 +252,10 @@ module gha_snp #(
 
   wire rest_fwd_valid = src_fwd_valid && !send_fwd;
   wire [N_REQ-1:0] rest_inv_mask = send_inv ? (src_inv_mask & ~inv_onehot) : src_inv_mask;
-  wire rest_any = rest_fwd_valid || (|rest_inv_mask);
-  wire cur_valid_next = src_valid && rest_any;
+  // send_job settles late, behind the stash port, so it only selects between the rest of the job
+  // after a flit and the whole job.
+  wire sent_rest_any = src_fwd_valid ? (|src_inv_mask) : (|(src_inv_mask & ~inv_onehot));
+  wire cur_valid_next = src_valid && (send_job ? sent_rest_any : src_any);
 
   // The table is read only while the queue holds a job, and then no new job can bypass it, so the
   // read decision looks at the held job alone. That keeps the job port off the queue pointers.
@@ -276,37 +279,64 @@ module gha_snp #(
   wire held_rest_any = held_send ? (held_fwd_valid ? held_inv_seen : held_inv_many)
                                  : (held_fwd_valid || held_inv_seen);
 
-  // The read decision ignores the stash port as well. When a stash snoop from the decision takes
-  // the cycle of a held job's last flit, that flit stays in the current job and the job just read
-  // waits in the table's read data, which holds until the next read. Both reads wait until then.
+  // The read decision ignores the stash flits as well. When a stash snoop takes the cycle of a held
+  // job's last flit, that flit stays in the current job and the job just read waits in the table's
+  // read data, which holds until the next read. The next read waits until then.
   wire rd_waits = rd_pending_reg && cur_valid_reg;
 
-  // Stored stash pick, one at a time through the table read port, round robin from the tracker
-  // after the last one picked. The lowest request is isolated by the carry of an increment, which
-  // synthesis builds as a tree, rather than by a chain through every tracker.
-  reg [TRK_W-1:0] st_last_reg;
-  reg [N_TRK-1:0] st_above;
+  // Stored stash pick, one at a time from the stash line store, round robin from the tracker after
+  // the last one picked. The lowest candidate is found in two levels, first its group of eight
+  // trackers and then its place in the group, and the trackers above it are kept as a mask for the
+  // next pick. Synthesis built the carry of an increment over every tracker as a ripple chain, and
+  // that and a compare with the last index picked missed the clock.
+  localparam ST_GROUP_W = 3;
+  localparam ST_GROUP = 1 << ST_GROUP_W;
+  localparam ST_GROUPS = N_TRK / ST_GROUP;
+
+  reg [N_TRK-1:0] st_above_reg;
+  reg [N_TRK-1:0] st_above_next;
+  reg [ST_GROUPS-1:0] st_group_any;
+  reg [ST_GROUPS-1:0] st_group_first;
+  reg [ST_GROUP-1:0] st_group_bits;
+  reg [ST_GROUP-1:0] st_bit_first;
+  reg [N_TRK-1:0] st_grant;
   reg [TRK_W-1:0] st_pick_trk;
+  integer group;
+  integer place;
 
-  always @(*) begin
-    for (index = 0; index < N_TRK; index = index + 1) begin
-      st_above[index] = (index[TRK_W-1:0] > st_last_reg);
-    end
-  end
-
-  wire [N_TRK-1:0] st_above_ready = stash_ready_reg & st_above;
+  wire [N_TRK-1:0] st_above_ready = stash_ready_reg & st_above_reg;
   wire [N_TRK-1:0] st_candidates = (|st_above_ready) ? st_above_ready : stash_ready_reg;
-  wire [N_TRK-1:0] st_grant = st_candidates & (~st_candidates + {{(N_TRK - 1) {1'b0}}, 1'b1});
-  wire st_pick = (|stash_ready_reg) && !st_rd_reg && !rd_waits;
+  wire st_pick = (|stash_ready_reg) && !st_rd_reg;
 
   always @(*) begin
+    for (group = 0; group < ST_GROUPS; group = group + 1) begin
+      st_group_any[group] = |st_candidates[group*ST_GROUP+:ST_GROUP];
+    end
+    st_group_bits = {ST_GROUP{1'b0}};
+    for (group = 0; group < ST_GROUPS; group = group + 1) begin
+      st_group_first[group] = st_group_any[group]
+          && !(|(st_group_any & ((1 << group) - 1)));
+      st_group_bits = st_group_bits
+          | (st_candidates[group*ST_GROUP+:ST_GROUP] & {ST_GROUP{st_group_first[group]}});
+    end
+    for (place = 0; place < ST_GROUP; place = place + 1) begin
+      st_bit_first[place] = st_group_bits[place] && !(|(st_group_bits & ((1 << place) - 1)));
+    end
     st_pick_trk = {TRK_W{1'b0}};
+    for (group = 0; group < ST_GROUPS; group = group + 1) begin
+      if (st_group_first[group]) st_pick_trk = st_pick_trk | (group[TRK_W-1:0] << ST_GROUP_W);
+    end
+    for (place = 0; place < ST_GROUP; place = place + 1) begin
+      if (st_bit_first[place]) st_pick_trk = st_pick_trk | place[TRK_W-1:0];
+    end
     for (index = 0; index < N_TRK; index = index + 1) begin
-      if (st_grant[index]) st_pick_trk = st_pick_trk | index[TRK_W-1:0];
+      st_grant[index] = st_group_first[index/ST_GROUP] && st_bit_first[index%ST_GROUP];
+      st_above_next[index] = (|(st_group_first & ((1 << (index / ST_GROUP)) - 1)))
+          || (st_group_first[index/ST_GROUP] && (|(st_bit_first & ((1 << (index % ST_GROUP)) - 1))));
     end
   end
 
-  wire start_read = !queue_empty && !st_rd_reg && !st_pick && !rd_waits && !(held_valid && held_rest_any);
+  wire start_read = !queue_empty && !rd_waits && !(held_valid && held_rest_any);
   wire queue_push = sj_valid && !use_bypass;
 
   always @(posedge clk) begin
@@ -363,7 +393,7 @@ module gha_snp #(
       m_snp_opcode_reg <= st_opcode;
       m_snp_tgt_reg <= st_tgt;
       m_snp_htid_reg <= st_trk_reg;
-      m_snp_line_reg <= table_rd_data[JOB_LINE_LSB+:`GHA_LINE_W];
+      m_snp_line_reg <= st_line;
       m_snp_fwd_id_reg <= {REQ_W{1'b0}};
       m_snp_fwd_txn_reg <= {`GHA_TXN_W{1'b0}};
       m_snp_ack_to_req_reg <= 1'b0;
@@ -414,13 +444,6 @@ module gha_snp #(
       .count(queue_count)
   );
 
-  // A stash snoop that cannot leave at once keeps its line in its tracker's row. Its decision
-  // gives no job, or a job of the same line, and the tracker gets no other job while the stash
-  // waits, so the row is not needed for anything else then.
-  wire ss_keep = ss_valid && !send_ss;
-  wire table_write = queue_push || ss_keep;
-  wire [TRK_W-1:0] table_wr_trk = sj_valid ? sj_trk : ss_trk;
-
   wire [JOB_W-1:0] sj_record = {
     sj_ack_to_req,
     sj_inv_opcode,
@@ -430,7 +453,7 @@ module gha_snp #(
     sj_fwd_valid,
     sj_req_txn,
     sj_req,
-    sj_valid ? sj_line : ss_line
+    sj_line
   };
 
   gha_ram_1r1w #(
@@ -438,12 +461,30 @@ module gha_snp #(
       .WIDTH(JOB_W)
   ) u_job_table (
       .clk(clk),
-      .wr_en(table_write),
-      .wr_addr(table_wr_trk),
+      .wr_en(queue_push),
+      .wr_addr(sj_trk),
       .wr_data(sj_record),
-      .rd_en(start_read || st_pick),
-      .rd_addr(st_pick ? st_pick_trk : queue_head),
+      .rd_en(start_read),
+      .rd_addr(queue_head),
       .rd_data(table_rd_data)
+  );
+
+  // A stash snoop that cannot leave at once keeps its line in a store of its own. A victim recall
+  // gives its job to another tracker in the stash's decision, so the job table's write port can be
+  // taken by that job in the same cycle.
+  wire ss_keep = ss_valid && !send_ss;
+
+  gha_ram_1r1w #(
+      .DEPTH(N_TRK),
+      .WIDTH(`GHA_LINE_W)
+  ) u_stash_lines (
+      .clk(clk),
+      .wr_en(ss_keep),
+      .wr_addr(ss_trk),
+      .wr_data(ss_line),
+      .rd_en(st_pick),
+      .rd_addr(st_pick_trk),
+      .rd_data(st_line)
   );
 
   // stash snoops held for their job and ready to send
@@ -461,9 +502,9 @@ module gha_snp #(
 
   always @(posedge clk) begin
     if (!rst_n) begin
-      st_last_reg <= {TRK_W{1'b0}};
+      st_above_reg <= {{(N_TRK - 1) {1'b1}}, 1'b0};
     end else if (st_pick) begin
-      st_last_reg <= st_pick_trk;
+      st_above_reg <= st_above_next;
     end
   end
 
