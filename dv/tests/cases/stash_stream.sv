@@ -22,7 +22,6 @@ module gha_tb_test;
     int filled;
     int missed;
     int fills[line_t];
-    bit in_stream[line_t];
     stash_answer_log.delete();
     clear_logs();
     wait_cycles(20);
@@ -64,10 +63,10 @@ module gha_tb_test;
     if (missed > 1) tb_error($sformatf("%s: %0d lines in all did not reach their target exactly once", what, missed));
     share = 100.0 * real'(filled) * real'(GAP) / real'(stop - start);
 
-    // snoops of lines outside the stream are those of the victim recalls
-    foreach (lines[i]) in_stream[lines[i]] = 1;
+    // Each line is new and its write sends no snoop of its own, so every
+    // snoop but the stash snoops belongs to a victim recall.
     recalls = 0;
-    foreach (snoop_log[i]) if (!in_stream.exists(snoop_log[i].line)) recalls++;
+    foreach (snoop_log[i]) if (!is_stash_snoop(5'(snoop_log[i].opcode))) recalls++;
     note($sformatf("%s: %0d lines reached their targets in %0d cycles of the steady state, %0d requests in %0d cycles", what,
                    filled, stop - start, REQUESTS, stop - first));
   endtask
