@@ -26,6 +26,8 @@ module gha_trk_retire #(
     input wire [N_TRK-1:0] stash_live,
     input wire [N_TRK-1:0] stash_answered,
     input wire [N_TRK-1:0] stash_pulled,
+    input wire [N_TRK-1:0] stash_pull_now,
+    input wire [N_TRK-1:0] stash_decline_now,
     input wire [N_TRK-1:0] stash_grant_e,
     input wire [N_TRK*$clog2(N_REQ)-1:0] stash_tgt_flat,
     input wire [N_TRK*`GHA_TXN_W-1:0] stash_txn_flat,
@@ -185,6 +187,7 @@ module gha_trk_retire #(
   wire [N_TRK-1:0] dbid_req;
   wire [N_TRK-1:0] fwd_vec;
   wire [N_TRK-1:0] stash_dat_only;
+  wire [N_TRK-1:0] stash_dat_bad;
   wire [N_TRK-1:0] stash_fin_req;
   wire [N_TRK-1:0] stash_ack_ok;
 
@@ -401,10 +404,12 @@ module gha_trk_retire #(
       reg stash_dat_sent_reg;
       reg stash_ack_in_reg;
       reg stash_fin_due_reg;
+      reg stash_rd_err_reg;
 
       // memory write once its data is in
       wire is_ptl = (opcode == `GHA_REQ_WRITE_UNIQUE_PTL);
       wire is_exit = (opcode == `GHA_REQ_DOMAIN_EXIT);
+      wire is_stash_once = (opcode == `GHA_REQ_STASH_ONCE_SHARED) || (opcode == `GHA_REQ_STASH_ONCE_UNIQUE);
       wire exit_held = is_exit && !kind_recall[e] && !exit_release[src_arr[e]];
       wire snoops_ok = !snp_pend_reg && (!with_data_reg || snpdata_got_reg);
 
@@ -432,13 +437,19 @@ module gha_trk_retire #(
       wire egr2_fire = comp_fire || compdata_fire;
 
       // stash: CompData to T, T's CompAck and the FINAL op
+      // T's CompData and the FINAL take T's answer, the last R beat, T's CompAck and the B in their
+      // own port cycle rather than a cycle later from the wait bits.
       wire entry_written = !fill_pend_reg && !retry_pend_reg && !(wildcard_reg && !wildcard_done_reg);
-      wire stash_dat_fire = stash_live[e] && stash_pulled[e] && !stash_dat_fired_reg && decided_reg &&
-          snoops_ok && !wrdata_pend_reg && !rd_pend_reg && entry_written;
+      wire rd_in_now = !rd_pend_reg || rd_hit;
+      wire stash_dat_fire = stash_live[e] && (stash_pulled[e] || stash_pull_now[e]) && !stash_dat_fired_reg &&
+          decided_reg && snoops_ok && !wrdata_pend_reg && rd_in_now && entry_written;
       wire stash_ack_wait = stash_live[e] && stash_pulled[e] && stash_dat_sent_reg && !stash_ack_in_reg;
       wire stash_t_done = stash_answered[e] && (!stash_pulled[e] || stash_ack_in_reg);
-      wire stash_fin_due = stash_live[e] && final_pend_reg && !hf_wait_reg && decided_reg && stash_t_done &&
-          snoops_ok && !wrdata_pend_reg && !rd_pend_reg && mw_all_done && entry_written;
+      wire stash_t_done_now = (stash_answered[e] && (!stash_pulled[e] || stash_ack_in_reg || stash_ack_hit)) ||
+          stash_decline_now[e];
+      wire mw_done_now = (!mw_needed || mw_started_reg) && !mw_fire && !mw_req_reg && (!wr_pend_reg || wr_hit);
+      wire stash_fin_due = stash_live[e] && final_pend_reg && !hf_wait_reg && decided_reg && stash_t_done_now &&
+          snoops_ok && !wrdata_pend_reg && rd_in_now && mw_done_now && entry_written;
 
       // recall done, wildcard broadcast done
       wire rc_fire = kind_recall[e] && !is_exit && decided_reg && !rc_done_sent_reg && snoops_ok && mw_all_done;
@@ -494,6 +505,7 @@ module gha_trk_retire #(
           stash_dat_sent_reg <= 1'b0;
           stash_ack_in_reg <= 1'b0;
           stash_fin_due_reg <= 1'b0;
+          stash_rd_err_reg <= 1'b0;
         end else begin
           // decision at S5, or a recall started by the miss's own decision
           if (upd_hit) begin
@@ -643,7 +655,7 @@ module gha_trk_retire #(
           // A stash tracker has no CompData of its own, so its data sent is T's.
           if (stash_dat_fire) begin
             stash_dat_fired_reg <= 1'b1;
-            stash_dat_req_reg <= 1'b1;
+            stash_dat_req_reg <= !(egr2_taken[e] && stash_dat_only[e]);
             stash_dat_owed_reg <= 1'b1;
           end else begin
             if (egr2_taken[e] && stash_dat_only[e]) begin
@@ -656,6 +668,10 @@ module gha_trk_retire #(
           end
           if (stash_ack_hit) begin
             stash_ack_in_reg <= 1'b1;
+          end
+          // A StashOnce has no line of its own, so a failed read leaves T's CompData with no good data.
+          if (rd_hit && rd_done_err && is_stash_once) begin
+            stash_rd_err_reg <= 1'b1;
           end
           // The due bit is registered ahead of the pick, and an entry taken now must not stay due
           // while its hf_wait is still being set.
@@ -684,12 +700,14 @@ module gha_trk_retire #(
       assign retry_pend[e] = retry_pend_reg;
       assign way_wait[e] = retry_pend_reg && !(wildcard_reg && !wildcard_done_reg);
       assign mw_req[e] = mw_req_reg;
-      assign egr2_req[e] = egr2_req_reg || dbid_req_reg || stash_dat_req_reg;
-      assign stash_dat_only[e] = stash_dat_req_reg && !egr2_req_reg && !dbid_req_reg;
+      // T's CompData is offered to the pick in its fire cycle and is taken at once when it wins.
+      assign egr2_req[e] = egr2_req_reg || dbid_req_reg || stash_dat_req_reg || stash_dat_fire;
+      assign stash_dat_only[e] = (stash_dat_req_reg || stash_dat_fire) && !egr2_req_reg && !dbid_req_reg;
       assign stash_fin_req[e] = stash_fin_due_reg;
       assign stash_ack_ok[e] = stash_ack_wait && (ack_src == stash_tgt_arr[e]);
       assign stash_ack_in[e] = stash_ack_in_reg;
       assign stash_dat_sent[e] = stash_dat_sent_reg;
+      assign stash_dat_bad[e] = stash_rd_err_reg;
       assign stash_tgt_arr[e] = stash_tgt_flat[e*REQ_W+:REQ_W];
       assign stash_txn_arr[e] = stash_txn_flat[e*`GHA_TXN_W+:`GHA_TXN_W];
       assign dbid_req[e] = dbid_req_reg;
@@ -788,7 +806,7 @@ module gha_trk_retire #(
         egr2_single <= atomic_live[egr2_sel_trk_reg];
         egr2_beat <= atomic_beat[egr2_sel_trk_reg];
         egr2_stash <= egr2_sel_stash_reg;
-        // T's CompData: its poison and err come from the data buffer in egress
+        // T's CompData. A write stash takes its poison and err from the data buffer in egress.
         if (egr2_sel_stash_reg) begin
           egr2_kind <= `GHA_EGR_COMP_DATA;
           egr2_tgt <= stash_tgt_arr[egr2_sel_trk_reg];
@@ -796,7 +814,7 @@ module gha_trk_retire #(
           egr2_state <= stash_grant_e[egr2_sel_trk_reg] ? `GHA_ST_E : `GHA_ST_S;
           egr2_ack_cnt <= {ACK_W{1'b0}};
           egr2_fwd <= 1'b0;
-          egr2_err <= `GHA_ERR_OK;
+          egr2_err <= stash_dat_bad[egr2_sel_trk_reg] ? `GHA_ERR_DATA : `GHA_ERR_OK;
           egr2_single <= 1'b0;
           egr2_beat <= 1'b0;
         end
