@@ -25,6 +25,16 @@
     bit pulled;
     logic [`GHA_TXN_W-1:0] txn;
     logic [1:0] beats;
+    logic [2:0] snoop;
+    logic [4:0] op;
+    int writer;
+    longint arrival;
+    longint snooped;
+    longint answered;
+    longint data_first;
+    longint data_last;
+    longint acked;
+    bit unresolved;
   } port_stash_t;
 
   class gha_tb_port_check;
@@ -42,7 +52,11 @@
     int stash_carrier[HTID_NUM];
     logic [3:0] stash_carrier_tgt[HTID_NUM];
     line_t stash_carrier_line[HTID_NUM];
+    logic [4:0] stash_carrier_op[HTID_NUM];
+    longint stash_carrier_arrival[HTID_NUM];
     port_stash_t stash_live[int];
+    // stashes that ended at the port, in the order they ended
+    port_stash_t stash_ended[$];
     longint ar_time[HTID_NUM];
     bit compdata_beat0[HTID_NUM];
 
@@ -62,6 +76,7 @@
       line_queue.delete();
       snoop_wait.delete();
       stash_live.delete();
+      stash_ended.delete();
       for (int h = 0; h < HTID_NUM; h++) begin
         htid_holder[h] = -1;
         stash_carrier[h] = -1;
@@ -110,10 +125,30 @@
       r.stash = carries_stash(f);
       r.stash_tgt = f.stash_tgt;
       if (r.stash) stash_requests++;
+      // T's CompAck and its next request travel on different classes, so
+      // only a request before the CompData has left is sure to break rule 8
+      foreach (stash_live[h]) begin
+        if (stash_live[h].tgt == int'(f.src) && stash_live[h].line == r.line && stash_live[h].pulled
+            && stash_live[h].beats != 2'b11) begin
+          tb_error($sformatf("request opcode %0d of %s for line %h after its pull of tracker %0d, before the CompData",
+                             f.opcode, key_name(key), r.line, h));
+        end
+      end
       live[key] = r;
       // a malformed atomic takes no place in the line's order
       if (!r.malformed) line_queue[r.line].push_back(key);
       request_count++;
+    endfunction
+
+    // A request of a line starts only after every stash of the line ended,
+    // apart from the request that carries the stash.
+    function void stash_ahead(int key, logic [`GHA_HTID_W-1:0] htid, string what);
+      foreach (stash_live[h]) begin
+        if (stash_live[h].line == live[key].line && h != int'(htid)) begin
+          tb_error($sformatf("%s starts %s (line %h) while the stash of tracker %0d to requester %0d has not ended", what,
+                             key_name(key), live[key].line, h, stash_live[h].tgt));
+        end
+      end
     endfunction
 
     // first message of the home that names a request
@@ -124,6 +159,7 @@
       live[key].started = 1;
 
       // every earlier request of the line must have all its answers in
+      stash_ahead(key, htid, what);
       head = line_queue[live[key].line][0];
       if (head != key) begin
         tb_error($sformatf("%s starts %s (line %h, arrived cycle %0d) before %s, which arrived earlier, is done",
@@ -147,14 +183,27 @@
           tb_error($sformatf("%s gives %s tracker %0d, still live for %s",
                              what, key_name(key), htid, key_name(htid_holder[htid])));
         end
-        if (stash_live.exists(int'(htid))) begin
+        // an unsettled stash snoop of this tracker was this request's own
+        if (stash_live.exists(int'(htid)) && !(stash_live[int'(htid)].unresolved && live[key].stash
+                                               && live[key].line == stash_live[int'(htid)].line)) begin
           tb_error($sformatf("%s gives %s tracker %0d, whose stash to requester %0d has not ended", what, key_name(key),
                              htid, stash_live[int'(htid)].tgt));
+        end
+
+        // one on another tracker belonged to the request bound there before
+        foreach (stash_live[other]) begin
+          if (other != int'(htid) && stash_live[other].unresolved && live[key].stash
+              && stash_live[other].line == live[key].line) begin
+            stash_resolve(other);
+          end
         end
         htid_holder[htid] = key;
         stash_carrier[htid] = live[key].stash ? key : -1;
         stash_carrier_tgt[htid] = live[key].stash_tgt;
         stash_carrier_line[htid] = live[key].line;
+        stash_carrier_op[htid] = live[key].op;
+        stash_carrier_arrival[htid] = live[key].arrival;
+        if (stash_live.exists(int'(htid)) && stash_live[int'(htid)].unresolved) stash_resolve(int'(htid));
         live[key].htid = htid;
         live[key].htid_known = 1;
       end
@@ -197,6 +246,7 @@
                              what, key_name(key), live[key].line, live[key].arrival, key_name(other)));
         end
       end
+      stash_ahead(key, f.htid, what);
       if (!live[key].got_dbid) tb_error($sformatf("%s of the atomic of %s before any DBIDResp", what, key_name(key)));
       if (live[key].wrdata_beats != 1) begin
         tb_error($sformatf("%s of the atomic of %s left with %0d operand beats in", what, key_name(key),
@@ -263,6 +313,11 @@
           if (!live.exists(key)) return;
           case (f.opcode)
             `GHA_RSP_COMP: begin
+              if ((live[key].op == `GHA_REQ_WRITE_UNIQUE_FULL || live[key].op == `GHA_REQ_WRITE_UNIQUE_PTL)
+                  && (f.state != `GHA_ST_I || f.ack_cnt != 0 || f.fwd || f.err == `GHA_ERR_PROTOCOL)) begin
+                tb_error($sformatf("Comp of the WriteUnique of %s with state %0d, ack_cnt %0d, fwd %0d, err %0d",
+                                   key_name(key), f.state, f.ack_cnt, f.fwd, f.err));
+              end
               if (!is_read(live[key].op) || f.err == `GHA_ERR_PROTOCOL) finish(key, "Comp");
             end
             `GHA_RSP_COMP_STALE: begin
@@ -285,7 +340,7 @@
           if (f.opcode != `GHA_DAT_COMP_DATA) tb_error($sformatf("home sent data opcode %0d", f.opcode));
           if (stash_live.exists(int'(f.htid)) && stash_live[int'(f.htid)].pulled
               && stash_live[int'(f.htid)].tgt == int'(f.tgt) && stash_live[int'(f.htid)].txn == f.txn) begin
-            on_stash_data(f);
+            on_stash_data(f, when);
             return;
           end
           if (live.exists(key) && live[key].atomic) begin
@@ -323,7 +378,12 @@
           end else begin
             if (is_stash_snoop(5'(snoop_wait[skey]))) begin
               stash_declines++;
-              stash_live.delete(int'(f.htid));
+              if (f.state != `GHA_ST_I || f.with_data || f.pass_dirty || f.from_buf) begin
+                tb_error($sformatf("decline from requester %0d for the stash of tracker %0d with state %0d and flags", f.src,
+                                   f.htid, f.state));
+              end
+              stash_live[int'(f.htid)].answered = cycle + 1;
+              stash_end(int'(f.htid));
             end
             snoop_wait.delete(skey);
           end
@@ -336,6 +396,7 @@
             stash_pulls++;
             stash_live[int'(f.htid)].pulled = 1;
             stash_live[int'(f.htid)].txn = f.txn;
+            stash_live[int'(f.htid)].answered = cycle + 1;
           end
         end else if (f.opcode == `GHA_RSP_COMP_ACK && stash_live.exists(int'(f.htid))
                      && stash_live[int'(f.htid)].tgt == int'(f.src)) begin
@@ -343,7 +404,8 @@
             tb_error($sformatf("CompAck from requester %0d for the stash of tracker %0d before its CompData", f.src,
                                f.htid));
           end
-          stash_live.delete(int'(f.htid));
+          stash_live[int'(f.htid)].acked = cycle + 1;
+          stash_end(int'(f.htid));
         end else if (f.opcode == `GHA_RSP_COMP_ACK) begin
           if (htid_holder[f.htid] >= 0 && live[htid_holder[f.htid]].atomic) begin
             tb_error($sformatf("CompAck from requester %0d for tracker %0d, which serves an atomic", f.src, f.htid));
@@ -382,48 +444,97 @@
       end
     endfunction
 
+    function void stash_end(int h);
+      stash_ended.push_back(stash_live[h]);
+      stash_live.delete(h);
+    endfunction
+
     // A stash snoop goes to the target named by the request that holds its
-    // tracker, for that request's line, once per stash.
+    // tracker, for that request's line, once per stash. StashOnceShared
+    // offers with SnpStashShared, the others with SnpStashUnique.
     function void on_stash_snoop(flit_t f, longint when);
       port_stash_t st;
       line_t line;
+      int h;
+      int carrier;
+      int waiting;
+      h = int'(f.htid);
       line = f.addr[`GHA_ADDR_W-1:`GHA_OFFSET_W];
       stash_snoops++;
-
-      // the stash snoop can be the first message of its request
-      if (stash_carrier[f.htid] < 0 && line_queue.exists(line)) begin
-        int head;
-        head = line_queue[line][0];
-        if (live[head].stash && !live[head].htid_known) start(head, f.htid, when, 1, "stash snoop");
-      end
-      if (stash_carrier[f.htid] < 0) begin
-        tb_error($sformatf("stash snoop of tracker %0d to requester %0d, whose request carried no stash", f.htid, f.tgt));
-      end else begin
-        if (stash_carrier_tgt[f.htid] != f.tgt) begin
-          tb_error($sformatf("stash snoop of tracker %0d to requester %0d, the request named requester %0d", f.htid,
-                             f.tgt, stash_carrier_tgt[f.htid]));
-        end
-        if (stash_carrier_line[f.htid] != line) begin
-          tb_error($sformatf("stash snoop of tracker %0d for line %h, the request was for line %h", f.htid, line,
-                             stash_carrier_line[f.htid]));
-        end
-      end
-      if (stash_live.exists(int'(f.htid))) begin
-        tb_error($sformatf("second stash snoop of tracker %0d", f.htid));
-      end
-      if (f.ack_to_req) tb_error($sformatf("stash snoop of tracker %0d with ack_to_req set", f.htid));
-      stash_carrier[f.htid] = -1;
+      if (stash_live.exists(h)) tb_error($sformatf("second stash snoop of tracker %0d", h));
+      if (f.ack_to_req) tb_error($sformatf("stash snoop of tracker %0d with ack_to_req set", h));
+      st = '{default: '0};
+      st.writer = -1;
       st.tgt = int'(f.tgt);
       st.line = line;
-      st.pulled = 0;
-      st.txn = '0;
-      st.beats = '0;
-      stash_live[int'(f.htid)] = st;
+      st.snoop = f.opcode[2:0];
+      st.snooped = when;
+      st.answered = -1;
+      st.data_first = -1;
+      st.data_last = -1;
+      st.acked = -1;
+
+      // a stash request of the line that has no tracker yet
+      waiting = -1;
+      if (line_queue.exists(line)) begin
+        foreach (line_queue[line][i]) begin
+          if (live[line_queue[line][i]].stash && !live[line_queue[line][i]].htid_known) begin
+            waiting = line_queue[line][i];
+            break;
+          end
+        end
+      end
+
+      // The request last bound to this tracker may still own the stash, since
+      // a StashOnce ends at its Comp and that can leave before the snoop, or
+      // its stash may have been dropped. When a stash request of the line
+      // waits without a tracker, its first message tells which it was.
+      carrier = stash_carrier[h];
+      if (carrier >= 0 && stash_carrier_line[h] == line && !live.exists(carrier) && waiting >= 0) begin
+        st.unresolved = 1;
+        stash_live[h] = st;
+        return;
+      end
+
+      // the snoop can be the first message of its request
+      if ((carrier < 0 || stash_carrier_line[h] != line) && waiting >= 0) start(waiting, f.htid, when, 1, "stash snoop");
+      stash_live[h] = st;
+      if (stash_carrier[h] < 0) begin
+        tb_error($sformatf("stash snoop of tracker %0d to requester %0d, whose request carried no stash", h, f.tgt));
+      end else begin
+        stash_resolve(h);
+      end
     endfunction
 
-    function void on_stash_data(flit_t f);
+    // The stash snoop against the request that carried it: the target, the
+    // line, and SnpStashShared for StashOnceShared, SnpStashUnique otherwise.
+    function void stash_resolve(int h);
+      logic [2:0] expected_snoop;
+      stash_live[h].unresolved = 0;
+      stash_live[h].op = stash_carrier_op[h];
+      stash_live[h].arrival = stash_carrier_arrival[h];
+      stash_live[h].writer = is_stash_once(stash_carrier_op[h]) ? -1 : stash_carrier[h] / 256;
+      expected_snoop = (stash_carrier_op[h] == REQ_STASH_ONCE_SHARED) ? `GHA_SNP_STASH_SHARED : `GHA_SNP_STASH_UNIQUE;
+      if (stash_live[h].snoop != expected_snoop) begin
+        tb_error($sformatf("stash snoop of tracker %0d has opcode %0d, its request (opcode %0d) calls for %0d", h,
+                           stash_live[h].snoop, stash_carrier_op[h], expected_snoop));
+      end
+      if (stash_carrier_tgt[h] != stash_live[h].tgt) begin
+        tb_error($sformatf("stash snoop of tracker %0d to requester %0d, the request named requester %0d", h,
+                           stash_live[h].tgt, stash_carrier_tgt[h]));
+      end
+      if (stash_carrier_line[h] != stash_live[h].line) begin
+        tb_error($sformatf("stash snoop of tracker %0d for line %h, the request was for line %h", h, stash_live[h].line,
+                           stash_carrier_line[h]));
+      end
+      stash_carrier[h] = -1;
+    endfunction
+
+    function void on_stash_data(flit_t f, longint when);
       int h;
       h = int'(f.htid);
+      if (stash_live[h].data_first < 0) stash_live[h].data_first = when;
+      stash_live[h].data_last = when;
       if (stash_live[h].beats[f.beat]) tb_error($sformatf("stash CompData beat %0d of tracker %0d sent twice", f.beat, h));
       if (f.beat == 1'b1 && !stash_live[h].beats[0]) begin
         tb_error($sformatf("stash CompData beat 1 of tracker %0d sent before beat 0", h));
