@@ -20,7 +20,7 @@ DV_TB_FILES = $(addprefix $(DV_TB_DIR)/, \
 
 DV_TESTS = $(sort $(basename $(notdir $(wildcard $(DV_CASE_DIR)/*.sv))))
 DV_FIGURE_TESTS = latency_figure throughput_cold throughput_full throughput_full_sf hot_line hot_line_modified dbg_trace_latency \
-	atomic_hot_counter
+	atomic_hot_counter stash_latency stash_stream stash_slow_target
 DV_RANDOM_INIT_TESTS = random_init
 
 # fixed seed of each test; tests not listed run with seed 1
@@ -40,11 +40,17 @@ DV_SEED_dbg_non_intrusion_atomics = 79
 DV_SEED_dbg_events = 73
 DV_SEED_random_stash = 151
 DV_SEED_stash_reset_traffic = 157
+DV_SEED_stash_random_bcast = 163
+DV_SEED_stash_random_ways = 173
+DV_SEED_stash_random_throttle = 181
+DV_SEED_stash_reset_mid_flow = 193
+DV_SEED_stash_dbg_non_intrusion = 197
 dv_seed = $(or $(DV_SEED_$(1)),1)
 
 # testbench defines of a test: the second home of the cycle-identity check
 DV_DEFINES_dbg_non_intrusion = GHA_TB_TWIN
 DV_DEFINES_dbg_non_intrusion_atomics = GHA_TB_TWIN
+DV_DEFINES_stash_dbg_non_intrusion = GHA_TB_TWIN
 
 # tests that run on several fixed seeds, each its own result (TEST.seedN)
 DV_SEEDS_random_recall = 37 1 2 3 4 5 6 7 8 9
@@ -52,6 +58,9 @@ DV_SEEDS_dom_exit_traffic = 61 67 71
 DV_SEEDS_random_atomics = 83 89 97 101
 DV_SEEDS_atomic_recall_mix = 103 107 109 113
 DV_SEEDS_atomic_contention = 127 131 137 139
+DV_SEEDS_stash_random_bcast = 163 167
+DV_SEEDS_stash_random_ways = 173 179
+DV_SEEDS_stash_random_throttle = 181 191
 
 TEST ?= smoke
 BUILD ?= large
@@ -75,7 +84,7 @@ DV_LONG_TESTS = $(filter dbg_trace dbg_random_programs dom_exit_two atomic_walk_
 	atomic_walk_wildcard_run dom_exit_traffic dbg_non_intrusion throughput_full_sf dbg_non_intrusion_atomics \
 	dom_exit_late_activity busy_victim_chains dom_exit_reset mem_order_random recall_tracker_reuse atomic_ops_edges \
 	dbg_events atomic_recall_mix evc_clear_cycle recall_wake_held atomic_contention dom_exit_tracker_wait \
-	dom_exit_idle,$(DV_TESTS))
+	dom_exit_idle stash_stream stash_dbg_non_intrusion,$(DV_TESTS))
 DV_ORDER = $(DV_LONG_TESTS) $(filter-out $(DV_LONG_TESTS),$(DV_TESTS))
 DV_RESULTS = $(foreach t,$(DV_ORDER),$(foreach b,$(DV_BUILDS),$(call dv_results,$(b),$(t))))
 
@@ -90,7 +99,7 @@ DV_SIM_BUILD = small
 DV_SIM_LARGE_TESTS = atomic_walk_lone_slow_b atomic_walk_wildcard_run axi_error_retry busy_victim_chains \
 	dbg_non_intrusion dbg_non_intrusion_atomics dbg_random_programs dbg_trace dom_exit_idle \
 	dom_exit_late_activity dom_exit_reset dom_exit_traffic dom_exit_two evc_clear_cycle recall_tracker_reuse \
-	recall_wake_held throughput_full_sf
+	recall_wake_held throughput_full_sf stash_stream stash_dbg_non_intrusion
 dv_sim_builds = $(or $(DV_SIM_BUILD_$(1)),$(if $(filter $(1),$(DV_SIM_LARGE_TESTS)),large),$(DV_SIM_BUILD))
 dv_cov_builds = $(filter-out $(call dv_sim_builds,$(1)),$(DV_BUILDS))
 
