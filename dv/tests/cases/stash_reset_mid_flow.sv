@@ -82,10 +82,18 @@ module gha_tb_test;
     if (first_credit - mesh.released < sweep) tb_error({name, ": request credit during the sweep"});
     if (req < 0) tb_error({name, ": the WriteUniqueFull never reached the port"});
     else expect_equal({name, ": request arrival after its credit"}, fig_log[req].when, first_credit + 1);
+    // A target not yet online at the decision drops the stash, which the
+    // specification allows, so the stash is judged only when it was.
     st = stash_trace(0, line);
-    if (!st.found) tb_error({name, ": the first stash after reset got no stash snoop"});
-    else if (!st.pulled || st.compack < 0) tb_error({name, ": the first stash after reset was not pulled and acknowledged"});
-    expect_state(1, line, `GHA_ST_E);
+    if (req >= 0 && (dom_ack_rise[1] < 0 || dom_ack_rise[1] >= fig_log[req].when)) begin
+      note($sformatf("%s: requester 1 was not online when the write arrived, its stash is not judged", name));
+    end else if (!st.found) begin
+      tb_error({name, ": the first stash after reset got no stash snoop"});
+    end else if (!st.pulled || st.compack < 0) begin
+      tb_error({name, ": the first stash after reset was not pulled and acknowledged"});
+    end else begin
+      expect_state(1, line, `GHA_ST_E);
+    end
 
     // the stray pull was dropped, logged and its credit returned
     gha_tb.u_apb.read(REG_ERR_COUNT, value);
