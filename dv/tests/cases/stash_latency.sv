@@ -13,6 +13,7 @@ module gha_tb_test;
   longint data_values[$];
   longint data_recall_values[$];
   longint next_values[$];
+  longint plain_values[$];
   int snoop_missing;
   int snoop_full_missing;
   int data_missing;
@@ -227,6 +228,49 @@ module gha_tb_test;
     cfg.stash_pull_pct = 100;
   endtask
 
+  // The same measure behind a WriteUniqueFull without a stash, whose bound
+  // of 16 cycles after its B the specification gives as an example.
+  task automatic plain_write_baseline();
+    for (int round = 0; round < 2; round++) begin
+      int writer;
+      int reader;
+      int dbid;
+      int b;
+      int first;
+      line_t line;
+      writer = round % cfg.n_req;
+      reader = (writer + 2) % cfg.n_req;
+      line = fresh_random_line();
+      fig_clear();
+      do_write_unique(writer, line, 1);
+      while (fig_find(FIG_REQ, 0, -1, writer, -1, -1, 1, line) < 0) wait_cycles(1);
+      do_load(reader, line);
+      wait_line(reader, line);
+      wait_line(writer, line);
+      wait_stashes_done();
+      dbid = fig_find(FIG_RSP_OUT, 0, int'(`GHA_RSP_DBID), writer);
+      b = (dbid < 0) ? -1 : fig_find(FIG_B, dbid, -1, -1, fig_log[dbid].htid);
+      first = -1;
+      if (b >= 0) begin
+        for (int i = b; i < fig_log.size(); i++) begin
+          if ((fig_log[i].kind == FIG_SNP || fig_log[i].kind == FIG_AR) && fig_log[i].line == line) begin
+            first = i;
+            break;
+          end
+        end
+      end
+      if (first < 0) begin
+        tb_error($sformatf("plain WriteUniqueFull round %0d: no B or no first message of the ReadShared", round));
+        continue;
+      end
+      plain_values.push_back(fig_log[first].when - fig_log[b].when);
+      note($sformatf("plain WriteUniqueFull round %0d from %0d, ReadShared from %0d: B %0d, ReadShared's first message %0d",
+                     round, writer, reader, fig_log[b].when, fig_log[first].when));
+      evict_line(reader, line);
+      wait_stashes_done();
+    end
+  endtask
+
   task automatic run();
     longint worst;
     quiet_mesh(4);
@@ -238,6 +282,7 @@ module gha_tb_test;
     lone_stashes();
     full_set_stashes();
     next_requests();
+    plain_write_baseline();
     fig_logging = 0;
 
     latency_figure("stash_snoop_latency", snoop_values, snoop_missing, 6);
@@ -251,6 +296,9 @@ module gha_tb_test;
     end
     if (data_recall_values.size() > 0) figure_info("stash_compdata_latency_recall", real'(worst), "cycles");
     latency_figure("stash_next_request_latency", next_values, next_missing, 16);
+    worst = 0;
+    foreach (plain_values[i]) if (plain_values[i] > worst) worst = plain_values[i];
+    if (plain_values.size() > 0) figure_info("write_unique_next_request_latency", real'(worst), "cycles");
     finish_test();
   endtask
 endmodule
