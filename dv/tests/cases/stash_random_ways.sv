@@ -10,27 +10,42 @@ module gha_tb_test;
   localparam int TRAFFIC_CYCLES = 12000;
   localparam int RECALL_COUNTER = 11;
 
-  // Reads and stashes of the lines of one set, from random requesters to
-  // random other targets.
-  task automatic crowd_set(line_t base, int ways);
-    for (int i = 0; i < TRAFFIC_CYCLES / 40; i++) begin
-      int cache;
-      int target;
-      line_t line;
-      cache = $urandom % cfg.n_req;
-      target = (cache + 1 + $urandom % (cfg.n_req - 1)) % cfg.n_req;
-      line = same_set_line(base, i % (ways + 6));
-      if (chance(40)) begin
-        if (caches[cache].can_issue(line)) void'(caches[cache].load(line));
-      end else begin
-        case ($urandom % 4)
-          0: void'(caches[cache].stash_once(line, 0, 4'(target)));
-          1: void'(caches[cache].stash_once(line, 1, 4'(target)));
-          2: void'(caches[cache].write_unique(line, 1, 1, 4'(target)));
-          default: void'(caches[cache].write_unique(line, 0, 1, 4'(target)));
-        endcase
+  // One read or stash of a line of the crowded set, from the first
+  // requester with room, tried for up to 20 cycles.
+  task automatic crowd_request(line_t line, bit read);
+    for (int waited = 0; waited < 20; waited++) begin
+      int first;
+      first = $urandom % cfg.n_req;
+      for (int k = 0; k < cfg.n_req; k++) begin
+        int cache;
+        int target;
+        bit sent;
+        cache = (first + k) % cfg.n_req;
+        target = (cache + 1 + $urandom % (cfg.n_req - 1)) % cfg.n_req;
+        if (read) begin
+          sent = caches[cache].get_state(line) == `GHA_ST_I && caches[cache].can_issue(line) && caches[cache].load(line);
+        end else begin
+          case ($urandom % 4)
+            0: sent = caches[cache].stash_once(line, 0, 4'(target));
+            1: sent = caches[cache].stash_once(line, 1, 4'(target));
+            2: sent = caches[cache].write_unique(line, 1, 1, 4'(target));
+            default: sent = caches[cache].write_unique(line, 0, 1, 4'(target));
+          endcase
+        end
+        if (sent) return;
       end
-      wait_cycles(40);
+      wait_cycles(1);
+    end
+  endtask
+
+  // Reads and stashes of the lines of one set, from random requesters to
+  // random other targets. The reads go round more lines than the set has
+  // ways, so the set stays full once they have all been read.
+  task automatic crowd_set(line_t base, int ways);
+    for (int i = 0; i < TRAFFIC_CYCLES / 10; i++) begin
+      if (i % 2 == 0) crowd_request(same_set_line(base, (i / 2) % (ways + 6)), 1);
+      else crowd_request(same_set_line(base, $urandom % (ways + 6)), 0);
+      wait_cycles(10);
     end
   endtask
 
@@ -39,7 +54,7 @@ module gha_tb_test;
     longint recalls;
     ways = gha_tb.SF_WAYS;
     cfg.line_pool = 40;
-    cfg.capacity = 16;
+    cfg.capacity = 64;
     cfg.traffic_pct = 20;
     cfg.pct_evict = 10;
     cfg.pct_io_write = 4;
