@@ -81,7 +81,8 @@ module gha_tb_test;
   task automatic run();
     longint worst[2];
     longint worst_read[2];
-    int slower;
+    int slower_comp;
+    int slower_read;
     int equal;
     int missing;
     quiet_mesh(4);
@@ -93,7 +94,8 @@ module gha_tb_test;
     cfg.stash_pull_pct = 70;
 
     // each slow round against its prompt twin
-    slower = 0;
+    slower_comp = 0;
+    slower_read = 0;
     equal = 0;
     missing = 0;
     worst = '{0, 0};
@@ -107,21 +109,22 @@ module gha_tb_test;
         if (comp_latency[slow][index] > worst[slow]) worst[slow] = comp_latency[slow][index];
         if (read_latency[slow][index] > worst_read[slow]) worst_read[slow] = read_latency[slow][index];
       end
+      if (comp_latency[1][index] > comp_latency[0][index]) slower_comp++;
+      if (read_latency[1][index] > read_latency[0][index]) slower_read++;
       if (comp_latency[1][index] > comp_latency[0][index] || read_latency[1][index] > read_latency[0][index]) begin
-        slower++;
         tb_error($sformatf("round %0d: writer's Comp after %0d cycles with a slow target, %0d with a prompt one; other line's read %0d and %0d",
                            index, comp_latency[1][index], comp_latency[0][index], read_latency[1][index],
                            read_latency[0][index]));
       end
       if (comp_latency[1][index] == comp_latency[0][index]) equal++;
     end
-    note($sformatf("%0d rounds compared, %0d missing, %0d slower with the slow target, writer's Comp equal in %0d", ROUNDS - missing,
-                   missing, slower, equal));
+    note($sformatf("%0d rounds compared, %0d missing, writer's Comp slower with the slow target in %0d and equal in %0d, other line's read slower in %0d",
+                   ROUNDS - missing, missing, slower_comp, equal, slower_read));
     if (missing > 0) tb_error($sformatf("%0d rounds were not measured", missing));
     figure_info("stash_writer_comp_prompt", real'(worst[0]), "cycles");
-    figure("stash_writer_comp_slow", real'(worst[1]), "cycles", missing == 0 && slower == 0);
+    figure("stash_writer_comp_slow", real'(worst[1]), "cycles", missing == 0 && slower_comp == 0);
     figure_info("stash_other_read_prompt", real'(worst_read[0]), "cycles");
-    figure("stash_other_read_slow", real'(worst_read[1]), "cycles", missing == 0 && slower == 0);
+    figure("stash_other_read_slow", real'(worst_read[1]), "cycles", missing == 0 && slower_read == 0);
     finish_test();
   endtask
 endmodule
