@@ -38,10 +38,12 @@ module gha_tb_test;
     endcase
   endtask
 
-  // Lone stashes of lines that no cache holds. The pull comes before or
-  // after the line's last beat, as the round's delays make it.
+  // Lone stashes of lines that no cache holds, of every kind. The pull
+  // comes before or after the line's last beat, as the round's delays make
+  // it. The snoop bound is the specification's for WriteUniqueFull and
+  // StashOnceShared, and the CompData bound holds for every kind.
   task automatic lone_stashes();
-    for (int round = 0; round < 12; round++) begin
+    for (int round = 0; round < 24; round++) begin
       int kind;
       int writer;
       int target;
@@ -49,10 +51,10 @@ module gha_tb_test;
       line_t line;
       stash_trace_t st;
       string name;
-      kind = (round % 2 == 0) ? STASH_WRITE_FULL : STASH_ONCE_SHARED;
+      kind = round % 4;
       writer = round % cfg.n_req;
-      target = target_of(writer, round / 2);
-      variant = (round / 2) % 3;
+      target = target_of(writer, round / 4);
+      variant = (round / 4) % 3;
       line = fresh_random_line();
       name = $sformatf("lone round %0d, %s from %0d to %0d", round, stash_kind_name(kind), writer, target);
       if (variant == 1) mesh.home_extra_lat[CLS_RSP][target] = 40;
@@ -67,11 +69,11 @@ module gha_tb_test;
       st = stash_trace(writer, line);
       if (!st.found) begin
         tb_error($sformatf("%s: no stash snoop", name));
-        snoop_missing++;
+        if (kind == STASH_WRITE_FULL || kind == STASH_ONCE_SHARED) snoop_missing++;
         data_missing++;
         continue;
       end
-      snoop_values.push_back(st.snoop - st.request);
+      if (kind == STASH_WRITE_FULL || kind == STASH_ONCE_SHARED) snoop_values.push_back(st.snoop - st.request);
       if (!st.pulled) begin
         tb_error($sformatf("%s: the target did not pull", name));
         data_missing++;
