@@ -86,6 +86,9 @@ module gha_trk #(
     output reg s5_b_wildcard_done,
     output reg s5_b_stash,
     output reg [`GHA_NODE_W-1:0] s5_b_stash_tgt,
+    output reg s5_a_stash_live,
+    output reg s5_a_stash_pulled,
+    output reg s5_a_stash_grant_e,
     output reg s5_set_retry_wait,
 
     // recall tracker for S5
@@ -112,6 +115,8 @@ module gha_trk #(
     input wire [`GHA_ERR_W-1:0] upd_err,
     input wire upd_fwd,
     input wire upd_rsp_now,
+    input wire upd_stash_go,
+    input wire upd_stash_grant_e,
     // verilator lint_off UNUSEDSIGNAL
     // Checked against the wait flags by the bound checker.
     input wire upd_done_now,
@@ -142,6 +147,12 @@ module gha_trk #(
     input wire [$clog2(N_REQ)-1:0] ack_src,
     input wire resp_valid,
     input wire [N_TRK-1:0] resp_one_left,
+
+    // stash target's answer
+    input wire stash_rsp_valid,
+    input wire [$clog2(N_TRK)-1:0] stash_rsp_trk,
+    input wire stash_rsp_pull,
+    input wire [`GHA_TXN_W-1:0] stash_rsp_txn,
 
     // data buffer
     input wire wrdata_done_valid,
@@ -200,6 +211,7 @@ module gha_trk #(
     output wire [`GHA_ERR_W-1:0] egr2_err,
     output wire egr2_single,
     output wire egr2_beat,
+    output wire egr2_stash,
     input wire egr2_ready,
 
     // op sources
@@ -323,6 +335,14 @@ module gha_trk #(
   wire [TRK_W-1:0] recall_trk_arr[0:N_TRK-1];
   wire [NODE_W-1:0] stash_tgt_arr[0:N_TRK-1];
 
+  // stash state
+  wire [N_TRK-1:0] stash_live;
+  wire [N_TRK-1:0] stash_grant_e;
+  wire [N_TRK-1:0] stash_answered;
+  wire [N_TRK-1:0] stash_pulled;
+  wire [N_TRK*REQ_W-1:0] stash_tgt_flat;
+  wire [N_TRK*TXN_W-1:0] stash_txn_flat;
+
   // way handed to a woken successor, from the chain
   wire inherit_valid;
   wire [TRK_W-1:0] inherit_trk;
@@ -342,6 +362,8 @@ module gha_trk #(
       wire upd_hit = upd_valid && (upd_trk == index);
       wire miss_hit = rc_alloc && !rc_walk && (rc_miss_trk == index);
       wire inherit_hit = inherit_valid && (inherit_trk == index);
+      wire stash_rsp_hit = stash_rsp_valid && (stash_rsp_trk == index);
+      wire free_hit = free_valid && (free_trk == index);
 
       reg way_valid_reg;
       reg kind_recall_reg;
@@ -363,6 +385,36 @@ module gha_trk #(
       reg [ATOP_W-1:0] atomic_op_reg;
       reg [ATSIZE_W-1:0] atomic_size_reg;
       reg [OFFSET_W-1:0] atomic_offset_reg;
+      reg stash_live_reg;
+      reg stash_grant_e_reg;
+      reg stash_answered_reg;
+      reg stash_pulled_reg;
+      reg [TXN_W-1:0] stash_txn_reg;
+
+      // stash state, live from the decision that accepts it until the free
+      always @(posedge clk) begin
+        if (!rst_n || free_hit) begin
+          stash_live_reg <= 1'b0;
+          stash_grant_e_reg <= 1'b0;
+          stash_answered_reg <= 1'b0;
+          stash_pulled_reg <= 1'b0;
+        end else begin
+          if (upd_hit && upd_stash_go && !stash_live_reg) begin
+            stash_live_reg <= 1'b1;
+            stash_grant_e_reg <= upd_stash_grant_e;
+          end
+          if (stash_rsp_hit) begin
+            stash_answered_reg <= 1'b1;
+            stash_pulled_reg <= stash_rsp_pull;
+          end
+        end
+      end
+
+      always @(posedge clk) begin
+        if (stash_rsp_hit && stash_rsp_pull) begin
+          stash_txn_reg <= stash_rsp_txn;
+        end
+      end
 
       // control fields
       always @(posedge clk) begin
@@ -436,6 +488,12 @@ module gha_trk #(
       assign malformed[e] = malformed_reg;
       assign stash[e] = stash_reg;
       assign stash_tgt_arr[e] = stash_tgt_reg;
+      assign stash_tgt_flat[e*REQ_W+:REQ_W] = stash_tgt_reg[REQ_W-1:0];
+      assign stash_txn_flat[e*TXN_W+:TXN_W] = stash_txn_reg;
+      assign stash_live[e] = stash_live_reg;
+      assign stash_grant_e[e] = stash_grant_e_reg;
+      assign stash_answered[e] = stash_answered_reg;
+      assign stash_pulled[e] = stash_pulled_reg;
       assign atomic_beat[e] = atomic_offset_reg[OFFSET_W-1];
       assign atomic_op_flat[e*ATOP_W+:ATOP_W] = atomic_op_reg;
       assign atomic_size_flat[e*ATSIZE_W+:ATSIZE_W] = atomic_size_reg;
@@ -489,6 +547,15 @@ module gha_trk #(
   wire [N_TRK-1:0] pass_wait;
   wire [N_TRK-1:0] has_next;
   wire [N_TRK*TRK_W-1:0] next_flat;
+  wire stash_fin_valid;
+  wire [TRK_W-1:0] stash_fin_trk;
+  wire stash_fin_ready;
+  // verilator lint_off UNUSEDSIGNAL
+  // Read by the checkers.
+  wire [N_TRK-1:0] stash_ack_in;
+  wire [N_TRK-1:0] stash_dat_sent;
+  wire [N_TRK-1:0] retry_pend;
+  // verilator lint_on UNUSEDSIGNAL
 
   gha_trk_retire #(
       .N_REQ(N_REQ),
@@ -508,6 +575,12 @@ module gha_trk #(
       .miss_trk_flat(miss_trk_flat),
       .malformed(malformed),
       .atomic_beat(atomic_beat),
+      .stash_live(stash_live),
+      .stash_answered(stash_answered),
+      .stash_pulled(stash_pulled),
+      .stash_grant_e(stash_grant_e),
+      .stash_tgt_flat(stash_tgt_flat),
+      .stash_txn_flat(stash_txn_flat),
       .upd_valid(upd_valid),
       .upd_trk(upd_trk),
       .upd_ack_pend(upd_ack_pend),
@@ -560,6 +633,7 @@ module gha_trk #(
       .snp_done_with_data(snp_done_with_data),
       .ack_valid(ack_valid),
       .ack_trk(ack_trk),
+      .ack_src(ack_src),
       .wrdata_done_valid(wrdata_done_valid),
       .wrdata_done_trk(wrdata_done_trk),
       .snpdata_done_valid(snpdata_done_valid),
@@ -588,8 +662,14 @@ module gha_trk #(
       .rd_issued(rd_issued),
       .wildcard_done(wildcard_done),
       .way_wait(way_wait),
+      .retry_pend(retry_pend),
       .owes_message(owes_message),
       .mem_settled(mem_settled),
+      .stash_fin_valid(stash_fin_valid),
+      .stash_fin_trk(stash_fin_trk),
+      .stash_fin_ready(stash_fin_ready),
+      .stash_ack_in(stash_ack_in),
+      .stash_dat_sent(stash_dat_sent),
       .mw_valid(mw_valid),
       .mw_trk(mw_trk),
       .mw_line(mw_line),
@@ -606,6 +686,7 @@ module gha_trk #(
       .egr2_err(egr2_err),
       .egr2_single(egr2_single),
       .egr2_beat(egr2_beat),
+      .egr2_stash(egr2_stash),
       .egr2_ready(egr2_ready),
       .rc_done_valid(rc_done_valid),
       .rc_done_recall_trk(rc_done_recall_trk),
@@ -649,6 +730,10 @@ module gha_trk #(
       .ack_pend(ack_pend),
       .final_pend(final_pend),
       .hf_wait(hf_wait),
+      .stash_live(stash_live),
+      .stash_fin_valid(stash_fin_valid),
+      .stash_fin_trk(stash_fin_trk),
+      .stash_fin_ready(stash_fin_ready),
       .snp_done_valid(snp_done_valid),
       .snp_done_trk(snp_done_trk),
       .ack_valid(ack_valid),
@@ -731,7 +816,8 @@ module gha_trk #(
   );
 
   // Transactions that name each requester, for the end of its exit. A DomainExit request waits for
-  // the exit itself and a victim recall names no requester, so both are left out.
+  // the exit itself and a victim recall names no requester, so both are left out. A live stash
+  // names its target as well.
   wire [N_TRK-1:0] exit_request;
   wire [N_TRK-1:0] victim_recall;
   genvar x;
@@ -751,6 +837,9 @@ module gha_trk #(
     for (n = 0; n < N_TRK; n = n + 1) begin
       if (busy_live[n] && !victim_recall[n]) begin
         req_live_next[src_arr[n]] = 1'b1;
+      end
+      if (busy_live[n] && stash_live[n]) begin
+        req_live_next[stash_tgt_flat[n*REQ_W+:REQ_W]] = 1'b1;
       end
     end
   end
@@ -888,6 +977,9 @@ module gha_trk #(
       s5_b_wildcard_done <= 1'b0;
       s5_b_stash <= 1'b0;
       s5_b_stash_tgt <= {NODE_W{1'b0}};
+      s5_a_stash_live <= 1'b0;
+      s5_a_stash_pulled <= 1'b0;
+      s5_a_stash_grant_e <= 1'b0;
       s5_set_retry_wait <= 1'b0;
     end else if (s4_valid) begin
       s5_a_kind_recall <= kind_recall[s4_trk];
@@ -914,6 +1006,9 @@ module gha_trk #(
       s5_b_wildcard_done <= wildcard_done[s4_trk2];
       s5_b_stash <= stash[s4_trk2];
       s5_b_stash_tgt <= stash_tgt_arr[s4_trk2];
+      s5_a_stash_live <= stash_live[s4_trk];
+      s5_a_stash_pulled <= stash_pulled[s4_trk];
+      s5_a_stash_grant_e <= stash_grant_e[s4_trk];
       s5_set_retry_wait <= s4_retry_wait_reg;
     end
   end
