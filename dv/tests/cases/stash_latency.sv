@@ -31,7 +31,7 @@ module gha_tb_test;
   endfunction
 
   // Send the stash without waiting for it.
-  task automatic send_stash(int writer, line_t line, int kind, int target);
+  task automatic start_stash(int writer, line_t line, int kind, int target);
     case (kind)
       STASH_ONCE_SHARED: while (!caches[writer].stash_once(line, 0, 4'(target))) wait_cycles(1);
       default: while (!caches[writer].write_unique(line, 1, 1, 4'(target))) wait_cycles(1);
@@ -186,7 +186,7 @@ module gha_tb_test;
       name = $sformatf("next-request round %0d, %s from %0d to %0d, ReadShared from %0d", round, stash_kind_name(kind),
                        writer, target, reader);
       fig_clear();
-      send_stash(writer, line, kind, target);
+      start_stash(writer, line, kind, target);
       while (fig_find(FIG_REQ, 0, -1, writer, -1, -1, 1, line) < 0) wait_cycles(1);
       do_load(reader, line);
       wait_line(reader, line);
