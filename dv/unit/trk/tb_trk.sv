@@ -2008,7 +2008,10 @@ module tb_trk;
       int idle = 0;
       int recall_busy = 1;
       n_reserved++;
-      for (int k = RC_BASE; k < RC_BASE + 4; k++) if (!m_busy[k]) recall_busy = 0;
+      // The request's pick was registered last cycle and leaves out the recall pick of that
+      // cycle, which was made a cycle earlier still. A shared recall pick can therefore hide one
+      // entry while a recall entry freed in the last two cycles is already free here.
+      for (int k = RC_BASE; k < RC_BASE + 4; k++) if (!m_busy[k] && m_free_cycle[k] < cycle - 2) recall_busy = 0;
       for (int k = SH_BASE; k < N_TRK; k++) if (!m_busy[k] && m_free_cycle[k] < cycle - 1) idle++;
       if (idle > recall_busy) fail($sformatf("request took reserved %0d with %0d shared entries idle", a, idle));
     end
