@@ -2,6 +2,7 @@
 
 BUILD_DIR ?= build
 TRK_SEED ?= 1
+TRK_RECALL_SEED ?= 11
 TRK_UNIT_DIR = $(BUILD_DIR)/unit-trk
 
 .PHONY: test-unit-trk test-unit-trk-small test-unit-trk-large test-unit-trk-recall test-unit-bie
@@ -26,7 +27,7 @@ test-unit-trk-large:
 # with every bank free so that the handoffs do not thin out the recalls
 test-unit-trk-recall:
 	mkdir -p $(TRK_UNIT_DIR)
-	$(SIM) $(SIM_FILELIST) dv/unit/trk/trk.f $(SIM_INCDIR) rtl/include $(SIM_TOP) tb_trk $(SIM_SEED) 11 \
+	$(SIM) $(SIM_FILELIST) dv/unit/trk/trk.f $(SIM_INCDIR) rtl/include $(SIM_TOP) tb_trk $(SIM_SEED) $(TRK_RECALL_SEED) \
 		+recall=100 +rc_delay=400 +delay=15 +arrive=10 +requests=1500 +sweep=0 +min_shared_recalls=1 +bank=0 \
 		> $(TRK_UNIT_DIR)/recall.log 2>&1; \
 		status=$$?; tail -n 4 $(TRK_UNIT_DIR)/recall.log; exit $$status
