@@ -187,7 +187,7 @@ Both come from flops in ``gha_trk_atomic``, so the debug probe lines them up wit
 Cache stashing
 --------------
 
-So far the RTL builds the request side of cache stashing and drops every stash in its decision, which the interface specification allows because a stash is only a hint. The request that carried the stash is then served as if it had none. The stash snoops, the pull, the CompData to the target and the merge of a partial write with a stash are not built yet, so a stash that the specification would offer is dropped as well.
+The RTL serves cache stashing as the interface specification describes it. The decision offers a stash to its target T whenever none of the drop reasons holds, and drops it otherwise, in which case the request is served as if it carried no stash. A served stash sets T's bit or makes a new entry for T, sends T a stash snoop through the snoop unit, and for a StashOnce or a partial write reads memory. The tracker sends T its CompData after a pull, takes T's CompAck, and raises the stash's FINAL itself once T and memory are done. The data buffer merges the memory read of a partial write under the requester's and the owner's bytes.
 
 Request fields
 ~~~~~~~~~~~~~~
@@ -199,11 +199,52 @@ The opcode is 5 bits wide all the way from the port to the tracker, and 0x10 to 
 Decision
 ~~~~~~~~
 
-A StashOnce takes its place in the line's chain like any request and is decided on the entry it finds when its turn comes. Its row sends a Comp with state I and err OK and nothing else. It writes no entry, holds the way its line sits in until its tracker is freed, and sets no wait flag, so the tracker ends once the Comp has left, as for an Evict of a line the requester does not hold. Unlike that Evict it never removes the requester's own bit. A StashOnce that misses in a set with a wildcard takes no broadcast, because it drops its stash there.
+A stash is decided in the op that serves its request's own row: the NEW or WAKE op, the HANDOFF op that starts it as a successor, or for a write that met a wildcard the RETRY after its broadcast. When none of the drop reasons holds, the stash is served. Otherwise it is dropped and counted in STASH_DROP as before, so STASH_DROP counts real drops only and every stash is counted once. The drop reasons are those of the specification: a target that is the requester, offline or exiting, at or above N_REQ, STASH_CTRL.EN low, and a StashOnce that finds an owner, T's bit or a wildcard set. A target at or above N_REQ is also logged as STASH_TARGET with the requester and the line, on the decision's error record and one cycle after S5. A request that carries a stash never has a protocol error of its own, so the two never meet in one decision.
 
-A WriteUnique with a stash takes its own row unchanged. The drop is counted in the decision that serves the request's row, which is the NEW, WAKE or HANDOFF op, or for a write that met a wildcard the RETRY after its broadcast, so every stash is counted once.
+A served stash writes T into the line's entry in the S5 row write. When the line has an entry, T's bit is added to it. When it has none, the row makes a new entry with P = {T} and owner T and takes a way as for a read miss from T, through the same way-choice terms: a free way or the line's own way, otherwise a victim recall with the stash's tracker as the miss, otherwise a retry. The FILL op of a live stash writes {T} and owner T, and a RETRY of a live stash only takes T's way. It sends no Comp, DBIDResp, stash snoop or AR again.
 
-The table works out the refusal reasons of the specification beside the drop: a target that is the requester, offline or exiting, at or above N_REQ, STASH_CTRL.EN low, and a StashOnce that finds an owner, the target's bit or a wildcard set. While every stash is dropped, only a target at or above N_REQ has an effect of its own. It is logged as STASH_TARGET with the requester and the line, on the decision's error record and one cycle after S5, like the other decision errors. A request that carries a stash never has a protocol error of its own, so the two never meet in one decision. The other reasons are read only by the decision unit testbench, which compares them with its reference. For example, in the small build a StashOnceShared from requester 1 that names target 6 gets its Comp and is logged, and one that names requester 2 on a line that requester 2 holds gets its Comp and is refused for the target's bit, with nothing logged.
+The stash snoop goes to the snoop unit on a port of its own (``ss_valid``, ``ss_trk``, ``ss_line``, ``ss_tgt``, ``ss_opcode`` and ``ss_after_job``). It is SnpStashShared for a StashOnceShared and SnpStashUnique for the rest. ``ss_after_job`` is set when the write's own snoop job (or the SnpInv job of a StashOnceUnique) reaches T, that is when T's bit is set or FORCE_BCAST is on, and the stash snoop then leaves after T has answered that job. A write that met a wildcard is decided by its RETRY after the broadcast, and its stash snoop leaves then with ``ss_after_job`` clear.
+
+A StashOnceUnique on a line with an entry sends a SnpInv job to every requester in P, R included, with the acks to the home. Under FORCE_BCAST the job goes to every online requester, like every SnpInv row, so it reaches T and the stash snoop waits for it. A StashOnce and a WriteUniquePtl with a stash send their AR in the decision. Every served stash sets the tracker's final-write wait, because the final entry depends on T's answer.
+
+The grant is E, except for a StashOnceShared on a line that has an entry, which grants S. The FINAL of a live stash writes P = {T} and owner T after a pull with E, and the entry as read after a pull with S. After a decline it writes the head's own final entry without T's bit, which for a StashOnceUnique is no entry.
+
+For example, requester 1 sends a WriteUniqueFull of line L with a stash to requester 5, and L has no entry but its set has a free way. The NEW op sends DBIDResp to 1 and SnpStashUnique to 5 with ``ss_after_job`` clear, writes P = {5} and owner 5 into the free way, and sets the final-write wait. Had L held an entry with 5's bit set, the row would add nothing to P, send SnpInv to 5 as the write's own job, and set ``ss_after_job``.
+
+Tracker
+~~~~~~~
+
+Each tracker entry keeps five stash fields: the stash is live (from the decision that accepts it until the free), the grant, T has answered, T has pulled, and T's ``txn_id`` (taken from the pull). The snoop unit reports T's answer one cycle after the response port on ``stash_rsp_valid``, ``stash_rsp_trk``, ``stash_rsp_pull`` and ``stash_rsp_txn``.
+
+T's CompData is a second request of the entry at the deferred message pick (``egr2``), and the entry offers its own Comp first. It fires once T has pulled, every answer to the entry's own snoops and their data are in, the WrData is in, the last R beat is in, and T's entry has been written (no FILL or RETRY pending). It does not wait for the B. After a failed read of a StashOnce it carries ``err`` DATA. A failed stash read leaves the writer's own ``err`` alone, because the writer's bytes still reach memory. The memory write of a WriteUniquePtl with a stash waits for its last R beat, which tells whether the line is whole.
+
+T's CompAck is taken when the entry waits for it, that is after its CompData has left, and ``ack_src`` is T. Any other CompAck is checked as before and logged as UNEXPECTED_RSP.
+
+The FINAL of a live stash is raised by the tracker, not by an answer. It is due once T has answered (its CompAck after a pull, or its decline), every own snoop answer and its data, the WrData, the last R beat and the B of the memory write are in, and T's entry has been written. The due bits are registered and picked round robin into a hold register, and the held FINAL enters the handoff and finalize op queue through its head register in a cycle in which no answer raises an op on the response port. The raise on the last SnpResp is masked for a live stash. A stash tracker never expects a CompAck of its own, so it never hands off, and its successor is woken at its free.
+
+Note that no bound is proved on how long a stash FINAL waits for a cycle without an answer on the response port. Under heavy snoop traffic it could wait for a long time. The tracker unit testbench fails a FINAL that waits more than 16 such cycles, and the longest waits seen in the unit runs were 11 to 24 cycles. This is listed as a known issue.
+
+While a stash is live, ``req_live`` names T as well as the requester, so step 4 of T's domain exit waits for the stash to end.
+
+Snoop unit
+~~~~~~~~~~
+
+A stash snoop from the decision goes out ahead of every job flit on a bypass of its own, and takes the shared snoop credits. A stash snoop that cannot leave at once (no credit) or that waits for its job (``ss_after_job`` set, sent after that job's last answer) is kept. T and the opcode are kept in flops, and the line in a store of its own indexed by tracker, so a recall's job from the same decision never overwrites it. Kept stash snoops are picked round robin in two levels, first a group of eight trackers and then the place in the group. They go ahead of job flits that are in progress or queued, but yield to a job that bypasses an idle engine, so a stash never delays the first snoop of a handed-off successor.
+
+T's answer is awaited from the cycle after the stash flit. A SnpResp without data or a SnpRespPull from T to that tracker is the stash answer. It is not counted against the tracker's job and does not take part in the handoff trigger. A SnpRespPull in any other case, or a SnpResp with data to a stash snoop, is logged as UNEXPECTED_RSP.
+
+Note that after a SnpResp with data from T the stash stays awaited, so its tracker waits for an answer that may never come. The specification drops such a response, and this is listed as a known weakness.
+
+Data buffer
+~~~~~~~~~~~
+
+``alloc_stash`` marks a slot that serves a WriteUniquePtl with a stash. An R beat for such a slot is written whole when no mesh data has reached its beat yet. Otherwise it goes into a one-entry hold register and is merged ahead of the merge queue, filling only the bytes that neither the WrData (by its byte enables) nor the SnpRespData brought. Owner data that arrives after an R beat queues behind it. A stash R beat waits with ``RREADY`` low while another one is held, or while a mesh beat of the same slot and beat is in the decode stage. Neither read client reads a slot whose R beat is still held.
+
+After a good read the slot is whole, with every strobe set. After a failed read the strobes cover the requester's bytes and the beats that the owner returned, and a beat is poisoned when it needed the failed read. ``rda_poison_any`` is the OR of the poison of both beats, and it is given with every read beat.
+
+For example, R writes bytes 0 to 7 of beat 0, the owner answers without data, and both R beats arrive after the WrData. Each R beat is held and merged in turn, filling bytes 8 to 31 of beat 0 and the whole of beat 1. If the read fails, the memory write carries beat 0 with only bytes 0 to 7 strobed and beat 1 with no strobes, and both beats are poisoned for T's CompData.
+
+Note that a held stash R beat holds the whole R channel, so beats for other slots wait as well, and no proof bounds how long a beat stays held.
 
 Egress
 ~~~~~~
@@ -213,8 +254,6 @@ T's CompData is an ordinary deferred CompData job with the stash flag set. It ca
 One tracker can owe the writer's Comp and T's CompData at the same time. They go into the two deferred queues, which are separate, and the tracker offers the Comp first. Each deferred queue holds four jobs and pushes back through ``egr2_ready``, and the tracker holds a job on the port until it is taken, so a full Comp queue only delays the CompData behind it. The depth of four therefore sets how far the trackers can run ahead of the credits, never whether a job fits. The immediate queue keeps its depth of one message a tracker without back-pressure, because a stash adds no immediate message. The StashOnce's Comp and the writer's DBIDResp were sent by the decision before stashing too, and a RETRY of a live stash sends nothing.
 
 The egress checker requires that every stash job is a two-beat CompData to a target below N_REQ with state E or S and ``ack_cnt`` 0, that a poisoned stash beat comes with ``rda_poison_any``, and that both beats of a stash CompData leave with the same ``err``, which is DATA exactly when a beat of the slot is poisoned.
-
-The stash flag adds one bit to each data job and a two-way choice of ``err`` and poison at the beat register. With it, ``make synth-unit UNIT=gha_egr`` gives 16,175 cells and meets the clock with 641 ps to spare by the estimate and 656 ps with the ideal clock, against 15,955 cells and 584 ps in the release 1.1 run. The worst path still runs from ``egr2_kind`` to ``egr2_ready``.
 
 Events
 ~~~~~~
@@ -231,17 +270,16 @@ Event  Name           Source
 Timing
 ~~~~~~
 
-The drop adds one AND of the stash flag with the table's request term and one OR into the decision's error record, and neither reaches the row write or the tracker update. The refusal reasons drive nothing in the design, so synthesis removes them, and with them the carried STASH_CTRL.EN. Ingress and the trackers keep six more bits in each buffer and tracker entry (the fifth opcode bit, the stash flag and the target), and the two S5 read ports carry them beside the fields that are already there.
+============  ===============  =====================  ======================  ===============================================
+Unit run      Size             Estimate with wires    Ideal clock             Worst path by the estimate
+============  ===============  =====================  ======================  ===============================================
+``gha_dec``                    met, 4.8 ps to spare   met, 3.7 ps to spare    ``s5_a_src[0]`` to ``wr_presence[0]``, 17 cells
+``gha_snp``   3,346 registers  met, 42.8 ps to spare  met, 32.1 ps to spare   ``s_rsp_src`` to ``resp_valid``
+``gha_dbuf``  81,380 cells     met, 0.9 ps to spare   met, 102.5 ps to spare
+``gha_egr``   16,175 cells     met, 641 ps to spare   met, 656 ps to spare    ``egr2_kind`` to ``egr2_ready``
+============  ===============  =====================  ======================  ===============================================
 
-===============  =========================  =====================  ==========================================================
-Unit run         Estimate with wires        Ideal clock            Worst paths
-===============  =========================  =====================  ==========================================================
-``gha_dec``      met, 9.8 ps to spare       met, 9.2 ps to spare   ``s5_hit`` to ``sj_inv_mask``, 19 cells
-``gha_ingress``  met, 20.0 ps to spare      -43.3 ps, 102 failing  ``pipe_set`` through the issue pick to the ``new_*`` fields
-``gha_trk``      met, 16.0 ps to spare      -45.7 ps, 6 failing    the chain's close pick from the opcode flops, and ``hf_now``
-===============  =========================  =====================  ==========================================================
-
-The three rows come from ``make synth-unit`` with ``UNIT=gha_dec``, ``gha_ingress`` and ``gha_trk``. No worst path carries stash logic. The ingress failures are the issue pick's known ideal-clock paths (53 endpoints in the release run), and three of the 102 now end in ``new_stash_tgt``, because the new fields sit on the same pick multiplexer as the other request fields.
+Every row comes from ``make synth-unit`` with the unit named in ``UNIT``, and none of the four runs has a failing endpoint. In the release 1.1 runs the decision had 9.8 ps and 9.2 ps to spare, the snoop unit 207 ps and 175 ps, and egress 584 ps with 15,955 cells. Before the stash merge the data buffer had 78,814 cells and 6.2 ps and 138.6 ps to spare. The tracker's run on the final RTL is given in the README's figures.
 
 Units
 -----
