@@ -229,14 +229,14 @@ The first fault is the order that ``atomic_walk_lone_slow_b`` was written for. W
 Cache stashing
 --------------
 
-The RTL of this step accepts every stash request and drops every stash in its decision. A StashOnce gets its Comp and nothing else, a WriteUnique with a stash is served by its own row, STASH_DROP counts each drop, and a target at or above N_REQ is logged as STASH_TARGET. The stash snoops, the pulls and the CompData to the target come later. The testbench already models both sides of a stash, so the drop cases below keep their expected outcomes with the later RTL, and the random cases check the identities of the stash events whatever the home decides.
+The RTL serves stashes as the microarchitecture page describes, so the testbench now drives both sides of a stash against a home that sends stash snoops, takes pulls and sends CompData to the target. The drop cases of the request step keep their expected outcomes, and the flow cases check the offered stashes row by row against the flow table of the interface specification. The random cases check the identities of the stash events and the data whatever the home decides.
 
 Requesters and targets
 ~~~~~~~~~~~~~~~~~~~~~~
 
 The request port model drives the 5-bit opcode, ``s_req_stash_valid`` and ``s_req_stash_tgt``, and the response port model drives ``s_rsp_txn_id``, which only a SnpRespPull uses. When ``cfg.pct_stash`` is above 0, that share of the random accesses of each cache are StashOnceShared, StashOnceUnique, WriteUniqueFull or WriteUniquePtl with a stash, each naming a random requester of the build (the sender included). The stash draw comes after the atomic draw and only when ``pct_stash`` is set, so a case without stashes draws the same random numbers as before. We compared the logs of ``random_traffic`` and ``random_contention`` on both builds with those of the testbench before the change, and apart from the command line they were identical.
 
-A cache answers a stash snoop from its snoop queue like any other snoop, never waiting for a request of its own (rule 1). It pulls only when rule 8 allows it, and then only with probability ``cfg.stash_pull_pct`` (70% by default), and it declines with SnpResp (state I, no flags) otherwise. Rule 8 holds in the model when the cache has:
+A cache keeps stash snoops in a queue of their own and answers each one at once, never waiting for a request of its own (rule 1). A case of a late target can set a delay for that queue, and a case can also set a cache's own pull probability in place of the configured one. It pulls only when rule 8 allows it, and then only with probability ``cfg.stash_pull_pct`` (70% by default), and it declines with SnpResp (state I, no flags) otherwise. Rule 8 holds in the model when the cache has:
 
 - no copy of the line and no eviction buffer for it,
 - no request, atomic or pulled stash of its own for the line,
@@ -262,36 +262,67 @@ Because 0x0E and 0x0F are now StashOnce, the cases ``error_outcomes``, ``err_log
 Stash cases
 ~~~~~~~~~~~
 
-=========================  ==============================================================================================
-Case                       Checks
-=========================  ==============================================================================================
-``stash_drop_target``      every kind of stash naming the requester itself, an offline target, and a target whose
-                           DomainExit was accepted (DOM_EXIT read before and after), none logged. In the small build,
-                           targets 7, 15 and 4 (the last with STASH_CTRL.EN 0) are logged as STASH_TARGET, with VALID,
-                           OVERFLOW, ERR_INFO, ERR_ADDR, ERR_COUNT and the PROTOCOL_ERROR raw bit read over APB. A
-                           StashOnce with ``stash_valid`` clear is still a stash.
-``stash_drop_entry``       StashOnceShared and StashOnceUnique finding an owner (which keeps E), T's bit set with no
-                           owner (T keeps S, a later ReadUnique invalidates T alone), and a set with a wildcard way made
-                           by SF_INJECT (no broadcast, the SF_UNCORRECTABLE log entry)
-``stash_ctrl``             STASH_CTRL reset value, the single RW bit, byte strobes, and EN 0 dropping every kind of stash
-                           naming an online target, without a log entry
-``stash_illegal_opcodes``  request opcodes 0x10 to 0x1F, half of them with stash fields set: Comp with ``err`` PROTOCOL, no
-                           snoop or memory access, ILLEGAL_OPCODE captured with its requester and line, ERR_COUNT 16, no
-                           stash counted
-``stash_reset_traffic``    reset during random traffic with stashes and STASH_CTRL.EN 0, then a StashOnceUnique on the
-                           port within two cycles of the first request credit, a WriteUniqueFull with a stash after it,
-                           STASH_DROP selected by an APB write that waited for the sweep, STASH_CTRL back at 1, and
-                           random stash traffic again
-``random_stash``           random traffic with 12% stash requests, FORCE_BCAST on, ways 0 and 2 disabled, requester 1
-                           throttled to 2 credits, STASH_CTRL.EN 0 for 3,000 of the 16,000 cycles, the event identities
-=========================  ==============================================================================================
+Every case below is a file of the same name under ``dv/tests/cases``.
 
-``random_stash`` and ``stash_reset_traffic`` run with seeds 151 and 157, the others with seed 1. No case here expects a stash snoop, a pull or a CompData to a target.
+==============================  ==========================================================================================
+Case                            Drives and checks
+==============================  ==========================================================================================
+``stash_flow_write``            write stash whose own snoops miss T, stash snoop in the decision, E after a pull, no entry
+                                after a decline
+``stash_target_present``        write stash to a T that holds the line, the stash snoop after T's answer to the write's
+                                own snoop
+``stash_broadcast``             FORCE_BCAST with T not present, the stash snoop after T's answer to the write's SnpInv
+``stash_once_shared``           StashOnceShared with no entry, E after a pull, no entry after a decline
+``stash_once_shared_sharers``   StashOnceShared beside sharers, S to T, and a sharer made from an Evict buffer
+``stash_once_unique``           StashOnceUnique, SnpInv with acks to home to every holder (R included), E to T
+``stash_drop_target``           stashes dropped for the requester itself, an offline or exiting target and a target beyond
+                                the build
+``stash_drop_entry``            StashOnce dropped for an owner, T's bit set or a wildcard set
+``stash_drop_reasons``          each target-side drop reason beside the same stash offered, and STASH_CTRL.EN cleared
+                                while a stash is live
+``stash_ctrl``                  STASH_CTRL reset value, byte strobes, and EN 0 dropping every kind of stash
+``stash_illegal_opcodes``       request opcodes 0x10 to 0x1F with and without stash fields
+``stash_slow_b``                write stash with its B 300 cycles late and T's CompAck long before it, an AtomicLoad and
+                                a WriteUniqueFull behind it
+``stash_ptl_read_error``        WriteUniquePtl with a stash whose read fails, memory and T's poison per beat
+``stash_full_set_decline``      write stash into a set whose every way is busy, T declining at once, a ReadShared behind
+``stash_target_own_request``    T's own request of every opcode behind a write stash naming it
+``stash_force_bcast``           FORCE_BCAST, one snoop at a time to T whatever its answer delay
+``stash_write_error``           SLVERR on the memory write, err DATA to the writer, AXI_WRITE logged, T keeps the line
+``stash_errors``                failed read of a StashOnce, poisoned WrData, a poisoned SnpRespData beat of a partial write
+``stash_unexpected``            SnpRespPull to a plain snoop, CompAck from another requester, SnpResp with data to a stash
+                                snoop, T's CompAck before its CompData
+``stash_order_target``          T's own request ahead of a stash, and one T wants to send between its pull and CompAck
+``stash_order_two``             two stashes of one line, the second decided on the first one's entry
+``stash_order_lines``           stashes of different lines to one T and to several, sent together
+``stash_order_atomics``         a stash behind a run of atomics, and atomics behind a stash
+``stash_order_recall``          a victim recall of the stash's line, after a pull and after a decline (other ways
+                                disabled)
+``stash_order_exit``            T's domain exit after the stash's decision, a leaving T, and the walk's recall of the line
+``stash_late_target``           T answering 500 cycles late holds back only the later requests of its line
+``stash_compack_before_b``      T's CompAck before the write's B, held 100 cycles, an atomic and a write behind
+``stash_decline_full_set``      a declined stash of every kind ending before its entry write into a full set
+``stash_pull_full_set``         a pulled stash into a full set, the CompData after the recall writes T's entry
+``random_stash``                random traffic with stashes, FORCE_BCAST, disabled ways, a throttle, STASH_CTRL off and on
+``stash_reset_traffic``         reset during stash traffic, then stash requests in the first cycle credits allow
+``stash_random_bcast``          random stash traffic under FORCE_BCAST
+``stash_random_ways``           random stash traffic while WI_WAY_DISABLE changes, with one crowded set
+``stash_random_throttle``       random stash traffic with the credit throttle moving between requesters
+``stash_reset_mid_flow``        reset at three points of a stash, then accesses in the first cycle after reset
+``stash_dbg_non_intrusion``     cycle identity with stash traffic, the debug unit busy and idle (second home)
+``stash_latency``               the stash latency figures
+``stash_stream``                stream of write stashes from four writers, cold and with a full filter
+``stash_slow_target``           the writer's Comp and another line's read with prompt and slow targets
+``stash_latency_flows``         the latency targets measured by the flow cases' own method
+``stash_stream_flows``          the stream target measured by the flow cases' own method
+==============================  ==========================================================================================
+
+``random_stash`` runs with seed 151, ``stash_reset_traffic`` with 157, ``stash_random_bcast`` with 163 and 167, ``stash_random_ways`` with 173 and 179, ``stash_random_throttle`` with 181 and 191, ``stash_reset_mid_flow`` with 193 and ``stash_dbg_non_intrusion`` with 197, and the others with seed 1. ``stash_stream`` and ``stash_dbg_non_intrusion`` run on the large build in the simulator. ``make figures`` runs ``stash_latency``, ``stash_stream`` and ``stash_slow_target`` on both builds, beside the older figure cases.
 
 Results
 ~~~~~~~
 
-Every stash case passes on both builds of the RTL with the stash request step and the stash registers and events merged, in ``make test-top`` and in ``make test-top-one``. The stash requests are those accepted at the port after the counters were cleared, and each was dropped.
+The drop counts below were taken on the RTL of the request step, which dropped every stash, in ``make test-top`` and in ``make test-top-one`` on both builds. The stash requests are those accepted at the port after the counters were cleared, and each was dropped. These runs have not been repeated on the RTL with the stash flows.
 
 =========================  ==============  ==============  ============================
 Case                       Large build     Small build     STASH_SNP, PULL, DECLINE
@@ -306,7 +337,40 @@ Case                       Large build     Small build     STASH_SNP, PULL, DECL
 
 The same ``make test-top -j2`` passed all 298 results, the existing cases included. The testbench with the stash model also builds and runs ``smoke`` and ``stash_drop_target`` under Verilator (``make tb-verilator``, small build).
 
-The target side of the cache model (pull or decline, the CompData checks, the held requests and rule 9 at an exit) has not run yet, because no home sends a stash snoop so far. It compiles in both simulators, and it will first run with the stash flows.
+Figures and known issues
+~~~~~~~~~~~~~~~~~~~~~~~~
+
+The stash figures below come from ``make figures`` on both builds, and the targets are those of the interface specification (section Cache stashing, Latency targets).
+
+================================================  ==========  =================================================
+Figure                                            Target      Measured
+================================================  ==========  =================================================
+request to stash snoop                            6 cycles    6, and 6 into a full set
+pull or last beat to T's first CompData beat      4 cycles    12, and 18 with a recall (reported only)
+end of a stash to the next request's first flit   16 cycles   19, against 16 behind a plain WriteUniqueFull
+stream of write stashes                           90%         100% cold, 100.04% to 100.08% with a full filter
+writer's Comp, slow and prompt target             none        70 and 70 cycles
+read of another line, slow and prompt target      none        38 and 38 cycles
+================================================  ==========  =================================================
+
+The CompData latency and the wait of the next request miss their targets, so ``stash_latency`` fails and is listed in ``dv/known_issues.txt``. That file holds these stash cases, which do not fail CI:
+
+==========================  =====  ==========================================================================================
+Case                        Build  What fails
+==========================  =====  ==========================================================================================
+``stash_decline_full_set``  both   a stash declined while its entry waits for a victim recall leaves P = {T} with owner T
+                                   after the recall, where the flow table gives no entry
+``stash_latency``           both   the first CompData beat leaves 9 to 12 cycles after the later of the pull and the line's
+                                   last beat (target 4), and the next request sends its first message 18 to 19 cycles
+                                   after the stash ends (target 16)
+``stash_latency_flows``     both   the first CompData beat leaves 7 cycles (StashOnceShared) and 9 cycles (WriteUniqueFull)
+                                   after the later of the pull and the line's last beat (target 4)
+``stash_order_exit``        both   the walk checker fires ``a_done_snoops`` when the exit of a requester that was just a
+                                   stash target ends, while the port checks at the fall of ``dom_ack`` pass
+==========================  =====  ==========================================================================================
+
+The same file lists two weaknesses without a failing case. The victim recall behind a stash is forced onto the stash's way with WI_WAY_DISABLE in ``stash_order_recall``, so the victim choice among busy ways with a live stash is not exercised. A stash's FINAL op enters the tracker's op queue only in a cycle with no answer on the response port, and no bound on that wait is proved. The tracker unit testbench fails a stash FINAL that waits more than 16 such cycles. Two more weaknesses of the RTL have no case yet. A held stash R beat holds the R channel for every slot, and a SnpResp with data from T leaves its stash awaited.
+
 
 Deliberate test bugs
 ~~~~~~~~~~~~~~~~~~~~
