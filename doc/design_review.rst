@@ -55,19 +55,19 @@ No.  Failing case                                                               
 Cache stashing
 --------------
 
-The RTL has only the request side of stashing so far, which drops every stash. Apart from row 28, whose widened opcode is in the RTL and checked as its row says, the tests named in this table are directed tests still to be written with the stash flows, and none of them exists or has run. Each fix is in the cache stashing section of the interface specification.
+The RTL now serves the stash flows, and every test named in this table exists in ``dv/tests/cases``. Rows 20 to 29 each have a directed case, and several also have a case written from a counterexample of the protocol model. Rows 24, 25 and 27 are measured by ``make figures``. Two of the named cases fail and are listed as known issues on the verification page. ``stash_latency`` misses the CompData and next-request targets of rows 25 and 27, and ``stash_decline_full_set`` leaves an entry for T after a declined stash into a full set (row 22). Each fix is in the cache stashing section of the interface specification.
 
 ===  ========================================================================================================================================================================================================================================================================================================================================================================================================  ========  =========================================================================================================================================================================================================  ======================================================================================================================================================================
 No.  Failing case                                                                                                                                                                                                                                                                                                                                                                                              Severity  Fix                                                                                                                                                                                                        Test or run
 ===  ========================================================================================================================================================================================================================================================================================================================================================================================================  ========  =========================================================================================================================================================================================================  ======================================================================================================================================================================
-20   Requester 3 writes line L with a WriteUniqueFull and a stash to T, L is cached nowhere, and an AtomicLoad of L waits behind the write. T pulls at once, and its CompAck arrives long before the write's B. A handoff on that CompAck starts the atomic, whose AR under another AXI ID returns the old line while the write is still in flight, and the atomic's own write later erases the written data.  critical  The final entry of a stash is written, and the line's next request served, only after T's answer, the last B and R beat, and the write of T's entry.                                                       dv/tests/cases/stash_slow_b (T answers at once, the B held for 300 cycles, memory reordering across IDs, an AtomicLoad and a WriteUniqueFull behind the stash)
-21   X holds L in M. A WriteUniquePtl of bytes 0 to 7 of L carries a stash. X returns its dirty line and the memory read fails. Writing the requester's strobes alone leaves bytes 8 to 63 stale in memory while X no longer holds the line.                                                                                                                                                                   critical  When the read fails, the memory write carries the requester's bytes and every beat that X returned, with strobes on exactly those bytes. T's CompData is poisoned only on the beats that needed the read.  dv/tests/cases/stash_ptl_read_error (SLVERR on the read, then a read of the whole line by a third requester)
-22   A write stash into a full set waits for a victim recall to write T's entry. T declines at once, the B arrives and the transaction ends. A ReadShared of L then takes another way, the recall writes L into the reserved way, and the set holds L twice.                                                                                                                                                   critical  The final entry write also waits until T's entry has been written, whether T pulled or declined.                                                                                                           dv/tests/cases/stash_full_set_decline (small build, every way busy, T declines, a ReadShared of the line right behind)
-23   T's own WriteUniqueFull of L with data B waits behind another requester's WriteUniqueFull of L with data A and a stash to T. T holds no copy and pulls, gets A in E, and its core reads A after its own later store of B.                                                                                                                                                                                 critical  Requester rule 8 makes a target decline while it has any request of its own for the line outstanding, whatever the opcode.                                                                                 the cache model declines with every opcode outstanding, dv/tests/cases/stash_target_own_request (the target's own WriteUniqueFull and its own atomic behind the stash)
-24   To reach 90% of a stream of one stash every 2 cycles, each pulled stash brings a SnpRespPull and a CompAck to the response port, and with full caches the victim's answer too. That is 1.35 flits a cycle on a port that takes one.                                                                                                                                                                       major     The response port is budgeted, and the stream target is one request every 4 cycles, with a cold snoop filter and with full caches.                                                                         dv/tests/cases/stash_stream (make figures), cold filter and full caches
-25   A stash to an uncached line in a full set queues its stash snoop and the victim recall's snoop in one decision. The recall's snoop takes the single snoop bypass, and the stash snoop leaves a cycle late, at S7.                                                                                                                                                                                         minor     The stash snoop takes the bypass ahead of a recall snoop from the same decision.                                                                                                                           dv/tests/cases/stash_latency (the 6-cycle figure, also into a full set)
-26   Forced broadcast is on and T's bit is clear. T's SnpInv and its stash snoop travel in one snoop job, one of them is lost, and the transaction waits forever for the other answer.                                                                                                                                                                                                                         major     When the write's own snoops reach T for any reason, the stash snoop is sent only after T's answer, and a snoop job never sends one target two snoops.                                                      dv/tests/cases/stash_force_bcast (forced broadcast on, T not present)
-27   When T's entry needs a victim recall, the entry is written by the recall's last op some 6 cycles after T's answer, so the CompData misses its 4-cycle target in every full set.                                                                                                                                                                                                                           minor     The 4-cycle target is stated for entries that need no recall.                                                                                                                                              dv/tests/cases/stash_latency (the CompData figure with and without a recall)
+20   Requester 3 writes line L with a WriteUniqueFull and a stash to T, L is cached nowhere, and an AtomicLoad of L waits behind the write. T pulls at once, and its CompAck arrives long before the write's B. A handoff on that CompAck starts the atomic, whose AR under another AXI ID returns the old line while the write is still in flight, and the atomic's own write later erases the written data.  critical  The final entry of a stash is written, and the line's next request served, only after T's answer, the last B and R beat, and the write of T's entry.                                                       dv/tests/cases/stash_slow_b (T answers at once, the B 300 cycles late with reordering across IDs, an AtomicLoad and a WriteUniqueFull behind), dv/tests/cases/stash_compack_before_b
+21   X holds L in M. A WriteUniquePtl of bytes 0 to 7 of L carries a stash. X returns its dirty line and the memory read fails. Writing the requester's strobes alone leaves bytes 8 to 63 stale in memory while X no longer holds the line.                                                                                                                                                                   critical  When the read fails, the memory write carries the requester's bytes and every beat that X returned, with strobes on exactly those bytes. T's CompData is poisoned only on the beats that needed the read.  dv/tests/cases/stash_ptl_read_error (SLVERR on the read, memory and T's poison checked per beat)
+22   A write stash into a full set waits for a victim recall to write T's entry. T declines at once, the B arrives and the transaction ends. A ReadShared of L then takes another way, the recall writes L into the reserved way, and the set holds L twice.                                                                                                                                                   critical  The final entry write also waits until T's entry has been written, whether T pulled or declined.                                                                                                           dv/tests/cases/stash_full_set_decline (every way busy, T declines at once, a ReadShared behind), dv/tests/cases/stash_decline_full_set (a known issue), dv/tests/cases/stash_pull_full_set
+23   T's own WriteUniqueFull of L with data B waits behind another requester's WriteUniqueFull of L with data A and a stash to T. T holds no copy and pulls, gets A in E, and its core reads A after its own later store of B.                                                                                                                                                                                 critical  Requester rule 8 makes a target decline while it has any request of its own for the line outstanding, whatever the opcode.                                                                                 the cache model declines with any request of the line outstanding, dv/tests/cases/stash_target_own_request (T's own request of every opcode behind the stash), dv/tests/cases/stash_order_target
+24   To reach 90% of a stream of one stash every 2 cycles, each pulled stash brings a SnpRespPull and a CompAck to the response port, and with full caches the victim's answer too. That is 1.35 flits a cycle on a port that takes one.                                                                                                                                                                       major     The response port is budgeted, and the stream target is one request every 4 cycles, with a cold snoop filter and with full caches.                                                                         dv/tests/cases/stash_stream (make figures), one stash every 4 cycles with a cold filter and with a full one
+25   A stash to an uncached line in a full set queues its stash snoop and the victim recall's snoop in one decision. The recall's snoop takes the single snoop bypass, and the stash snoop leaves a cycle late, at S7.                                                                                                                                                                                         minor     The stash snoop takes the bypass ahead of a recall snoop from the same decision.                                                                                                                           dv/tests/cases/stash_latency (make figures), the 6-cycle figure, also into a full set
+26   Forced broadcast is on and T's bit is clear. T's SnpInv and its stash snoop travel in one snoop job, one of them is lost, and the transaction waits forever for the other answer.                                                                                                                                                                                                                         major     When the write's own snoops reach T for any reason, the stash snoop is sent only after T's answer, and a snoop job never sends one target two snoops.                                                      dv/tests/cases/stash_force_bcast (forced broadcast on, T not present), dv/tests/cases/stash_broadcast, dv/tests/cases/stash_random_bcast
+27   When T's entry needs a victim recall, the entry is written by the recall's last op some 6 cycles after T's answer, so the CompData misses its 4-cycle target in every full set.                                                                                                                                                                                                                           minor     The 4-cycle target is stated for entries that need no recall.                                                                                                                                              dv/tests/cases/stash_latency (make figures), the CompData figure with and without a recall, a known issue
 28   The request opcode field widens to 5 bits with no stated need.                                                                                                                                                                                                                                                                                                                                            minor     The specification gives the reason. The stash takes the last two free codes, and the persistent-memory flush planned later needs codes of its own.                                                         dv/tests/cases/stash_illegal_opcodes (opcodes 0x10 to 0x1F on the 5-bit field), and make lint and make elab on both builds
-29   A write stash's CompData leaves before the B, and the B returns SLVERR. T holds the new line in E, memory never took it, and once T has evicted the clean line, readers see the old value.                                                                                                                                                                                                                minor     The error is logged and reported in the writer's Comp, and memory's copy of the line is undefined afterwards, as after any failed write.                                                                   dv/tests/cases/stash_write_error (SLVERR on the write, checking the writer's err and the error log)
+29   A write stash's CompData leaves before the B, and the B returns SLVERR. T holds the new line in E, memory never took it, and once T has evicted the clean line, readers see the old value.                                                                                                                                                                                                                minor     The error is logged and reported in the writer's Comp, and memory's copy of the line is undefined afterwards, as after any failed write.                                                                   dv/tests/cases/stash_write_error (SLVERR on the write, the writer's err, the error log and T's line)
 ===  ========================================================================================================================================================================================================================================================================================================================================================================================================  ========  =========================================================================================================================================================================================================  ======================================================================================================================================================================
