@@ -233,7 +233,7 @@ A stash snoop from the decision goes out ahead of every job flit on a bypass of 
 
 T's answer is awaited from the cycle after the stash flit. A SnpResp without data or a SnpRespPull from T to that tracker is the stash answer. It is not counted against the tracker's job and does not take part in the handoff trigger. A SnpRespPull in any other case, or a SnpResp with data to a stash snoop, is logged as UNEXPECTED_RSP.
 
-Note that after a SnpResp with data from T the stash stays awaited, so its tracker waits for an answer that may never come. The specification drops such a response, and this is listed as a known weakness.
+Note that a SnpResp with data from T is dropped without answering the stash, so the stash still waits for T's answer. A T that sends nothing more would hold the tracker until reset.
 
 Data buffer
 ~~~~~~~~~~~

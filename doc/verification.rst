@@ -369,7 +369,7 @@ Case                        Build  What fails
                                    stash target ends, while the port checks at the fall of ``dom_ack`` pass
 ==========================  =====  ==========================================================================================
 
-The same file lists two weaknesses without a failing case. The victim recall behind a stash is forced onto the stash's way with WI_WAY_DISABLE in ``stash_order_recall``, so the victim choice among busy ways with a live stash is not exercised. A stash's FINAL op enters the tracker's op queue only in a cycle with no answer on the response port, and no bound on that wait is proved. The tracker unit testbench fails a stash FINAL that waits more than 16 such cycles. Two more weaknesses of the RTL have no case yet. A held stash R beat holds the R channel for every slot, and a SnpResp with data from T leaves its stash awaited.
+The same file lists two weaknesses without a failing case. The victim recall behind a stash is forced onto the stash's way with WI_WAY_DISABLE in ``stash_order_recall``, so the victim choice among busy ways with a live stash is not exercised. A stash's FINAL op enters the tracker's op queue only in a cycle with no answer on the response port, and no bound on that wait is proved. The tracker unit testbench fails a stash FINAL that waits more than 16 such cycles. Two more weaknesses of the RTL are not in that file. A held stash R beat holds the R channel for every slot, and no case measures how long. A SnpResp with data from T leaves its stash waiting for T's answer, and ``stash_unexpected`` sends that answer 100 cycles later, so no case shows a T that never answers again.
 
 
 Deliberate test bugs
