@@ -105,6 +105,10 @@ Earlier this proof ran PDR at the full width and was still undecided at 600 s. I
 
 Atomics run in the merge proofs as well. The other slot may be allocated as an atomic, and execute commands, passes included, are free apart from never naming the watched slot, which serves a WriteUniquePtl. An execute write takes its bank in the cycle after the decode of a mesh beat, so a beat of the watched slot whose bank is written then goes round the merge queue instead of the direct stage, and it can reach the queue before the other message is written. The queue invariants therefore no longer require the other message to be written. They say instead that an owner beat queued before the WrData was decoded keeps every byte and that the WrData then waits behind it, and that a merge holds the stored byte or the message's byte, as its strobe says. A WrData beat without strobes stays in the direct stage and loses its bank to the execute write. It brings no byte, so nothing is lost, and an invariant says that an execute write meets a direct beat of the watched slot only then.
 
+The stash tasks run the merge harness with the watched WriteUniquePtl carrying a stash (``alloc_stash``), so it reads memory and its R beats meet the WrData and the owner's data in the slot. No other slot serves a stash. Once the WrData, both R beats and any owner data are in, a read of the watched beat on client B, which feeds the memory write, must give the requester's byte where its strobe is set, else the owner's, else memory's, with the strobe set. After a failed read the strobe must be set only where the requester or the owner wrote the byte, and the byte is then checked only there (``a_stash_memory_write``). A read on client A, which feeds T's CompData, must give the same byte wherever it is written (``a_stash_comp_data``). The stash0 task watches lane 0 of beat 0 and stash1 lane 1 of beat 1, each by k-induction at depth 2 with yices. Their link invariants hold the held R beat to the model. Only the watched slot is marked as a stash slot, a held R beat belongs to it and was taken after a message of its beat, it carries memory's byte, a merge from R works on the held beat, and the slot's failure flag is set exactly when a failed R beat was taken or waits on the port. Without a stash no R beat is ever held. The stash_reach task covers a held R beat under merge, memory's byte merged beside the WrData, a failed read, and the owner's byte over a failed read (cover mode, depth 24). The merge checker carries the same stash checks into simulation.
+
+The three stash tasks are in ``formal/gha_dbuf.sby``. When the stash merge was added to the data buffer, stash0 and stash1 passed and stash_reach reached its covers. They are in none of the lists of ``formal/formal.mk`` yet, so neither ``make formal`` nor a ``make formal-<task>`` target runs them, the table above has no row for them, and no run time of theirs is recorded here.
+
 The execute proof (``make formal-gha_dbuf.exec``) follows every slot in a model built at the ports. A slot is allocated once, as an atomic or not, and never cleared, so with two slots a run has two members. The model takes an atomic's operand from its first WrData and its line from the memory beats and, where owner data is expected, from the first SnpRespData of each beat, which stays over a memory beat in either order. The execute command comes when the tracker would send it: the operand's done report has come, and the line is in, either as both memory beats and the owner's done report when owner data is expected, or as a line passed from the member ahead. A pass goes to an atomic that has not executed, has no memory beat and expects no owner data. At the accept the model applies the ALU reference (the include shared with the ALU proof and its checker) to the target beat of the line and the operand, and for a pass it moves the line on to the successor. Four cycles later the bank write must carry the new beat into the executing slot, or both beats into the successor's slot for a pass, and the operand entry must receive the old value of the field. A read on client B of an atomic's slot after its done report must give the new line with every strobe set, unless the line was passed on, and a read on client A must give the old value. For example, atomic A0 in slot 0 adds 5 to byte 1 of beat 0, whose memory beat was 0x2A00, and passes the line to A1 in slot 1. Four cycles after the accept, bank 0 of slot 1 is written with 0x2F00 and bank 1 of slot 1 with slot 0's beat 1, and slot 0's operand entry with 0x2A00.
 
 Fields in this proof are one or two bytes and start in the two byte lanes. A wider field would carry into lanes that the two-lane buffer does not have, while the ALU's own 256-bit beat, forwarded from one member to the next, keeps them, so the model and the unit would part only because of the reduction. The ALU is proved on its own at full width by ``gha_dbuf_alu``. Nothing is poisoned, so the poison and failure flags of a line are not checked here. The induction closes at depth 6 with link invariants (``a_exec_link``) in the manner of the merge proof. The execute stages carry the model's commands. The operand is in exactly one of the decode register, the merge queue and the operand entry, and each owner beat in one of the decode register, the direct stage, the merge queue and the bank, each copy with the model's data. The bank holds the model's line once the last write of a beat has landed, the operand entry holds the old value once the execute has written it, and a slot not yet allocated holds no flag and no message. The ALU's stages have no invariant of their own, and at depth 6 the induction step fills them within its window.
@@ -118,6 +122,8 @@ The harness lets a new request pass a non-bubble op of the other line in S3, whi
 Far atomics add a third way for a waiting member to start, the passed line. Every new request gets a free atomic flag at S2, and a recall is never an atomic. An atomic is decided without a CompAck wait, as no CompAck is expected for it. The harness marks a decided atomic whose finalize wait is clear as picked for execution, at any time and several at once if it likes, and the mark drives ``exec_started`` until the tracker is freed. A pass may then come from a picked member that has not passed before and is not closing, to the member that its successor link names in that cycle, when that member is an atomic that has not been picked. The unit's own successor lookup and command register put at least two cycles between an append and a pass to the appended member, but the harness does not wait for them, so a pass may come in the cycle after the append. The model starts and decides the member that takes the line, with no op, counts the head as handed off, and keeps the member open behind the head until the head's close. Nothing in these rules says that the member that takes the line is waiting, or that it is the oldest waiting member of its line. Both are checked at the pass, by the start checks of the once and order tasks. The order task also checks that the member is picked to close only after its head (``a_pass_close_order``).
 
 The head writes its final entry before it is picked, and that write removes the line from the snoop filter, so no victim recall of the line is made until the run has ended. One recall can still come. The exit walk rebuilds a line from a wildcard way and recalls it while a run of that line executes, and the chain links that recall behind the first live member or, when the run leaves none, behind the line's tail (see the microarchitecture page). The harness makes recalls of a line at any time, during a run too, and the order, once and lost checks apply to them as to any other. A recall that is linked behind the head before its pick is allowed. It then becomes the head's successor, and since a recall is no atomic, no pass follows. For example, atomics A0, A1 and A2 of one line wait in that order, with a ReadShared R behind them. A0 passes its line to A1 and A1 to A2. A0's free wakes nobody, A1 closes after A0 and A2 after A1, and A2's free wakes R. Had a recall been linked behind A0 before its pick, A0 would have passed nothing, and its free would have woken the recall. A recall made after A0's pick links behind R, the tail, and is woken by R's free.
+
+Stashes add a source of FINAL ops that is no answer. A decision may mark its tracker as a stash (``decide_stash``), which then waits for a FINAL of its own, expects no CompAck and is no atomic. The harness raises the stash's FINAL on the unit's stash port (``stash_raise`` and ``stash_raise_trk``) at any time while the tracker is a decided stash that waits for its FINAL, has no snoop answer pending and has raised nothing yet. The unit keeps the raise in its hold register until a cycle in which no answer raises an op on the response port, and then enters it through the head register of the op queue. The model sets the tracker's op wait when the hold register takes the raise, and the link invariant that counts a waiting tracker's places in the op queue, its head register and S2 to S5 counts the hold register as one more. Two assertions cover the stash in the order, once, progress and place tasks. ``a_stash`` requires that a stash tracker is busy, expects no CompAck and is no atomic, and that the hold register holds only a stash that waits for its FINAL with its op wait set. ``a_stash_no_handoff`` requires that no HANDOFF op is granted for a stash. The reach task covers a stash FINAL granted (``c_stash_final``) and a held FINAL pushed while the head register is full (``c_stash_final_queued``). The close harness ties the stash port off. With this source in the harness, the order, once, progress and place tasks (``make formal-gha_trk_chain.<task>``) and the close tasks n32 and hold32 passed. Those runs are not the ones timed in the table above, and no run of the reach task with the two stash covers is recorded.
 
 The place task (``make formal-gha_trk_chain.place``) checks the rule of the interface specification (section Runs of atomics) that a recall made after the first member has given up the line's entry goes behind the line's last request. While a member of the recall's line that was picked for execution or holds a passed line has not been picked to close, the recall must be linked behind the youngest member of the line (``a_run_recall_tail``). A member that is closing has ended its part of the run, and the member behind it is then the line's live head. It runs with the invariants of the order and once tasks and one of its own: an atomic hands off only by passing its line. An atomic is decided without a CompAck wait, and the unit makes a handoff op only for a tracker that expects a CompAck, so an atomic's handoff or finalize op is always a finalize. The invariant is checked in the place task alone, so the order, once and progress tasks are as they were. With it the place task closes at depth 3 and is part of ``make formal`` (see Findings for the state that it rules out).
 
@@ -144,6 +150,8 @@ Assumptions
 * Atomics in the chain harness: the atomic flag of a new request is free, an atomic's decision sets no CompAck wait, and the execute pick and the pass keep to the rules above (a pass from a picked member that has not passed and is not closing, to its current successor, an atomic that has not been picked). A recall of a line may come while one of its trackers is picked or holds a passed line.
 * Close pick: the recall and tracker model above. Lines take one bit, every tracker has set 0, and no request, handoff or wake grant is made. The timed and scheduled tasks add the recall timing, the line gap, the reuse delay and the recall pool of the table under Findings, and the scheduled tasks give lines three bits.
 * Data buffer merge: senders use only the data credits that the buffer returned, and ``sweep_done`` stays set once set. The watched slot is allocated once as a WriteUniquePtl, takes no data before that, expects both WrData and SnpRespData, is never cleared and receives no AXI R beat. No allocation is both an atomic and a WriteUniquePtl, and no execute command or pass names the watched slot.
+* Data buffer stash: as for the merge, except that the watched WriteUniquePtl carries a stash and reads memory. Each of its R beats comes once, and a beat that waits with ``RREADY`` low stays on the port unchanged. No other slot serves a stash.
+* Stashes in the chain harness: a stash's decision sets the finalize wait and no CompAck wait, and is never an atomic's. Its FINAL is raised only while the stash is decided, waits for its FINAL, has no snoop answer pending and has no op queued or in flight.
 * Data buffer execute: as for the merge for credits and the sweep. Every slot is allocated once and never cleared and takes data only after its allocation. An atomic's slot expects WrData and keeps its SnpRespData expectation, and it takes one memory beat a beat at most, before it executes or takes a pass. The execute command and the pass keep to the rules above, and the command is well formed with a field of one or two bytes in the first two byte lanes. Nothing is poisoned.
 
 Findings
@@ -267,6 +275,8 @@ The simulation twin of the order proof places a linked recall right after the me
 The pass is proved inside the chain model, not with ``gha_trk_atomic`` itself. The rules the harness keeps for the pick and the pass are read from that unit and from the tracker, and neither has a simulation check of its own. A recall of a line may come during its run in the chain proofs, which covers the exit walk's recall of a wildcard line, and the place task proves where such a recall goes. In simulation only the top-level case ``atomic_walk_wildcard_run`` reaches it. The chain checker sees no execute pick, so it cannot check where such a recall goes, and a check of it would have to name ``exec_started`` in the checker's binding. The checker does assert, in simulation, that a pass starts the oldest waiting member of its line and that the run closes in chain order (``a_start_order_pass`` and ``a_pass_close_order``).
 
 The data buffer's execute proof has two slots, so a run has two members and the member three cycles behind that takes the line from the insert stage never passes it on. Runs of three or more, fields wider than two bytes inside the buffer, and the poison, dirty and failure flags of an executed or passed line are not proved, and the execute checks have no simulation twin. The unit's checker asserts that an accepted execute reports done five cycles later (``a_execute_done``), but not what it wrote. The merge proofs let the execute commands of the other slot be anything that does not name the watched slot, so they say nothing about the execute itself.
+
+No proof bounds the wait of a stash FINAL in the tracker's hold register, because the chain harness lets an answer raise an op on the response port in every cycle. The tracker unit testbench fails a stash FINAL that waits more than 16 cycles without such an answer. No proof bounds how long a stash R beat stays held in the data buffer either, and while it is held the R channel waits for every slot. The stash tasks check the merged bytes and strobes, not progress.
 
 The handoff budget of the interface specification (section Latency) has a harness, ``formal/gha_handoff_formal.sv``, but no result. The path runs from the response port through the snoop unit, the tracker's handoff request, the issue pick, the pipeline and the decision back to the snoop fan-out or the AXI master, so the harness wraps the whole top, with N_REQ 2, SF_WAYS 2, SF_SETS 16, N_TRK 8 and N_RD 2. Its watch and its conditions are those of ``gha_handoff_checker``. An answer on the response port that the tracker's armed bits mark as a read head's last, with a successor, no handoff or finalize op queued ahead, its set clear of S2 to S5, its bank free and no walk turn, starts a watch of the successor. The snoop and read paths are sampled in the fourth cycle after the answer, and a first snoop or AR of the successor after the fifth cycle, on a path that was free, fails ``a_handoff_budget``. The register window is left idle, a requester sends a CompAck only after a Comp or CompData for that HTID, and to reach a handoff sooner the harness sends only ReadUnique requests of one line from two requesters, no data from the requesters, and keeps the memory ready.
 
