@@ -203,20 +203,20 @@ A stash is decided in the op that serves its request's own row: the NEW or WAKE 
 
 A served stash writes T into the line's entry in the S5 row write. When the line has an entry, T's bit is added to it. When it has none, the row makes a new entry with P = {T} and owner T and takes a way as for a read miss from T, through the same way-choice terms: a free way or the line's own way, otherwise a victim recall with the stash's tracker as the miss, otherwise a retry. The FILL op of a live stash writes {T} and owner T, and a RETRY of a live stash only takes T's way. It sends no Comp, DBIDResp, stash snoop or AR again.
 
-The stash snoop goes to the snoop unit on a port of its own (``ss_valid``, ``ss_trk``, ``ss_line``, ``ss_tgt``, ``ss_opcode`` and ``ss_after_job``). It is SnpStashShared for a StashOnceShared and SnpStashUnique for the rest. ``ss_after_job`` is set when the write's own snoop job (or the SnpInv job of a StashOnceUnique) reaches T, that is when T's bit is set or FORCE_BCAST is on, and the stash snoop then leaves after T has answered that job. A write that met a wildcard is decided by its RETRY after the broadcast, and its stash snoop leaves then with ``ss_after_job`` clear.
+The stash snoop goes to the snoop unit on a port of its own (``ss_valid``, ``ss_trk``, ``ss_line``, ``ss_tgt``, ``ss_opcode`` and ``ss_after_job``). It is SnpStashShared for a StashOnceShared and SnpStashUnique for the rest. ``ss_after_job`` is set when the write's own snoop job (or the SnpInv job of a StashOnceUnique) reaches T, that is when the line has an entry and either T's bit is set or FORCE_BCAST is on. The stash snoop then leaves after T has answered that job. A write that met a wildcard is decided by its RETRY after the broadcast, and its stash snoop leaves then with ``ss_after_job`` clear.
 
 A StashOnceUnique on a line with an entry sends a SnpInv job to every requester in P, R included, with the acks to the home. Under FORCE_BCAST the job goes to every online requester, like every SnpInv row, so it reaches T and the stash snoop waits for it. A StashOnce and a WriteUniquePtl with a stash send their AR in the decision. Every served stash sets the tracker's final-write wait, because the final entry depends on T's answer.
 
 The grant is E, except for a StashOnceShared on a line that has an entry, which grants S. The FINAL of a live stash writes P = {T} and owner T after a pull with E, and the entry as read after a pull with S. After a decline it writes the head's own final entry without T's bit, which for a StashOnceUnique is no entry.
 
-For example, requester 1 sends a WriteUniqueFull of line L with a stash to requester 5, and L has no entry but its set has a free way. The NEW op sends DBIDResp to 1 and SnpStashUnique to 5 with ``ss_after_job`` clear, writes P = {5} and owner 5 into the free way, and sets the final-write wait. Had L held an entry with 5's bit set, the row would add nothing to P, send SnpInv to 5 as the write's own job, and set ``ss_after_job``.
+For example, requester 1 sends a WriteUniqueFull of line L with a stash to requester 5, and L has no entry but its set has a free way. The NEW op sends DBIDResp to 1 and SnpStashUnique to 5 with ``ss_after_job`` clear, writes P = {5} and owner 5 into the free way, and sets the final-write wait. Had L held an entry with 5's bit set, the write's own SnpInv would reach 5, so the row would set ``ss_after_job`` and the stash snoop would leave only after 5 had answered that SnpInv.
 
 Tracker
 ~~~~~~~
 
 Each tracker entry keeps five stash fields: the stash is live (from the decision that accepts it until the free), the grant, T has answered, T has pulled, and T's ``txn_id`` (taken from the pull). The snoop unit reports T's answer one cycle after the response port on ``stash_rsp_valid``, ``stash_rsp_trk``, ``stash_rsp_pull`` and ``stash_rsp_txn``.
 
-T's CompData is a second request of the entry at the deferred message pick (``egr2``), and the entry offers its own Comp first. It fires once T has pulled, every answer to the entry's own snoops and their data are in, the WrData is in, the last R beat is in, and T's entry has been written (no FILL or RETRY pending). It does not wait for the B. After a failed read of a StashOnce it carries ``err`` DATA. A failed stash read leaves the writer's own ``err`` alone, because the writer's bytes still reach memory. The memory write of a WriteUniquePtl with a stash waits for its last R beat, which tells whether the line is whole.
+T's CompData is a second request of the entry at the deferred message pick (``egr2``), and the entry offers its own Comp first. It fires once T has pulled, every answer to the entry's own snoops and their data are in, the WrData is in, the last R beat is in, and T's entry has been written (no FILL, RETRY or wildcard broadcast pending). It does not wait for the B. After a failed read of a StashOnce it carries ``err`` DATA. A failed stash read leaves the writer's own ``err`` alone, because the writer's bytes still reach memory. The memory write of a WriteUniquePtl with a stash waits for its last R beat, which tells whether the line is whole.
 
 T's CompAck is taken when the entry waits for it, that is after its CompData has left, and ``ack_src`` is T. Any other CompAck is checked as before and logged as UNEXPECTED_RSP.
 
