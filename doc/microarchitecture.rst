@@ -222,7 +222,7 @@ T's CompAck is taken when the entry waits for it, that is after its CompData has
 
 The FINAL of a live stash is raised by the tracker, not by an answer. It is due once T has answered (its CompAck after a pull, or its decline), every own snoop answer and its data, the WrData, the last R beat and the B of the memory write are in, and T's entry has been written. The due bits are registered and picked round robin into a hold register, and the held FINAL enters the handoff and finalize op queue through its head register in a cycle in which no answer raises an op on the response port. The raise on the last SnpResp is masked for a live stash. A stash tracker never expects a CompAck of its own, so it never hands off, and its successor is woken at its free.
 
-Note that no bound is proved on how long a stash FINAL waits for a cycle without an answer on the response port. Under heavy snoop traffic it could wait for a long time. The tracker unit testbench fails a FINAL that waits more than 16 such cycles, and the longest waits seen in the unit runs were 11 to 24 cycles. This is listed as a known issue.
+Note that no bound is proved on how long a stash FINAL waits for a cycle without an answer on the response port. Under heavy snoop traffic it could wait for a long time. The tracker unit testbench fails a FINAL that stays due for more than 16 cycles without an answer on the port. Counting every cycle from due to raise, the longest wait of a unit run was between 11 and 24 cycles, depending on the run. This is listed as a known issue.
 
 While a stash is live, ``req_live`` names T as well as the requester, so step 4 of T's domain exit waits for the stash to end.
 
