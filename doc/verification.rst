@@ -313,8 +313,9 @@ Case                            Drives and checks
 ``stash_latency``               the stash latency figures
 ``stash_stream``                stream of write stashes from four writers, cold and with a full filter
 ``stash_slow_target``           the writer's Comp and another line's read with prompt and slow targets
-``stash_latency_flows``         the latency targets measured by the flow cases' own method
-``stash_stream_flows``          the stream target measured by the flow cases' own method
+``stash_latency_flows``         the snoop and CompData latency targets for StashOnceShared and WriteUniqueFull, outside
+                                ``make figures``
+``stash_stream_flows``          the stream target with each request naming the next requester, outside ``make figures``
 ==============================  ==========================================================================================
 
 ``random_stash`` runs with seed 151, ``stash_reset_traffic`` with 157, ``stash_random_bcast`` with 163 and 167, ``stash_random_ways`` with 173 and 179, ``stash_random_throttle`` with 181 and 191, ``stash_reset_mid_flow`` with 193 and ``stash_dbg_non_intrusion`` with 197, and the others with seed 1. ``stash_stream`` and ``stash_dbg_non_intrusion`` run on the large build in the simulator. ``make figures`` runs ``stash_latency``, ``stash_stream`` and ``stash_slow_target`` on both builds, beside the older figure cases.
