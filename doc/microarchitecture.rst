@@ -199,7 +199,7 @@ The opcode is 5 bits wide all the way from the port to the tracker, and 0x10 to 
 Decision
 ~~~~~~~~
 
-A stash is decided in the op that serves its request's own row: the NEW or WAKE op, the HANDOFF op that starts it as a successor, or for a write that met a wildcard the RETRY after its broadcast. When none of the drop reasons holds, the stash is served. Otherwise it is dropped and counted in STASH_DROP as before, so STASH_DROP counts real drops only and every stash is counted once. The drop reasons are those of the specification: a target that is the requester, offline or exiting, at or above N_REQ, STASH_CTRL.EN low, and a StashOnce that finds an owner, T's bit or a wildcard set. A target at or above N_REQ is also logged as STASH_TARGET with the requester and the line, on the decision's error record and one cycle after S5. A request that carries a stash never has a protocol error of its own, so the two never meet in one decision.
+A stash is decided in the op that serves its request's own row: the NEW or WAKE op, the HANDOFF op that starts it as a successor, or for a write that met a wildcard the RETRY after its broadcast. When none of the drop reasons holds, the stash is served. Otherwise it is dropped and counted in STASH_DROP as before. A served stash is not counted there, and a dropped one is counted once. The drop reasons are those of the specification: a target that is the requester, offline or exiting, at or above N_REQ, STASH_CTRL.EN low, and a StashOnce that finds an owner, T's bit or a wildcard set. A target at or above N_REQ is also logged as STASH_TARGET with the requester and the line, on the decision's error record and one cycle after S5. A request that carries a stash never has a protocol error of its own, so the two never meet in one decision.
 
 A served stash writes T into the line's entry in the S5 row write. When the line has an entry, T's bit is added to it. When it has none, the row makes a new entry with P = {T} and owner T and takes a way as for a read miss from T, through the same way-choice terms: a free way or the line's own way, otherwise a victim recall with the stash's tracker as the miss, otherwise a retry. The FILL op of a live stash writes {T} and owner T, and a RETRY of a live stash only takes T's way. It sends no Comp, DBIDResp, stash snoop or AR again.
 
