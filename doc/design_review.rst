@@ -1,7 +1,7 @@
 Galago-HA design review
 =======================
 
-The plan was reviewed before design work by reviewers who had only the requirements and the plan. They worked concrete cases through it and reported the faults they could show. Each was fixed in the plan, and each fix has a test or run that shows it. A second review of the settled protocol found six more cases, listed in the second table. The far atomics, the first addition after release 1.0, were reviewed the same way across their meeting points with chains, recalls, the data buffer, errors and the latency budget, and the third table lists those cases. Cache stashing, the second addition, was reviewed the same way through chains, recalls, the data buffer, errors, the overrides, domain exit and the budgets, and the fourth table lists its cases with the tests planned for them. Tests live in ``dv/tests/cases``.
+The plan was reviewed before design work by reviewers who had only the requirements and the plan. They worked concrete cases through it and reported the faults they could show. Each was fixed in the plan, and each fix has a test or run that shows it. A second review of the settled protocol found six more cases, listed in the second table. The far atomics, the first addition after release 1.0, were reviewed the same way across their meeting points with chains, recalls, the data buffer, errors and the latency budget, and the third table lists those cases. Cache stashing, the second addition, was reviewed the same way through chains, recalls, the data buffer, errors, the overrides, domain exit and the budgets, and the fourth table lists its cases with their tests. Tests live in ``dv/tests/cases``.
 
 Plan review
 -----------

@@ -736,6 +736,12 @@ module tb_trk;
         !m_retry_wait[t] && !(m_wild[t] && !m_wild_done[t]);
   endfunction
 
+  // T's CompData of a StashOnce whose memory read failed carries err DATA
+  function automatic bit once_failed(int t);
+    return ((m_opcode[t] == `GHA_REQ_STASH_ONCE_SHARED) || (m_opcode[t] == `GHA_REQ_STASH_ONCE_UNIQUE)) &&
+        m_rd_failed[t];
+  endfunction
+
   // T's CompData may leave once T has pulled and the line is whole, without waiting for the B.
   function automatic bit stash_dat_ok(int t);
     return m_stash[t] && m_st_pulled[t] && !m_snp_pend[t] && !m_snpdata_pend[t] && !m_wrdata_pend[t] &&
@@ -1631,7 +1637,8 @@ module tb_trk;
         fail($sformatf("CompData to the stash target of %0d not due", t));
       if (egr2_kind != `GHA_EGR_COMP_DATA || egr2_tgt != m_st_tgt[t][REQ_W-1:0] ||
           egr2_txn_id != m_st_txn[t][`GHA_TXN_W-1:0] || egr2_ack_cnt != 0 || egr2_single ||
-          egr2_err != `GHA_ERR_OK || egr2_state != (m_st_grant_e[t] ? `GHA_ST_E : `GHA_ST_S))
+          egr2_err != (once_failed(t) ? `GHA_ERR_DATA : `GHA_ERR_OK) ||
+          egr2_state != (m_st_grant_e[t] ? `GHA_ST_E : `GHA_ST_S))
         fail($sformatf("CompData to the stash target of %0d carries the wrong fields", t));
       m_st_dat_out[t] = 1'b1;
       t_st_dat[t] = cycle + rnd(1, max_delay);
