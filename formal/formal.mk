@@ -12,7 +12,8 @@ FORMAL_JOBS ?= $(shell nproc)
 FORMAL_PROOFS = gha_trk_chain.once gha_dbuf.exec gha_trk_close.n128 gha_trk_chain.progress gha_trk_chain.order \
 	gha_ingress.order gha_dbuf_alu.minmax gha_trk_chain.place gha_ingress.offer gha_ingress.throttle gha_ingress.credit \
 	gha_dbuf_alu.compare gha_fifo.depth4 gha_dbuf_alu.add gha_dbuf_alu.logic gha_dbuf_alu.swap \
-	gha_trk_close.n32 gha_trk_close.hold128 gha_trk_close.hold32 gha_sf gha_dbuf.beat1 gha_dbuf.beat0 gha_fifo.depth3
+	gha_trk_close.n32 gha_trk_close.hold128 gha_trk_close.hold32 gha_sf gha_dbuf.beat1 gha_dbuf.beat0 gha_fifo.depth3 \
+	gha_dbuf.stash0 gha_dbuf.stash1
 
 # written but undecided within their limit so far, so left out of the formal target; the handoff
 # check has reached 20 cycles from reset of its bound of 40
@@ -24,7 +25,7 @@ FORMAL_FAILING =
 # cover traces of the harnesses, run by hand
 FORMAL_REACH = gha_trk_chain.reach gha_trk_chain.link gha_trk_chain.run gha_trk_chain.pass_append gha_trk_chain.run_recall \
 	gha_dbuf.reach gha_dbuf.exec_reach gha_dbuf_alu.reach gha_trk_close.reach gha_trk_close.reach_hold \
-	gha_handoff.reach
+	gha_handoff.reach gha_dbuf.stash_reach
 
 # bounded checks of the plain close bound with held recall wakes, run by hand; every one but
 # delay is expected to fail, and the schedules give a fixed run that the solver confirms

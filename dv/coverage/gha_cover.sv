@@ -23,7 +23,28 @@ module gha_cover (
     input logic [`GHA_ACKCNT_W-1:0] m_dat_ack_cnt,
     input logic [`GHA_ERR_W-1:0] m_dat_err,
     input logic m_dat_poison,
-    input logic [`GHA_EVT_NUM-1:0] events
+    input logic [`GHA_EVT_NUM-1:0] events,
+    // stash decisions, from the decision table in its S5 cycle
+    input logic dec_op,
+    input logic stash_decided,
+    input logic stash_go,
+    input logic stash_after_job,
+    input logic stash_write,
+    input logic stash_once_shared,
+    input logic stash_once_unique,
+    input logic entry_valid,
+    input logic target_new,
+    input logic miss_recall,
+    input logic miss_retry,
+    input logic live_retry,
+    input logic target_high,
+    input logic target_self,
+    input logic target_away,
+    input logic stash_en,
+    input logic once_held,
+    input logic once_wild,
+    // the beat register of egress holds a stash CompData
+    input logic dat_stash
 );
 
   // requests
@@ -43,6 +64,8 @@ module gha_cover (
       bins atomic_load = {`GHA_REQ_ATOMIC_LOAD};
       bins atomic_swap = {`GHA_REQ_ATOMIC_SWAP};
       bins atomic_compare = {`GHA_REQ_ATOMIC_COMPARE};
+      bins stash_once_shared = {`GHA_REQ_STASH_ONCE_SHARED};
+      bins stash_once_unique = {`GHA_REQ_STASH_ONCE_UNIQUE};
     }
   endgroup
 
@@ -125,6 +148,8 @@ module gha_cover (
       bins inv = {`GHA_SNP_INV};
       bins clean_inv = {`GHA_SNP_CLEAN_INV};
       bins clean_shared = {`GHA_SNP_CLEAN_SHARED};
+      bins stash_unique = {`GHA_SNP_STASH_UNIQUE};
+      bins stash_shared = {`GHA_SNP_STASH_SHARED};
     }
     cp_ack_to_req: coverpoint m_snp_ack_to_req;
   endgroup
@@ -234,6 +259,52 @@ module gha_cover (
   c_line_pass_back_to_back :
   cover property (@(posedge clk) rst_n && events[`GHA_EVT_LINE_PASS] ##[1:8] events[`GHA_EVT_LINE_PASS]);
 
+  // stash rows of the flow table, the target's entry, and T's answers
+  wire go = rst_n && dec_op && stash_go;
+  c_stash_write_in_job :
+  cover property (@(posedge clk) go && stash_write && !stash_after_job);
+  c_stash_write_after_job :
+  cover property (@(posedge clk) go && stash_write && stash_after_job);
+  c_stash_once_shared_no_entry :
+  cover property (@(posedge clk) go && stash_once_shared && !entry_valid);
+  c_stash_once_shared_sharers :
+  cover property (@(posedge clk) go && stash_once_shared && entry_valid);
+  c_stash_once_unique_no_entry :
+  cover property (@(posedge clk) go && stash_once_unique && !entry_valid);
+  c_stash_once_unique_sharers :
+  cover property (@(posedge clk) go && stash_once_unique && entry_valid);
+  c_stash_entry_recall :
+  cover property (@(posedge clk) rst_n && dec_op && target_new && miss_recall);
+  c_stash_entry_retry :
+  cover property (@(posedge clk) rst_n && dec_op && target_new && miss_retry);
+  c_stash_live_retry :
+  cover property (@(posedge clk) rst_n && dec_op && live_retry);
+  c_stash_snoop :
+  cover property (@(posedge clk) rst_n && events[`GHA_EVT_STASH_SNP]);
+  c_stash_pull :
+  cover property (@(posedge clk) rst_n && events[`GHA_EVT_STASH_PULL]);
+  c_stash_decline :
+  cover property (@(posedge clk) rst_n && events[`GHA_EVT_STASH_DECLINE]);
+  c_stash_comp_data_poisoned :
+  cover property (@(posedge clk) rst_n && m_dat_valid && dat_stash && m_dat_poison);
+
+  // each drop reason
+  wire decided = rst_n && dec_op && stash_decided;
+  c_stash_drop_target_high :
+  cover property (@(posedge clk) decided && target_high);
+  c_stash_drop_target_self :
+  cover property (@(posedge clk) decided && target_self);
+  c_stash_drop_target_away :
+  cover property (@(posedge clk) decided && target_away);
+  c_stash_drop_disabled :
+  cover property (@(posedge clk) decided && !stash_en);
+  c_stash_drop_once_held :
+  cover property (@(posedge clk) decided && once_held);
+  c_stash_drop_once_wildcard :
+  cover property (@(posedge clk) decided && once_wild);
+  c_stash_drop_event :
+  cover property (@(posedge clk) rst_n && events[`GHA_EVT_STASH_DROP]);
+
 endmodule
 
 bind gha_top gha_cover u_cover (
@@ -258,5 +329,24 @@ bind gha_top gha_cover u_cover (
     .m_dat_ack_cnt(m_dat_ack_cnt),
     .m_dat_err(m_dat_err),
     .m_dat_poison(m_dat_poison),
-    .events(events)
+    .events(events),
+    .dec_op(u_dec.op_decide),
+    .stash_decided(u_dec.u_table.stash_decided),
+    .stash_go(u_dec.u_table.stash_go),
+    .stash_after_job(u_dec.u_table.ss_after_job),
+    .stash_write(u_dec.u_table.stash_wu),
+    .stash_once_shared(u_dec.u_table.op_sos),
+    .stash_once_unique(u_dec.u_table.op_sou),
+    .entry_valid(u_dec.u_table.ent_valid),
+    .target_new(u_dec.u_table.target_new),
+    .miss_recall(u_dec.u_table.miss_recall),
+    .miss_retry(u_dec.u_table.miss_retry),
+    .live_retry(u_dec.u_table.live_retry),
+    .target_high(u_dec.u_table.target_high),
+    .target_self(u_dec.u_table.target_self),
+    .target_away(u_dec.u_table.target_away),
+    .stash_en(u_dec.u_table.stash_en),
+    .once_held(u_dec.u_table.once_held),
+    .once_wild(u_dec.u_table.once_wild),
+    .dat_stash(u_egr.pend_stash_reg)
 );
