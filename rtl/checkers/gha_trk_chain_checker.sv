@@ -47,7 +47,8 @@ module gha_trk_chain_checker #(
     input wire [$clog2(N_TRK)-1:0] link_next,
     input wire rsp_trigger,
     input wire stash_push,
-    input wire [$clog2(N_TRK)-1:0] stash_hold_trk_reg,
+    input wire [$clog2(N_TRK)-1:0] stash_in_trk,
+    input wire stash_hold_valid_reg,
     input wire [N_TRK-1:0] stash_live,
     input wire [N_TRK-1:0] snp_armed,
     input wire [N_TRK-1:0] final_pend,
@@ -443,8 +444,8 @@ module gha_trk_chain_checker #(
   a_stash_push_alone :
   assert property (stash_push |-> !rsp_trigger);
   a_stash_push_due :
-  assert property (stash_push |-> busy[stash_hold_trk_reg] && stash_live[stash_hold_trk_reg] &&
-      final_pend[stash_hold_trk_reg] && hf_wait[stash_hold_trk_reg]);
+  assert property (stash_push |-> busy[stash_in_trk] && stash_live[stash_in_trk] && final_pend[stash_in_trk] &&
+      (hf_wait[stash_in_trk] || !stash_hold_valid_reg));
   a_stash_not_armed :
   assert property ((snp_armed & stash_live) == '0);
   a_stash_no_handoff :
@@ -497,7 +498,8 @@ bind gha_trk_chain gha_trk_chain_checker #(
     .link_next(link_next),
     .rsp_trigger(rsp_trigger),
     .stash_push(stash_push),
-    .stash_hold_trk_reg(stash_hold_trk_reg),
+    .stash_in_trk(stash_in_trk),
+    .stash_hold_valid_reg(stash_hold_valid_reg),
     .stash_live(stash_live),
     .snp_armed(snp_armed),
     .final_pend(final_pend),

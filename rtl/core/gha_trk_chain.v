@@ -350,24 +350,24 @@ module gha_trk_chain #(
   wire snp_trigger = resp_valid && snp_armed[ack_trk];
   wire rsp_trigger = ack_trigger || snp_trigger;
 
-  // A live stash raises its own FINAL from registers once T and memory are done. The request
-  // waits in a register and enters the queue in a cycle with no answer on the port, since the
-  // queue takes one op a cycle. It tests the port's valid bits rather than the answer's raise,
-  // which would put the armed lookup in front of the select of the head's set. The op always
-  // goes through the head register.
+  // A live stash raises its own FINAL from registers once T and memory are done. The picked
+  // request enters the queue at once in a cycle with no answer on the port, since the queue
+  // takes one op a cycle, and otherwise waits in a hold register. The test is on the port's
+  // valid bits rather than the answer's raise, which would put the armed lookup in front of
+  // the select of the head's set. The op always goes through the head register.
   reg stash_hold_valid_reg;
   reg [TRK_W-1:0] stash_hold_trk_reg;
   wire port_busy = ack_valid || resp_valid;
-  wire stash_push = stash_hold_valid_reg && !port_busy;
+  wire stash_in_valid = stash_hold_valid_reg || stash_fin_valid;
+  wire [TRK_W-1:0] stash_in_trk = stash_hold_valid_reg ? stash_hold_trk_reg : stash_fin_trk;
+  wire stash_push = stash_in_valid && !port_busy;
   assign stash_fin_ready = !stash_hold_valid_reg;
 
   always @(posedge clk) begin
     if (!rst_n) begin
       stash_hold_valid_reg <= 1'b0;
-    end else if (stash_hold_valid_reg) begin
-      stash_hold_valid_reg <= !stash_push;
     end else begin
-      stash_hold_valid_reg <= stash_fin_valid;
+      stash_hold_valid_reg <= stash_in_valid && port_busy;
     end
   end
 
@@ -397,12 +397,12 @@ module gha_trk_chain #(
   wire hf_push = (rsp_trigger || stash_push) && hf_head_valid_reg;
   wire hf_raise_held = (rsp_trigger && !hf_grant) || stash_push;
   wire hf_to_rest = hf_push && !(hf_load && hf_rest_empty);
-  wire [TRK_W-1:0] hf_push_trk = port_busy ? ack_trk : stash_hold_trk_reg;
+  wire [TRK_W-1:0] hf_push_trk = port_busy ? ack_trk : stash_in_trk;
 
   // The tail slot is written in every cycle that could push, picked by the port's valid bits
   // alone. The answer's raise is late and only moves the write pointer. A write without a push
   // lands in the free tail slot, which the rest never fills because the head holds one op.
-  wire hf_tail_write = port_busy || stash_hold_valid_reg;
+  wire hf_tail_write = port_busy || stash_in_valid;
 
   gha_trk_queue #(
       .WIDTH(TRK_W),
@@ -434,7 +434,7 @@ module gha_trk_chain #(
         hf_head_set_reg <= set_arr[hf_rest_head];
       end else begin
         hf_head_trk_reg <= hf_push_trk;
-        hf_head_set_reg <= stash_push ? set_arr[stash_hold_trk_reg] : set_arr[ack_trk];
+        hf_head_set_reg <= stash_push ? set_arr[stash_in_trk] : set_arr[ack_trk];
       end
     end
   end
