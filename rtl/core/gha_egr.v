@@ -155,7 +155,13 @@ module gha_egr #(
   wire egr2_is_data = (egr2_kind == `GHA_EGR_COMP_DATA);
   assign egr2_ready = egr2_is_data ? !data_job_full : !deferred_rsp_full;
   wire deferred_rsp_push = egr2_valid && egr2_ready && !egr2_is_data;
-  wire data_job_push = egr2_valid && egr2_ready && egr2_is_data;
+  wire data_job_in = egr2_valid && egr2_ready && egr2_is_data;
+
+  // A data job that finds its queue empty asks for its first beat in the cycle it arrives. It is
+  // stored only when it is not finished in that cycle.
+  wire data_job_bypass = data_job_empty && data_job_in;
+  wire data_job_done_now;
+  wire data_job_push = data_job_in && !(data_job_empty && data_job_done_now);
 
   gha_fifo #(
       .WIDTH(MSG_W),
@@ -284,14 +290,16 @@ module gha_egr #(
   reg [`GHA_ACKCNT_W-1:0] pend_ack_cnt_reg;
   reg [`GHA_ERR_W-1:0] pend_err_reg;
 
-  wire job_single = data_job[JOB_SINGLE_LSB];
-  wire job_beat = job_single ? data_job[JOB_BEAT_LSB] : beat_reg;
+  wire [JOB_W-1:0] job = data_job_empty ? egr2_job : data_job;
+  wire job_single = job[JOB_SINGLE_LSB];
+  wire job_beat = job_single ? job[JOB_BEAT_LSB] : beat_reg;
   wire job_last = job_single || beat_reg;
-  assign rda_valid = !data_job_empty && (dat_credit_reg != {CREDIT_W{1'b0}});
-  assign rda_trk   = data_job[JOB_TRK_LSB+:TRK_W];
+  assign rda_valid = (!data_job_empty || data_job_bypass) && (dat_credit_reg != {CREDIT_W{1'b0}});
+  assign rda_trk   = job[JOB_TRK_LSB+:TRK_W];
   assign rda_beat  = job_beat;
   wire read_accept = rda_valid && rda_ready;
-  assign data_job_pop = read_accept && job_last;
+  assign data_job_done_now = read_accept && job_last;
+  assign data_job_pop = data_job_done_now && !data_job_empty;
 
   reg m_dat_valid_reg;
   reg m_dat_beat_reg;
@@ -341,13 +349,13 @@ module gha_egr #(
       if (read_accept) begin
         pend_beat_reg <= job_beat;
         pend_single_reg <= job_single;
-        pend_stash_reg <= data_job[JOB_STASH_LSB];
-        pend_trk_reg <= data_job[JOB_TRK_LSB+:TRK_W];
-        pend_tgt_reg <= data_job[JOB_TGT_LSB+:REQ_W];
-        pend_txn_id_reg <= data_job[JOB_TXN_LSB+:`GHA_TXN_W];
-        pend_state_reg <= data_job[JOB_STATE_LSB+:`GHA_STATE_W];
-        pend_ack_cnt_reg <= data_job[JOB_ACK_LSB+:`GHA_ACKCNT_W];
-        pend_err_reg <= data_job[JOB_ERR_LSB+:`GHA_ERR_W];
+        pend_stash_reg <= job[JOB_STASH_LSB];
+        pend_trk_reg <= job[JOB_TRK_LSB+:TRK_W];
+        pend_tgt_reg <= job[JOB_TGT_LSB+:REQ_W];
+        pend_txn_id_reg <= job[JOB_TXN_LSB+:`GHA_TXN_W];
+        pend_state_reg <= job[JOB_STATE_LSB+:`GHA_STATE_W];
+        pend_ack_cnt_reg <= job[JOB_ACK_LSB+:`GHA_ACKCNT_W];
+        pend_err_reg <= job[JOB_ERR_LSB+:`GHA_ERR_W];
       end
       m_dat_valid_reg <= beat_arrives;
       if (beat_arrives) begin
