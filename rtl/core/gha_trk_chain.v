@@ -357,9 +357,23 @@ module gha_trk_chain #(
   // the select of the head's set. The op always goes through the head register.
   reg stash_hold_valid_reg;
   reg [TRK_W-1:0] stash_hold_trk_reg;
+  reg [SET_W-1:0] stash_hold_set_reg;
   wire port_busy = ack_valid || resp_valid;
   wire stash_in_valid = stash_hold_valid_reg || stash_fin_valid;
   wire [TRK_W-1:0] stash_in_trk = stash_hold_valid_reg ? stash_hold_trk_reg : stash_fin_trk;
+
+  // The picked entry's set is selected by a decoded AND-OR rather than a mux on the index,
+  // since it follows the round-robin pick within the cycle.
+  reg [SET_W-1:0] stash_fin_set;
+  integer m;
+  always @(*) begin
+    stash_fin_set = {SET_W{1'b0}};
+    for (m = 0; m < N_TRK; m = m + 1) begin
+      if (stash_fin_trk == m[TRK_W-1:0]) begin
+        stash_fin_set = stash_fin_set | set_arr[m];
+      end
+    end
+  end
   wire stash_push = stash_in_valid && !port_busy;
   assign stash_fin_ready = !stash_hold_valid_reg;
 
@@ -374,6 +388,7 @@ module gha_trk_chain #(
   always @(posedge clk) begin
     if (!stash_hold_valid_reg) begin
       stash_hold_trk_reg <= stash_fin_trk;
+      stash_hold_set_reg <= stash_fin_set;
     end
   end
 
@@ -427,14 +442,22 @@ module gha_trk_chain #(
     end
   end
 
+  // The picked stash's set arrives last, so it goes to the final select.
+  wire head_from_pick = hf_rest_empty && !port_busy && !stash_hold_valid_reg;
+
   always @(posedge clk) begin
     if (hf_load) begin
       if (!hf_rest_empty) begin
         hf_head_trk_reg <= hf_rest_head;
-        hf_head_set_reg <= set_arr[hf_rest_head];
       end else begin
         hf_head_trk_reg <= hf_push_trk;
-        hf_head_set_reg <= stash_push ? set_arr[stash_in_trk] : set_arr[ack_trk];
+      end
+      if (head_from_pick) begin
+        hf_head_set_reg <= stash_fin_set;
+      end else if (!hf_rest_empty) begin
+        hf_head_set_reg <= set_arr[hf_rest_head];
+      end else begin
+        hf_head_set_reg <= stash_push ? stash_hold_set_reg : set_arr[ack_trk];
       end
     end
   end
