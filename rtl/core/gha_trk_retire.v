@@ -762,6 +762,30 @@ module gha_trk_retire #(
     end
   end
 
+  // T's CompData skips the select register when that stage is empty and the output takes a
+  // new message. Its few fields come from the pick's one-hot, so the path stays short.
+  wire egr2_stash_direct = egr2_pick_valid && |(egr2_pick_onehot & stash_dat_only) &&
+      !egr2_sel_valid_reg && egr2_out_load;
+  reg [REQ_W-1:0] direct_tgt;
+  reg [`GHA_TXN_W-1:0] direct_txn;
+  reg direct_grant_e;
+  reg direct_bad;
+  integer d;
+  always @(*) begin
+    direct_tgt = {REQ_W{1'b0}};
+    direct_txn = {`GHA_TXN_W{1'b0}};
+    direct_grant_e = 1'b0;
+    direct_bad = 1'b0;
+    for (d = 0; d < N_TRK; d = d + 1) begin
+      if (egr2_pick_onehot[d]) begin
+        direct_tgt = direct_tgt | stash_tgt_arr[d];
+        direct_txn = direct_txn | stash_txn_arr[d];
+        direct_grant_e = direct_grant_e | stash_grant_e[d];
+        direct_bad = direct_bad | stash_dat_bad[d];
+      end
+    end
+  end
+
   // deferred Comp and CompData: pick, then fields
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -783,13 +807,13 @@ module gha_trk_retire #(
       egr2_sel_stash_reg <= 1'b0;
     end else begin
       if (egr2_sel_load) begin
-        egr2_sel_valid_reg <= egr2_pick_valid;
+        egr2_sel_valid_reg <= egr2_pick_valid && !egr2_stash_direct;
         egr2_sel_trk_reg   <= egr2_pick_index;
         egr2_sel_dbid_reg  <= |(egr2_pick_onehot & dbid_req);
         egr2_sel_stash_reg <= |(egr2_pick_onehot & stash_dat_only);
       end
       if (egr2_out_load) begin
-        egr2_valid <= egr2_sel_valid_reg;
+        egr2_valid <= egr2_sel_valid_reg || egr2_stash_direct;
         if (egr2_sel_dbid_reg) begin
           egr2_kind <= `GHA_EGR_DBID;
         end else begin
@@ -816,6 +840,19 @@ module gha_trk_retire #(
           egr2_err <= stash_dat_bad[egr2_sel_trk_reg] ? `GHA_ERR_DATA : `GHA_ERR_OK;
           egr2_single <= 1'b0;
           egr2_beat <= 1'b0;
+        end
+        if (egr2_stash_direct) begin
+          egr2_kind <= `GHA_EGR_COMP_DATA;
+          egr2_trk <= egr2_pick_index;
+          egr2_tgt <= direct_tgt;
+          egr2_txn_id <= direct_txn;
+          egr2_state <= direct_grant_e ? `GHA_ST_E : `GHA_ST_S;
+          egr2_ack_cnt <= {ACK_W{1'b0}};
+          egr2_fwd <= 1'b0;
+          egr2_err <= direct_bad ? `GHA_ERR_DATA : `GHA_ERR_OK;
+          egr2_single <= 1'b0;
+          egr2_beat <= 1'b0;
+          egr2_stash <= 1'b1;
         end
       end
     end
