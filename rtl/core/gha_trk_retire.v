@@ -297,6 +297,12 @@ module gha_trk_retire #(
 
   wire [N_TRK-1:0] sf_onehot = sf_high_valid ? sf_high_onehot : sf_pick_onehot;
 
+  // A FINAL raised by the last R beat goes to the chain when no due bit is up.
+  wire [N_TRK-1:0] fin_after_rd;
+  wire sf_fast_valid = rd_done_valid && fin_after_rd[rd_done_trk];
+  wire [TRK_W-1:0] sf_fast_trk = rd_done_trk;
+  wire [N_TRK-1:0] sf_fast_onehot;
+
   always @(posedge clk) begin
     if (!rst_n) begin
       sf_mask_reg <= {N_TRK{1'b1}};
@@ -305,8 +311,8 @@ module gha_trk_retire #(
     end
   end
 
-  assign stash_fin_valid = sf_pick_valid;
-  assign stash_fin_trk = sf_high_valid ? sf_high_index : sf_pick_index;
+  assign stash_fin_valid = sf_pick_valid || sf_fast_valid;
+  assign stash_fin_trk = !sf_pick_valid ? sf_fast_trk : (sf_high_valid ? sf_high_index : sf_pick_index);
 
   reg mw_sel_valid_reg;
   reg [TRK_W-1:0] mw_sel_trk_reg;
@@ -329,7 +335,7 @@ module gha_trk_retire #(
   wire [N_TRK-1:0] mw_taken = mw_sel_load ? mw_pick_onehot : {N_TRK{1'b0}};
   wire [N_TRK-1:0] egr2_taken = egr2_sel_load ? egr2_pick_onehot : {N_TRK{1'b0}};
   wire [N_TRK-1:0] rc_taken = rc_pick_onehot;
-  wire [N_TRK-1:0] sf_taken = stash_fin_ready ? sf_onehot : {N_TRK{1'b0}};
+  wire [N_TRK-1:0] sf_taken = !stash_fin_ready ? {N_TRK{1'b0}} : (sf_pick_valid ? sf_onehot : sf_fast_onehot);
 
   // A retry decided at S5 goes out at once; a finished wildcard broadcast
   // waits for a cycle without one.
@@ -450,6 +456,12 @@ module gha_trk_retire #(
       wire mw_done_now = (!mw_needed || mw_started_reg) && !mw_fire && !mw_req_reg && (!wr_pend_reg || wr_hit);
       wire stash_fin_due = stash_live[e] && final_pend_reg && !hf_wait_reg && decided_reg && stash_t_done_now &&
           snoops_ok && !wrdata_pend_reg && rd_in_now && mw_done_now && entry_written;
+
+      // The last R beat can raise the FINAL in its own cycle when every other wait is already
+      // clear in the registers. The report names one tracker, so no pick is needed.
+      assign fin_after_rd[e] = stash_live[e] && final_pend_reg && !hf_wait_reg && decided_reg && snoops_ok &&
+          !wrdata_pend_reg && mw_all_done && entry_written && !stash_fin_due_reg && rd_pend_reg && stash_t_done;
+      assign sf_fast_onehot[e] = rd_hit && fin_after_rd[e];
 
       // recall done, wildcard broadcast done
       wire rc_fire = kind_recall[e] && !is_exit && decided_reg && !rc_done_sent_reg && snoops_ok && mw_all_done;
