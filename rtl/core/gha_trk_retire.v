@@ -444,11 +444,11 @@ module gha_trk_retire #(
 
       // stash: CompData to T, T's CompAck and the FINAL op
       // T's CompData and the FINAL take T's answer, the last R beat, T's CompAck and the B in their
-      // own port cycle rather than a cycle later from the wait bits.
+      // own port cycle rather than a cycle later from the wait bits, and T's CompData takes WrData too.
       wire entry_written = !fill_pend_reg && !retry_pend_reg && !(wildcard_reg && !wildcard_done_reg);
       wire rd_in_now = !rd_pend_reg || rd_hit;
       wire stash_dat_fire = stash_live[e] && (stash_pulled[e] || stash_pull_now[e]) && !stash_dat_fired_reg &&
-          decided_reg && snoops_ok && !wrdata_pend_reg && rd_in_now && entry_written;
+          decided_reg && snoops_ok && (!wrdata_pend_reg || wrdata_hit) && rd_in_now && entry_written;
       wire stash_ack_wait = stash_live[e] && stash_pulled[e] && stash_dat_sent_reg && !stash_ack_in_reg;
       wire stash_t_done = stash_answered[e] && (!stash_pulled[e] || stash_ack_in_reg);
       wire stash_t_done_now = (stash_answered[e] && (!stash_pulled[e] || stash_ack_in_reg || stash_ack_hit)) ||
