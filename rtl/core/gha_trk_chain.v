@@ -350,30 +350,45 @@ module gha_trk_chain #(
   wire snp_trigger = resp_valid && snp_armed[ack_trk];
   wire rsp_trigger = ack_trigger || snp_trigger;
 
-  // A live stash raises its own FINAL from registers once T and memory are done. The request
-  // waits in a register and enters the queue in a cycle with no answer on the port, since the
-  // queue takes one op a cycle. It tests the port's valid bits rather than the answer's raise,
-  // which would put the armed lookup in front of the select of the head's set. The op always
-  // goes through the head register.
+  // A live stash raises its own FINAL from registers once T and memory are done. The picked
+  // request enters the queue at once in a cycle with no answer on the port, since the queue
+  // takes one op a cycle, and otherwise waits in a hold register. The test is on the port's
+  // valid bits rather than the answer's raise, which would put the armed lookup in front of
+  // the select of the head's set. The op always goes through the head register.
   reg stash_hold_valid_reg;
   reg [TRK_W-1:0] stash_hold_trk_reg;
+  reg [SET_W-1:0] stash_hold_set_reg;
   wire port_busy = ack_valid || resp_valid;
-  wire stash_push = stash_hold_valid_reg && !port_busy;
+  wire stash_in_valid = stash_hold_valid_reg || stash_fin_valid;
+  wire [TRK_W-1:0] stash_in_trk = stash_hold_valid_reg ? stash_hold_trk_reg : stash_fin_trk;
+
+  // The picked entry's set is selected by a decoded AND-OR rather than a mux on the index,
+  // since it follows the round-robin pick within the cycle.
+  reg [SET_W-1:0] stash_fin_set;
+  integer m;
+  always @(*) begin
+    stash_fin_set = {SET_W{1'b0}};
+    for (m = 0; m < N_TRK; m = m + 1) begin
+      if (stash_fin_trk == m[TRK_W-1:0]) begin
+        stash_fin_set = stash_fin_set | set_arr[m];
+      end
+    end
+  end
+  wire stash_push = stash_in_valid && !port_busy;
   assign stash_fin_ready = !stash_hold_valid_reg;
 
   always @(posedge clk) begin
     if (!rst_n) begin
       stash_hold_valid_reg <= 1'b0;
-    end else if (stash_hold_valid_reg) begin
-      stash_hold_valid_reg <= !stash_push;
     end else begin
-      stash_hold_valid_reg <= stash_fin_valid;
+      stash_hold_valid_reg <= stash_in_valid && port_busy;
     end
   end
 
   always @(posedge clk) begin
     if (!stash_hold_valid_reg) begin
       stash_hold_trk_reg <= stash_fin_trk;
+      stash_hold_set_reg <= stash_fin_set;
     end
   end
 
@@ -397,12 +412,12 @@ module gha_trk_chain #(
   wire hf_push = (rsp_trigger || stash_push) && hf_head_valid_reg;
   wire hf_raise_held = (rsp_trigger && !hf_grant) || stash_push;
   wire hf_to_rest = hf_push && !(hf_load && hf_rest_empty);
-  wire [TRK_W-1:0] hf_push_trk = port_busy ? ack_trk : stash_hold_trk_reg;
+  wire [TRK_W-1:0] hf_push_trk = port_busy ? ack_trk : stash_in_trk;
 
   // The tail slot is written in every cycle that could push, picked by the port's valid bits
   // alone. The answer's raise is late and only moves the write pointer. A write without a push
   // lands in the free tail slot, which the rest never fills because the head holds one op.
-  wire hf_tail_write = port_busy || stash_hold_valid_reg;
+  wire hf_tail_write = port_busy || stash_in_valid;
 
   gha_trk_queue #(
       .WIDTH(TRK_W),
@@ -427,14 +442,22 @@ module gha_trk_chain #(
     end
   end
 
+  // The picked stash's set arrives last, so it goes to the final select.
+  wire head_from_pick = hf_rest_empty && !port_busy && !stash_hold_valid_reg;
+
   always @(posedge clk) begin
     if (hf_load) begin
       if (!hf_rest_empty) begin
         hf_head_trk_reg <= hf_rest_head;
-        hf_head_set_reg <= set_arr[hf_rest_head];
       end else begin
         hf_head_trk_reg <= hf_push_trk;
-        hf_head_set_reg <= stash_push ? set_arr[stash_hold_trk_reg] : set_arr[ack_trk];
+      end
+      if (head_from_pick) begin
+        hf_head_set_reg <= stash_fin_set;
+      end else if (!hf_rest_empty) begin
+        hf_head_set_reg <= set_arr[hf_rest_head];
+      end else begin
+        hf_head_set_reg <= stash_push ? stash_hold_set_reg : set_arr[ack_trk];
       end
     end
   end

@@ -297,6 +297,12 @@ module gha_trk_retire #(
 
   wire [N_TRK-1:0] sf_onehot = sf_high_valid ? sf_high_onehot : sf_pick_onehot;
 
+  // A FINAL raised by the last R beat goes to the chain when no due bit is up.
+  wire [N_TRK-1:0] fin_after_rd;
+  wire sf_fast_valid = rd_done_valid && fin_after_rd[rd_done_trk];
+  wire [TRK_W-1:0] sf_fast_trk = rd_done_trk;
+  wire [N_TRK-1:0] sf_fast_onehot;
+
   always @(posedge clk) begin
     if (!rst_n) begin
       sf_mask_reg <= {N_TRK{1'b1}};
@@ -305,8 +311,8 @@ module gha_trk_retire #(
     end
   end
 
-  assign stash_fin_valid = sf_pick_valid;
-  assign stash_fin_trk = sf_high_valid ? sf_high_index : sf_pick_index;
+  assign stash_fin_valid = sf_pick_valid || sf_fast_valid;
+  assign stash_fin_trk = !sf_pick_valid ? sf_fast_trk : (sf_high_valid ? sf_high_index : sf_pick_index);
 
   reg mw_sel_valid_reg;
   reg [TRK_W-1:0] mw_sel_trk_reg;
@@ -329,7 +335,7 @@ module gha_trk_retire #(
   wire [N_TRK-1:0] mw_taken = mw_sel_load ? mw_pick_onehot : {N_TRK{1'b0}};
   wire [N_TRK-1:0] egr2_taken = egr2_sel_load ? egr2_pick_onehot : {N_TRK{1'b0}};
   wire [N_TRK-1:0] rc_taken = rc_pick_onehot;
-  wire [N_TRK-1:0] sf_taken = stash_fin_ready ? sf_onehot : {N_TRK{1'b0}};
+  wire [N_TRK-1:0] sf_taken = !stash_fin_ready ? {N_TRK{1'b0}} : (sf_pick_valid ? sf_onehot : sf_fast_onehot);
 
   // A retry decided at S5 goes out at once; a finished wildcard broadcast
   // waits for a cycle without one.
@@ -438,11 +444,11 @@ module gha_trk_retire #(
 
       // stash: CompData to T, T's CompAck and the FINAL op
       // T's CompData and the FINAL take T's answer, the last R beat, T's CompAck and the B in their
-      // own port cycle rather than a cycle later from the wait bits.
+      // own port cycle rather than a cycle later from the wait bits, and T's CompData takes WrData too.
       wire entry_written = !fill_pend_reg && !retry_pend_reg && !(wildcard_reg && !wildcard_done_reg);
       wire rd_in_now = !rd_pend_reg || rd_hit;
       wire stash_dat_fire = stash_live[e] && (stash_pulled[e] || stash_pull_now[e]) && !stash_dat_fired_reg &&
-          decided_reg && snoops_ok && !wrdata_pend_reg && rd_in_now && entry_written;
+          decided_reg && snoops_ok && (!wrdata_pend_reg || wrdata_hit) && rd_in_now && entry_written;
       wire stash_ack_wait = stash_live[e] && stash_pulled[e] && stash_dat_sent_reg && !stash_ack_in_reg;
       wire stash_t_done = stash_answered[e] && (!stash_pulled[e] || stash_ack_in_reg);
       wire stash_t_done_now = (stash_answered[e] && (!stash_pulled[e] || stash_ack_in_reg || stash_ack_hit)) ||
@@ -450,6 +456,12 @@ module gha_trk_retire #(
       wire mw_done_now = (!mw_needed || mw_started_reg) && !mw_fire && !mw_req_reg && (!wr_pend_reg || wr_hit);
       wire stash_fin_due = stash_live[e] && final_pend_reg && !hf_wait_reg && decided_reg && stash_t_done_now &&
           snoops_ok && !wrdata_pend_reg && rd_in_now && mw_done_now && entry_written;
+
+      // The last R beat can raise the FINAL in its own cycle when every other wait is already
+      // clear in the registers. The report names one tracker, so no pick is needed.
+      assign fin_after_rd[e] = stash_live[e] && final_pend_reg && !hf_wait_reg && decided_reg && snoops_ok &&
+          !wrdata_pend_reg && mw_all_done && entry_written && !stash_fin_due_reg && rd_pend_reg && stash_t_done;
+      assign sf_fast_onehot[e] = rd_hit && fin_after_rd[e];
 
       // recall done, wildcard broadcast done
       wire rc_fire = kind_recall[e] && !is_exit && decided_reg && !rc_done_sent_reg && snoops_ok && mw_all_done;
@@ -762,6 +774,30 @@ module gha_trk_retire #(
     end
   end
 
+  // T's CompData skips the select register when that stage is empty and the output takes a
+  // new message. Its few fields come from the pick's one-hot, so the path stays short.
+  wire egr2_stash_direct = egr2_pick_valid && |(egr2_pick_onehot & stash_dat_only) &&
+      !egr2_sel_valid_reg && egr2_out_load;
+  reg [REQ_W-1:0] direct_tgt;
+  reg [`GHA_TXN_W-1:0] direct_txn;
+  reg direct_grant_e;
+  reg direct_bad;
+  integer d;
+  always @(*) begin
+    direct_tgt = {REQ_W{1'b0}};
+    direct_txn = {`GHA_TXN_W{1'b0}};
+    direct_grant_e = 1'b0;
+    direct_bad = 1'b0;
+    for (d = 0; d < N_TRK; d = d + 1) begin
+      if (egr2_pick_onehot[d]) begin
+        direct_tgt = direct_tgt | stash_tgt_arr[d];
+        direct_txn = direct_txn | stash_txn_arr[d];
+        direct_grant_e = direct_grant_e | stash_grant_e[d];
+        direct_bad = direct_bad | stash_dat_bad[d];
+      end
+    end
+  end
+
   // deferred Comp and CompData: pick, then fields
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -783,13 +819,13 @@ module gha_trk_retire #(
       egr2_sel_stash_reg <= 1'b0;
     end else begin
       if (egr2_sel_load) begin
-        egr2_sel_valid_reg <= egr2_pick_valid;
+        egr2_sel_valid_reg <= egr2_pick_valid && !egr2_stash_direct;
         egr2_sel_trk_reg   <= egr2_pick_index;
         egr2_sel_dbid_reg  <= |(egr2_pick_onehot & dbid_req);
         egr2_sel_stash_reg <= |(egr2_pick_onehot & stash_dat_only);
       end
       if (egr2_out_load) begin
-        egr2_valid <= egr2_sel_valid_reg;
+        egr2_valid <= egr2_sel_valid_reg || egr2_stash_direct;
         if (egr2_sel_dbid_reg) begin
           egr2_kind <= `GHA_EGR_DBID;
         end else begin
@@ -816,6 +852,19 @@ module gha_trk_retire #(
           egr2_err <= stash_dat_bad[egr2_sel_trk_reg] ? `GHA_ERR_DATA : `GHA_ERR_OK;
           egr2_single <= 1'b0;
           egr2_beat <= 1'b0;
+        end
+        if (egr2_stash_direct) begin
+          egr2_kind <= `GHA_EGR_COMP_DATA;
+          egr2_trk <= egr2_pick_index;
+          egr2_tgt <= direct_tgt;
+          egr2_txn_id <= direct_txn;
+          egr2_state <= direct_grant_e ? `GHA_ST_E : `GHA_ST_S;
+          egr2_ack_cnt <= {ACK_W{1'b0}};
+          egr2_fwd <= 1'b0;
+          egr2_err <= direct_bad ? `GHA_ERR_DATA : `GHA_ERR_OK;
+          egr2_single <= 1'b0;
+          egr2_beat <= 1'b0;
+          egr2_stash <= 1'b1;
         end
       end
     end

@@ -2258,7 +2258,7 @@ module tb_trk;
   task automatic observe_stash_final();
     int t;
     if (!dut.u_chain.stash_push) return;
-    t = dut.u_chain.stash_hold_trk_reg;
+    t = dut.u_chain.stash_in_trk;
     if (!stash_final_ok(t) || m_hf_wait[t] || m_st_fin_raised[t]) begin
       fail($sformatf("stash FINAL of %0d raised before it was due", t));
       return;
