@@ -37,6 +37,7 @@ module gha_egr_checker #(
     input wire rda_poison,
     input wire rda_poison_any,
     input wire pend_stash_reg,
+    input wire [`GHA_ERR_W-1:0] pend_err_reg,
     input wire [`GHA_CRD_CNT_W-1:0] rsp_credit_reg,
     input wire [`GHA_CRD_CNT_W-1:0] dat_credit_reg,
     input wire rsp_send,
@@ -60,6 +61,7 @@ module gha_egr_checker #(
   // stash flag and slot poison of the beat on the port, and of the first beat of a pair
   reg beat_stash;
   reg beat_poison_any;
+  reg beat_job_data;
   reg first_stash;
   reg first_poison;
   reg [`GHA_ERR_W-1:0] first_err;
@@ -72,6 +74,7 @@ module gha_egr_checker #(
       expect_htid <= {`GHA_HTID_W{1'b0}};
       beat_stash <= 1'b0;
       beat_poison_any <= 1'b0;
+      beat_job_data <= 1'b0;
       first_stash <= 1'b0;
       first_poison <= 1'b0;
       first_err <= `GHA_ERR_OK;
@@ -81,6 +84,7 @@ module gha_egr_checker #(
       if (pend_valid_reg && rda_data_valid) begin
         beat_stash <= pend_stash_reg;
         beat_poison_any <= rda_poison_any;
+        beat_job_data <= (pend_err_reg == `GHA_ERR_DATA);
       end
       if (m_dat_valid) begin
         expect_second <= !m_dat_beat && !m_dat_single_reg;
@@ -169,8 +173,8 @@ module gha_egr_checker #(
   stash_err_follows_poison :
   assert property (@(posedge clk) disable iff (!rst_n)
       m_dat_valid && beat_stash |->
-      m_dat_err == (beat_poison_any ? `GHA_ERR_DATA : `GHA_ERR_OK) &&
-      (!m_dat_poison || m_dat_err == `GHA_ERR_DATA));
+      m_dat_err == ((beat_poison_any || beat_job_data) ? `GHA_ERR_DATA : `GHA_ERR_OK) &&
+      (!m_dat_poison || m_dat_err == `GHA_ERR_DATA) && (!beat_job_data || m_dat_poison));
 
   stash_pair_same_err :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -218,6 +222,7 @@ bind gha_egr gha_egr_checker #(
     .rda_poison(rda_poison),
     .rda_poison_any(rda_poison_any),
     .pend_stash_reg(pend_stash_reg),
+    .pend_err_reg(pend_err_reg),
     .rsp_credit_reg(rsp_credit_reg),
     .dat_credit_reg(dat_credit_reg),
     .rsp_send(rsp_send),

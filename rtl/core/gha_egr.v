@@ -368,10 +368,11 @@ module gha_egr #(
         m_dat_ack_cnt_reg <= pend_ack_cnt_reg;
         // The old value of an atomic is poisoned only when its line is, whatever its err says.
         // A stash keeps each beat's own poison and takes err from both beats of the slot, so
-        // the first beat already carries DATA when only the second is poisoned.
+        // the first beat already carries DATA when only the second is poisoned. The job's DATA
+        // (a StashOnce whose read failed) poisons both beats.
         if (pend_stash_reg) begin
-          m_dat_poison_reg <= rda_poison;
-          m_dat_err_reg <= rda_poison_any ? `GHA_ERR_DATA : `GHA_ERR_OK;
+          m_dat_poison_reg <= rda_poison || (pend_err_reg == `GHA_ERR_DATA);
+          m_dat_err_reg <= (rda_poison_any || (pend_err_reg == `GHA_ERR_DATA)) ? `GHA_ERR_DATA : `GHA_ERR_OK;
         end else begin
           m_dat_poison_reg <= rda_poison || (!pend_single_reg && (pend_err_reg == `GHA_ERR_DATA));
           m_dat_err_reg <= pend_err_reg;
