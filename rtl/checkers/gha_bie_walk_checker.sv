@@ -143,7 +143,8 @@ N_REQ
     end
   end
 
-  // Home-directed snoops to each requester that have not been answered yet.
+  // Home-directed snoops to each requester that have not been answered yet. A SnpRespPull answers
+  // a stash snoop as a SnpResp does, and the stash itself is then held by req_live.
   int unanswered[N_REQ];
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -154,7 +155,8 @@ N_REQ
       if (m_snp_valid && !m_snp_ack_to_req) begin
         unanswered[m_snp_tgt[REQ_W-1:0]] = unanswered[m_snp_tgt[REQ_W-1:0]] + 1;
       end
-      if (s_rsp_valid && (s_rsp_opcode == `GHA_RSP_SNP_RESP)) begin
+      if (s_rsp_valid && ((s_rsp_opcode == `GHA_RSP_SNP_RESP) ||
+          (s_rsp_opcode == `GHA_RSP_SNP_RESP_PULL))) begin
         unanswered[s_rsp_src[REQ_W-1:0]] = unanswered[s_rsp_src[REQ_W-1:0]] - 1;
       end
     end
