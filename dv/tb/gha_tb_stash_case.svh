@@ -579,6 +579,13 @@ task automatic busy_set_stash(string what, line_t base, int kind, bit pull, int 
   mesh.cache_extra_lat[CLS_SNP][0] = 0;
   wait_stash_done(line);
   wait_memory_quiet(20);
+  // The stash's final entry write follows the recall's FILL, and the specification gives it no
+  // bound when T's entry needed a recall, so the entry is read once it settles, within 500 cycles.
+  waited = 0;
+  while (gha_tb.u_inclusion.ways_holding(line) != ((pull || reader >= 0) ? 1 : 0) && waited < 500) begin
+    wait_cycles(1);
+    waited++;
+  end
   expect_equal({what, ": ways holding the line"}, gha_tb.u_inclusion.ways_holding(line), (pull || reader >= 0) ? 1 : 0);
 
   // one line of the set recalled, after the stash snoop
