@@ -935,6 +935,11 @@
         tb_error($sformatf("%s got data for opcode %0d on line %h", name(), pending[line].op, line));
         return;
       end
+      // a read's CompData carries OK, or DATA with the beat poisoned (a failed memory read)
+      if (!forwarded && (f.err != `GHA_ERR_OK) && !(f.err == `GHA_ERR_DATA && f.poison)) begin
+        tb_error($sformatf("%s got CompData beat %0d of line %h with err %0d, poison %0d", name(), f.beat, line,
+                           f.err, f.poison));
+      end
       if (pending[line].beats[f.beat]) begin
         tb_error($sformatf("%s got beat %0d of line %h twice", name(), f.beat, line));
         return;
