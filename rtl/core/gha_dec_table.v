@@ -224,13 +224,22 @@ module gha_dec_table #(
   wire target_self = !target_high && (dec_stash_tgt[REQ_W-1:0] == dec_req);
   wire target_away = !(|(target_bit & online & ~exiting));
   wire once_wild = op_stash_once && uncorrectable && !in_way;
-  wire once_held = op_stash_once && (ent_owner_valid || (|(target_bit & ent_presence)));
+  wire once_held = op_stash_once && (ent_owner_valid || ent_presence[target]);
   wire refused_early = target_high || target_self || target_away || !stash_en || once_wild;
   wire stash_decided = request && dec_stash;
   assign stash_refused = refused_early || once_held;
   assign stash_drop = stash_decided && stash_refused;
-  assign stash_go = stash_decided && !stash_refused;
   assign stash_target_err = stash_decided && target_high;
+
+  // The go is built apart from the request term so that the tracker fields, the enable and the
+  // target's online bit settle first and only the entry's own terms come late. A stash is never
+  // decided in a recall, a live retry or a bad request, and the wildcard terms of the write and of
+  // the StashOnce are merged into one.
+  wire stash_base = dec_stash && !dec_recall && !dec_stash_live && !op_bad && !target_high
+      && !target_self && !target_away && stash_en;
+  wire stash_wild = !in_way && uncorrectable
+      && (op_stash_once || (!op_exit && !dec_wildcard_done && (|online)));
+  assign stash_go = stash_base && !stash_wild && !once_held;
 
   // The target's entry: its bit added to the line's entry, or a new entry taken like a read miss
   // from the target. A retry of a live stash comes back here alone. With no entry a StashOnce has
@@ -297,7 +306,29 @@ module gha_dec_table #(
   wire [N_REQ-1:0] target_pool = force_bcast ? online : snoop_presence;
   wire [N_REQ-1:0] inv_mask = wild_flow ? online : (walk_holds ? req_bit
       : (inv_row ? (target_pool & ~exclude) : {N_REQ{1'b0}}));
-  wire inv_any = |inv_mask;
+
+  // Whether any SnpInv is left is found from the pools, which are ready before the flow terms, with
+  // each of the four exclusions taken ahead. The flow terms then only pick one, and the job's valid
+  // stays off the mask.
+  wire [N_REQ-1:0] ent_pool = force_bcast ? online : ent_presence;
+  wire [N_REQ-1:0] victim_pool = force_bcast ? online : victim_seen;
+  wire [N_REQ-1:0] ent_owner_bit = {{(N_REQ - 1) {1'b0}}, 1'b1} << ent_owner;
+  wire [N_REQ-1:0] victim_owner_bit = {{(N_REQ - 1) {1'b0}}, 1'b1} << victim_owner;
+  wire [3:0] ent_left = {
+    |(ent_pool & ~req_bit & ~ent_owner_bit),
+    |(ent_pool & ~req_bit),
+    |(ent_pool & ~ent_owner_bit),
+    |ent_pool
+  };
+  wire [3:0] victim_left = {
+    |(victim_pool & ~req_bit & ~victim_owner_bit),
+    |(victim_pool & ~req_bit),
+    |(victim_pool & ~victim_owner_bit),
+    |victim_pool
+  };
+  wire [1:0] left_pick = {ack_to_req, first_valid};
+  wire pool_left = victim_snoop ? victim_left[left_pick] : ent_left[left_pick];
+  wire inv_any = wild_flow ? (|online) : (walk_holds || (inv_row && pool_left));
 
   // Counts. The owner of a first snoop is always in the pool, so a row answered at home expects
   // exactly the pool's size, and the AckCnt of a read is the pool less the requester and less the

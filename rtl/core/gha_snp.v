@@ -246,7 +246,8 @@ module gha_snp #(
   wire send_st = st_rd_reg && credit_any && !ss_direct && !use_bypass;
   wire src_any = src_fwd_valid || (|src_inv_mask);
   wire send_job = src_valid && src_any && credit_any && !send_ss && !send_st;
-  wire send = send_job || send_ss || send_st;
+  // the same as any of the three, with the stash port as one input of the final OR
+  wire send = credit_any && (ss_direct || (st_rd_reg && !use_bypass) || (src_valid && src_any));
   wire send_fwd = send_job && src_fwd_valid;
   wire send_inv = send_job && !src_fwd_valid;
 
