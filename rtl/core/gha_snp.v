@@ -240,6 +240,24 @@ module gha_snp #(
     end
   end
 
+  // Flit pick. A stash snoop from the decision goes first. A stored one yields only to a job that
+  // bypasses an idle engine, so that a stash never delays the first snoop of a handed-off successor.
+  wire send_ss = ss_direct && credit_any;
+  wire send_st = st_rd_reg && credit_any && !ss_direct && !use_bypass;
+  wire src_any = src_fwd_valid || (|src_inv_mask);
+  wire send_job = src_valid && src_any && credit_any && !send_ss && !send_st;
+  // the same as any of the three, with the stash port as one input of the final OR
+  wire send = credit_any && (ss_direct || (st_rd_reg && !use_bypass) || (src_valid && src_any));
+  wire send_fwd = send_job && src_fwd_valid;
+  wire send_inv = send_job && !src_fwd_valid;
+
+  wire rest_fwd_valid = src_fwd_valid && !send_fwd;
+  wire [N_REQ-1:0] rest_inv_mask = send_inv ? (src_inv_mask & ~inv_onehot) : src_inv_mask;
+  // send_job settles late, behind the stash port, so it only selects between the rest of the job
+  // after a flit and the whole job.
+  wire sent_rest_any = src_fwd_valid ? (|src_inv_mask) : (|(src_inv_mask & ~inv_onehot));
+  wire cur_valid_next = src_valid && (send_job ? sent_rest_any : src_any);
+
   // The table is read only while the queue holds a job, and then no new job can bypass it, so the
   // read decision looks at the held job alone. That keeps the job port off the queue pointers.
   wire held_valid = cur_valid_reg || rd_pending_reg;
@@ -257,26 +275,6 @@ module gha_snp #(
       held_inv_seen = held_inv_seen || held_inv_mask[req];
     end
   end
-
-  // Flit pick. A stash snoop from the decision goes first. A stored one yields only to a job that
-  // bypasses an idle engine, so that a stash never delays the first snoop of a handed-off successor.
-  wire send_ss = ss_direct && credit_any;
-  wire send_st = st_rd_reg && credit_any && !ss_direct && !use_bypass;
-  // A job from the decision always holds a flit, which the checker asserts, so only a held job's
-  // flits are looked at. That keeps the send and the credit update off the new job's mask.
-  wire src_any = held_valid ? (held_fwd_valid || held_inv_seen) : 1'b1;
-  wire send_job = src_valid && src_any && credit_any && !send_ss && !send_st;
-  // the same as any of the three, with the stash port as one input of the final OR
-  wire send = credit_any && (ss_direct || st_rd_reg || use_bypass || (held_valid && src_any));
-  wire send_fwd = send_job && src_fwd_valid;
-  wire send_inv = send_job && !src_fwd_valid;
-
-  wire rest_fwd_valid = src_fwd_valid && !send_fwd;
-  wire [N_REQ-1:0] rest_inv_mask = send_inv ? (src_inv_mask & ~inv_onehot) : src_inv_mask;
-  // send_job settles late, behind the stash port, so it only selects between the rest of the job
-  // after a flit and the whole job.
-  wire sent_rest_any = src_fwd_valid ? (|src_inv_mask) : (|(src_inv_mask & ~inv_onehot));
-  wire cur_valid_next = src_valid && (send_job ? sent_rest_any : src_any);
 
   wire held_send = credit_any;
   wire held_rest_any = held_send ? (held_fwd_valid ? held_inv_seen : held_inv_many)
@@ -420,15 +418,14 @@ module gha_snp #(
   assign m_snp_fwd_txn_id = m_snp_fwd_txn_reg;
   assign m_snp_ack_to_req = m_snp_ack_to_req_reg;
 
-  // Snoop credits. Both outcomes are ready from the return alone, and the late send only picks one.
-  wire [CRD_W-1:0] credit_kept = m_snp_crd_rtn ? (credit_reg + 1'b1) : credit_reg;
-  wire [CRD_W-1:0] credit_sent = m_snp_crd_rtn ? credit_reg : (credit_reg - 1'b1);
-
+  // snoop credits
   always @(posedge clk) begin
     if (!rst_n) begin
       credit_reg <= {CRD_W{1'b0}};
-    end else begin
-      credit_reg <= send ? credit_sent : credit_kept;
+    end else if (m_snp_crd_rtn && !send) begin
+      credit_reg <= credit_reg + 1'b1;
+    end else if (send && !m_snp_crd_rtn) begin
+      credit_reg <= credit_reg - 1'b1;
     end
   end
 
