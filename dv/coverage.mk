@@ -63,7 +63,7 @@ COV_UNIT_ARGS_dec_small = -Idv/unit/dec
 COV_UNIT_ARGS_dec_large = -Idv/unit/dec +define+GHA_LARGE
 COV_UNIT_PLUSARGS_trk_large = +requests=1500
 COV_UNIT_PLUSARGS_trk_recall = +recall=100 +rc_delay=400 +delay=15 +arrive=10 +requests=1500 +sweep=0 \
-	+min_shared_recalls=1 +bank=0
+	+min_shared_recalls=1 +bank=0 +stash=0
 COV_UNIT_SEED_trk_recall = 11
 # runs that take the binary of another, built from the same sources and defines
 COV_UNIT_BIN_trk_recall = trk_small
