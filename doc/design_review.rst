@@ -55,7 +55,7 @@ No.  Failing case                                                               
 Cache stashing
 --------------
 
-The RTL now serves the stash flows, and every test named in this table exists in ``dv/tests/cases``. Rows 20 to 29 each have a directed case, and several also have a case written from a counterexample of the protocol model. Rows 24, 25 and 27 are measured by ``make figures``. Two of the named cases fail and are listed as known issues on the verification page. ``stash_latency`` misses the CompData and next-request targets of rows 25 and 27, and ``stash_decline_full_set`` leaves an entry for T after a declined stash into a full set (row 22). Each fix is in the cache stashing section of the interface specification.
+The RTL now serves the stash flows, and every test named in this table exists in ``dv/tests/cases``. Rows 20 to 29 each have a directed case, and several also have a case written from a counterexample of the protocol model. Rows 24, 25 and 27 are measured by ``make figures``. One of the named cases fails and is listed as a known issue on the verification page: ``stash_latency`` meets the stash snoop bound of row 25, into a full set too, but misses the CompData target that row 27 states for entries without a recall (up to 10 cycles against 4). ``stash_decline_full_set`` (row 22) passes; an earlier version read the entry two cycles before the stash's final write, which follows the recall's FILL, and now waits for that write. Each fix is in the cache stashing section of the interface specification.
 
 ===  ========================================================================================================================================================================================================================================================================================================================================================================================================  ========  =========================================================================================================================================================================================================  ======================================================================================================================================================================
 No.  Failing case                                                                                                                                                                                                                                                                                                                                                                                              Severity  Fix                                                                                                                                                                                                        Test or run

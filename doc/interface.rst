@@ -587,7 +587,7 @@ The request port serves requesters through one buffer of four entries each. Amon
 Cache stashing
 --------------
 
-The RTL implements this section. It takes StashOnceShared, StashOnceUnique and the stash fields on the request port, drops a stash for the reasons of section Dropped stashes, and otherwise sends the stash snoop, takes T's pull or decline, sends T its CompData and writes the final entry as the flows below give. It departs from this section in one case, which the verification page lists as a known issue. A stash declined while T's entry waits for a victim recall leaves P = {T} with owner T after the recall, where the flow table gives no entry.
+The RTL implements this section. It takes StashOnceShared, StashOnceUnique and the stash fields on the request port, drops a stash for the reasons of section Dropped stashes, and otherwise sends the stash snoop, takes T's pull or decline, sends T its CompData and writes the final entry as the flows below give. It misses one of the latency targets below, which the verification page lists as a known issue.
 
 A stash places a line straight into the cache of the requester that will use it next, the stash target T. The usual case is a cluster that writes a descriptor or a packet header with WriteUnique and names the cluster that will process it, so that the consumer's first read hits in its own L2 instead of missing to memory. A stash is a hint. The home may drop it and T may decline it, and in both cases the request that carried it completes as it would have without it.
 
@@ -710,7 +710,7 @@ For example, two StashOnceShared to a line that no cache holds name requester 3 
 Latency targets
 ~~~~~~~~~~~~~~~
 
-These bounds are targets for the stashing RTL, under the conditions of the latency section. ``make figures`` measures them with the stash figure cases of the verification page, and the RTL misses the CompData bound and the bound on the next request of the line.
+These bounds are targets for the stashing RTL, under the conditions of the latency section. ``make figures`` measures them with the stash figure cases of the verification page, and the RTL misses the CompData bound (up to 10 cycles against 4) and meets the others.
 
 - A WriteUniqueFull with a stash or a StashOnceShared on ``s_req`` in cycle t, for a line that no cache holds, drives its stash snoop on ``m_snp`` by cycle t + 6. This also holds when T's new entry needs a victim recall in a full set, because the stash snoop goes ahead of the recall's snoop, which leaves later.
 - When T's entry needs no victim recall, the first beat of the CompData to T leaves by cycle t + 4, where t is the later of the SnpRespPull on ``s_rsp`` and the last beat of the line (WrData or SnpRespData on ``s_dat``, or R on the AXI port). Every other snoop answer of the transaction must be in by cycle t, and a data credit must be available.

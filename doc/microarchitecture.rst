@@ -220,9 +220,11 @@ T's CompData is a second request of the entry at the deferred message pick (``eg
 
 T's CompAck is taken when the entry waits for it, that is after its CompData has left, and ``ack_src`` is T. Any other CompAck is checked as before and logged as UNEXPECTED_RSP.
 
-The FINAL of a live stash is raised by the tracker, not by an answer. It is due once T has answered (its CompAck after a pull, or its decline), every own snoop answer and its data, the WrData, the last R beat and the B of the memory write are in, and T's entry has been written. The due bits are registered and picked round robin into a hold register, and the held FINAL enters the handoff and finalize op queue through its head register in a cycle in which no answer raises an op on the response port. The raise on the last SnpResp is masked for a live stash. A stash tracker never expects a CompAck of its own, so it never hands off, and its successor is woken at its free.
+The FINAL of a live stash is raised by the tracker, not by an answer. It is due once T has answered (its CompAck after a pull, or its decline), every own snoop answer and its data, the WrData, the last R beat and the B of the memory write are in, and T's entry has been written. The due bits are registered and picked round robin. A picked FINAL enters the handoff and finalize op queue through its head register in its pick cycle when no answer raises an op on the response port, and otherwise waits in a hold register for such a cycle. The set of the picked FINAL comes from a decoded select and enters the head's set register last, so the answer-raised path keeps its timing. When the last R beat is the last thing a stash waits for, its FINAL falls due in that beat's own cycle. The raise on the last SnpResp is masked for a live stash. A stash tracker never expects a CompAck of its own, so it never hands off, and its successor is woken at its free.
 
-Note that no bound is proved on how long a stash FINAL waits for a cycle without an answer on the response port. Under heavy snoop traffic it could wait for a long time. The tracker unit testbench fails a FINAL that stays due for more than 16 cycles without an answer on the port. Counting every cycle from due to raise, the longest wait of a unit run was between 11 and 24 cycles, depending on the run. This is listed as a known issue.
+Two shortcuts serve the CompData latency. T's CompData request takes the WrData report in its own cycle, and it skips the deferred message's select register when that stage is empty, going straight to the output register. Egress sends the first beat's read to the data buffer in the job's arrival cycle when its CompData queue is empty (section Egress). With them the first beat leaves 5 cycles after a pull that comes last: the snoop unit's answer register, the request register, the output register, the data buffer read and the beat register. A partial write whose last R beat comes last takes up to 5 cycles more, for the data buffer's merge and report of that beat. The target of 4 cycles is missed (README, known issues).
+
+Note that no bound is proved on how long a stash FINAL waits for a cycle without an answer on the response port. Under heavy snoop traffic it could wait for a long time. The tracker unit testbench fails a FINAL that stays due for more than 16 cycles without an answer on the port. Counting every cycle from due to raise, the longest wait of a unit run was between 11 and 24 cycles before the pick-cycle entry, and 6 cycles in the CI unit run of the recall testbench after it. This is listed as a known issue.
 
 While a stash is live, ``req_live`` names T as well as the requester, so step 4 of T's domain exit waits for the stash to end.
 
@@ -249,11 +251,13 @@ Note that a held stash R beat holds the whole R channel, so beats for other slot
 Egress
 ~~~~~~
 
-T's CompData is an ordinary deferred CompData job with the stash flag set. It carries T as target, the ``txn_id`` of T's SnpRespPull, the grant (E or S) in its state field and ``ack_cnt`` 0, and egress reads both beats of the tracker's slot as for any CompData. With every beat it reads, the data buffer also returns the OR of the poison of both beats of the slot (``rda_poison_any``). For a stash, egress sets ``err`` to DATA on both beats when that bit is set and to OK otherwise, and each beat keeps its own poison bit. The first beat can therefore already carry DATA when only the second beat is poisoned. The CompData of a read is unchanged, and there ``err`` DATA still poisons both beats.
+T's CompData is an ordinary deferred CompData job with the stash flag set. It carries T as target, the ``txn_id`` of T's SnpRespPull, the grant (E or S) in its state field and ``ack_cnt`` 0, and egress reads both beats of the tracker's slot as for any CompData. With every beat it reads, the data buffer also returns the OR of the poison of both beats of the slot (``rda_poison_any``). For a stash, egress sets ``err`` to DATA on both beats when that bit is set and to OK otherwise, and each beat keeps its own poison bit. The first beat can therefore already carry DATA when only the second beat is poisoned. A stash job that carries ``err`` DATA itself, which the tracker gives T's CompData after the failed read of a StashOnce, poisons both beats, as the error table of the specification asks. The CompData of a read is unchanged, and there ``err`` DATA still poisons both beats.
+
+A CompData job that finds its queue empty does not wait for the queue: egress asks the data buffer for its first beat in the job's arrival cycle and pops nothing. This takes a cycle off every CompData, and the high-water mark of the egress queues (HWM_EGRQ) no longer counts a CompData job that never entered its queue.
 
 One tracker can owe the writer's Comp and T's CompData at the same time. They go into the two deferred queues, which are separate, and the tracker offers the Comp first. Each deferred queue holds four jobs and pushes back through ``egr2_ready``, and the tracker holds a job on the port until it is taken, so a full Comp queue only delays the CompData behind it. The depth of four therefore sets how far the trackers can run ahead of the credits, never whether a job fits. The immediate queue keeps its depth of one message a tracker without back-pressure, because a stash adds no immediate message. The StashOnce's Comp and the writer's DBIDResp were sent by the decision before stashing too, and a RETRY of a live stash sends nothing.
 
-The egress checker requires that every stash job is a two-beat CompData to a target below N_REQ with state E or S and ``ack_cnt`` 0, that a poisoned stash beat comes with ``rda_poison_any``, and that both beats of a stash CompData leave with the same ``err``, which is DATA exactly when a beat of the slot is poisoned.
+The egress checker requires that every stash job is a two-beat CompData to a target below N_REQ with state E or S and ``ack_cnt`` 0, that a poisoned stash beat comes with ``rda_poison_any``, and that both beats of a stash CompData leave with the same ``err``, which is DATA exactly when a beat of the slot is poisoned or the job carries DATA, and that a job's DATA poisons the beat.
 
 Events
 ~~~~~~

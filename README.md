@@ -8,9 +8,9 @@ and reads and writes memory over AXI4. One RTL gives a large build (16 requester
 
 Release 1.1 is the current release: release 1.0 with far atomics executed at the home. Its figures
 below were measured on its final RTL, and its known issues, listed at the end, hold no data corruption,
-hang or missing feature. The main branch has since gained the specification and protocol model of
-cache stashing and the request side of it in the RTL, which drops every stash so far (see the
-section after the figures).
+hang or missing feature. The main branch has since gained cache stashing: its specification,
+protocol model and flows in the RTL, with their tests. Stashing is not yet complete enough for a
+release (see its section after the figures and the known issues).
 
 ```
  requests ──► ingress ──► issue S1 ─► filter RAM S2..S4 ─► decision S5 ─┬─► snoop fan-out ──► snoops
@@ -61,7 +61,7 @@ on the verification page (section Run time).
 | Runs in CI | Simulator | Verilator with coverage |
 |---|---|---|
 | top-level cases, and every new case | small build | large build |
-| the cases listed in `DV_SIM_LARGE_TESTS` in `dv/dv.mk` (17 cases: the longer ones, and the two with the second home) | large build | small build |
+| the cases listed in `DV_SIM_LARGE_TESTS` in `dv/dv.mk` (20 cases: the longer ones, the three with the second home, and `stash_drop_target`, whose target above N_REQ exists only in the small build) | large build | small build |
 | unit testbenches | seeds 2 and 3, the register block's long carry run and the debug unit's own testbench (`make test-unit-rest`) | seed 1 of every build and variant |
 
 The test summary of CI (`ci-summary`) counts the results of both tools, names the tool of each
@@ -88,10 +88,13 @@ in 41.6 minutes with 7,615 s of CPU time (verification page, section Run time).
 |---|---|---|---|
 | two cores (`taskset -c 6,7`), while the other six cores ran other jobs for most of its time | 1f68e4e | 36.1 min (2,165 s), proofs 6.7 min | passed |
 | eight cores, nothing else running | 5c03868 | 11.2 min (670 s), proofs about 2 min | passed |
+| eight cores, with the layouts of both builds, the equivalence runs and `make figures` running beside it for most of its time | 6e949b9 (stash flows) | 22.3 min (1,339 s) | failed at one stage: the mutant runner refused M96, whose line text the stash pick holds twice; every other stage passed |
 
-Both runs made the 23 proofs, the 82 mutant rows, lint, the design read-in check, 306 top-level
-results and 16 unit runs with coverage, and the unit runs of `make test-unit-rest`, and all of them
-passed. The commit of the eight-core run differs from that of the two-core run in documents only. A
+Both of the first two runs made the 23 proofs, the 82 mutant rows, lint, the design read-in check,
+306 top-level results and 16 unit runs with coverage, and the unit runs of `make test-unit-rest`, and
+all of them passed. The run of 6e949b9 made 25 proofs, 104 mutant rows, 378 top-level results and
+the same unit runs. M96 now names its line, and `make mutants` then passed in full on the RTL of
+that run (see Verification). No CI run of the stash flows was held to two cores. The commit of the eight-core run differs from that of the two-core run in documents only. A
 `make ci` of 5c03868 on eight cores, measured part by part, used 5,306 s of CPU time, with three
 more proofs, six more cases and one more unit testbench than the run of f9f197b.
 
@@ -173,6 +176,13 @@ the close happens in the same cycle as before. A whole `make figures` then gave 
 and a whole `make test-top` passed all 286 results on that RTL, and the handoff checker counted
 the same 111,227 handoffs watched, 63,644 met and none late as on the release RTL.
 
+`make figures` on the RTL with the stash flows (6e949b9) moved some of the figures above a little,
+which we put down to a CompData leaving one cycle earlier when the egress queue is empty (not
+traced): the R channel with full caches 99.96% and with a full filter 99.55% in the large build,
+30.96%, 30.15% and 26.36% in the small build, and the hot line 15.10 handoffs (large) and 4.19
+(small). Every requirement is still met, and the other figures of the table are unchanged. The stash
+figures are in the section on cache stashing below.
+
 `atomic_hot_counter` also checks that the old values are distinct, follow the arrival order and that the
 line ends with the sum. The test `dbg_non_intrusion` runs random traffic into two homes, one with the
 trigger engine armed and a capture running and one whose debug unit is never accessed, and finds every
@@ -184,11 +194,11 @@ small build's R-channel figures are bounded by its 24 reads in flight against a 
 
 | Check | Make target | Result |
 |---|---|---|
-| unit and top-level tests, both builds, with assertions on (in CI each run is made once, in the simulator or under Verilator, see Running the checks) | `make ci` (`make test` runs every case in the simulator) | the two-core CI run of 1f68e4e: 306 top-level results passed and none failed, with no known issue (every case on both builds with every seed, the six stash cases included), and every unit run passed. On the RTL with the one-prefix close pick, before the request side of stashing, a whole `make test-top` in the simulator passed 286 of 286 results |
-| line and branch coverage and the cover points under Verilator, each case on its coverage build with every seed, and seed 1 of every unit testbench | `make coverage` | the same CI run: lines 99.8% (484 of 485) and branches 99.8% (1,110 of 1,112) over all runs, large build 99.8% and 99.3%, small build (the 17 cases it runs under Verilator) 96.1% and 97.7%, unit testbenches 99.4% and 99.1%, and all 117 cover points hit |
-| proofs, all unbounded (k-induction or PDR) | `make formal` | 23 proofs: FIFO at two depths, ingress order, credits, offers and throttle, the filter's issue rules, the data buffer merge (two byte lanes) with atomics in the other slot, the data buffer's execute path (operand, result against the ALU reference, line pass, old value), the atomic ALU against its reference for every operation and size (five proofs), the tracker chains' arrival order, exactly-once start and progress with recall links, recalls during a run and the line pass, the close bound at 32 and 128 trackers with held recall wakes counted out, the place of a recall made during a run of atomics, and the push of a held recall wake in every cycle from the third of a stop at 32 and 128 trackers; all 23 passed in the same CI run, in 6.7 minutes on two cores |
-| handoff budget, five cycles from the last answer to the successor's snoop or AR, every top-level case of both builds | `make test-top` | on the release 1.1 RTL, none late in 284 results: 111,227 handoffs watched, 63,644 met, 14,966 late on a path that was busy at the decision, 32,614 freed without a snoop or AR (the checker is described on the verification page) . A whole `make test-top` on the one-prefix close pick gave the same counts, and in CI the checker runs in every top-level run of both tools |
-| one-line RTL faults | `make mutants` | the same CI run: 82 rows in every unit, 77 killed, 4 equivalent (proved in both builds), 1 waived (M43), every proof recorded by file hash and run again on the final RTL |
+| unit and top-level tests, both builds, with assertions on (in CI each run is made once, in the simulator or under Verilator, see Running the checks) | `make ci` (`make test` runs every case in the simulator) | the eight-core CI run of 6e949b9: 378 top-level results passed and none failed, with 4 known issues (`stash_latency` and `stash_latency_flows` on both builds, `dv/known_issues.txt`), and every unit run passed |
+| line and branch coverage and the cover points under Verilator, each case on its coverage build with every seed, and seed 1 of every unit testbench | `make coverage` | the same CI run: lines 99.8% (532 of 533) and branches 99.8% (1,246 of 1,248) over all runs, large build 99.8% and 99.4%, small build (the 20 cases it runs under Verilator) 97.2% and 98.0%, unit testbenches 99.5% and 99.4%, and all 141 cover points hit, the 24 of stashing included |
+| proofs, all unbounded (k-induction or PDR) | `make formal` | 25 proofs: those of release 1.1 (FIFO at two depths, ingress order, credits, offers and throttle, the filter's issue rules, the data buffer merge and execute path, the atomic ALU, the tracker chains' order, exactly-once start, progress and place with the stash FINAL as a source of its own, the close and hold bounds at 32 and 128 trackers) and the data buffer's merge of a partial write with a stash (one byte, `gha_dbuf.stash0` and `stash1`); all 25 passed in the same CI run |
+| handoff budget, five cycles from the last answer to the successor's snoop or AR, every top-level case of both builds | `make test-top` | the checker runs in every top-level run of both tools in CI and passed in the run above; the counts of the release 1.1 RTL (111,227 handoffs watched, none late in 284 results) were not taken again |
+| one-line RTL faults | `make mutants` | 104 rows in every unit (82 before, 22 drawn on the stash lines): in the same CI run 98 killed, 4 equivalent (proved in both builds), 1 waived (M43), and M96 refused because its line's text now occurs twice; M96 names its line since, and `make mutants` on the same RTL then gave 99 killed, 4 equivalent and 1 waived, with no row failed or gone; M72, M73 and M110 follow their lines or tests as the mutation page says |
 
 The proofs, the mutants and the coverage figures are described in the formal, mutation and
 verification pages of `doc/`. The Murphi models (`make model`, outside CI) and what they found are on
@@ -209,6 +219,8 @@ fan-out nets, and it moves by a hundred picoseconds or more between runs of near
 | `make synth-large`, ALU sum as a carry tree | +3.0 ps | -553.5 ps, 3,975 | 410,717 | 78,165 | the same |
 | `make synth-large`, release 1.1 | +10.0 ps | -301.5 ps, 2,642 | 412,142 | 78,165 | the same |
 | `make synth-large`, one-prefix close pick (RTL of ccd33f7) | +6.9 ps | -184.5 ps, 1,418 | 415,570 | 78,285 | the same |
+| `make synth-large`, stash flows, first run (RTL of 34510b4) | +1.0 ps | -432.4 ps, 6,483 | 457,096 | 83,905 | the same, and 1 more register file for the snoop unit's held stash lines |
+| `make synth-large`, stash flows after one repair (RTL of e7dab5a) | +9.9 ps | -269.1 ps, 2,657 | 455,760 | 83,899 | the same as the first run |
 
 With far atomics the worst path by the estimate was the ALU's 64-bit add, which synthesis built as a
 ripple chain some 36 cells deep, and by the ideal clock it missed by 73.2 ps. The ALU's sum is now a
@@ -242,6 +254,28 @@ failing endpoints and 78,052 cells.
 | gha_regs | +28.4 ps | +89.6 ps, 0 | 2,095 |
 | gha_dbg | +10.1 ps | +74.3 ps, 0 | 18,591 |
 
+The unit runs of `make equiv-large` on the RTL with the stash flows (6e949b9) gave:
+
+| Unit | Estimate | Ideal clock: worst, failing endpoints | Cells |
+|---|---|---|---|
+| gha_ingress | +20.0 ps | -43.3 ps, 102 | 53,837 |
+| gha_sf | +42.7 ps | -18.6 ps, 3 | 24,816 |
+| gha_trk | +24.2 ps | +17.1 ps, 0 | 208,478 |
+| gha_dec | +0.2 ps | -12.2 ps, 2 | 1,671 |
+| gha_snp | +23.3 ps | +40.4 ps, 0 | 16,858 |
+| gha_bie | +84.7 ps | +223.7 ps, 0 | 11,052 |
+| gha_bie_walk | +724.7 ps | +651.7 ps, 0 | 1,875 |
+| gha_dbuf | +0.9 ps | +102.5 ps, 0 | 81,380 |
+| gha_axi | +48.1 ps | +52.6 ps, 0 | 15,109 |
+| gha_egr | +548.9 ps | +521.8 ps, 0 | 16,037 |
+| gha_evc | +417.2 ps | +470.3 ps, 0 | 7,377 |
+| gha_regs | +10.1 ps | +77.0 ps, 0 | 2,089 |
+| gha_dbg | +9.6 ps | +75.0 ps, 0 | 18,635 |
+
+The decision unit's margin by the estimate is down to 0.2 ps, and its ideal-clock figure fails by
+12.2 ps on 2 endpoints, after the repair of the stash go and the snoop job's valid that took the whole
+build's worst path off the decision.
+
 `make pnr-small` and `make pnr-large` lay each build out whole with the OpenROAD flow scripts on ASAP7,
 from the synthesis netlist, at 2,083 ps with WC (slow) and BC (fast) corners; `make pnr-unit UNIT=...`
 lays out one unit from the same config and SDC. The microarchitecture page gives the settings. A hook
@@ -250,18 +284,21 @@ between two M5 tracks, and blocks V4 just inside its pin edge. Without it the ro
 hundred spacing violations and shorts at the pins of the register files, which is what kept the large
 build from closing before. Timing is read after extraction of the routed wires.
 
-| Figure | Small build (`make pnr-small`) | Large build (`make pnr-large`) | Large build, one-prefix close pick (`make pnr-large`, RTL of ccd33f7) |
-|---|---|---|---|
-| setup worst slack, WC | +261.4 ps | +8.0 ps | -12.6 ps |
-| setup total negative slack, WC | 0 | 0 | -41.3 ps (5 endpoints) |
-| hold worst slack, BC | +10.4 ps | +10.8 ps | +14.2 ps |
-| core area, utilization | 104,714 um2, 52.2% | 419,624 um2, 62.1% | 420,324 um2, 62.5% |
-| cells, macros | 182,070, 38 | 510,990, 89 | 531,760, 89 |
-| DRC violations after detailed route | 0 | 0 | 0 |
-| antenna violations, unrouted nets | 0, 0 | 0, 0 | 0, 0 |
-| run time, peak memory of a step | 11.4 min (two threads), 3.0 GB | 30.0 min (three threads), 7.4 GB | 41.7 min (three threads), 7.3 GB |
+| Figure | Small build (`make pnr-small`) | Large build (`make pnr-large`) | Large build, one-prefix close pick (`make pnr-large`, RTL of ccd33f7) | Small build, stash flows (`make pnr-small`, RTL of 6e949b9) | Large build, stash flows (`make pnr-large`, RTL of 6e949b9) |
+|---|---|---|---|---|---|
+| setup worst slack, WC | +261.4 ps | +8.0 ps | -12.6 ps | +282.8 ps | +5.5 ps |
+| setup total negative slack, WC | 0 | 0 | -41.3 ps (5 endpoints) | 0 | 0 |
+| hold worst slack, BC | +10.4 ps | +10.8 ps | +14.2 ps | +9.9 ps | +9.3 ps |
+| core area, utilization | 104,714 um2, 52.2% | 419,624 um2, 62.1% | 420,324 um2, 62.5% | 108,433 um2, 52.2% | 429,193 um2, 62.4% |
+| cells, macros | 182,070, 38 | 510,990, 89 | 531,760, 89 | 195,957, 38 | 572,004, 90 |
+| DRC violations after detailed route | 0 | 0 | 0 | 0 | 0 |
+| antenna violations, unrouted nets | 0, 0 | 0, 0 | 0, 0 | 0, 0 | 0, 0 |
+| run time, peak memory of a step | 11.4 min (two threads), 3.0 GB | 30.0 min (three threads), 7.4 GB | 41.7 min (three threads), 7.3 GB | 7.0 min (four threads), 3.2 GB | 24.8 min (three threads), 8.2 GB |
 
-The run times were measured while other jobs shared the machine. On the RTL before release 1.1's
+The run times were measured while other jobs shared the machine. On the RTL with the stash flows
+both builds were laid out again and close: the small build with +282.8 ps of setup slack and the
+large one with +5.5 ps, with hold met at BC in both and no DRC violation. Their routed small netlist
+is the one of the equivalence and gate-level rows below. On the RTL before release 1.1's
 last changes the large build closed with +99.6 ps of setup slack and the small one with +216.4 ps,
 so the large build's margin now is small.
 
@@ -303,57 +340,104 @@ cycle after reset.
 | the small build whole | routed by `make pnr-small`, release 1.1 RTL | proved in 148 s (`make equiv-small`) |
 | the large build whole, in one job | synthesized, RTL before release 1.0's timing changes | proved in 2,432 s (`make equiv-large-flat`), not rerun since |
 | `smoke` and `random_traffic` (seed 11, 20,774 cycles) from all X | routed small build, release 1.1 RTL | both pass, every control output known after reset (`make gls`) |
+| each of the 13 units of the large build, and the top's glue | synthesized, RTL with the stash flows (6e949b9) | all 14 proved (`make equiv-large`), gha_trk in 239 s and the others in 1 to 87 s |
+| the small build whole | routed by `make pnr-small`, RTL with the stash flows (6e949b9) | proved in 161 s (`make equiv-small` with `EQ_SMALL_NETLIST` on the routed netlist) |
+| `smoke` and `random_traffic` (seed 11, 20,796 cycles) from all X | routed small build, RTL with the stash flows (6e949b9) | both pass, every control output known after reset (`make gls` with `GLS_NETLIST` on the routed netlist) |
 
-## After release 1.1: cache stashing, request side
+## After release 1.1: cache stashing
 
-The main branch also holds the specification of cache stashing (interface specification, section
-Cache stashing), its rows in the design review and its Murphi model (`make model-stash`, with
+The main branch also holds cache stashing: its specification (interface specification, section
+Cache stashing), its rows in the design review, its Murphi model (`make model-stash`, with
 `make model-faults-stash` requiring rumur to catch six faulty copies, described on the protocol
-models page). The RTL implements the request side of it and drops every stash. The request opcode
-is 5 bits wide, StashOnceShared (0x0E) and StashOnceUnique (0x0F) are accepted, codes 0x10 to 0x1F
-are illegal, and the top has the ports `s_req_stash_valid`, `s_req_stash_tgt` and `s_rsp_txn_id`.
-A StashOnce takes its place in its line's chain and gets a Comp with state I and err OK at its
-decision, with no other message and no change to the entry. A WriteUniqueFull or WriteUniquePtl
-with a stash is served by its own row. STASH_DROP counts each drop in the decision, and a target
-at or above N_REQ is logged as STASH_TARGET.
+models page) and its flows in the RTL. The feature is not complete (see the known issues), so it is
+not yet part of a release.
 
-The home sends no stash snoop yet, so it also drops the stashes that the specification would offer
-to their target. The stash snoops, the pull, the CompData to the target, the target's entry and the
-merge of a partial write with a stash are not in the RTL, and every SnpRespPull is dropped as
-unexpected. STASH_CTRL.EN reaches the decision with the op, where it has no effect while every stash
-is dropped. The decision unit testbench (`make test-unit-dec`) checks the StashOnce row, every drop
-reason and the log against its reference. Six top-level cases (`stash_drop_target`,
-`stash_drop_entry`, `stash_ctrl`, `stash_illegal_opcodes`, `stash_reset_traffic` and `random_stash`,
-described on the verification page) check every drop reason, the completions, STASH_CTRL, the
-illegal codes and a reset in stash traffic at the ports on both builds. The cache models already
-take part as stash targets under requester rules 8 and 9, but that side has not run yet, since no
-stash snoop is sent. The flow tests named in the review rows are still to be written. The
-performance figures above are those of release 1.1, and `make figures` on the one-prefix close pick
-gave the same figures.
+The request opcode is 5 bits wide, StashOnceShared (0x0E) and StashOnceUnique (0x0F) are accepted,
+codes 0x10 to 0x1F are illegal, and the top has the ports `s_req_stash_valid`, `s_req_stash_tgt` and
+`s_rsp_txn_id`. A stash that none of the drop reasons refuses is served by the rows of the flow table:
+the decision sends SnpStashUnique or SnpStashShared to the target T (in the write's own snoop job, or
+after T has answered the write's own snoop), adds T's bit to the line's entry or takes a new entry for
+T as a read miss from T would, with its victim recall or retry, and reads memory for a StashOnce and
+for a WriteUniquePtl with a stash. T pulls with SnpRespPull or declines with SnpResp. After a pull the
+home sends T the line as CompData with T's `txn_id`, once the line is whole and T's entry is written,
+without waiting for the B, and T answers with CompAck. The final entry is written by a FINAL op that
+the tracker raises only after T's answer, the last B and R beat and T's entry write. The data buffer
+merges a partial write with a stash in any arrival order (the writer's bytes over an owner's data over
+memory) and writes the requester's bytes and the owner's beats alone when the read fails. The writer's
+messages are those of the request without a stash. STASH_CTRL (0x0D0, EN reset 1), class
+STASH_TARGET (0xC), events 26 to 29, the probe fields and the register header hold the rest. The
+microarchitecture page (section Cache stashing) describes each unit.
 
-The registers, the error log, the event counters and the debug unit hold their parts of stashing.
-STASH_CTRL (0x0D0, EN reset 1) drives the stash enable, class STASH_TARGET (0xC) is logged with the
-requester and the line and raises PROTOCOL_ERROR, events 26 to 29 (STASH_SNP, STASH_PULL,
-STASH_DECLINE, STASH_DROP) can be chosen by every event counter and by the trigger engine, and REQ_IN
-carries opcode bit 4, stash_valid and the stash target. The register header has the new offset,
-field, class and events. Until the stash flows are built, events 26 to 28 stay at zero, and no stash
-snoop shows on SNP_OUT and no CompData to a target on DAT_OUT. The one exception is a SnpRespPull
-that a requester sends unasked, which STASH_PULL counts and RSP_IN shows. `make test-unit-regs` and
-`make test-unit-dbg-alone` drive the stash events and probe fields at the units' inputs.
+Tests: the unit testbenches of the decision, the tracker, the snoop unit and the data buffer drive the
+stash ports (`make test-unit`), and the data buffer's merge of one byte is proved
+(`make formal-gha_dbuf.stash0`, `stash1`, in `make formal`). At the top level, 40 stash cases cover
+every flow row, every drop reason, review rows 20 to 29, the error rows, the ordering rows and each
+counterexample of the stash model, plus stashes mixed into random traffic with forced broadcast,
+disabled ways and the credit throttle, a reset in mid-stash with accesses in the first cycle after it,
+and debug non-intrusion with stashes (verification page, section Cache stashing); with
+`random_stash` that makes 41 cases with stashes. Cover points mark
+every flow row, the target's new entry with its recall and retry, each drop reason, the pull and the
+decline.
+
+Figures of stashing, from the stash cases of `make figures` (simulator, seed 1, RTL of 6e949b9),
+against the targets of the interface specification (Cache stashing, Latency targets):
+
+| Figure | Target | Large build | Small build |
+|---|---|---|---|
+| request port to stash snoop, WriteUniqueFull with a stash and StashOnceShared, line cached nowhere | at most 6 cycles | 6 | 6 |
+| the same into a full set, where T's entry recalls a victim | at most 6 cycles | 6 | 6 |
+| later of the pull and the line's last beat to the first CompData beat to T, no recall | at most 4 cycles | 10 (missed) | 10 (missed) |
+| the same when T's entry needed a victim recall | reported | 16 | 16 |
+| last of T's answer, B and last R beat to the next request's first message, no recall | at most 16 cycles | 16 | 16 |
+| four writers, one WriteUniqueFull with a stash every 4 cycles, each naming another requester, every target pulling: lines delivered against the offered rate, cold filter and full filter | at least 90% | 100.04% and 100.04% | 100.00% and 99.96% |
+| writer's Comp latency with slow targets against prompt ones, and another line's read beside them | equal | 70 and 70, 37 and 37 cycles | 70 and 70, 37 and 37 cycles |
+
+The CompData figure is the worst of the four kinds of stash (`stash_latency`): 5 cycles when the pull
+comes last, 6 for a StashOnce whose last R beat comes last, 7 for a WriteUniqueFull whose last WrData
+beat comes last, and 10 for a WriteUniquePtl whose last R beat comes last. Two attempts took it from
+12 to 10; the cycles that are left are listed in the known issues. "Full filter" in the stream case
+is a full snoop filter, where every stash recalls a victim for T's entry, with the caches' capacity
+raised after the fill so that targets can pull.
 
 ## Known issues
 
-None of these corrupts data or hangs the home, and no feature of release 1.1 is missing.
+None of these corrupts data, none hangs the home while the requesters keep the protocol, and no
+feature of release 1.1 is missing.
 
-- Cache stashing is only partly built. The home accepts every stash request and drops every stash,
-  also where the specification would offer the line to its target (see the section on stashing
-  above). The stash snoops, the pull, the CompData to the target, the target's entry, the partial
-  merge with a stash and their tests and figures are still to come, and the drop reasons other than
-  a target at or above N_REQ are computed in the decision but drive nothing yet outside the decision
-  unit testbench.
-- Timing by the ideal-clock figure is not met. `make synth-large` on the RTL with the one-prefix close
-  pick meets 2,083 ps by the estimate (+6.9 ps) but fails by the ideal-clock figure (-184.5 ps, 1,418
-  endpoints), a figure that moves by a hundred picoseconds or more between runs of nearly the same RTL.
+- Cache stashing is built but not closed, so the README names no release 1.2. The first CompData beat
+  to T leaves up to 10 cycles after the later of the pull and the line's last beat, against the target
+  of 4 (`stash_latency`, listed in `dv/known_issues.txt`, with `stash_latency_flows`, which measures the
+  same bound at up to 7 cycles on its own mix). Two attempts took the figure from 12 to 10. What is left
+  is the snoop unit's answer register, the tracker's request register, the deferred message's output
+  register, the data buffer read and the beat register (5 cycles when the pull comes last), and for a
+  partial write the data buffer's report of the merged R beat (up to 5 more). On the final RTL `make pnr-small`,
+  `make equiv`, `make gls` and the unit synthesis runs of `make equiv-large` passed (Timing and layout),
+  and `make pnr-large` closed (+5.5 ps setup at WC, +9.3 ps hold at BC, 0 DRC). No two-core CI run was made. The decision unit's unit synthesis
+  fails its ideal-clock figure by 12.2 ps on 2 endpoints.
+- The release figures did not all stay unchanged with the stash flows: `make figures` moved the R
+  channel with full caches and with a full filter, and the hot line, by a few hundredths (Measured
+  results). Every requirement of those figures is still met.
+- A stash's FINAL op enters the tracker's op queue only in a cycle in which no answer on the response
+  port raises an op, and no bound on that wait is proved. The tracker unit testbench fails a FINAL that
+  waits more than 16 such cycles; the longest seen was 6 cycles in the CI unit runs.
+- A SnpResp with data from T to its stash snoop is dropped as unexpected, as the specification says, but
+  the stash stays awaited, so a target that never answers again holds the tracker until reset. Its data
+  beats are dropped as unexpected only when the tracker expects no snoop data of its own job at the same
+  time; otherwise the data buffer would take them. Neither is exercised by a case.
+- A held R beat of a partial write with a stash holds the R channel for every slot behind it, and no
+  proof bounds how long it stays held. The victim recall behind a live stash is forced onto the stash's
+  way in `stash_order_recall`, so the victim choice among busy ways with a live stash is not exercised.
+- The tracker unit testbench's recall run carries no stashes. With stashes in its mix its minimum of
+  recalls on shared trackers failed on CI's seed under Verilator and on some other seeds, because the
+  stashes thin out the recalls that spill into the shared pool.
+- Timing by the ideal-clock figure is not met. `make synth-large` on the RTL with the stash flows
+  (6e949b9 holds the same RTL as e7dab5a, where it was run) meets 2,083 ps by the estimate (+9.9 ps) but
+  fails by the ideal-clock figure (-269.1 ps, 2,657 endpoints), against -184.5 ps and 1,418 endpoints
+  on the one-prefix close pick before stashing, a figure that moves by a hundred picoseconds or more
+  between runs of nearly the same RTL. One repair of the decision-to-snoop-unit paths took the first
+  run of the stash RTL from -432.4 ps and 6,483 endpoints to these figures; the worst group is now the
+  data buffer's poison flags from its merge slot, which the repair did not touch. The rest of this item
+  describes the run on the one-prefix close pick.
   Of the nine failing paths listed on the microarchitecture page (Budgets), eight miss through
   unbuffered wide nets. The tracker chains' close pick, before it the one path too deep in logic alone
   (40 cells, -136.1 ps), no longer fails. The one logic-depth path left is the ALU's 64-bit sum, at
@@ -377,8 +461,10 @@ None of these corrupts data or hangs the home, and no feature of release 1.1 is 
   simulation by the chain checker (`a_close_bound_run`, `a_hold_push`), and the plain bound is no
   longer asserted. The number of recall wakes that can be held while one tracker waits is not bounded
   by a proof.
-- The large build's layout misses setup at WC on the RTL with the one-prefix close pick (-12.6 ps,
-  5 endpoints, `make pnr-large`), where the release RTL closed with +8.0 ps. Every failing endpoint is
+- The large build's layout missed setup at WC on the RTL with the one-prefix close pick (-12.6 ps,
+  5 endpoints, `make pnr-large`), where the release RTL closed with +8.0 ps. The RTL with the stash
+  flows closes again (+5.5 ps, `make pnr-large` on 6e949b9), with its margin small; the rest of this
+  item describes the run on the one-prefix close pick. Every failing endpoint is
   an APB register path of the debug unit or the register block that reaches a register about 500 ps
   down the clock tree through a chain of hold buffers. The close pick's own paths pass with +263 ps.
   Those APB paths are not changed by the close pick. The release netlist still closes (+8.0 ps on a
