@@ -222,7 +222,7 @@ T's CompAck is taken when the entry waits for it, that is after its CompData has
 
 The FINAL of a live stash is raised by the tracker, not by an answer. It is due once T has answered (its CompAck after a pull, or its decline), every own snoop answer and its data, the WrData, the last R beat and the B of the memory write are in, and T's entry has been written. The due bits are registered and picked round robin. A picked FINAL enters the handoff and finalize op queue through its head register in its pick cycle when no answer raises an op on the response port, and otherwise waits in a hold register for such a cycle. The set of the picked FINAL comes from a decoded select and enters the head's set register last, so the answer-raised path keeps its timing. When the last R beat is the last thing a stash waits for, its FINAL falls due in that beat's own cycle. The raise on the last SnpResp is masked for a live stash. A stash tracker never expects a CompAck of its own, so it never hands off, and its successor is woken at its free.
 
-Two shortcuts serve the CompData latency. T's CompData request takes the WrData report in its own cycle, and it skips the deferred message's select register when that stage is empty, going straight to the output register. Egress sends the first beat's read to the data buffer in the job's arrival cycle when its CompData queue is empty (section Egress). With them the first beat leaves 5 cycles after a pull that comes last: the snoop unit's answer register, the request register, the output register, the data buffer read and the beat register. A partial write whose last R beat comes last takes up to 5 cycles more, for the data buffer's merge and report of that beat. The target of 4 cycles is missed (README, known issues).
+Two shortcuts serve the CompData latency. T's CompData request takes the WrData report in its own cycle, and it skips the deferred message's select register when that stage is empty, going straight to the output register. Egress sends the first beat's read to the data buffer in the job's arrival cycle when its CompData queue is empty (section Egress). With them the first beat leaves 5 cycles after a pull that comes last: the snoop unit's answer register, the request register, the output register, the data buffer read and the beat register. A partial write whose last R beat comes last takes up to 5 cycles more, for the data buffer's merge and report of that beat. The target of 4 cycles is missed, and the verification page lists it as a known issue.
 
 Note that no bound is proved on how long a stash FINAL waits for a cycle without an answer on the response port. Under heavy snoop traffic it could wait for a long time. The tracker unit testbench fails a FINAL that stays due for more than 16 cycles without an answer on the port. Counting every cycle from due to raise, the longest wait of a unit run was between 11 and 24 cycles before the pick-cycle entry, and 6 cycles in the CI unit run of the recall testbench after it. This is listed as a known issue.
 
@@ -274,16 +274,17 @@ Event  Name           Source
 Timing
 ~~~~~~
 
-============  ===============  =====================  ======================  ===============================================
-Unit run      Size             Estimate with wires    Ideal clock             Worst path by the estimate
-============  ===============  =====================  ======================  ===============================================
-``gha_dec``                    met, 4.8 ps to spare   met, 3.7 ps to spare    ``s5_a_src[0]`` to ``wr_presence[0]``, 17 cells
-``gha_snp``   3,346 registers  met, 42.8 ps to spare  met, 32.1 ps to spare   ``s_rsp_src`` to ``resp_valid``
-``gha_dbuf``  81,380 cells     met, 0.9 ps to spare   met, 102.5 ps to spare
-``gha_egr``   16,175 cells     met, 641 ps to spare   met, 656 ps to spare    ``egr2_kind`` to ``egr2_ready``
-============  ===============  =====================  ======================  ===============================================
+============  ============  =======================  ==========================
+Unit run      Cells         Estimate with wires      Ideal clock
+============  ============  =======================  ==========================
+``gha_dec``   1,671         met, 0.2 ps to spare     -12.2 ps, 2 endpoints
+``gha_trk``   208,478       met, 24.2 ps to spare    met, 17.1 ps to spare
+``gha_snp``   16,858        met, 23.3 ps to spare    met, 40.4 ps to spare
+``gha_dbuf``  81,380        met, 0.9 ps to spare     met, 102.5 ps to spare
+``gha_egr``   16,037        met, 548.9 ps to spare   met, 521.8 ps to spare
+============  ============  =======================  ==========================
 
-Every row comes from ``make synth-unit`` with the unit named in ``UNIT``, and none of the four runs has a failing endpoint. In the release 1.1 runs the decision had 9.8 ps and 9.2 ps to spare, the snoop unit 207 ps and 175 ps, and egress 584 ps with 15,955 cells. Before the stash merge the data buffer had 78,814 cells and 6.2 ps and 138.6 ps to spare. The tracker's run on the final RTL is given in the README's figures.
+Every row comes from the unit runs of ``make equiv-large`` on the final RTL (commit 6e949b9), which are ``make synth-unit`` runs with the stage record of the equivalence checker. In the release 1.1 runs the decision had 7.2 ps and 32.0 ps to spare, the tracker 17.1 ps and -49.2 ps with 80 failing endpoints, the snoop unit 207 ps and 175 ps, the data buffer 16.6 ps and 150.9 ps, and egress 584 ps and 651 ps. The decision lost its margin to the stash go and the snoop job's valid, which were reworked so that the whole build's worst paths no longer run from the decision into the snoop unit. Earlier runs on the unit branches gave the decision 4.8 ps and 3.7 ps to spare and the snoop unit 42.8 ps and 32.1 ps, before that rework.
 
 Units
 -----
