@@ -295,7 +295,7 @@ Comp carries the granted state only for an Upgrade (M). Every other Comp grants 
 
 A data message is two flits, beat 0 (bytes 0 to 31) and beat 1 (bytes 32 to 63), and byte i of a beat sits in data bits 8i+7:8i. The two exceptions are the operand of an atomic (WrData) and the old value that an atomic returns (CompData), which are one flit each (see the next section). The home sends beat 0 of a CompData first and beat 1 after it, and a testbench must accept beats of other CompData messages between them. Inbound beats may come in either order and mixed with beats of other messages, because the home places each by its HTID and beat number. ``be`` matters only for the WrData of a WriteUniquePtl. The home treats every other inbound data message as a full line, apart from an atomic's operand.
 
-A transaction receives dirty data from at most one requester, so a second SnpRespData for one HTID is unexpected. The home sends Comp, DBIDResp, CompStale, CompData and snoops. It takes SnpResp, SnpRespPull, CompAck, WrData and SnpRespData. Any other opcode on an inbound port, and any SnpResp, SnpRespPull, CompAck or data beat that its HTID's tracker does not expect, is dropped and logged (class UNEXPECTED_RSP or UNEXPECTED_DAT) and still returns its credit.
+A transaction receives dirty data from at most one requester, so a second SnpRespData for one HTID is unexpected. The home sends Comp, DBIDResp, CompStale, CompData and snoops. It takes SnpResp, SnpRespPull, CompAck, WrData and SnpRespData. Any other opcode on an inbound port, and any SnpResp, SnpRespPull, CompAck or data beat that its HTID's tracker does not expect, is dropped and logged (class UNEXPECTED_RSP or UNEXPECTED_DAT) and still returns its credit. The home matches an answer to its transaction by HTID, not by source, except for the stash target's answers listed under Errors of a stash. A SnpResp, CompAck or data beat from a requester that the transaction did not ask, or a second answer to one snoop, is a protocol violation with an undefined result.
 
 Atomic requests
 ~~~~~~~~~~~~~~~
@@ -494,7 +494,7 @@ The recall is a transaction of its own with an HTID from the recall or shared po
 Uncorrectable entry
 ~~~~~~~~~~~~~~~~~~~
 
-A way with an uncorrectable error is a wildcard. It is never a victim, and it stays a wildcard until the next reset sweep. A request whose line misses every good way of a set that holds a wildcard treats the line as present everywhere. The home sends SnpCleanInv to every online requester, the requester included, with acks to home, writes any dirty data to memory, and then serves the request as a miss (memory read and a new entry in a good way). An atomic is the exception. It reads memory alongside the broadcast, takes any dirty data as its old line, and creates no entry. The error is logged once it is found (class SF_UNCORRECTABLE), and a line found in a good way is served normally.
+A way with an uncorrectable error is a wildcard. It is never a victim, and it stays a wildcard until the next reset sweep. A request whose line misses every good way of a set that holds a wildcard treats the line as present everywhere. This holds for every request except an atomic and a StashOnce, an Evict and a WriteBack included. The home sends SnpCleanInv to every online requester, the requester included, with acks to home, writes any dirty data to memory, and then serves the request as a miss (memory read and a new entry in a good way). An atomic is the exception. It reads memory alongside the broadcast, takes any dirty data as its old line, and creates no entry. The error is logged once it is found (class SF_UNCORRECTABLE), and a line found in a good way is served normally. When every way of the set is a wildcard, the request is served as a miss without an entry, because the wildcard already counts as holding every bit, and a stash that it carries is dropped.
 
 Errors
 ~~~~~~
@@ -596,7 +596,7 @@ Stash requests and messages
 
 A request carries a stash in one of two ways. A WriteUniqueFull or WriteUniquePtl with ``stash_valid`` set asks the home to send the written line to T. StashOnceShared and StashOnceUnique are dataless requests that ask the home to bring the line into T's cache, in S or E for StashOnceShared and in E for StashOnceUnique. ``stash_tgt`` names T in both cases. A StashOnce always carries a stash, and the home ignores its ``stash_valid`` and its address bits 5:0. For every other opcode both stash fields must be 0, and the home ignores them.
 
-The home offers the line to T with SnpStashUnique or SnpStashShared. It sends a stash snoop only to a T whose bit is clear or that has already answered the write's own snoop of the line, so T holds the line in I when the snoop arrives. T declines with SnpResp (state I, no flags) or accepts with SnpRespPull, which carries a ``txn_id`` of T's choice. After a pull the home sends the line to T as CompData with that ``txn_id``, the stash's HTID, the granted state and ``ack_cnt`` 0, and T answers with CompAck as after a read. Requester rules 8 and 9 say when T may pull. A request counts as outstanding there from the cycle it is sent until the requester has the last message that the home owes it for that request. T answers every stash snoop without waiting for any request of its own, as rule 1 requires.
+The home offers the line to T with SnpStashUnique or SnpStashShared. It sends a stash snoop only to a T whose bit is clear or that has already answered the write's own snoop of the line, so T holds the line in I when the snoop arrives. T has answered once its SnpResp is in, and its SnpRespData beats may still follow the stash snoop. T declines with SnpResp (state I, no flags) or accepts with SnpRespPull, which carries a ``txn_id`` of T's choice. After a pull the home sends the line to T as CompData with that ``txn_id``, the stash's HTID, the granted state and ``ack_cnt`` 0, and T answers with CompAck as after a read. Requester rules 8 and 9 say when T may pull. A request counts as outstanding there from the cycle it is sent until the requester has the last message that the home owes it for that request. T answers every stash snoop without waiting for any request of its own, as rule 1 requires.
 
 For example, requester 2 writes line L with a WriteUniqueFull naming requester 5, and no cache holds L. In its decision the home sends DBIDResp to 2 and SnpStashUnique to 5, and writes an entry with 5's bit. Requester 5 has no request for L and a free buffer, so it answers SnpRespPull with ``txn_id`` 0x31. Once both WrData beats and the pull are in, the home sends the line to 5 as CompData with ``txn_id`` 0x31 and state E, and writes it to memory. Requester 2 gets its Comp after the B, requester 5 sends CompAck, and the line ends with P = {5} and owner 5.
 
@@ -627,7 +627,7 @@ The home sends the CompData to T once T has pulled, every snoop answer of the tr
 Dropped stashes
 ~~~~~~~~~~~~~~~
 
-The home drops a stash in its decision in the cases below. It then sends no stash snoop, sets no bit for T and reads no memory for the stash, and it serves the request by its own row as if it carried no stash, so a StashOnce gets its Comp and nothing else. The drop itself never sets ``err``. STASH_DROP counts every drop.
+The home drops a stash in its decision in the cases below. A write stash whose line misses every good way of a set with a wildcard is decided, stash included, when it is served as a miss after the broadcast. It then sends no stash snoop, sets no bit for T and reads no memory for the stash, and it serves the request by its own row as if it carried no stash, so a StashOnce gets its Comp and nothing else. The drop itself never sets ``err``. STASH_DROP counts every drop.
 
 =========================================================  ============
 Condition in the decision                                  Logged as
@@ -757,7 +757,7 @@ When the first transaction of a chain of same-line requests receives the last an
 
 The budget is on the successor's first snoop or AR, whichever leaves first. A successor whose decision sends neither, such as a WriteBack or an Evict, is not bound by it. For example, a ReadUnique from requester 1 waits behind a ReadUnique from requester 0 that the home served from memory. Requester 0's CompAck arrives in cycle 100 while the pipeline is idle, the HANDOFF op issues in cycle 100 and decides for requester 1 in cycle 104, and the SnpFwdUnique to requester 0 leaves in cycle 105. Had the snoop fan-out still been sending another transaction's invalidations in cycle 104, the snoop would have left later and the budget would not apply.
 
-A transaction whose last answer is the B of its memory write (a WriteBack, a WriteUnique, a clean request that wrote data, a recall, or the atomic that ends a run) does not hand off. It closes after the B, and any Comp it owes after the B leaves first. When that B is in cycle t, the next request of the line sends its first message (snoop, AR or DBIDResp) by cycle t + 16 under the same conditions. For example, a ReadShared that waits behind a WriteBack sends its AR 10 cycles after the WriteBack's B, and one behind a WriteUniqueFull 16 cycles after it.
+A transaction whose last answer is the B of its memory write (a WriteBack, a WriteUnique, a clean request that wrote data, a recall, or the atomic that ends a run) does not hand off. It closes after the B, and any Comp it owes after the B leaves first. When that B is in cycle t, the next request of the line sends its first snoop or AR by cycle t + 16, or its DBIDResp by cycle t + 17, under the same conditions. For example, a ReadShared that waits behind a WriteBack sends its AR 10 cycles after the WriteBack's B, and one behind a WriteUniqueFull 16 cycles after it.
 
 A transaction closes once it waits for nothing more: every answer it expects, its data, its memory read or write with the B, its last snoop filter write and every message it owes. Its tracker is freed in the cycle after the close, and a successor that the line was not handed to starts then. The home closes at most one transaction a cycle and takes them in turn, from the tracker above the one closed last. A transaction that can close is therefore closed within N_TRK cycles, not counting the cycles in which a recall start is held back, as described next.
 
@@ -926,7 +926,7 @@ WI_THROTTLE     10:8  LIMIT        4      at most LIMIT request credits outstand
 QOS_AGE         7:0   LIMIT        64     cycles a buffered request waits before it is raised to the top QoS class, 0 turns promotion off
 ==============  ====  ===========  =====  ===============================================================================================
 
-A disabled way is still looked up, so a line in it is found and served as usual. When every good way of a set is disabled, the mask is ignored for that set. With FORCE_BCAST set, every transaction whose row of the outcome table sends SnpInv, and every victim recall, sends it to every online requester except the requester of a ReadUnique or Upgrade and the owner that gets a forwarding or cleaning snoop. A requester whose own bit is set is still snooped by a WriteUnique or CleanInvalid, and the requester of an atomic is snooped whether its bit is set or not. ``ack_cnt`` counts every SnpInv sent with acks to the requester, and each online requester that does not hold the line answers from state I. The throttle counts the credits that the requester holds plus its buffered requests. It withholds credit returns while that count is at LIMIT and never takes back a credit already returned, so lowering LIMIT takes effect as the requester spends its credits. Raising LIMIT, or clearing EN, returns the withheld credits at once. The home pulses ``s_req_crd_rtn[r]`` once a cycle, starting within 4 cycles after the write completes, until the count reaches the new limit (four with the throttle off). For example, a requester that has spent every credit under a LIMIT of 0 gets three pulses in a row when LIMIT is raised to 3. A throttled requester that enters the domain gets LIMIT credits rather than four.
+A disabled way is still looked up, so a line in it is found and served as usual. When every good way of a set is disabled, the mask is ignored for that set. With FORCE_BCAST set, every transaction whose row of the outcome table sends SnpInv, and every victim recall, sends it to every online requester except the requester of a ReadUnique or Upgrade and the owner that gets a forwarding or cleaning snoop. This holds for such a row whenever the line has an entry, even when the row's own SnpInv targets are none, and a line with no entry gets no SnpInv from it. The requester of a WriteUnique, CleanInvalid or atomic is snooped whether its bit is set or not. ``ack_cnt`` counts every SnpInv sent with acks to the requester, and each online requester that does not hold the line answers from state I. The throttle counts the credits that the requester holds plus its buffered requests. It withholds credit returns while that count is at LIMIT and never takes back a credit already returned, so lowering LIMIT takes effect as the requester spends its credits. Raising LIMIT, or clearing EN, returns the withheld credits at once. Writing another requester into REQ releases the first one's withheld credits at once, as clearing EN does, and the new one keeps the credits it holds. The home pulses ``s_req_crd_rtn[r]`` once a cycle, starting within 4 cycles after the write completes, until the count reaches the new limit (four with the throttle off). For example, a requester that has spent every credit under a LIMIT of 0 gets three pulses in a row when LIMIT is raised to 3. A throttled requester that enters the domain gets LIMIT credits rather than four.
 
 Stash control
 ~~~~~~~~~~~~~
@@ -968,8 +968,8 @@ Register  Level
 ========  =========================================================================
 HWM_TRK   allocated trackers, recall trackers included
 HWM_RD    AXI reads whose AR has been sent and whose last R beat has not been taken
-HWM_SNPQ  snoop flits waiting in the snoop fan-out for a credit or their turn
-HWM_EGRQ  response and data messages waiting in egress
+HWM_SNPQ  snoop flits decided and not yet sent, saturating at 2 x N_TRK - 1
+HWM_EGRQ  response and data messages in the egress queues, not a Comp or CompData still held by its tracker
 ========  =========================================================================
 
 Event counters

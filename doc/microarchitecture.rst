@@ -468,7 +468,7 @@ Setting                     Value                                 Why
 corners                     WC (SS, 0.63 V) and BC (FF, 0.77 V)   setup is closed at WC and hold at BC, the RAM macros have one timing view for both
 core utilization            50% small, 60% large                  the large build is mostly RAM, and both leave rows about three times the cell area
 placement density           0.60                                  the platform's value
-macro halo                  2 um                                  keeps the rows off the macro edges without wide channels
+macro halo                  2 um, 5 um in the large build         keeps the rows off the macro edges without wide channels
 RAM macros                  the masters found in the netlist      the PDK has no GDS of them, so the merge keeps them as empty cells
 reset                       untimed until clock tree synthesis    see below
 macro pin columns           midway between M5 tracks              see below
