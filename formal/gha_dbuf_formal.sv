@@ -33,6 +33,8 @@ module gha_dbuf_formal #(
     input wire alloc_stash,
     input wire slot_clear_valid,
     input wire [$clog2(N_TRK)-1:0] slot_clear_trk,
+    input wire slot_reset_valid,
+    input wire [$clog2(N_TRK)-1:0] slot_reset_trk,
     input wire [N_TRK-1:0] expect_wrdata,
     input wire [N_TRK-1:0] expect_snpdata,
     input wire rda_valid,
@@ -122,6 +124,8 @@ module gha_dbuf_formal #(
       .alloc_stash(alloc_stash),
       .slot_clear_valid(slot_clear_valid),
       .slot_clear_trk(slot_clear_trk),
+      .slot_reset_valid(slot_reset_valid),
+      .slot_reset_trk(slot_reset_trk),
       .expect_wrdata(expect_wrdata),
       .expect_snpdata(expect_snpdata),
       .wrdata_done_valid(wrdata_done_valid),
@@ -241,6 +245,7 @@ module gha_dbuf_formal #(
       assume (watched_open || !s_dat_valid || s_dat_htid != SLOT);
       assume (expect_wrdata[SLOT] && expect_snpdata[SLOT]);
       assume (!slot_clear_valid || slot_clear_trk != SLOT);
+      assume (!slot_reset_valid || slot_reset_trk != SLOT);
       assume (!ex_valid || (ex_trk != SLOT && (!ex_pass || ex_pass_trk != SLOT)));
     end
     if (WATCH_STASH) begin
@@ -651,6 +656,7 @@ module gha_dbuf_formal #(
       assume (!s_dat_valid || !s_dat_poison);
       assume (!r_wr_valid || !r_wr_poison);
       assume (!slot_clear_valid);
+      assume (!slot_reset_valid);
       assume (!alloc_valid || !live[alloc_trk]);
       assume (!s_dat_valid || (port_in_range && live[port_slot]));
       assume (!r_wr_valid || live[r_wr_trk]);

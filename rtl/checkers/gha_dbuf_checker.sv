@@ -28,6 +28,8 @@ module gha_dbuf_checker #(
 
     input logic slot_clear_valid,
     input logic [$clog2(N_TRK)-1:0] slot_clear_trk,
+    input logic slot_reset_valid,
+    input logic [$clog2(N_TRK)-1:0] slot_reset_trk,
 
     input logic wrdata_done_valid,
     input logic [$clog2(N_TRK)-1:0] wrdata_done_trk,
@@ -162,6 +164,10 @@ module gha_dbuf_checker #(
         wr_reported[slot_clear_trk]  <= 1'b0;
         snp_reported[slot_clear_trk] <= 1'b0;
       end
+      if (slot_reset_valid) begin
+        wr_reported[slot_reset_trk]  <= 1'b0;
+        snp_reported[slot_reset_trk] <= 1'b0;
+      end
     end
   end
 
@@ -210,6 +216,8 @@ bind gha_dbuf gha_dbuf_checker #(
     .rdb_data_valid    (rdb_data_valid),
     .slot_clear_valid  (slot_clear_valid),
     .slot_clear_trk    (slot_clear_trk),
+    .slot_reset_valid  (slot_reset_valid),
+    .slot_reset_trk    (slot_reset_trk),
     .wrdata_done_valid (wrdata_done_valid),
     .wrdata_done_trk   (wrdata_done_trk),
     .snpdata_done_valid(snpdata_done_valid),

@@ -26,6 +26,8 @@ module gha_dbuf_merge_checker #(
     input logic alloc_stash,
     input logic slot_clear_valid,
     input logic [$clog2(N_TRK)-1:0] slot_clear_trk,
+    input logic slot_reset_valid,
+    input logic [$clog2(N_TRK)-1:0] slot_reset_trk,
     input logic [N_TRK-1:0] expect_wrdata,
     input logic [N_TRK-1:0] expect_snpdata,
     input logic wrdata_done_valid,
@@ -139,6 +141,14 @@ module gha_dbuf_merge_checker #(
         memory_failed[slot_clear_trk] <= 1'b0;
         wr_done[slot_clear_trk] <= 1'b0;
         snp_done[slot_clear_trk] <= 1'b0;
+      end
+      if (slot_reset_valid) begin
+        wr_got[slot_reset_trk] <= '0;
+        snp_got[slot_reset_trk] <= '0;
+        memory_written[slot_reset_trk] <= '0;
+        memory_failed[slot_reset_trk] <= 1'b0;
+        wr_done[slot_reset_trk] <= 1'b0;
+        snp_done[slot_reset_trk] <= 1'b0;
       end
     end
   end
@@ -265,6 +275,8 @@ bind gha_dbuf gha_dbuf_merge_checker #(
     .alloc_stash(alloc_stash),
     .slot_clear_valid(slot_clear_valid),
     .slot_clear_trk(slot_clear_trk),
+    .slot_reset_valid(slot_reset_valid),
+    .slot_reset_trk(slot_reset_trk),
     .expect_wrdata(expect_wrdata),
     .expect_snpdata(expect_snpdata),
     .wrdata_done_valid(wrdata_done_valid),

@@ -48,6 +48,8 @@ module gha_dbuf #(
     input wire alloc_stash,
     input wire slot_clear_valid,
     input wire [$clog2(N_TRK)-1:0] slot_clear_trk,
+    input wire slot_reset_valid,
+    input wire [$clog2(N_TRK)-1:0] slot_reset_trk,
     input wire [N_TRK-1:0] expect_wrdata,
     input wire [N_TRK-1:0] expect_snpdata,
 
@@ -619,9 +621,10 @@ module gha_dbuf #(
       failed_next[ex_wr_trk] = ex_pass_failed;
     end
 
-    // slot cleared between trackers
+    // slot cleared between trackers, and after a wildcard broadcast whose request is retried
     for (slot = 0; slot < N_TRK; slot = slot + 1) begin
-      if (slot_clear_valid && (slot_clear_trk == slot[TRK_W-1:0])) begin
+      if ((slot_clear_valid && (slot_clear_trk == slot[TRK_W-1:0])) ||
+          (slot_reset_valid && (slot_reset_trk == slot[TRK_W-1:0]))) begin
         seen_wr_next[slot*BEATS+:BEATS] = {BEATS{1'b0}};
         seen_snp_next[slot*BEATS+:BEATS] = {BEATS{1'b0}};
         written_wr_next[slot*BEATS+:BEATS] = {BEATS{1'b0}};

@@ -464,6 +464,8 @@ module gha_top #(
   // data buffer
   wire slot_clear_valid;
   wire [TRK_W-1:0] slot_clear_trk;
+  wire slot_reset_valid;
+  wire [TRK_W-1:0] slot_reset_trk;
   wire [N_TRK-1:0] expect_wrdata;
   wire [N_TRK-1:0] expect_snpdata;
   wire wrdata_done_valid;
@@ -1014,6 +1016,8 @@ module gha_top #(
       .egr2_ready(egr2_ready),
       .slot_clear_valid(slot_clear_valid),
       .slot_clear_trk(slot_clear_trk),
+      .slot_reset_valid(slot_reset_valid),
+      .slot_reset_trk(slot_reset_trk),
       .expect_wrdata(expect_wrdata),
       .expect_snpdata(expect_snpdata),
       .rc_done_valid(rc_done_valid),
@@ -1365,6 +1369,8 @@ module gha_top #(
       .alloc_stash(alloc_stash),
       .slot_clear_valid(slot_clear_valid),
       .slot_clear_trk(slot_clear_trk),
+      .slot_reset_valid(slot_reset_valid),
+      .slot_reset_trk(slot_reset_trk),
       .expect_wrdata(expect_wrdata),
       .expect_snpdata(expect_snpdata),
       .wrdata_done_valid(wrdata_done_valid),

@@ -162,6 +162,8 @@ module gha_trk #(
     input wire dat_poison,
     output wire slot_clear_valid,
     output wire [$clog2(N_TRK)-1:0] slot_clear_trk,
+    output wire slot_reset_valid,
+    output wire [$clog2(N_TRK)-1:0] slot_reset_trk,
     output wire [N_TRK-1:0] expect_wrdata,
     output wire [N_TRK-1:0] expect_snpdata,
 
@@ -699,6 +701,8 @@ module gha_trk #(
       .rc_done_miss_trk(rc_done_miss_trk),
       .retry_valid(retry_valid),
       .retry_trk(retry_trk),
+      .slot_reset_valid(slot_reset_valid),
+      .slot_reset_trk(slot_reset_trk),
       .expect_wrdata(expect_wrdata),
       .expect_snpdata(expect_snpdata),
       .ack_error_valid(ack_error_valid),

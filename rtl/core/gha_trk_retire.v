@@ -161,6 +161,8 @@ module gha_trk_retire #(
     output reg [$clog2(N_TRK)-1:0] rc_done_miss_trk,
     output reg retry_valid,
     output reg [$clog2(N_TRK)-1:0] retry_trk,
+    output reg slot_reset_valid,
+    output reg [$clog2(N_TRK)-1:0] slot_reset_trk,
 
     output wire [N_TRK-1:0] expect_wrdata,
     output wire [N_TRK-1:0] expect_snpdata,
@@ -327,6 +329,7 @@ module gha_trk_retire #(
   reg [TRK_W-1:0] rc_mid_miss_reg;
   reg retry_sel_valid_reg;
   reg [TRK_W-1:0] retry_sel_trk_reg;
+  reg retry_sel_wild_reg;
 
   wire mw_out_load = !mw_valid || mw_ready;
   wire mw_sel_load = !mw_sel_valid_reg || mw_out_load;
@@ -596,9 +599,15 @@ module gha_trk_retire #(
           if (upd_hit && upd_wildcard) begin
             wildcard_reg <= 1'b1;
           end
+          // The retry serves the request as a miss, so the broadcast's answers and its write of
+          // the dirty data are dropped here. The data buffer slot is cleared behind the retry pick.
           if (wc_fire) begin
             wildcard_done_reg <= 1'b1;
             retry_pend_reg <= 1'b1;
+            with_data_reg <= 1'b0;
+            snpdata_got_reg <= 1'b0;
+            from_buf_reg <= 1'b0;
+            pass_dirty_reg <= 1'b0;
           end
           if (wc_fire) begin
             wc_retry_req_reg <= 1'b1;
@@ -617,6 +626,9 @@ module gha_trk_retire #(
             end
             if (wr_hit) begin
               wr_pend_reg <= 1'b0;
+            end
+            if (wc_fire) begin
+              mw_started_reg <= 1'b0;
             end
           end
 
@@ -895,17 +907,25 @@ module gha_trk_retire #(
   end
 
   // retries
+  // A finished broadcast also clears its data buffer slot, long before the retry's decision can
+  // ask for WrData or a read. A direct retry keeps its slot, whose read has already left.
   always @(posedge clk) begin
     if (!rst_n) begin
       retry_sel_valid_reg <= 1'b0;
       retry_sel_trk_reg <= {TRK_W{1'b0}};
+      retry_sel_wild_reg <= 1'b0;
       retry_valid <= 1'b0;
       retry_trk <= {TRK_W{1'b0}};
+      slot_reset_valid <= 1'b0;
+      slot_reset_trk <= {TRK_W{1'b0}};
     end else begin
       retry_sel_valid_reg <= direct_retry || wc_pick_valid;
       retry_sel_trk_reg <= direct_retry ? upd_trk : wc_pick_index;
+      retry_sel_wild_reg <= !direct_retry && wc_pick_valid;
       retry_valid <= retry_sel_valid_reg;
       retry_trk <= retry_sel_trk_reg;
+      slot_reset_valid <= retry_sel_wild_reg;
+      slot_reset_trk <= retry_sel_trk_reg;
     end
   end
 

@@ -115,6 +115,8 @@ module tb_dbuf;
   logic alloc_stash;
   logic slot_clear_valid;
   logic [TRK_W-1:0] slot_clear_trk;
+  logic slot_reset_valid;
+  logic [TRK_W-1:0] slot_reset_trk;
   logic [N_TRK-1:0] expect_wrdata;
   logic [N_TRK-1:0] expect_snpdata;
   logic wrdata_done_valid;
@@ -186,6 +188,8 @@ module tb_dbuf;
       .alloc_stash       (alloc_stash),
       .slot_clear_valid  (slot_clear_valid),
       .slot_clear_trk    (slot_clear_trk),
+      .slot_reset_valid  (slot_reset_valid),
+      .slot_reset_trk    (slot_reset_trk),
       .expect_wrdata     (expect_wrdata),
       .expect_snpdata    (expect_snpdata),
       .wrdata_done_valid (wrdata_done_valid),
@@ -249,6 +253,7 @@ module tb_dbuf;
   bit snp_reported[N_TRK];
   int r_written[N_TRK];
   int reads_left[N_TRK];
+  bit retry_after[N_TRK];
   int slots_open;
 
   // atomic slots: the line seen by each, operands and what the buffer reports
@@ -274,6 +279,7 @@ module tb_dbuf;
   read_t b_queue[$];
   int expected_src[$];
   int clear_queue[$];
+  int reset_queue[$];
   alloc_t alloc_queue[$];
   read_t old_queue[$];
 
@@ -296,6 +302,7 @@ module tb_dbuf;
   int stash_r_waits;
   int full_line_reads;
   int reserved_slots;
+  int retried_slots;
 
   function automatic void check(input bit ok, input string what);
     if (ok) begin
@@ -396,6 +403,7 @@ module tb_dbuf;
     r_wr_valid = 1'b0;
     alloc_valid = 1'b0;
     slot_clear_valid = 1'b0;
+    slot_reset_valid = 1'b0;
     expect_wrdata = '0;
     expect_snpdata = '0;
     rda_valid = 1'b0;
@@ -511,6 +519,23 @@ module tb_dbuf;
       if (clear_queue.size() > 0) begin
         slot_clear_valid <= 1'b1;
         slot_clear_trk   <= TRK_W'(clear_queue.pop_front());
+      end
+    end
+  end
+
+  // A slot whose broadcast has ended is cleared for the retry of its request, which keeps the
+  // tracker and its allocation.
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      slot_reset_valid <= 1'b0;
+    end else begin
+      slot_reset_valid <= 1'b0;
+      if (reset_queue.size() > 0) begin
+        int slot;
+        slot = reset_queue.pop_front();
+        slot_reset_valid <= 1'b1;
+        slot_reset_trk   <= TRK_W'(slot);
+        retry_after[slot] = 1'b0;
       end
     end
   end
@@ -659,7 +684,8 @@ module tb_dbuf;
         reads_left[slot]--;
         if (reads_left[slot] == 0) begin
           kind[slot] = SLOT_IDLE;
-          clear_queue.push_back(slot);
+          if (retry_after[slot]) reset_queue.push_back(slot);
+          else clear_queue.push_back(slot);
           slots_open--;
         end
       end
@@ -777,7 +803,8 @@ module tb_dbuf;
 
   // open a slot as the trackers would at allocation
   task automatic open_slot(input int slot, input slot_kind_e slot_kind, input bit with_wr,
-                           input bit with_snp, input bit is_partial, input bit with_stash = 1'b0);
+                           input bit with_snp, input bit is_partial, input bit with_stash = 1'b0,
+                           input bit allocate = 1'b1);
     kind[slot] = slot_kind;
     want_wr[slot] = with_wr;
     want_snp[slot] = with_snp;
@@ -802,8 +829,12 @@ module tb_dbuf;
     end
     expect_wrdata[slot]  <= with_wr;
     expect_snpdata[slot] <= with_snp;
-    alloc_queue.push_back('{slot: slot, partial: is_partial, atomic: 1'b0, stash: with_stash});
-    wait_alloc();
+    if (allocate) begin
+      alloc_queue.push_back('{slot: slot, partial: is_partial, atomic: 1'b0, stash: with_stash});
+      wait_alloc();
+    end else begin
+      @(posedge clk);
+    end
   endtask
 
   function automatic flit_t message_beat(input int slot, input bit snoop, input int beat,
@@ -891,6 +922,38 @@ module tb_dbuf;
     send_flits(flits);
     if (with_wr && with_snp) merged_orders++;
     wait_idle(order);
+  endtask
+
+  // A write that met a wildcard: the broadcast's owner data is written to memory, the slot is
+  // cleared for the retry, and the retry's WrData then goes out alone with its own strobes.
+  task automatic directed_retry(input int slot, input bit is_partial, input int max_gap);
+    flit_t flits[$];
+    int start;
+    open_slot(slot, SLOT_MESH, 1'b0, 1'b1, is_partial);
+    retry_after[slot] = 1'b1;
+    flits.push_back(message_beat(slot, 1'b1, 1, $urandom_range(max_gap)));
+    flits.push_back(message_beat(slot, 1'b1, 0, $urandom_range(max_gap)));
+    send_flits(flits);
+    start = cycle;
+    while (retry_after[slot] || kind[slot] != SLOT_IDLE) begin
+      @(posedge clk);
+      if (cycle - start > TIMEOUT_CYCLES) begin
+        $error("slot %0d: no reset after its broadcast", slot);
+        $finish;
+      end
+    end
+    @(posedge clk);
+    open_slot(slot, SLOT_MESH, 1'b1, 1'b0, is_partial, 1'b0, 1'b0);
+    for (int beat = 0; beat < 2; beat++) begin
+      if (wr_sent_be[slot][beat] == '1) wr_sent_be[slot][beat] = ~beat_be_t'(1 << beat);
+      wr_be[slot][beat] = is_partial ? wr_sent_be[slot][beat] : '1;
+    end
+    flits.delete();
+    flits.push_back(message_beat(slot, 1'b0, 0, $urandom_range(max_gap)));
+    flits.push_back(message_beat(slot, 1'b0, 1, $urandom_range(max_gap)));
+    send_flits(flits);
+    retried_slots++;
+    wait_idle("retry after a broadcast");
   endtask
 
   // A partial write with a stash in a fixed arrival order such as "R0W1S0R1W0S1", each beat
@@ -1606,6 +1669,7 @@ module tb_dbuf;
     stash_r_waits = 0;
     full_line_reads = 0;
     reserved_slots = 0;
+    retried_slots = 0;
     rerouted = 0;
     r_held = 0;
 
@@ -1656,6 +1720,12 @@ module tb_dbuf;
     slot = (slot + 2) % N_TRK;
     directed_order(slot, "W1W0S1S0", 1'b1, 1'b1, 1, 1'b1, 1'b0);
     slot = (slot + 2) % N_TRK;
+
+    // a write retried after its broadcast, partial and full
+    for (int variant = 0; variant < 4; variant++) begin
+      directed_retry(slot, variant < 2, (variant % 2) * 3);
+      slot = (slot + 2) % N_TRK;
+    end
 
     // a partial write with a stash: every arrival order of WrData, owner data and R, with and
     // without owner data, reads good and failed on either beat, and poisoned messages
@@ -1708,6 +1778,7 @@ module tb_dbuf;
     check(r_refused > 0, "no R beat waited for a mesh write");
     check(r_with_mesh > 0, "no R beat was written beside a mesh beat");
     check(full_line_reads > 0, "no full-line WrData with partial byte enables was read back");
+    check(retried_slots == 4, "not every write was retried after its broadcast");
     check(stash_lines > 0 && stash_failed_lines > 0, "no stash line, or none after a failed read");
     check(stash_poisoned_beats > 0, "no poisoned CompData beat of a stash");
     check(stash_r_merged > 0 && stash_r_direct > 0, "stash R beats not both merged and direct");

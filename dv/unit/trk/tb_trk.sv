@@ -360,6 +360,8 @@ module tb_trk;
       .dat_poison(dat_poison),
       .slot_clear_valid(slot_clear_valid),
       .slot_clear_trk(slot_clear_trk),
+      .slot_reset_valid(),
+      .slot_reset_trk(),
       .expect_wrdata(expect_wrdata),
       .expect_snpdata(expect_snpdata),
       .rd_done_valid(rd_done_valid),
@@ -1700,7 +1702,9 @@ module tb_trk;
       else if (m_wild[t] && !m_wild_done[t]) begin
         if (m_snp_pend[t] || m_snpdata_pend[t] || m_mw_need[t] || m_wr_pend[t])
           fail($sformatf("wildcard retry for %0d before its broadcast finished", t));
+        // the retry is decided afresh, and its own snoop round has no data from the broadcast
         m_wild_done[t] = 1'b1;
+        m_with_data[t] = 1'b0;
       end else fail($sformatf("retry for %0d not expected", t));
       m_retry_wait[t] = 1'b1;
       retry_q.push_back(t);
