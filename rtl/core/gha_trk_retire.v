@@ -473,8 +473,10 @@ module gha_trk_retire #(
       wire [ERR_W-1:0] data_err = (err_reg == `GHA_ERR_OK) ? `GHA_ERR_DATA : err_reg;
       // The completion of an atomic has left before its B, whose error is only logged.
       // The read of a stash only completes T's line, so its error leaves the requester's err alone.
-      wire data_bad = (rd_hit && rd_done_err && !stash_live[e]) || (wr_hit && wr_done_err && !is_atomic) ||
-          (wrdata_hit && dat_poison) || (exec_hit && exec_done_err);
+      // An atomic takes its err from the data buffer's report alone, because owner data can make
+      // its line whole without the failed read.
+      wire data_bad = (rd_hit && rd_done_err && !stash_live[e] && !is_atomic) ||
+          (wr_hit && wr_done_err && !is_atomic) || (wrdata_hit && dat_poison) || (exec_hit && exec_done_err);
 
       always @(posedge clk) begin
         if (!rst_n || free_hit) begin
