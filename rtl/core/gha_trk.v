@@ -153,8 +153,13 @@ module gha_trk #(
     input wire [$clog2(N_TRK)-1:0] stash_rsp_trk,
     input wire stash_rsp_pull,
     input wire [`GHA_TXN_W-1:0] stash_rsp_txn,
+    input wire stash_snp_valid,
+    input wire [$clog2(N_TRK)-1:0] stash_snp_trk,
+    input wire resp_with_data,
 
     // data buffer
+    input wire dat_valid,
+    input wire [`GHA_NODE_W-1:0] dat_src,
     input wire wrdata_done_valid,
     input wire [$clog2(N_TRK)-1:0] wrdata_done_trk,
     input wire snpdata_done_valid,
@@ -563,6 +568,16 @@ module gha_trk #(
   wire [N_TRK-1:0] retry_pend;
   // verilator lint_on UNUSEDSIGNAL
 
+  // a data beat from a requester, which can be a stash target
+  wire dat_from_req;
+  generate
+    if (NODE_W > REQ_W) begin : g_dat_src_range
+      assign dat_from_req = dat_valid && (dat_src[NODE_W-1:REQ_W] == {(NODE_W - REQ_W) {1'b0}});
+    end else begin : g_dat_src_full
+      assign dat_from_req = dat_valid;
+    end
+  endgenerate
+
   gha_trk_retire #(
       .N_REQ(N_REQ),
       .N_TRK(N_TRK)
@@ -589,6 +604,8 @@ module gha_trk #(
       .stash_grant_e(stash_grant_e),
       .stash_tgt_flat(stash_tgt_flat),
       .stash_txn_flat(stash_txn_flat),
+      .stash_snp_valid(stash_snp_valid),
+      .stash_snp_trk(stash_snp_trk),
       .upd_valid(upd_valid),
       .upd_trk(upd_trk),
       .upd_ack_pend(upd_ack_pend),
@@ -642,6 +659,10 @@ module gha_trk #(
       .ack_valid(ack_valid),
       .ack_trk(ack_trk),
       .ack_src(ack_src),
+      .resp_valid(resp_valid),
+      .resp_with_data(resp_with_data),
+      .dat_valid(dat_from_req),
+      .dat_src(dat_src[REQ_W-1:0]),
       .wrdata_done_valid(wrdata_done_valid),
       .wrdata_done_trk(wrdata_done_trk),
       .snpdata_done_valid(snpdata_done_valid),

@@ -31,6 +31,8 @@ module gha_trk_retire #(
     input wire [N_TRK-1:0] stash_grant_e,
     input wire [N_TRK*$clog2(N_REQ)-1:0] stash_tgt_flat,
     input wire [N_TRK*`GHA_TXN_W-1:0] stash_txn_flat,
+    input wire stash_snp_valid,
+    input wire [$clog2(N_TRK)-1:0] stash_snp_trk,
 
     // S5 decision
     input wire upd_valid,
@@ -92,6 +94,10 @@ module gha_trk_retire #(
     input wire ack_valid,
     input wire [$clog2(N_TRK)-1:0] ack_trk,
     input wire [$clog2(N_REQ)-1:0] ack_src,
+    input wire resp_valid,
+    input wire resp_with_data,
+    input wire dat_valid,
+    input wire [$clog2(N_REQ)-1:0] dat_src,
     input wire wrdata_done_valid,
     input wire [$clog2(N_TRK)-1:0] wrdata_done_trk,
     input wire snpdata_done_valid,
@@ -370,6 +376,8 @@ module gha_trk_retire #(
       wire pass_from_hit = pass_go && (pass_from == index);
       wire pass_to_hit = pass_go && (pass_to == index);
       wire stash_ack_hit = ack_hit && stash_ack_ok[e];
+      wire stash_snp_hit = stash_snp_valid && (stash_snp_trk == index);
+      wire tgt_resp_hit = resp_valid && (ack_trk == index) && (ack_src == stash_tgt_arr[e]);
 
       reg decided_reg;
       reg snp_pend_reg;
@@ -414,6 +422,9 @@ module gha_trk_retire #(
       reg stash_ack_in_reg;
       reg stash_fin_due_reg;
       reg stash_rd_err_reg;
+      reg stash_snp_sent_reg;
+      reg tgt_data_reg;
+      reg tgt_beat_reg;
 
       // memory write once its data is in
       wire is_ptl = (opcode == `GHA_REQ_WRITE_UNIQUE_PTL);
@@ -478,6 +489,11 @@ module gha_trk_retire #(
       wire data_bad = (rd_hit && rd_done_err && !stash_live[e] && !is_atomic) ||
           (wr_hit && wr_done_err && !is_atomic) || (wrdata_hit && dat_poison) || (exec_hit && exec_done_err);
 
+      // T's data beats are refused once the stash snoop has left, unless T answered the write's
+      // own snoop with data. Those dirty beats can still follow the stash snoop, while any other
+      // beat from T then answers the stash snoop.
+      wire tgt_refused = stash_live[e] && (stash_snp_sent_reg || stash_snp_hit) && !tgt_data_reg;
+
       always @(posedge clk) begin
         if (!rst_n || free_hit) begin
           decided_reg <= 1'b0;
@@ -523,6 +539,9 @@ module gha_trk_retire #(
           stash_ack_in_reg <= 1'b0;
           stash_fin_due_reg <= 1'b0;
           stash_rd_err_reg <= 1'b0;
+          stash_snp_sent_reg <= 1'b0;
+          tgt_data_reg <= 1'b0;
+          tgt_beat_reg <= 1'b0;
         end else begin
           // decision at S5, or a recall started by the miss's own decision
           if (upd_hit) begin
@@ -699,6 +718,16 @@ module gha_trk_retire #(
           if (rd_hit && rd_done_err && is_stash_once) begin
             stash_rd_err_reg <= 1'b1;
           end
+
+          // stash snoop sent, T's own answer with data, T's beat on the data port
+          if (stash_snp_hit) begin
+            stash_snp_sent_reg <= 1'b1;
+          end
+          if (tgt_resp_hit && resp_with_data && stash_live[e] && snp_pend_reg) begin
+            tgt_data_reg <= 1'b1;
+          end
+          tgt_beat_reg <= dat_valid && (dat_src == stash_tgt_arr[e]) && tgt_refused;
+
           // The due bit is registered ahead of the pick, and an entry taken now must not stay due
           // while its hf_wait is still being set.
           stash_fin_due_reg <= stash_fin_due && !sf_taken[e];
@@ -754,7 +783,8 @@ module gha_trk_retire #(
           (rsp_owed_reg != 2'd0) || dat_owed_reg || stash_dat_req_reg || stash_dat_owed_reg;
       assign mem_settled[e] = !wrdata_pend_reg && !(with_data_reg && !snpdata_got_reg) && !rd_pend_reg && mw_all_done;
       assign expect_wrdata[e] = wrdata_pend_reg;
-      assign expect_snpdata[e] = snp_pend_reg || (with_data_reg && !snpdata_got_reg);
+      // The refusal is registered from the data port, so it lines up with the beat's decode.
+      assign expect_snpdata[e] = (snp_pend_reg || (with_data_reg && !snpdata_got_reg)) && !tgt_beat_reg;
 
       // Every wait cleared. An entry that is ready stays ready, because
       // nothing is sent to a tracker that waits for nothing.
