@@ -67,6 +67,15 @@ The response port arrives late in the cycle, so we do not let it reach the issue
 
 A successor never starts while its head still waits for data or for memory. Only a read expects a CompAck, so only a read hands off. A read that wrote memory (dirty data from a wildcard broadcast) gets its retry, and with it its CompData and CompAck, only after the B of that write. Every other head ends with a FINAL op, and its successor is woken when the head is freed, which needs the B. The bound checker asserts this for every handoff.
 
+A request whose line misses every good way of a set with a wildcard is decided twice. The first decision sends the broadcast, and the tracker writes any dirty data that it brings to memory. Once every answer, that data and its B are in, the tracker asks for a RETRY, and the retry's decision serves the request as a miss. The second decision must start from nothing, so the end of the broadcast clears the entry's snoop data flags, its memory write flag and the gathered from-buffer and pass-dirty results. Two cycles after the retry pick, the tracker also empties the entry's data buffer slot on a second clear port. The retry's own decision can only ask for WrData or a read several cycles later, at S5. For example, a WriteUniquePtl of a line behind a wildcard way first writes the owner's dirty line with every strobe. It then gets its DBIDResp from the retry, writes its own bytes with its own strobes, and sends its Comp after that second B. A miss that waits for a way is retried without a broadcast and keeps its slot, because its read has already left.
+
+=========================================  ===  ===================================================
+Signal                                     Dir  Meaning
+=========================================  ===  ===================================================
+``slot_clear_valid``, ``slot_clear_trk``   out  the entry is freed, and its slot is emptied
+``slot_reset_valid``, ``slot_reset_trk``   out  the entry's broadcast is done, and its slot is emptied for the retry
+=========================================  ===  ===================================================
+
 A miss that finds every candidate way of its set reserved, or no recall tracker free, waits for a retry. Its memory read has already left. The back-invalidation engine keeps the waiting misses in one queue in age order and sends only the oldest into the pipeline, as a RETRY op. If that retry fails again, the engine learns it six cycles after the grant and keeps the miss at the head, so the head is tried at most once every eight cycles. While any miss of a set waits, every other miss of that set (a new request, a woken successor or a handoff successor) leaves the ways alone and joins the queue behind it. The exception is a miss whose line already sits in an empty way of its own. Without that rule a stream of new misses could take each way as soon as its fill freed it, and the head could wait without bound.
 
 Within its set the head therefore only gains ways while it waits, and it takes the first way whose reservation ends. A reservation ends with its fill, one recall after the miss that made it, so the head waits at most the longest recall in progress in its set (the snoop round trip, the memory write and its B when the victim was dirty, and the fill op) plus eight cycles and any wait for a free recall tracker. A miss k places back in the queue waits at most k + 1 such times. We measured the wait from a miss's first failed decision to the decision that gave it a way in random_recall, seeds 37, 1, 2 and 3 of the small build. The longest was 38 cycles (48 before misses yielded to waiting ones), and no miss failed more than once. A variant of that run with a single set and snoop answers delayed by 20 to 80 cycles made no miss wait at all, so the bound has not been reached in simulation.
@@ -139,7 +148,7 @@ Signal                   Dir    Meaning
 ``exec_done_failed``     in     the line came from a failed memory read
 =======================  =====  ===================================================================
 
-As soon as the result is in, the completion is picked (AtomicStore Comp, or the single-beat CompData with the old value). It does not wait for memory, because every snoop answer is in and every later access to the line waits behind the atomic in its chain. An error in the B of the line write is therefore only logged (AXI_WRITE). A poisoned operand gives err DATA to its own atomic, and a poisoned line or a failed read gives err DATA to every atomic that works on the line. An appended atomic can see its poisoned operand before it is decided, so that error is kept.
+As soon as the result is in, the completion is picked (AtomicStore Comp, or the single-beat CompData with the old value). It does not wait for memory, because every snoop answer is in and every later access to the line waits behind the atomic in its chain. An error in the B of the line write is therefore only logged (AXI_WRITE). A poisoned operand gives err DATA to its own atomic, and a poisoned line or a failed read gives err DATA to every atomic that works on the line. An appended atomic can see its poisoned operand before it is decided, so that error is kept. The tracker takes an atomic's err from ``exec_done_err`` alone and never from its R beats, because owner data that makes the whole line leaves a failed read with nothing to spoil. For example, an AtomicLoad of a line that its owner holds in M executes on the owner's dirty beats even when both R beats come back with SLVERR. Its CompData carries the old value with err OK, the new line is written to memory, and the failed read is only logged (AXI_READ).
 
 Passing the line
 ~~~~~~~~~~~~~~~~
@@ -219,6 +228,18 @@ Each tracker entry keeps five stash fields: the stash is live (from the decision
 T's CompData is a second request of the entry at the deferred message pick (``egr2``), and the entry offers its own Comp first. It fires once T has pulled, every answer to the entry's own snoops and their data are in, the WrData is in, the last R beat is in, and T's entry has been written (no FILL, RETRY or wildcard broadcast pending). It does not wait for the B. After a failed read of a StashOnce it carries ``err`` DATA. A failed stash read leaves the writer's own ``err`` alone, because the writer's bytes still reach memory. The memory write of a WriteUniquePtl with a stash waits for its last R beat, which tells whether the line is whole.
 
 T's CompAck is taken when the entry waits for it, that is after its CompData has left, and ``ack_src`` is T. Any other CompAck is checked as before and logged as UNEXPECTED_RSP.
+
+The snoop unit drops a SnpResp with data from T to a stash snoop, and the tracker makes sure that its data beats are dropped as well. Up to the stash snoop, T can only be sending data for the write's own snoop. After it, a beat from T is taken only when T answered the write's own snoop with data, because the dirty beats of that answer can still follow the stash snoop. Every other beat from T answers the stash snoop and is refused. Each entry keeps two flags for this, set when its stash snoop leaves and when T's SnpResp to the entry's own snoop carries data. The refusal is registered from the data port's valid and source, and it masks the entry's ``expect_snpdata`` bit in the cycle in which the data buffer decodes the beat. The data buffer then drops the beat and logs UNEXPECTED_DAT with T as the source. Note that the rule relies on T sending the beats of its answers in order. A second copy of a beat that was already taken is dropped as before.
+
+For example, X holds L in M and W writes part of L with a stash to T, which holds nothing. T answers the stash snoop with a SnpResp with data and two SnpRespData beats before X has answered its SnpCleanInv. Both beats are dropped and logged with T as the source, and memory and T's CompData get W's bytes over X's line. Had T been the owner, its dirty beats for the SnpCleanInv would still be taken after the stash snoop had left.
+
+=============================================  ===  =================================================
+Signal                                         Dir  Meaning
+=============================================  ===  =================================================
+``stash_snp_valid``, ``stash_snp_trk``         in   a stash snoop leaves on the snoop port, and its HTID
+``resp_with_data``                             in   the SnpResp on the response port carries data
+``dat_valid``, ``dat_src``                     in   a beat on the data port, and its source
+=============================================  ===  =================================================
 
 The FINAL of a live stash is raised by the tracker, not by an answer. It is due once T has answered (its CompAck after a pull, or its decline), every own snoop answer and its data, the WrData, the last R beat and the B of the memory write are in, and T's entry has been written. The due bits are registered and picked round robin. A picked FINAL enters the handoff and finalize op queue through its head register in its pick cycle when no answer raises an op on the response port, and otherwise waits in a hold register for such a cycle. The set of the picked FINAL comes from a decoded select and enters the head's set register last, so the answer-raised path keeps its timing. When the last R beat is the last thing a stash waits for, its FINAL falls due in that beat's own cycle. The raise on the last SnpResp is masked for a live stash. A stash tracker never expects a CompAck of its own, so it never hands off, and its successor is woken at its free.
 
