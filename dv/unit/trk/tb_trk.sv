@@ -1320,8 +1320,8 @@ module tb_trk;
       exec_done_dirty = m_with_data[t];
       exec_done_failed = m_rd_failed[t];
       // an error the data buffer finds by itself, such as a poisoned line, and a failed read
-      // inherited along a run
-      if (chance(p_err) || m_rd_failed[t]) begin
+      // inherited along a run, unless owner data made the whole line
+      if (chance(p_err) || (m_rd_failed[t] && !m_with_data[t])) begin
         exec_done_err = 1'b1;
         m_err[t] = `GHA_ERR_DATA;
       end
@@ -1498,9 +1498,10 @@ module tb_trk;
       m_rd_pend[t] = 1'b0;
       if (chance(p_err)) begin
         rd_done_err = 1'b1;
-        // the read of a stash leaves the requester's err alone
+        // the read of a stash leaves the requester's err alone, and an atomic's err comes from
+        // the data buffer's execute report
         if (m_stash[t]) n_stash_rd_err++;
-        else m_err[t] = `GHA_ERR_DATA;
+        else if (!m_atomic[t]) m_err[t] = `GHA_ERR_DATA;
         m_rd_failed[t] = 1'b1;
         err_trks.push_back(t);
       end
