@@ -67,7 +67,7 @@ The response port arrives late in the cycle, so we do not let it reach the issue
 
 A successor never starts while its head still waits for data or for memory. Only a read expects a CompAck, so only a read hands off. A read that wrote memory (dirty data from a wildcard broadcast) gets its retry, and with it its CompData and CompAck, only after the B of that write. Every other head ends with a FINAL op, and its successor is woken when the head is freed, which needs the B. The bound checker asserts this for every handoff.
 
-A request whose line misses every good way of a set with a wildcard is decided twice. The first decision sends the broadcast, and the tracker writes any dirty data that it brings to memory. Once every answer, that data and its B are in, the tracker asks for a RETRY, and the retry's decision serves the request as a miss. The second decision must start from nothing, so the end of the broadcast clears the entry's snoop data flags, its memory write flag and the gathered from-buffer and pass-dirty results. Two cycles after the retry pick, the tracker also empties the entry's data buffer slot on a second clear port. The retry's own decision can only ask for WrData or a read several cycles later, at S5. For example, a WriteUniquePtl of a line behind a wildcard way first writes the owner's dirty line with every strobe. It then gets its DBIDResp from the retry, writes its own bytes with its own strobes, and sends its Comp after that second B. A miss that waits for a way is retried without a broadcast and keeps its slot, because its read has already left.
+A request whose line misses every good way of a set with a wildcard is decided twice. The first decision sends the broadcast, and the tracker writes any dirty data that it brings to memory. Once every answer, that data and its B are in, the tracker asks for a RETRY, and the retry's decision serves the request as a miss. The second decision must start from nothing, so the end of the broadcast clears the entry's snoop data flags, its memory write flag, the gathered from-buffer and pass-dirty results and its ``err``. A failed B of the broadcast's write is therefore only logged (AXI_WRITE), and the request's ``err`` comes from its own read or write after the retry. Two cycles after the retry pick, the tracker also empties the entry's data buffer slot on a second clear port. The retry's own decision can only ask for WrData or a read several cycles later, at S5. For example, a WriteUniquePtl of a line behind a wildcard way first writes the owner's dirty line with every strobe. It then gets its DBIDResp from the retry, writes its own bytes with its own strobes, and sends its Comp after that second B. A miss that waits for a way is retried without a broadcast and keeps its slot, because its read has already left.
 
 =========================================  ===  ===================================================
 Signal                                     Dir  Meaning

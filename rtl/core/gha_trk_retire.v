@@ -672,10 +672,13 @@ module gha_trk_retire #(
           end
           // A data error can come before a later decision: the poisoned operand of an appended
           // atomic, or the failed read of a miss that waits for a retry. That decision keeps it.
+          // A failed B of a broadcast's write is only logged, as the request is then served afresh.
           if (upd_hit) begin
             err_reg <= data_bad ? data_err : ((is_atomic || err_reg != `GHA_ERR_OK) ? err_reg : upd_err);
           end else if (data_bad) begin
             err_reg <= data_err;
+          end else if (wc_fire) begin
+            err_reg <= `GHA_ERR_OK;
           end
           // An appended atomic gets its DBIDResp here, long before its completion can be due,
           // because the completion waits for the operand that the DBIDResp asks for.

@@ -1711,6 +1711,7 @@ module tb_trk;
         // the retry is decided afresh, and its own snoop round has no data from the broadcast
         m_wild_done[t] = 1'b1;
         m_with_data[t] = 1'b0;
+        m_err[t] = `GHA_ERR_OK;
       end else fail($sformatf("retry for %0d not expected", t));
       m_retry_wait[t] = 1'b1;
       retry_q.push_back(t);
