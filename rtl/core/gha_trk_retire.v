@@ -351,6 +351,25 @@ module gha_trk_retire #(
   wire direct_retry = upd_valid && upd_retry_pend && !upd_wildcard;
   wire [N_TRK-1:0] wc_taken = direct_retry ? {N_TRK{1'b0}} : wc_pick_onehot;
 
+  // A SnpResp with data, a cycle after the response port. The stash snoop that T's answer lets go
+  // leaves later than that, so the flags need not take the late port.
+  reg resp_data_valid_reg;
+  reg [TRK_W-1:0] resp_data_trk_reg;
+  reg [REQ_W-1:0] resp_data_src_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      resp_data_valid_reg <= 1'b0;
+    end else begin
+      resp_data_valid_reg <= resp_valid && resp_with_data;
+    end
+  end
+
+  always @(posedge clk) begin
+    resp_data_trk_reg <= ack_trk;
+    resp_data_src_reg <= ack_src;
+  end
+
   // per-entry state
   genvar e;
   generate
@@ -377,7 +396,8 @@ module gha_trk_retire #(
       wire pass_to_hit = pass_go && (pass_to == index);
       wire stash_ack_hit = ack_hit && stash_ack_ok[e];
       wire stash_snp_hit = stash_snp_valid && (stash_snp_trk == index);
-      wire tgt_resp_hit = resp_valid && (ack_trk == index) && (ack_src == stash_tgt_arr[e]);
+      wire tgt_resp_hit = resp_data_valid_reg && (resp_data_trk_reg == index) &&
+          (resp_data_src_reg == stash_tgt_arr[e]);
 
       reg decided_reg;
       reg snp_pend_reg;
@@ -726,7 +746,7 @@ module gha_trk_retire #(
           if (stash_snp_hit) begin
             stash_snp_sent_reg <= 1'b1;
           end
-          if (tgt_resp_hit && resp_with_data && stash_live[e] && snp_pend_reg) begin
+          if (tgt_resp_hit && stash_live[e] && snp_pend_reg) begin
             tgt_data_reg <= 1'b1;
           end
           tgt_beat_reg <= dat_valid && (dat_src == stash_tgt_arr[e]) && tgt_refused;
