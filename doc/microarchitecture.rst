@@ -229,7 +229,7 @@ T's CompData is a second request of the entry at the deferred message pick (``eg
 
 T's CompAck is taken when the entry waits for it, that is after its CompData has left, and ``ack_src`` is T. Any other CompAck is checked as before and logged as UNEXPECTED_RSP.
 
-The snoop unit drops a SnpResp with data from T to a stash snoop, and the tracker makes sure that its data beats are dropped as well. Up to the stash snoop, T can only be sending data for the write's own snoop. After it, a beat from T is taken only when T answered the write's own snoop with data, because the dirty beats of that answer can still follow the stash snoop. Every other beat from T answers the stash snoop and is refused. Each entry keeps two flags for this, set when its stash snoop leaves and when T's SnpResp to the entry's own snoop carries data. The refusal is registered from the data port's valid and source, and it masks the entry's ``expect_snpdata`` bit in the cycle in which the data buffer decodes the beat. The data buffer then drops the beat and logs UNEXPECTED_DAT with T as the source. Note that the rule relies on T sending the beats of its answers in order. A second copy of a beat that was already taken is dropped as before.
+The snoop unit drops a SnpResp with data from T to a stash snoop, and the tracker makes sure that its data beats are dropped as well. Up to the stash snoop, T can only be sending data for the write's own snoop. After it, a beat from T is taken only when T answered the write's own snoop with data, because the dirty beats of that answer can still follow the stash snoop. Every other beat from T answers the stash snoop and is refused. Each entry keeps two flags for this, set when its stash snoop leaves and when T's SnpResp to the entry's own snoop carries data. The second flag is set from a register a cycle after the response port, which keeps the late port off the entries. That is early enough, because the stash snoop that T's answer releases leaves at least two cycles after the answer. The refusal is registered from the data port's valid and source, and it masks the entry's ``expect_snpdata`` bit in the cycle in which the data buffer decodes the beat. The data buffer then drops the beat and logs UNEXPECTED_DAT with T as the source. Note that the rule relies on T sending the beats of its answers in order. A second copy of a beat that was already taken is dropped as before.
 
 For example, X holds L in M and W writes part of L with a stash to T, which holds nothing. T answers the stash snoop with a SnpResp with data and two SnpRespData beats before X has answered its SnpCleanInv. Both beats are dropped and logged with T as the source, and memory and T's CompData get W's bytes over X's line. Had T been the owner, its dirty beats for the SnpCleanInv would still be taken after the stash snoop had left.
 
