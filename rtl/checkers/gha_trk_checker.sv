@@ -65,6 +65,11 @@ module gha_trk_checker #(
     input wire [N_TRK-1:0] ack_pend,
     input wire [N_TRK-1:0] fill_pend,
     input wire [N_TRK-1:0] retry_pend,
+    input wire [N_TRK-1:0] wildcard_done,
+    input wire retry_valid,
+    input wire [$clog2(N_TRK)-1:0] retry_trk,
+    input wire slot_reset_valid,
+    input wire [$clog2(N_TRK)-1:0] slot_reset_trk,
     input wire stash_rsp_valid,
     input wire [$clog2(N_TRK)-1:0] stash_rsp_trk,
     input wire stash_rsp_pull,
@@ -316,6 +321,12 @@ module gha_trk_checker #(
   a_stash_ack_taken :
   assert property (t_ack |=> stash_ack_in[$past(ack_trk)] && !ack_error_valid);
 
+  // A slot is emptied for a retry only beside the retry of a finished broadcast, while its
+  // request still waits for that retry.
+  a_slot_reset_wildcard :
+  assert property (slot_reset_valid |-> retry_valid && (retry_trk == slot_reset_trk) &&
+      busy[slot_reset_trk] && wildcard_done[slot_reset_trk] && retry_pend[slot_reset_trk]);
+
   // a stash tracker closes only once T is done with it
   a_stash_free :
   assert property (free_valid && stash_live[free_trk] |-> t_done[free_trk] && !t_dat_out[free_trk] &&
@@ -397,6 +408,11 @@ bind gha_trk gha_trk_checker #(
     .ack_pend(ack_pend),
     .fill_pend(fill_pend),
     .retry_pend(retry_pend),
+    .wildcard_done(wildcard_done),
+    .retry_valid(retry_valid),
+    .retry_trk(retry_trk),
+    .slot_reset_valid(slot_reset_valid),
+    .slot_reset_trk(slot_reset_trk),
     .stash_rsp_valid(stash_rsp_valid),
     .stash_rsp_trk(stash_rsp_trk),
     .stash_rsp_pull(stash_rsp_pull),
