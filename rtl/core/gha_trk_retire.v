@@ -31,6 +31,8 @@ module gha_trk_retire #(
     input wire [N_TRK-1:0] stash_grant_e,
     input wire [N_TRK*$clog2(N_REQ)-1:0] stash_tgt_flat,
     input wire [N_TRK*`GHA_TXN_W-1:0] stash_txn_flat,
+    input wire stash_snp_valid,
+    input wire [$clog2(N_TRK)-1:0] stash_snp_trk,
 
     // S5 decision
     input wire upd_valid,
@@ -92,6 +94,10 @@ module gha_trk_retire #(
     input wire ack_valid,
     input wire [$clog2(N_TRK)-1:0] ack_trk,
     input wire [$clog2(N_REQ)-1:0] ack_src,
+    input wire resp_valid,
+    input wire resp_with_data,
+    input wire dat_valid,
+    input wire [$clog2(N_REQ)-1:0] dat_src,
     input wire wrdata_done_valid,
     input wire [$clog2(N_TRK)-1:0] wrdata_done_trk,
     input wire snpdata_done_valid,
@@ -161,6 +167,8 @@ module gha_trk_retire #(
     output reg [$clog2(N_TRK)-1:0] rc_done_miss_trk,
     output reg retry_valid,
     output reg [$clog2(N_TRK)-1:0] retry_trk,
+    output reg slot_reset_valid,
+    output reg [$clog2(N_TRK)-1:0] slot_reset_trk,
 
     output wire [N_TRK-1:0] expect_wrdata,
     output wire [N_TRK-1:0] expect_snpdata,
@@ -327,6 +335,7 @@ module gha_trk_retire #(
   reg [TRK_W-1:0] rc_mid_miss_reg;
   reg retry_sel_valid_reg;
   reg [TRK_W-1:0] retry_sel_trk_reg;
+  reg retry_sel_wild_reg;
 
   wire mw_out_load = !mw_valid || mw_ready;
   wire mw_sel_load = !mw_sel_valid_reg || mw_out_load;
@@ -341,6 +350,25 @@ module gha_trk_retire #(
   // waits for a cycle without one.
   wire direct_retry = upd_valid && upd_retry_pend && !upd_wildcard;
   wire [N_TRK-1:0] wc_taken = direct_retry ? {N_TRK{1'b0}} : wc_pick_onehot;
+
+  // A SnpResp with data, a cycle after the response port. The stash snoop that T's answer lets go
+  // leaves later than that, so the flags need not take the late port.
+  reg resp_data_valid_reg;
+  reg [TRK_W-1:0] resp_data_trk_reg;
+  reg [REQ_W-1:0] resp_data_src_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      resp_data_valid_reg <= 1'b0;
+    end else begin
+      resp_data_valid_reg <= resp_valid && resp_with_data;
+    end
+  end
+
+  always @(posedge clk) begin
+    resp_data_trk_reg <= ack_trk;
+    resp_data_src_reg <= ack_src;
+  end
 
   // per-entry state
   genvar e;
@@ -367,6 +395,9 @@ module gha_trk_retire #(
       wire pass_from_hit = pass_go && (pass_from == index);
       wire pass_to_hit = pass_go && (pass_to == index);
       wire stash_ack_hit = ack_hit && stash_ack_ok[e];
+      wire stash_snp_hit = stash_snp_valid && (stash_snp_trk == index);
+      wire tgt_resp_hit = resp_data_valid_reg && (resp_data_trk_reg == index) &&
+          (resp_data_src_reg == stash_tgt_arr[e]);
 
       reg decided_reg;
       reg snp_pend_reg;
@@ -411,6 +442,9 @@ module gha_trk_retire #(
       reg stash_ack_in_reg;
       reg stash_fin_due_reg;
       reg stash_rd_err_reg;
+      reg stash_snp_sent_reg;
+      reg tgt_data_reg;
+      reg tgt_beat_reg;
 
       // memory write once its data is in
       wire is_ptl = (opcode == `GHA_REQ_WRITE_UNIQUE_PTL);
@@ -470,8 +504,15 @@ module gha_trk_retire #(
       wire [ERR_W-1:0] data_err = (err_reg == `GHA_ERR_OK) ? `GHA_ERR_DATA : err_reg;
       // The completion of an atomic has left before its B, whose error is only logged.
       // The read of a stash only completes T's line, so its error leaves the requester's err alone.
-      wire data_bad = (rd_hit && rd_done_err && !stash_live[e]) || (wr_hit && wr_done_err && !is_atomic) ||
-          (wrdata_hit && dat_poison) || (exec_hit && exec_done_err);
+      // An atomic takes its err from the data buffer's report alone, because owner data can make
+      // its line whole without the failed read.
+      wire data_bad = (rd_hit && rd_done_err && !stash_live[e] && !is_atomic) ||
+          (wr_hit && wr_done_err && !is_atomic) || (wrdata_hit && dat_poison) || (exec_hit && exec_done_err);
+
+      // T's data beats are refused once the stash snoop has left, unless T answered the write's
+      // own snoop with data. Those dirty beats can still follow the stash snoop, while any other
+      // beat from T then answers the stash snoop.
+      wire tgt_refused = stash_live[e] && (stash_snp_sent_reg || stash_snp_hit) && !tgt_data_reg;
 
       always @(posedge clk) begin
         if (!rst_n || free_hit) begin
@@ -518,6 +559,9 @@ module gha_trk_retire #(
           stash_ack_in_reg <= 1'b0;
           stash_fin_due_reg <= 1'b0;
           stash_rd_err_reg <= 1'b0;
+          stash_snp_sent_reg <= 1'b0;
+          tgt_data_reg <= 1'b0;
+          tgt_beat_reg <= 1'b0;
         end else begin
           // decision at S5, or a recall started by the miss's own decision
           if (upd_hit) begin
@@ -596,9 +640,15 @@ module gha_trk_retire #(
           if (upd_hit && upd_wildcard) begin
             wildcard_reg <= 1'b1;
           end
+          // The retry serves the request as a miss, so the broadcast's answers and its write of
+          // the dirty data are dropped here. The data buffer slot is cleared behind the retry pick.
           if (wc_fire) begin
             wildcard_done_reg <= 1'b1;
             retry_pend_reg <= 1'b1;
+            with_data_reg <= 1'b0;
+            snpdata_got_reg <= 1'b0;
+            from_buf_reg <= 1'b0;
+            pass_dirty_reg <= 1'b0;
           end
           if (wc_fire) begin
             wc_retry_req_reg <= 1'b1;
@@ -617,6 +667,9 @@ module gha_trk_retire #(
             end
             if (wr_hit) begin
               wr_pend_reg <= 1'b0;
+            end
+            if (wc_fire) begin
+              mw_started_reg <= 1'b0;
             end
           end
 
@@ -639,10 +692,13 @@ module gha_trk_retire #(
           end
           // A data error can come before a later decision: the poisoned operand of an appended
           // atomic, or the failed read of a miss that waits for a retry. That decision keeps it.
+          // A failed B of a broadcast's write is only logged, as the request is then served afresh.
           if (upd_hit) begin
             err_reg <= data_bad ? data_err : ((is_atomic || err_reg != `GHA_ERR_OK) ? err_reg : upd_err);
           end else if (data_bad) begin
             err_reg <= data_err;
+          end else if (wc_fire) begin
+            err_reg <= `GHA_ERR_OK;
           end
           // An appended atomic gets its DBIDResp here, long before its completion can be due,
           // because the completion waits for the operand that the DBIDResp asks for.
@@ -685,6 +741,16 @@ module gha_trk_retire #(
           if (rd_hit && rd_done_err && is_stash_once) begin
             stash_rd_err_reg <= 1'b1;
           end
+
+          // stash snoop sent, T's own answer with data, T's beat on the data port
+          if (stash_snp_hit) begin
+            stash_snp_sent_reg <= 1'b1;
+          end
+          if (tgt_resp_hit && stash_live[e] && snp_pend_reg) begin
+            tgt_data_reg <= 1'b1;
+          end
+          tgt_beat_reg <= dat_valid && (dat_src == stash_tgt_arr[e]) && tgt_refused;
+
           // The due bit is registered ahead of the pick, and an entry taken now must not stay due
           // while its hf_wait is still being set.
           stash_fin_due_reg <= stash_fin_due && !sf_taken[e];
@@ -740,7 +806,8 @@ module gha_trk_retire #(
           (rsp_owed_reg != 2'd0) || dat_owed_reg || stash_dat_req_reg || stash_dat_owed_reg;
       assign mem_settled[e] = !wrdata_pend_reg && !(with_data_reg && !snpdata_got_reg) && !rd_pend_reg && mw_all_done;
       assign expect_wrdata[e] = wrdata_pend_reg;
-      assign expect_snpdata[e] = snp_pend_reg || (with_data_reg && !snpdata_got_reg);
+      // The refusal is registered from the data port, so it lines up with the beat's decode.
+      assign expect_snpdata[e] = (snp_pend_reg || (with_data_reg && !snpdata_got_reg)) && !tgt_beat_reg;
 
       // Every wait cleared. An entry that is ready stays ready, because
       // nothing is sent to a tracker that waits for nothing.
@@ -895,17 +962,25 @@ module gha_trk_retire #(
   end
 
   // retries
+  // A finished broadcast also clears its data buffer slot, long before the retry's decision can
+  // ask for WrData or a read. A direct retry keeps its slot, whose read has already left.
   always @(posedge clk) begin
     if (!rst_n) begin
       retry_sel_valid_reg <= 1'b0;
       retry_sel_trk_reg <= {TRK_W{1'b0}};
+      retry_sel_wild_reg <= 1'b0;
       retry_valid <= 1'b0;
       retry_trk <= {TRK_W{1'b0}};
+      slot_reset_valid <= 1'b0;
+      slot_reset_trk <= {TRK_W{1'b0}};
     end else begin
       retry_sel_valid_reg <= direct_retry || wc_pick_valid;
       retry_sel_trk_reg <= direct_retry ? upd_trk : wc_pick_index;
+      retry_sel_wild_reg <= !direct_retry && wc_pick_valid;
       retry_valid <= retry_sel_valid_reg;
       retry_trk <= retry_sel_trk_reg;
+      slot_reset_valid <= retry_sel_wild_reg;
+      slot_reset_trk <= retry_sel_trk_reg;
     end
   end
 

@@ -353,6 +353,11 @@ module tb_trk;
       .stash_rsp_trk(stash_rsp_trk),
       .stash_rsp_pull(stash_rsp_pull),
       .stash_rsp_txn(stash_rsp_txn),
+      .stash_snp_valid(1'b0),
+      .stash_snp_trk('0),
+      .resp_with_data(1'b0),
+      .dat_valid(1'b0),
+      .dat_src('0),
       .wrdata_done_valid(wrdata_done_valid),
       .wrdata_done_trk(wrdata_done_trk),
       .snpdata_done_valid(snpdata_done_valid),
@@ -360,6 +365,8 @@ module tb_trk;
       .dat_poison(dat_poison),
       .slot_clear_valid(slot_clear_valid),
       .slot_clear_trk(slot_clear_trk),
+      .slot_reset_valid(),
+      .slot_reset_trk(),
       .expect_wrdata(expect_wrdata),
       .expect_snpdata(expect_snpdata),
       .rd_done_valid(rd_done_valid),
@@ -1313,8 +1320,8 @@ module tb_trk;
       exec_done_dirty = m_with_data[t];
       exec_done_failed = m_rd_failed[t];
       // an error the data buffer finds by itself, such as a poisoned line, and a failed read
-      // inherited along a run
-      if (chance(p_err) || m_rd_failed[t]) begin
+      // inherited along a run, unless owner data made the whole line
+      if (chance(p_err) || (m_rd_failed[t] && !m_with_data[t])) begin
         exec_done_err = 1'b1;
         m_err[t] = `GHA_ERR_DATA;
       end
@@ -1491,9 +1498,10 @@ module tb_trk;
       m_rd_pend[t] = 1'b0;
       if (chance(p_err)) begin
         rd_done_err = 1'b1;
-        // the read of a stash leaves the requester's err alone
+        // the read of a stash leaves the requester's err alone, and an atomic's err comes from
+        // the data buffer's execute report
         if (m_stash[t]) n_stash_rd_err++;
-        else m_err[t] = `GHA_ERR_DATA;
+        else if (!m_atomic[t]) m_err[t] = `GHA_ERR_DATA;
         m_rd_failed[t] = 1'b1;
         err_trks.push_back(t);
       end
@@ -1700,7 +1708,10 @@ module tb_trk;
       else if (m_wild[t] && !m_wild_done[t]) begin
         if (m_snp_pend[t] || m_snpdata_pend[t] || m_mw_need[t] || m_wr_pend[t])
           fail($sformatf("wildcard retry for %0d before its broadcast finished", t));
+        // the retry is decided afresh, and its own snoop round has no data from the broadcast
         m_wild_done[t] = 1'b1;
+        m_with_data[t] = 1'b0;
+        m_err[t] = `GHA_ERR_OK;
       end else fail($sformatf("retry for %0d not expected", t));
       m_retry_wait[t] = 1'b1;
       retry_q.push_back(t);
