@@ -173,6 +173,7 @@ module gha_sf_formal #(
       .s5_owner_valid(),
       .s5_owner(),
       .s5_wildcard(),
+      .s5_no_good_way(),
       .s5_way_valid(),
       .s5_way(),
       .s5_way_free(),

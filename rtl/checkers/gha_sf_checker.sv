@@ -45,6 +45,7 @@ module gha_sf_checker #(
 
     input wire                     s5_hit,
     input wire                     s5_wildcard,
+    input wire                     s5_no_good_way,
     input wire                     s5_way_valid,
     input wire                     s5_way_free,
     input wire                     s5_victim_busy,
@@ -214,6 +215,10 @@ module gha_sf_checker #(
   a_hit_not_wildcard :
   assert property (@(posedge clk) disable iff (!rst_n) (s5_valid && s5_hit) |-> !s5_wildcard);
 
+  a_no_good_way :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (s5_valid && s5_no_good_way) |-> s5_wildcard && !s5_way_valid);
+
   a_free_is_valid :
   assert property (@(posedge clk) disable iff (!rst_n) (s5_valid && s5_way_free) |-> s5_way_valid);
 
@@ -316,6 +321,7 @@ bind gha_sf gha_sf_checker #(
     .s6_set               (s6_set_reg),
     .s5_hit               (s5_hit),
     .s5_wildcard          (s5_wildcard),
+    .s5_no_good_way       (s5_no_good_way),
     .s5_way_valid         (s5_way_valid),
     .s5_way_free          (s5_way_free),
     .s5_victim_busy       (s5_victim_busy),

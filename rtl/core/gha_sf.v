@@ -130,6 +130,7 @@ module gha_sf #(
     output wire                       s5_owner_valid,
     output wire [  $clog2(N_REQ)-1:0] s5_owner,
     output wire                       s5_wildcard,
+    output wire                       s5_no_good_way,
     output wire                       s5_way_valid,
     output wire [$clog2(SF_WAYS)-1:0] s5_way,
     output wire                       s5_way_free,
@@ -643,6 +644,7 @@ module gha_sf #(
   reg                s5_owner_valid_reg;
   reg [   REQ_W-1:0] s5_owner_reg;
   reg                s5_wildcard_reg;
+  reg                s5_no_good_way_reg;
   reg                s5_way_valid_reg;
   reg [   WAY_W-1:0] s5_way_reg;
   reg                s5_way_free_reg;
@@ -700,6 +702,7 @@ module gha_sf #(
     s5_owner_valid_reg <= s4_hit_owner_valid;
     s5_owner_reg <= s4_hit_owner;
     s5_wildcard_reg <= !s4_hit && (|s4_way_uncorr);
+    s5_no_good_way_reg <= &s4_way_uncorr;
     s5_way_valid_reg <= s4_victim_valid;
     s5_way_reg <= s4_victim_way;
     s5_way_free_reg <= s4_victim_free;
@@ -727,6 +730,7 @@ module gha_sf #(
   assign s5_owner_valid = s5_owner_valid_reg;
   assign s5_owner = s5_owner_reg;
   assign s5_wildcard = s5_wildcard_reg;
+  assign s5_no_good_way = s5_no_good_way_reg;
   assign s5_way_valid = s5_way_valid_reg;
   assign s5_way = s5_way_reg;
   assign s5_way_free = s5_way_free_reg;

@@ -120,7 +120,7 @@ module tb_gha_sf;
   logic [N_REQ-1:0] s5_presence;
   logic             s5_owner_valid;
   logic [REQ_W-1:0] s5_owner;
-  logic s5_wildcard, s5_way_valid, s5_way_free, s5_victim_busy;
+  logic s5_wildcard, s5_no_good_way, s5_way_valid, s5_way_free, s5_victim_busy;
   logic [WAY_W-1:0] s5_way;
   logic [     41:0] s5_victim_line;
   logic [N_REQ-1:0] s5_victim_presence;
@@ -232,6 +232,7 @@ module tb_gha_sf;
       .s5_owner_valid       (s5_owner_valid),
       .s5_owner             (s5_owner),
       .s5_wildcard          (s5_wildcard),
+      .s5_no_good_way       (s5_no_good_way),
       .s5_way_valid         (s5_way_valid),
       .s5_way               (s5_way),
       .s5_way_free          (s5_way_free),
@@ -451,6 +452,7 @@ module tb_gha_sf;
     logic                owner_valid;
     logic [REQ_W-1:0]    owner;
     logic                wild;
+    logic                no_good_way;
     logic                way_valid;
     logic [WAY_W-1:0]    way;
     logic                way_free;
@@ -476,6 +478,7 @@ module tb_gha_sf;
 
   // coverage of the interesting cases
   int cov_hit, cov_miss, cov_free, cov_clean, cov_owned, cov_busy, cov_none, cov_wildcard;
+  int cov_no_good_way;
   int cov_corr, cov_uncorr, cov_inj_single, cov_inj_double, cov_disable_ignored, cov_chained;
   int cov_override_changed;
   int cov_bank_block, cov_set_block, cov_grant[4], cov_hf_now, cov_reserved_skip, cov_fixed_writeback;
@@ -514,6 +517,7 @@ module tb_gha_sf;
       end
     end
     op.wild = !op.hit && (uncorr != 0);
+    op.no_good_way = (uncorr == '1);
     op.any_fixed = (fixed != 0);
 
     // error report: lowest uncorrectable way, else lowest corrected way
@@ -932,6 +936,7 @@ module tb_gha_sf;
         expect_eq("s5_set", s5_set, st5.set);
         expect_eq("s5_hit", s5_hit, st5.hit);
         expect_eq("s5_wildcard", s5_wildcard, st5.wild);
+        expect_eq("s5_no_good_way", s5_no_good_way, st5.no_good_way);
         if (st5.hit) begin
           expect_eq("s5_hit_way", s5_hit_way, st5.hit_way);
           expect_eq("s5_presence", s5_presence, st5.presence);
@@ -958,6 +963,7 @@ module tb_gha_sf;
         if (st5.hit) cov_hit++;
         else cov_miss++;
         if (st5.wild) cov_wildcard++;
+        if (st5.no_good_way) cov_no_good_way++;
         if (st5.ecc_corr) cov_corr++;
         if (st5.ecc_uncorr) cov_uncorr++;
         if (!st5.way_valid) cov_none++;
@@ -1063,6 +1069,27 @@ module tb_gha_sf;
     traffic_on = 1;
   endtask
 
+  // every way of one pool set turned into a wildcard, with bits flipped until each is uncorrectable
+  task automatic backdoor_wild_set();
+    logic [SET_W-1:0] set = pool_set[$urandom_range(POOL_SETS - 1)];
+    traffic_on = 0;
+    repeat (8) @(negedge clk);
+    inj_arm = 0;
+    for (int w = 0; w < SF_WAYS; w++) begin
+      for (int f = 0; f < 8 && !decode(model_row[set[1:0]][set[SET_W-1:2]][w*CW+:CW]).uncorr; f++) begin
+        bd_bank = set[1:0];
+        bd_row  = set[SET_W-1:2];
+        bd_bit  = w * CW + $urandom_range(CW - 1);
+        ->bd_flip;
+        #0;
+        model_row[bd_bank][bd_row][bd_bit] = ~model_row[bd_bank][bd_row][bd_bit];
+      end
+      if (!decode(model_row[set[1:0]][set[SET_W-1:2]][w*CW+:CW]).uncorr) fail("way left correctable");
+    end
+    @(negedge clk);
+    traffic_on = 1;
+  endtask
+
   // sequence
   initial begin
     empty_op = '{default: '0};
@@ -1093,13 +1120,15 @@ module tb_gha_sf;
     backdoor_errors(10);
     source_rate = 40;
     repeat (TRAFFIC_CYCLES / 6) @(negedge clk);
+    backdoor_wild_set();
+    repeat (TRAFFIC_CYCLES / 30) @(negedge clk);
     traffic_on = 0;
     repeat (10) @(negedge clk);
 
     $display("coverage: hit %0d miss %0d free %0d clean %0d owned %0d busy %0d none %0d", cov_hit,
              cov_miss, cov_free, cov_clean, cov_owned, cov_busy, cov_none);
-    $display("coverage: wildcard %0d corrected %0d uncorrectable %0d fixed-only writes %0d",
-             cov_wildcard, cov_corr, cov_uncorr, cov_fixed_writeback);
+    $display("coverage: wildcard %0d no good way %0d corrected %0d uncorrectable %0d fixed-only writes %0d",
+             cov_wildcard, cov_no_good_way, cov_corr, cov_uncorr, cov_fixed_writeback);
     $display("coverage: injected single %0d double %0d disable ignored %0d reserved skipped %0d",
              cov_inj_single, cov_inj_double, cov_disable_ignored, cov_reserved_skip);
     $display("coverage: overrides changed under an op in flight %0d", cov_override_changed);
@@ -1108,7 +1137,8 @@ module tb_gha_sf;
              cov_grant[3]);
     $display("coverage: grants to a CompAck op checked by the tracker %0d", cov_hf_now);
     if (cov_hit == 0 || cov_miss == 0 || cov_free == 0 || cov_clean == 0 || cov_owned == 0 ||
-        cov_busy == 0 || cov_none == 0 || cov_wildcard == 0 || cov_corr == 0 || cov_uncorr == 0 ||
+        cov_busy == 0 || cov_none == 0 || cov_wildcard == 0 || cov_no_good_way == 0 ||
+        cov_corr == 0 || cov_uncorr == 0 ||
         cov_inj_single == 0 || cov_inj_double == 0 || cov_disable_ignored == 0 ||
         cov_override_changed == 0 ||
         cov_chained == 0 || cov_bank_block == 0 || cov_set_block == 0 || cov_fixed_writeback == 0 ||
