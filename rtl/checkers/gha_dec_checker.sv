@@ -10,6 +10,7 @@ module gha_dec_checker #(
     input logic s5_valid,
     input logic [`GHA_OP_TYPE_W-1:0] s5_type,
     input logic [N_REQ-1:0] online,
+    input logic s5_no_good_way,
 
     input logic wr_en,
     input logic wr_valid,
@@ -135,6 +136,12 @@ module gha_dec_checker #(
   assert property (@(posedge clk) disable iff (!rst_n)
       (rc_alloc && rc_snp_sent) |-> sj_valid && sj_trk == rc_trk);
 
+  // a set with no good way is served without taking a way or writing an entry
+  a_no_good_way :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (decide_op && s5_no_good_way) |-> !table_wr_en && !upd_retry_pend && !upd_fill_pend
+          && !(rc_alloc && !rc_walk) && !upd_stash_go);
+
   // a message left now is not a reason to stay
   a_done_consistent :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -223,6 +230,7 @@ bind gha_dec gha_dec_checker #(
     .s5_valid(s5_valid),
     .s5_type(s5_type),
     .online(online),
+    .s5_no_good_way(s5_no_good_way),
     .wr_en(wr_en),
     .wr_valid(wr_valid),
     .wr_presence(wr_presence),

@@ -48,6 +48,7 @@ module gha_dec_table #(
     input wire in_way,
     input wire [$clog2(SF_WAYS)-1:0] hit_way,
     input wire uncorrectable,
+    input wire no_good_way,
     input wire way_valid,
     input wire [$clog2(SF_WAYS)-1:0] way,
     input wire way_free,
@@ -210,7 +211,8 @@ module gha_dec_table #(
   wire f_stash_once = request && op_stash_once;
 
   // Stash, in the decision of the request's own row. A stash that none of the reasons below
-  // refuses is served, and the rest are dropped. Only a target at or above N_REQ is logged.
+  // refuses is served, and the rest are dropped. Only a target at or above N_REQ is logged. A set
+  // with no good way has no room for the target's entry, so its stashes are dropped too.
   wire [REQ_W-1:0] target = dec_stash_tgt[REQ_W-1:0];
   wire [N_REQ-1:0] target_bit = {{(N_REQ - 1) {1'b0}}, 1'b1} << target;
   wire target_high;
@@ -225,7 +227,8 @@ module gha_dec_table #(
   wire target_away = !(|(target_bit & online & ~exiting));
   wire once_wild = op_stash_once && uncorrectable && !in_way;
   wire once_held = op_stash_once && (ent_owner_valid || ent_presence[target]);
-  wire refused_early = target_high || target_self || target_away || !stash_en || once_wild;
+  wire refused_early = target_high || target_self || target_away || !stash_en || once_wild
+      || no_good_way;
   wire stash_decided = request && dec_stash;
   assign stash_refused = refused_early || once_held;
   assign stash_drop = stash_decided && stash_refused;
@@ -238,7 +241,7 @@ module gha_dec_table #(
   wire stash_base = dec_stash && !dec_recall && !dec_stash_live && !op_bad && !target_high
       && !target_self && !target_away && stash_en;
   wire stash_wild = !in_way && uncorrectable
-      && (op_stash_once || (!op_exit && !dec_wildcard_done && (|online)));
+      && (no_good_way || op_stash_once || (!op_exit && !dec_wildcard_done && (|online)));
   assign stash_go = stash_base && !stash_wild && !once_held;
 
   // The target's entry: its bit added to the line's entry, or a new entry taken like a read miss
@@ -276,9 +279,12 @@ module gha_dec_table #(
   // Victim recall from a miss. A miss that yields to an older waiting miss of its set takes no new
   // way and waits for a retry behind it; its line's own way is never contended. A stash target's
   // new entry takes its way the same way.
+  //
+  // When every way of the set is a wildcard there is no way to wait for. The wildcards already hold
+  // every bit, so the miss is served from memory without an entry and never retries.
   wire take_way = way_valid && !(dec_yield && !in_way);
   wire miss_way_here = in_way || (take_way && way_free);
-  wire miss_any = f_miss || target_new;
+  wire miss_any = (f_miss || target_new) && !no_good_way;
   wire miss_recall = miss_any && !miss_way_here && take_way && rc_avail;
   wire miss_retry = miss_any && !miss_way_here && !(take_way && rc_avail);
   wire [N_REQ-1:0] victim_seen = victim_presence & online;

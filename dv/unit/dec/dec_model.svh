@@ -22,6 +22,7 @@ typedef struct {
   bit owner_valid;
   int owner;
   bit uncorrectable;
+  bit no_good_way;
   bit way_valid;
   int way;
   bit way_free;
@@ -311,6 +312,8 @@ class dec_model;
   static function void take_way(inout dec_out_t o, input dec_in_t in, int trk, int req, int txn,
                                 bit in_way, int hit_way, int node);
     bit may_take;
+    // every way of the set is a wildcard: served without an entry, nothing to wait for
+    if (in.no_good_way && !in_way) return;
     // an older miss of the set waits for a way: only the retry op itself may take a new one
     may_take = in.way_valid && !(in.set_retry_wait && in.op_type != `GHA_OP_RETRY && !in_way);
     if (in_way || (may_take && in.way_free)) begin
@@ -403,6 +406,7 @@ class dec_model;
     if (tgt == req) return 1'b1;
     if (!in.online[tgt] || in.exiting[tgt]) return 1'b1;
     if (!in.stash_en) return 1'b1;
+    if (in.no_good_way) return 1'b1;
     if (is_stash_once(opcode) &&
         (e.owner_valid || e.presence[tgt] || (in.uncorrectable && !in_way))) return 1'b1;
     return 1'b0;

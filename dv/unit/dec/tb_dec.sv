@@ -40,6 +40,7 @@ module tb_dec;
   logic s5_owner_valid;
   logic [REQ_W-1:0] s5_owner;
   logic s5_wildcard;
+  logic s5_no_good_way;
   logic s5_way_valid;
   logic [WAY_W-1:0] s5_way;
   logic s5_way_free;
@@ -180,6 +181,7 @@ module tb_dec;
       .s5_owner_valid(s5_owner_valid),
       .s5_owner(s5_owner),
       .s5_wildcard(s5_wildcard),
+      .s5_no_good_way(s5_no_good_way),
       .s5_way_valid(s5_way_valid),
       .s5_way(s5_way),
       .s5_way_free(s5_way_free),
@@ -347,6 +349,7 @@ module tb_dec;
     s5_owner_valid = in.owner_valid;
     s5_owner = in.owner[REQ_W-1:0];
     s5_wildcard = in.uncorrectable;
+    s5_no_good_way = in.no_good_way;
     s5_way_valid = in.way_valid;
     s5_way = in.way[WAY_W-1:0];
     s5_way_free = in.way_free;
@@ -611,7 +614,7 @@ module tb_dec;
   // Vector building
   // ---------------------------------------------------------------------------------------------
 
-  localparam MISS_KINDS = 8;
+  localparam MISS_KINDS = 9;
 
   function automatic dec_in_t base(int op_type);
     dec_in_t in;
@@ -667,6 +670,7 @@ module tb_dec;
   // a line with no entry: way, victim and wildcard situations
   function automatic void set_miss(inout dec_in_t in, input int kind);
     in.hit = 1'b0;
+    in.no_good_way = 1'b0;
     in.presence = $urandom;
     in.owner_valid = $urandom_range(1);
     in.owner = $urandom_range(N_REQ - 1);
@@ -694,6 +698,12 @@ module tb_dec;
         in.uncorrectable = 1'b1;
         in.way_valid = 1'b0;
       end
+      7: begin
+        // every way a wildcard
+        in.uncorrectable = 1'b1;
+        in.no_good_way = 1'b1;
+        in.way_valid = 1'b0;
+      end
       default: begin
         // victim held only by offline requesters
         in.victim_presence = ~in.online;
@@ -708,6 +718,7 @@ module tb_dec;
     in.owner_valid = (owner >= 0);
     in.owner = (owner >= 0) ? owner : $urandom_range(N_REQ - 1);
     in.uncorrectable = 1'b0;
+    in.no_good_way = 1'b0;
     in.way_valid = $urandom_range(1);
     in.way_free = $urandom_range(1);
     in.victim_presence = $urandom;
@@ -1053,6 +1064,87 @@ module tb_dec;
     expect_stash({name, ": refused"}, dut.table_stash_refused, refused);
   endtask
 
+  task automatic expect_wild(input string name, input logic got, input logic want);
+    if (got !== want) begin
+      errors++;
+      $error("no good way: %s is %0b, expected %0b", name, got, want);
+    end
+  endtask
+
+  // Every way of the set is a wildcard. After its broadcast a request that would take a way is
+  // served without an entry, and a stash that it carries is dropped.
+  task automatic no_good_way_rows();
+    dec_in_t in;
+    int req = 1;
+    int tgt = 2;
+    int opcodes[3] = '{`GHA_REQ_READ_SHARED, `GHA_REQ_READ_UNIQUE, `GHA_REQ_UPGRADE};
+
+    foreach (opcodes[i]) begin
+      string name = $sformatf("opcode %0d", opcodes[i]);
+      in = base(`GHA_OP_NEW);
+      in.a_opcode = opcodes[i];
+      in.a_src = req;
+      in.a_stash = 1'b0;
+      in.a_rd_issued = 1'b0;
+      set_miss(in, 7);
+      run(in);
+      expect_wild({name, ": broadcast first"}, upd_wildcard && sj_valid && sj_inv_mask == in.online &&
+                  sj_inv_opcode == `GHA_SNP_CLEAN_INV, 1'b1);
+      in.op_type = `GHA_OP_RETRY;
+      in.a_wildcard_done = 1'b1;
+      in.set_retry_wait = $urandom_range(1);
+      in.rc_avail = $urandom_range(1);
+      run(in);
+      expect_wild({name, ": AR"}, ar_valid, 1'b1);
+      expect_wild({name, ": CompData E"}, upd_compdata && upd_dat_state == `GHA_ST_E &&
+                  upd_ack_cnt == 0 && upd_ack_pend, 1'b1);
+      expect_wild({name, ": no retry, recall or way"}, upd_retry_pend || upd_fill_pend ||
+                  rc_alloc || upd_way_valid, 1'b0);
+      expect_wild({name, ": no entry written"}, wr_en, 1'b0);
+      expect_wild({name, ": no snoop"}, sj_valid, 1'b0);
+    end
+
+    // writes with a stash: the stash is dropped at the retry that serves the write
+    for (int full = 0; full < 2; full++) begin
+      string name = full ? "WriteUniqueFull with a stash" : "WriteUniquePtl with a stash";
+      in = base(`GHA_OP_NEW);
+      in.a_opcode = full ? `GHA_REQ_WRITE_UNIQUE_FULL : `GHA_REQ_WRITE_UNIQUE_PTL;
+      in.a_src = req;
+      in.a_stash = 1'b1;
+      in.a_stash_tgt = tgt;
+      in.a_stash_live = 1'b0;
+      in.exiting = '0;
+      in.stash_en = 1'b1;
+      set_miss(in, 7);
+      run(in);
+      expect_wild({name, ": broadcast first"}, upd_wildcard && sj_valid, 1'b1);
+      expect_wild({name, ": not dropped yet"}, evt_stash_drop, 1'b0);
+      in.op_type = `GHA_OP_RETRY;
+      in.a_wildcard_done = 1'b1;
+      run(in);
+      expect_wild({name, ": DBIDResp"}, egr1_valid && egr1_kind == `GHA_EGR_DBID, 1'b1);
+      expect_wild({name, ": dropped"}, evt_stash_drop, 1'b1);
+      expect_wild({name, ": no stash snoop"}, ss_valid || upd_stash_go, 1'b0);
+      expect_wild({name, ": no retry, recall or entry"}, upd_retry_pend || upd_fill_pend ||
+                  rc_alloc || wr_en, 1'b0);
+      expect_wild({name, ": read only for the partial write"}, ar_valid, 1'b0);
+    end
+
+    // a live stash whose set lost its last good way while it waited for one
+    in = base(`GHA_OP_RETRY);
+    in.a_opcode = `GHA_REQ_WRITE_UNIQUE_FULL;
+    in.a_src = req;
+    in.a_stash = 1'b1;
+    in.a_stash_tgt = tgt;
+    in.a_stash_live = 1'b1;
+    in.a_wildcard_done = 1'b1;
+    set_miss(in, 7);
+    run(in);
+    expect_wild("live stash: no retry, recall or entry", upd_retry_pend || upd_fill_pend ||
+                rc_alloc || wr_en, 1'b0);
+    expect_wild("live stash: final write kept", upd_final_pend, 1'b1);
+  endtask
+
   task automatic stash_rows();
     dec_in_t in;
     int req = 1;
@@ -1352,6 +1444,7 @@ module tb_dec;
     atomic_rows();
     atomic_malformed(64);
     stash_rows();
+    no_good_way_rows();
 `else
     exhaustive_decide(`GHA_OP_NEW);
     exhaustive_decide(`GHA_OP_WAKE);
@@ -1364,6 +1457,7 @@ module tb_dec;
     atomic_rows();
     atomic_malformed(64);
     stash_rows();
+    no_good_way_rows();
 `endif
 
     $display("tb_dec: %0d vectors, %0d snoop jobs, %0d writes, %0d recalls, %0d reads, %0d errors logged, %0d retries, %0d wildcards, %0d zero AckCnt",
