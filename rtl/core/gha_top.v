@@ -282,6 +282,7 @@ module gha_top #(
   wire s5_owner_valid;
   wire [REQ_W-1:0] s5_owner;
   wire s5_wildcard;
+  wire s5_no_good_way;
   wire s5_way_valid;
   wire [WAY_W-1:0] s5_way;
   wire s5_way_free;
@@ -798,6 +799,7 @@ module gha_top #(
       .s5_owner_valid(s5_owner_valid),
       .s5_owner(s5_owner),
       .s5_wildcard(s5_wildcard),
+      .s5_no_good_way(s5_no_good_way),
       .s5_way_valid(s5_way_valid),
       .s5_way(s5_way),
       .s5_way_free(s5_way_free),
@@ -1062,6 +1064,7 @@ module gha_top #(
       .s5_owner_valid(s5_owner_valid),
       .s5_owner(s5_owner),
       .s5_wildcard(s5_wildcard),
+      .s5_no_good_way(s5_no_good_way),
       .s5_way_valid(s5_way_valid),
       .s5_way(s5_way),
       .s5_way_free(s5_way_free),
