@@ -227,10 +227,9 @@ module gha_dec_table #(
   wire target_away = !(|(target_bit & online & ~exiting));
   wire once_wild = op_stash_once && uncorrectable && !in_way;
   wire once_held = op_stash_once && (ent_owner_valid || ent_presence[target]);
-  wire refused_early = target_high || target_self || target_away || !stash_en || once_wild
-      || no_good_way;
+  wire refused_early = target_high || target_self || target_away || !stash_en || once_wild;
   wire stash_decided = request && dec_stash;
-  assign stash_refused = refused_early || once_held;
+  assign stash_refused = refused_early || once_held || no_good_way;
   assign stash_drop = stash_decided && stash_refused;
   assign stash_target_err = stash_decided && target_high;
 
@@ -247,7 +246,8 @@ module gha_dec_table #(
   // The target's entry: its bit added to the line's entry, or a new entry taken like a read miss
   // from the target. A retry of a live stash comes back here alone. With no entry a StashOnce has
   // no holder to refuse it for, so the new entry leaves out the entry's refusal terms and keeps
-  // the way choice as short as a read miss's.
+  // the way choice as short as a read miss's. A set with no good way is left out for the same
+  // reason, and the miss terms below take no way there.
   wire stash_wu = op_wuf || op_wup;
   wire target_add = (stash_go || live_retry) && ent_valid;
   wire target_new = ((request && dec_stash && !refused_early) || live_retry) && !ent_valid;
