@@ -223,6 +223,36 @@ module gha_sf_formal #(
     if (hf_now) assume (hf_valid && hf_now_free);
   end
 
+  // A walk op stays offered with its set until it is granted, as the exit walk holds it.
+  reg walk_held;
+  reg [SET_W-1:0] walk_held_set;
+  always @(posedge clk) begin
+    walk_held <= rst_n && walk_valid && !walk_grant;
+    walk_held_set <= walk_set;
+  end
+  always @(*) if (walk_held) assume (walk_valid && walk_set == walk_held_set);
+
+  // cycles the walk op has waited, up to three
+  reg [1:0] walk_waited;
+  always @(posedge clk) begin
+    if (!rst_n || !walk_valid || walk_grant) begin
+      walk_waited <= 2'd0;
+    end else if (walk_waited != 2'd3) begin
+      walk_waited <= walk_waited + 2'd1;
+    end
+  end
+
+  reg walk_free;
+  integer walk_lock;
+  always @(*) begin
+    walk_free = issue_bank_ok[walk_set[BANK_W-1:0]];
+    for (walk_lock = 0; walk_lock < `GHA_SF_LOCK_STAGES; walk_lock = walk_lock + 1) begin
+      if (pipe_set_valid[walk_lock] && pipe_set[walk_lock*SET_W+:SET_W] == walk_set) begin
+        walk_free = 1'b0;
+      end
+    end
+  end
+
   // Stage occupancy seen from the ports. S3 follows S2, S6 follows S5, and every op at S5 is taken
   // to write its row at S6.
   wire issue = hf_grant || wake_grant || bi_grant || walk_grant || new_grant;
@@ -276,6 +306,12 @@ module gha_sf_formal #(
   // nothing issues before the reset sweep is done
   a_sweep_first :
   assert property (@(posedge clk) !rst_n || !issued_in_sweep);
+
+  // A walk op that has waited three cycles, for any reason, takes the first slot that its bank
+  // and set allow.
+  a_walk_turn :
+  assert property (@(posedge clk) !rst_n || !(walk_valid && walk_waited == 2'd3 && walk_free) ||
+      walk_grant);
 
   // at most one grant a cycle
   a_one_grant :

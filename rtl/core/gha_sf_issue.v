@@ -6,8 +6,9 @@
 // wake, back-invalidation, new request, exit walk whose bank and set are both
 // free. A handoff or finalize op raised by a CompAck or a last SnpResp in
 // this cycle comes with its checks already made by the tracker, so the port
-// reaches the pick through one bit. A walk op that has been passed over three times takes the
-// next slot ahead of every other source, so the walk keeps one slot in four. An
+// reaches the pick through one bit. A walk op that has waited three cycles, whether passed
+// over or held by its bank slot or set, takes the next slot its checks allow ahead of every
+// other source, so the walk keeps one slot in four. An
 // op reads its bank in S2 and writes it four cycles later in S6, so each bank
 // keeps a shift register of the write slots it has promised. A bank is free
 // for a new op unless the op now in S5 will write it next cycle. The set check
@@ -157,12 +158,14 @@ module gha_sf_issue #(
       !candidate[SRC_BI] && !walk_turn;
   assign grant[SRC_WALK] = candidate[SRC_WALK] && (walk_turn || !(|candidate[SRC_NEW:SRC_HF]));
 
+  // The count runs while a walk op waits for any reason. Clearing it in a cycle where only the
+  // bank slot or set held the walk back would let other ops' slots starve it under load.
   always @(posedge clk) begin
     if (!rst_n) begin
       walk_passed_reg <= 2'd0;
-    end else if (!candidate[SRC_WALK] || grant[SRC_WALK]) begin
+    end else if (!walk_valid || grant[SRC_WALK]) begin
       walk_passed_reg <= 2'd0;
-    end else begin
+    end else if (walk_passed_reg != WALK_PASSED_MAX) begin
       walk_passed_reg <= walk_passed_reg + 2'd1;
     end
   end
