@@ -22,7 +22,7 @@ S6     row written back, snoop or AR flit on the port
 
 A request accepted in cycle t reaches ``m_snp`` or AR in cycle t + 6 when nothing else is queued, because the snoop and AR output registers are loaded straight from S5 when their queues are empty. The port itself only settles the credit and the error log. In cycle t + 1 the request sits in the P0 register, and if every buffer is empty then it cannot be behind a request of its line, so it is offered straight from P0. Otherwise it is compared with the buffered requests, written to its buffer and offered at t + 2 at the earliest. The RAM read, the ECC check and the decision each have their own stage so that none of them has to share a cycle.
 
-The op sources, highest priority first, are handoff and finalize ops from the tracker, wake ops from the tracker, recall, fill and retry ops from the back-invalidation engine, new requests from ingress, and walk ops for the domain exit. A walk op that has been passed over in three cycles in a row takes the fourth ahead of every other source, so a busy pipeline cannot starve an exit. The pick masks every candidate that fails its bank slot or set interlock before it chooses, so a blocked source never holds up the others.
+The op sources, highest priority first, are handoff and finalize ops from the tracker, wake ops from the tracker, recall, fill and retry ops from the back-invalidation engine, new requests from ingress, and walk ops for the domain exit. A walk op that has waited three cycles takes the next slot that its bank and set allow, ahead of every other source, so a busy pipeline cannot starve an exit. The wait counts every cycle in which the walk op was offered and not granted, whether another source took the slot or another op held its bank slot or set. The count restarts only when the walk op is granted or none is offered. The pick masks every candidate that fails its bank slot or set interlock before it chooses, so a blocked source never holds up the others.
 
 =======  =============================================================================================================
 Op       What it does
@@ -70,6 +70,8 @@ A successor never starts while its head still waits for data or for memory. Only
 A miss that finds every candidate way of its set reserved, or no recall tracker free, waits for a retry. Its memory read has already left. The back-invalidation engine keeps the waiting misses in one queue in age order and sends only the oldest into the pipeline, as a RETRY op. If that retry fails again, the engine learns it six cycles after the grant and keeps the miss at the head, so the head is tried at most once every eight cycles. While any miss of a set waits, every other miss of that set (a new request, a woken successor or a handoff successor) leaves the ways alone and joins the queue behind it. The exception is a miss whose line already sits in an empty way of its own. Without that rule a stream of new misses could take each way as soon as its fill freed it, and the head could wait without bound.
 
 Within its set the head therefore only gains ways while it waits, and it takes the first way whose reservation ends. A reservation ends with its fill, one recall after the miss that made it, so the head waits at most the longest recall in progress in its set (the snoop round trip, the memory write and its B when the victim was dirty, and the fill op) plus eight cycles and any wait for a free recall tracker. A miss k places back in the queue waits at most k + 1 such times. We measured the wait from a miss's first failed decision to the decision that gave it a way in random_recall, seeds 37, 1, 2 and 3 of the small build. The longest was 38 cycles (48 before misses yielded to waiting ones), and no miss failed more than once. A variant of that run with a single set and snoop answers delayed by 20 to 80 cycles made no miss wait at all, so the bound has not been reached in simulation.
+
+A set whose every way is a wildcard has no way to wait for, because a wildcard is never a victim. The S5 record flags such a set (``s5_no_good_way``), and the decision then serves a miss there without an entry. After its broadcast the request reads memory and gets its CompData in E, but it takes no way, writes no entry and never retries. The wildcards already count as holding every bit of the set, so the line stays covered. A stash that the request carries is dropped, and a live stash whose set lost its last good way while it waited skips T's entry the same way. For example, when SF_INJECT has turned all 16 ways of set 5 into wildcards, a ReadShared of a line of set 5 sends SnpCleanInv to every online requester and then its AR, and its CompData follows the R beats with no entry written. The disable mask plays no part here, because it is ignored in a set that has no enabled good way.
 
 Domain exit
 -----------
@@ -199,7 +201,7 @@ The opcode is 5 bits wide all the way from the port to the tracker, and 0x10 to 
 Decision
 ~~~~~~~~
 
-A stash is decided in the op that serves its request's own row: the NEW or WAKE op, the HANDOFF op that starts it as a successor, or for a write that met a wildcard the RETRY after its broadcast. When none of the drop reasons holds, the stash is served. Otherwise it is dropped and counted in STASH_DROP as before. A served stash is not counted there, and a dropped one is counted once. The drop reasons are those of the specification: a target that is the requester, offline or exiting, at or above N_REQ, STASH_CTRL.EN low, and a StashOnce that finds an owner, T's bit or a wildcard set. A target at or above N_REQ is also logged as STASH_TARGET with the requester and the line, on the decision's error record and one cycle after S5. A request that carries a stash never has a protocol error of its own, so the two never meet in one decision.
+A stash is decided in the op that serves its request's own row: the NEW or WAKE op, the HANDOFF op that starts it as a successor, or for a write that met a wildcard the RETRY after its broadcast. When none of the drop reasons holds, the stash is served. Otherwise it is dropped and counted in STASH_DROP as before. A served stash is not counted there, and a dropped one is counted once. The drop reasons are those of the specification: a target that is the requester, offline or exiting, at or above N_REQ, STASH_CTRL.EN low, a StashOnce that finds an owner, T's bit or a wildcard set, and any stash in a set with no good way. A target at or above N_REQ is also logged as STASH_TARGET with the requester and the line, on the decision's error record and one cycle after S5. A request that carries a stash never has a protocol error of its own, so the two never meet in one decision.
 
 A served stash writes T into the line's entry in the S5 row write. When the line has an entry, T's bit is added to it. When it has none, the row makes a new entry with P = {T} and owner T and takes a way as for a read miss from T, through the same way-choice terms: a free way or the line's own way, otherwise a victim recall with the stash's tracker as the miss, otherwise a retry. The FILL op of a live stash writes {T} and owner T, and a RETRY of a live stash only takes T's way. It sends no Comp, DBIDResp, stash snoop or AR again.
 
