@@ -286,7 +286,7 @@ Unit run      Cells         Estimate with wires      Ideal clock
 ``gha_egr``   16,037        met, 548.9 ps to spare   met, 521.8 ps to spare
 ============  ============  =======================  ==========================
 
-Every row comes from the unit runs of ``make equiv-large`` on the final RTL (commit 6e949b9), which are ``make synth-unit`` runs with the stage record of the equivalence checker. In the release 1.1 runs the decision had 7.2 ps and 32.0 ps to spare, the tracker 17.1 ps and -49.2 ps with 80 failing endpoints, the snoop unit 207 ps and 175 ps, the data buffer 16.6 ps and 150.9 ps, and egress 584 ps and 651 ps. The decision lost its margin to the stash go and the snoop job's valid, which were reworked so that the whole build's worst paths no longer run from the decision into the snoop unit. Earlier runs on the unit branches gave the decision 4.8 ps and 3.7 ps to spare and the snoop unit 42.8 ps and 32.1 ps, before that rework.
+Every row comes from the unit runs of ``make equiv-large`` on the final RTL (commit 6e949b9), which are ``make synth-unit`` runs with the stage record of the equivalence checker. In the release 1.1 runs the decision had 7.2 ps and 32.0 ps to spare, the tracker 17.1 ps and -49.2 ps with 80 failing endpoints, the snoop unit 207 ps and 175 ps, the data buffer 16.6 ps and 150.9 ps, and egress 584 ps and 651 ps. The decision lost its margin to the stash go and the snoop job's valid, which were reworked so that the whole build's worst paths no longer run from the decision into the snoop unit. Earlier runs on the unit branches gave the decision 4.8 ps and 3.7 ps to spare and the snoop unit 42.8 ps and 32.1 ps, before that rework. With the flag for a set with no good way, ``make synth-unit UNIT=gha_dec`` gives the decision 3.2 ps to spare by the estimate and -2.7 ps with 9 failing endpoints by the ideal clock, with 1,678 cells.
 
 Units
 -----
@@ -447,7 +447,7 @@ Row 9 is now the only one that is logic depth. The ALU's 64-bit sum misses by 5.
 
 The run before the carry tree failed the ideal clock at 1,601 endpoints, worst -348.6 ps (``s_apb_pstrb`` into the event counters), with the ALU's sum at -73.2 ps (six endpoints). With the carry tree the ALU left the list, but synthesis spends the time it frees on area elsewhere. The whole design then had 8,446 fewer cells, although the data buffer alone had 826 more in its unit run, and the paths from the slot of the data buffer's merge queue head (``m_slot_reg``), which passed before, led the list at -553.5 ps. In the run above they do not fail.
 
-Snoop filter stages. Most of S3 goes into choosing the row and checking it. The S2 read leaves a one-hot flag for its bank, and each RAM wrapper keeps the tile row of its last read one-hot, so the row select at S3 starts from registers and has no decode in front of its wide fan-out. A way's corrected and uncorrectable flags are read from its 7-bit syndrome in a table of the syndromes that name a single bit (the data columns and the seven check bits), rather than ORed from every column compare. At S4 the victim choice makes one pseudo-LRU pick for each class of candidate (free, clean, idle and live ways) in parallel, and the class order then only chooses among finished picks. The victim's line, presence and owner are selected by the picks of the three held classes alone, so a free way or an empty pick gives zero fields without a gate behind the select. The issue stage builds the op's fields as an AND-OR of its grants, which exclude each other, and takes the bank of the promised write slot from each source's own set. The decision's write command is registered at S5 as it arrives, and the entry's valid bit clears its other fields at S6, just before the check bits are computed. That gate is the one piece of the write that sits at S6 rather than S5. ``make synth-unit UNIT=gha_sf`` meets the clock by both figures (+13 ps by the estimate, +9 ps by the ideal clock with no failing endpoint), and in ``make synth-large`` no path that fails the ideal-clock figure starts or ends in the filter.
+Snoop filter stages. Most of S3 goes into choosing the row and checking it. The S2 read leaves a one-hot flag for its bank, and each RAM wrapper keeps the tile row of its last read one-hot, so the row select at S3 starts from registers and has no decode in front of its wide fan-out. A way's corrected and uncorrectable flags are read from its 7-bit syndrome in a table of the syndromes that name a single bit (the data columns and the seven check bits), rather than ORed from every column compare. At S4 the victim choice makes one pseudo-LRU pick for each class of candidate (free, clean, idle and live ways) in parallel, and the class order then only chooses among finished picks. The victim's line, presence and owner are selected by the picks of the three held classes alone, so a free way or an empty pick gives zero fields without a gate behind the select. The issue stage builds the op's fields as an AND-OR of its grants, which exclude each other, and takes the bank of the promised write slot from each source's own set. The decision's write command is registered at S5 as it arrives, and the entry's valid bit clears its other fields at S6, just before the check bits are computed. That gate is the one piece of the write that sits at S6 rather than S5. ``make synth-unit UNIT=gha_sf`` meets the clock by both figures (+50.8 ps by the estimate, +3.8 ps by the ideal clock with no failing endpoint), and in ``make synth-large`` no path that fails the ideal-clock figure starts or ends in the filter.
 
 Unit boundaries. A unit run of synthesis (``make synth-unit``) leaves a path from an input port to a register 70% of the period and a path from port to port 40%, because the neighbours on both sides get their share. Where such a path starts at a neighbour's register in the whole design we still keep it short in the unit. The snoop fan-out decides its job table read from the job it already holds, since a new job can only bypass an empty queue. The back-invalidation engine holds a retry report for one cycle in a stage register before it enters the queue, and the staged report already counts as the tail, so the order and the cycle of every retry are unchanged. The data buffer looks up the poison of both write sources before it knows which one completes the message. The decision table knows from the entry alone whether a ReadUnique from memory or an Upgrade snoops, so the row write does not wait for the snoop mask. The request pick of ingress is the exception. An op at S2 can come from any source, so the set interlock against it can only be checked when the set arrives, and the check, the QoS and age pick over the 16 heads and the output multiplexer of about 70 bits share the cycle.
 
