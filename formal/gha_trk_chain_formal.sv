@@ -954,6 +954,14 @@ module gha_trk_chain_formal #(
   a_stash :
   assert property (@(posedge clk) !rst_n || !started || !PROOF || !stash_fail);
 
+  // A raise held behind an answer enters the queue or the head in the next cycle, whatever the
+  // port carries then. The place count above makes sure it is not lost on the way.
+  reg stash_held_last = 1'b0;
+  always @(posedge clk) stash_held_last <= rst_n && dut.stash_hold_valid_reg;
+
+  a_stash_hold_bound :
+  assert property (@(posedge clk) !rst_n || !started || !PROOF || !(stash_held_last && dut.stash_hold_valid_reg));
+
   // a stash never hands off
   a_stash_no_handoff :
   assert property (@(posedge clk) !rst_n || !started || !PROOF || !(hf_grant && hf_type == `GHA_OP_HANDOFF &&
@@ -1043,6 +1051,14 @@ module gha_trk_chain_formal #(
 
       c_stash_final_queued :
       cover property (@(posedge clk) rst_n && dut.stash_push && dut.hf_head_valid_reg);
+
+      // a held raise going in beside an answer's raise, behind a queued op and into an empty head
+      c_stash_spill_queued :
+      cover property (@(posedge clk) rst_n && dut.stash_spill && dut.rsp_trigger && dut.hf_head_valid_reg);
+
+      c_stash_spill_head :
+      cover property (@(posedge clk) rst_n && dut.stash_spill && dut.rsp_trigger && !dut.hf_head_valid_reg &&
+          !hf_grant);
 
       // the two cases of a stale predecessor link
       c_link_handoff :

@@ -49,6 +49,7 @@ module gha_trk_chain_checker #(
     input wire stash_push,
     input wire [$clog2(N_TRK)-1:0] stash_in_trk,
     input wire stash_hold_valid_reg,
+    input wire stash_spill,
     input wire [N_TRK-1:0] stash_live,
     input wire [N_TRK-1:0] snp_armed,
     input wire [N_TRK-1:0] final_pend,
@@ -439,13 +440,21 @@ module gha_trk_chain_checker #(
 
   // end of close and recall link proofs
 
-  // A stash FINAL enters the op queue only in a cycle without an answer's raise, for a live
-  // stash that waits for it, and a live stash neither arms on its last SnpResp nor hands off.
+  // A stash FINAL pushed with the port idle meets no answer's raise, and is for a live stash that
+  // waits for it. A live stash neither arms on its last SnpResp nor hands off.
   a_stash_push_alone :
   assert property (stash_push |-> !rsp_trigger);
   a_stash_push_due :
   assert property (stash_push |-> busy[stash_in_trk] && stash_live[stash_in_trk] && final_pend[stash_in_trk] &&
       (hf_wait[stash_in_trk] || !stash_hold_valid_reg));
+  // A held stash FINAL enters the queue in the next cycle, as the lead push when the port is
+  // busy again, so the hold never lasts two cycles.
+  a_stash_hold_once :
+  assert property (stash_hold_valid_reg |=> !stash_hold_valid_reg);
+  a_stash_hold_leaves :
+  assert property (stash_hold_valid_reg |-> stash_push || stash_spill);
+  a_stash_spill_room :
+  assert property (stash_spill |-> hf_count < N_TRK[CNT_W-1:0] - 1'b1);
   a_stash_not_armed :
   assert property ((snp_armed & stash_live) == '0);
   a_stash_no_handoff :
@@ -500,6 +509,7 @@ bind gha_trk_chain gha_trk_chain_checker #(
     .stash_push(stash_push),
     .stash_in_trk(stash_in_trk),
     .stash_hold_valid_reg(stash_hold_valid_reg),
+    .stash_spill(stash_spill),
     .stash_live(stash_live),
     .snp_armed(snp_armed),
     .final_pend(final_pend),

@@ -351,10 +351,12 @@ module gha_trk_chain #(
   wire rsp_trigger = ack_trigger || snp_trigger;
 
   // A live stash raises its own FINAL from registers once T and memory are done. The picked
-  // request enters the queue at once in a cycle with no answer on the port, since the queue
-  // takes one op a cycle, and otherwise waits in a hold register. The test is on the port's
-  // valid bits rather than the answer's raise, which would put the armed lookup in front of
-  // the select of the head's set. The op always goes through the head register.
+  // request enters the queue at once in a cycle with no answer on the port, and otherwise waits
+  // one cycle in a hold register. In that next cycle the held op goes in as the queue's lead
+  // push, ahead of whatever the port brings, so answers to other lines cannot keep it out.
+  // The tests are on the port's valid bits rather than the answer's raise, which would put the
+  // armed lookup in front of the select of the head's set. The op always goes through the head
+  // register.
   reg stash_hold_valid_reg;
   reg [TRK_W-1:0] stash_hold_trk_reg;
   reg [SET_W-1:0] stash_hold_set_reg;
@@ -375,13 +377,14 @@ module gha_trk_chain #(
     end
   end
   wire stash_push = stash_in_valid && !port_busy;
+  wire stash_spill = stash_hold_valid_reg && port_busy;
   assign stash_fin_ready = !stash_hold_valid_reg;
 
   always @(posedge clk) begin
     if (!rst_n) begin
       stash_hold_valid_reg <= 1'b0;
     end else begin
-      stash_hold_valid_reg <= stash_in_valid && port_busy;
+      stash_hold_valid_reg <= stash_fin_valid && !stash_hold_valid_reg && port_busy;
     end
   end
 
@@ -411,12 +414,17 @@ module gha_trk_chain #(
   wire hf_load = !hf_head_valid_reg || hf_grant;
   wire hf_push = (rsp_trigger || stash_push) && hf_head_valid_reg;
   wire hf_raise_held = (rsp_trigger && !hf_grant) || stash_push;
-  wire hf_to_rest = hf_push && !(hf_load && hf_rest_empty);
+  wire hf_raise_store = hf_head_valid_reg ? (rsp_trigger || stash_push) : hf_raise_held;
+
+  // A spilled stash op takes an empty head before the answer's op, which then queues.
+  wire hf_head_direct = hf_load && hf_rest_empty && !stash_spill;
+  wire hf_to_rest = hf_raise_store && !hf_head_direct;
   wire [TRK_W-1:0] hf_push_trk = port_busy ? ack_trk : stash_in_trk;
 
   // The tail slot is written in every cycle that could push, picked by the port's valid bits
-  // alone. The answer's raise is late and only moves the write pointer. A write without a push
-  // lands in the free tail slot, which the rest never fills because the head holds one op.
+  // alone, or the slot after it behind a spilled stash op. The answer's raise is late and only
+  // moves the write pointer. A write without a push lands in a free slot, since every op queued
+  // belongs to its own tracker and the head or the hold keeps one of them out of the queue.
   wire hf_tail_write = port_busy || stash_in_valid;
 
   gha_trk_queue #(
@@ -425,10 +433,12 @@ module gha_trk_chain #(
   ) u_hf_queue (
       .clk(clk),
       .rst_n(rst_n),
+      .lead_push(stash_spill),
+      .lead_data(stash_hold_trk_reg),
       .write(hf_tail_write),
       .push(hf_to_rest),
       .push_data(hf_push_trk),
-      .pop(hf_load && !hf_rest_empty),
+      .pop(hf_load),
       .pop_data(hf_rest_head),
       .empty(hf_rest_empty),
       .count(hf_count)
@@ -438,7 +448,7 @@ module gha_trk_chain #(
     if (!rst_n) begin
       hf_head_valid_reg <= 1'b0;
     end else if (hf_load) begin
-      hf_head_valid_reg <= !hf_rest_empty || hf_push || hf_raise_held;
+      hf_head_valid_reg <= !hf_rest_empty || stash_spill || hf_push || hf_raise_held;
     end
   end
 
@@ -449,6 +459,8 @@ module gha_trk_chain #(
     if (hf_load) begin
       if (!hf_rest_empty) begin
         hf_head_trk_reg <= hf_rest_head;
+      end else if (stash_hold_valid_reg) begin
+        hf_head_trk_reg <= stash_hold_trk_reg;
       end else begin
         hf_head_trk_reg <= hf_push_trk;
       end
@@ -457,7 +469,7 @@ module gha_trk_chain #(
       end else if (!hf_rest_empty) begin
         hf_head_set_reg <= set_arr[hf_rest_head];
       end else begin
-        hf_head_set_reg <= stash_push ? stash_hold_set_reg : set_arr[ack_trk];
+        hf_head_set_reg <= stash_hold_valid_reg ? stash_hold_set_reg : set_arr[ack_trk];
       end
     end
   end
@@ -570,6 +582,8 @@ module gha_trk_chain #(
   ) u_wake_queue (
       .clk(clk),
       .rst_n(rst_n),
+      .lead_push(1'b0),
+      .lead_data({TRK_W{1'b0}}),
       .write(wake_push),
       .push(wake_push && !wake_direct),
       .push_data(wake_push_trk),

@@ -1,10 +1,12 @@
-// Index queue with one push port, its tail slot written ahead of the push
+// Index queue with one push port, its tail slot written ahead of the push, and an early lead push
 module gha_trk_queue #(
     parameter WIDTH = 7,
     parameter DEPTH = 128
 ) (
     input wire clk,
     input wire rst_n,
+    input wire lead_push,
+    input wire [WIDTH-1:0] lead_data,
     input wire write,
     input wire push,
     input wire [WIDTH-1:0] push_data,
@@ -26,16 +28,25 @@ module gha_trk_queue #(
   // come late in the cycle, after the issue grant, so they only enable the
   // pointer flops. The tail slot is free, so the caller writes it whenever
   // it may push.
+  //
+  // A lead push comes from registers. It takes the tail slot, and the
+  // other write of its cycle goes to the slot after it. A pop in a lead
+  // push's cycle with the queue empty takes the lead entry, which the
+  // caller reads from its own register.
   wire [PTR_W:0] fill = wr_ptr_reg - rd_ptr_reg;
-  wire do_pop = pop && !empty;
+  wire do_pop = pop && (!empty || lead_push);
+  wire [PTR_W:0] wr_ptr_one = wr_ptr_reg + 1'b1;
+  wire [PTR_W:0] wr_ptr_two = wr_ptr_reg + {{(PTR_W - 1) {1'b0}}, 2'd2};
 
   always @(posedge clk) begin
     if (!rst_n) begin
       rd_ptr_reg <= {(PTR_W + 1) {1'b0}};
       wr_ptr_reg <= {(PTR_W + 1) {1'b0}};
     end else begin
-      if (push) begin
-        wr_ptr_reg <= wr_ptr_reg + 1'b1;
+      if (lead_push) begin
+        wr_ptr_reg <= push ? wr_ptr_two : wr_ptr_one;
+      end else if (push) begin
+        wr_ptr_reg <= wr_ptr_one;
       end
       if (do_pop) begin
         rd_ptr_reg <= rd_ptr_reg + 1'b1;
@@ -47,10 +58,15 @@ module gha_trk_queue #(
   genvar i;
   generate
     for (i = 0; i < DEPTH; i = i + 1) begin : g_store
-      wire write_here = write && (wr_ptr_reg[PTR_W-1:0] == i[PTR_W-1:0]);
+      wire tail_here = wr_ptr_reg[PTR_W-1:0] == i[PTR_W-1:0];
+      wire after_tail = wr_ptr_one[PTR_W-1:0] == i[PTR_W-1:0];
+      wire lead_here = lead_push && tail_here;
+      wire write_here = write && (lead_push ? after_tail : tail_here);
 
       always @(posedge clk) begin
-        if (write_here) begin
+        if (lead_here) begin
+          store_reg[i] <= lead_data;
+        end else if (write_here) begin
           store_reg[i] <= push_data;
         end
       end

@@ -625,7 +625,7 @@ module tb_trk;
   bit m_st_ack_before_b[N_TRK];
   longint m_st_go_cycle[N_TRK];
   longint m_st_fin_ok_cycle[N_TRK];
-  int m_st_fin_idle[N_TRK];
+  int m_st_fin_wait[N_TRK];
   longint n_stash_fin_wait_max;
   longint t_st_rsp[N_TRK];
   longint t_st_dat[N_TRK];
@@ -1758,21 +1758,19 @@ module tb_trk;
   // every done tracker must be freed in bounded time
   task automatic check_liveness();
     for (int t = 0; t < N_TRK; t++) begin
-      // The raise waits for a cycle with no answer on the response port, so only such cycles
-      // count towards its bound.
+      // Every cycle counts, answers on the response port or not.
       if (stash_final_ok(t) && !m_st_fin_raised[t]) begin
         if (m_st_fin_ok_cycle[t] == 0) m_st_fin_ok_cycle[t] = cycle;
-        if (!ack_valid && !resp_valid) m_st_fin_idle[t]++;
-        if (m_st_fin_idle[t] > 16) begin
-          fail($sformatf("stash FINAL of %0d due for %0d cycles without an answer on the port, not raised", t,
-                         m_st_fin_idle[t]));
-          m_st_fin_idle[t] = 0;
+        m_st_fin_wait[t]++;
+        if (m_st_fin_wait[t] > 16) begin
+          fail($sformatf("stash FINAL of %0d due for %0d cycles, not queued", t, m_st_fin_wait[t]));
+          m_st_fin_wait[t] = 0;
         end
       end else begin
         if (m_st_fin_ok_cycle[t] != 0 && cycle - m_st_fin_ok_cycle[t] > n_stash_fin_wait_max)
           n_stash_fin_wait_max = cycle - m_st_fin_ok_cycle[t];
         m_st_fin_ok_cycle[t] = 0;
-        m_st_fin_idle[t] = 0;
+        m_st_fin_wait[t] = 0;
       end
       if (m_busy[t] && m_stash[t] && cycle >= m_st_go_cycle[t] + 2 && !req_live[m_st_tgt[t]])
         fail($sformatf("live stash of %0d does not name its target %0d in req_live", t, m_st_tgt[t]));
@@ -1844,7 +1842,7 @@ module tb_trk;
     end
 
     // handoff timing: due now with nothing ahead of it, so it shows at once
-    if (port_this >= 0 && hf_q.size() == 1 && hf_q[0] == port_this) begin
+    if (port_this >= 0 && (hf_q.size() == 1 || (spill_swap && hf_q.size() == 2)) && hf_q[0] == port_this) begin
       handoff_checked++;
       if (resp_this >= 0) handoff_by_snp++;
       if (hf_valid && hf_trk == port_this) begin
@@ -2138,7 +2136,7 @@ module tb_trk;
     m_st_ack_before_b[t] = 0;
     m_st_go_cycle[t] = 0;
     m_st_fin_ok_cycle[t] = 0;
-    m_st_fin_idle[t] = 0;
+    m_st_fin_wait[t] = 0;
     t_st_rsp[t] = 0;
     t_st_dat[t] = 0;
     t_st_ack[t] = 0;
@@ -2253,18 +2251,48 @@ module tb_trk;
     end
   endtask
 
-  // The tracker raises a stash's FINAL from its registers and queues it in a cycle without an
-  // answer's raise. The model takes the queue place from the DUT and checks that it was due.
+  // The tracker raises a stash's FINAL from its registers. It is queued at once with the port
+  // idle, or in the next cycle ahead of that cycle's answer op. When the head is empty, the
+  // answer op is offered alone first and the stash op takes the head if the op is not granted.
+  // The model takes the queue place from the DUT and checks that the op was due.
+  bit spill_swap;
+  int spill_answer;
+  int n_stash_spill;
+  int n_stash_spill_answer;
+
   task automatic observe_stash_final();
     int t;
-    if (!dut.u_chain.stash_push) return;
-    t = dut.u_chain.stash_in_trk;
+    bit answer_raised;
+    spill_swap = 1'b0;
+    if (!dut.u_chain.stash_push && !dut.u_chain.stash_spill) return;
+    t = dut.u_chain.stash_spill ? int'(dut.u_chain.stash_hold_trk_reg) : int'(dut.u_chain.stash_in_trk);
     if (!stash_final_ok(t) || m_hf_wait[t] || m_st_fin_raised[t]) begin
       fail($sformatf("stash FINAL of %0d raised before it was due", t));
       return;
     end
     m_st_fin_raised[t] = 1'b1;
+    spill_answer = (ack_this >= 0) ? ack_this : resp_this;
+    answer_raised = dut.u_chain.stash_spill && spill_answer >= 0 && hf_q.size() > 0 &&
+        hf_q[hf_q.size()-1] == spill_answer && hf_due_cycle[spill_answer] == cycle;
     model_hf_request(t);
+    if (dut.u_chain.stash_spill) n_stash_spill++;
+    if (answer_raised) n_stash_spill_answer++;
+    if (answer_raised) begin
+      if (dut.u_chain.hf_head_valid_reg) begin
+        hf_q[hf_q.size()-2] = t;
+        hf_q[hf_q.size()-1] = spill_answer;
+      end else begin
+        spill_swap = 1'b1;
+      end
+    end
+  endtask
+
+  task automatic finish_spill();
+    if (spill_swap && hf_q.size() == 2 && hf_q[0] == spill_answer) begin
+      hf_q[0] = hf_q[1];
+      hf_q[1] = spill_answer;
+    end
+    spill_swap = 1'b0;
   endtask
 
   task automatic one_cycle();
@@ -2319,6 +2347,7 @@ module tb_trk;
     check_lookups();
     observe_jobs();
     stage1();
+    finish_spill();
     check_liveness();
   endtask
 
@@ -2485,7 +2514,8 @@ module tb_trk;
              n_stash_ack_before_b);
     $display("stash: %0d FINAL ops, %0d CompAcks from another requester, %0d from T too early, %0d late Bs, %0d failed reads, %0d partial writes",
              n_stash_final, n_stash_wrong_ack, n_stash_early_ack, n_stash_late_b, n_stash_rd_err, n_stash_ptl_held);
-    $display("stash: longest wait of a due FINAL for its raise %0d cycles", n_stash_fin_wait_max);
+    $display("stash: longest wait of a due FINAL for its raise %0d cycles, %0d queued beside an answer (%0d beside its raise)",
+             n_stash_fin_wait_max, n_stash_spill, n_stash_spill_answer);
     if (p_stash > 0 && (n_stash_go == 0 || n_stash_once == 0 || n_stash_dropped == 0 || n_stash_pull == 0 ||
         n_stash_decline == 0 || n_stash_dat == 0 || n_stash_ack == 0 || n_stash_ack_before_b == 0 ||
         n_stash_final == 0 || n_stash_wrong_ack == 0 || n_stash_early_ack == 0 || n_stash_late_b == 0 ||
