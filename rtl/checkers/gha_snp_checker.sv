@@ -230,6 +230,16 @@ module gha_snp_checker #(
     end
   end
 
+  // fields of each snoop kind
+  wire snp_is_fwd = (m_snp_opcode == `GHA_SNP_FWD_SHARED) || (m_snp_opcode == `GHA_SNP_FWD_UNIQUE);
+  wire snp_acks_to_req = (m_snp_opcode == `GHA_SNP_INV) && m_snp_ack_to_req;
+  a_snp_ack_inv_only :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      m_snp_valid && m_snp_ack_to_req |-> m_snp_opcode == `GHA_SNP_INV);
+  a_snp_fwd_fields_unlisted :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      m_snp_valid && !snp_is_fwd && !snp_acks_to_req |-> (m_snp_fwd_id == '0) && (m_snp_fwd_txn_id == '0));
+
   // one stash snoop a tracker at a time, and no new job while it waits
   a_stash_one :
   assert property (@(posedge clk) disable iff (!rst_n)

@@ -381,6 +381,12 @@ module gha_snp #(
   wire [`GHA_SNP_OP_W-1:0] st_opcode =
       stash_shared_reg[st_trk_reg] ? `GHA_SNP_STASH_SHARED : `GHA_SNP_STASH_UNIQUE;
 
+  // Only a forward, and a SnpInv with acks to the requester, name the requester and its txn_id.
+  // Every other snoop of a job leaves both fields at 0.
+  wire src_fwd_names = (src_fwd_opcode == `GHA_SNP_FWD_SHARED) || (src_fwd_opcode == `GHA_SNP_FWD_UNIQUE);
+  wire src_inv_names = src_ack_to_req && (src_inv_opcode == `GHA_SNP_INV);
+  wire src_names_req = src_fwd_valid ? src_fwd_names : src_inv_names;
+
   always @(posedge clk) begin
     if (send_ss) begin
       m_snp_opcode_reg <= ss_opcode;
@@ -403,9 +409,9 @@ module gha_snp #(
       m_snp_tgt_reg <= src_fwd_valid ? src_fwd_tgt : inv_tgt;
       m_snp_htid_reg <= src_trk;
       m_snp_line_reg <= src_line;
-      m_snp_fwd_id_reg <= src_req;
-      m_snp_fwd_txn_reg <= src_txn;
-      m_snp_ack_to_req_reg <= !src_fwd_valid && src_ack_to_req;
+      m_snp_fwd_id_reg <= src_names_req ? src_req : {REQ_W{1'b0}};
+      m_snp_fwd_txn_reg <= src_names_req ? src_txn : {`GHA_TXN_W{1'b0}};
+      m_snp_ack_to_req_reg <= !src_fwd_valid && src_inv_names;
     end
   end
 

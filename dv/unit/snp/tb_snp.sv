@@ -256,6 +256,10 @@ module tb_snp;
   endtask
 
   // one job for a free tracker
+  function automatic logic is_fwd(input logic [`GHA_SNP_OP_W-1:0] opcode);
+    return opcode == `GHA_SNP_FWD_SHARED || opcode == `GHA_SNP_FWD_UNIQUE;
+  endfunction
+
   task automatic make_job(output logic ok);
     int trk;
     int tries;
@@ -288,7 +292,8 @@ module tb_snp;
     end
     sj_inv_mask = mask;
     sj_inv_opcode = $urandom_range(4);
-    sj_ack_to_req = $urandom_range(1);
+    // the decision asks for acks to the requester only with SnpInv
+    sj_ack_to_req = (sj_inv_opcode == `GHA_SNP_INV) && $urandom_range(1);
     sj_home_cnt = sj_fwd_valid + (sj_ack_to_req ? 0 : $countones(mask));
 
     if (sj_fwd_valid) begin
@@ -296,8 +301,9 @@ module tb_snp;
       f.tgt = sj_fwd_tgt;
       f.trk = sj_trk;
       f.line = sj_line;
-      f.req = sj_req;
-      f.txn = sj_req_txn;
+      // only the forwards name the requester
+      f.req = is_fwd(sj_fwd_opcode) ? sj_req : '0;
+      f.txn = is_fwd(sj_fwd_opcode) ? sj_req_txn : '0;
       f.ack_to_req = 1'b0;
       flits_expected.push_back(f);
       flits_left[trk]++;
@@ -308,8 +314,8 @@ module tb_snp;
         f.tgt = r[REQ_W-1:0];
         f.trk = sj_trk;
         f.line = sj_line;
-        f.req = sj_req;
-        f.txn = sj_req_txn;
+        f.req = sj_ack_to_req ? sj_req : '0;
+        f.txn = sj_ack_to_req ? sj_req_txn : '0;
         f.ack_to_req = sj_ack_to_req;
         flits_expected.push_back(f);
         flits_left[trk]++;
