@@ -612,11 +612,16 @@ module gha_top #(
   assign events[`GHA_EVT_STASH_DECLINE] = evt_stash_decline;
   assign events[`GHA_EVT_STASH_DROP] = evt_stash_drop;
 
-  // The counters register the event they select, which adds it in its own cycle only when it
-  // comes from a flop. These five come from decision logic, so we register them here, which
-  // puts them in the same cycle relation as the port events.
+  // A counter adds what it sees a cycle later, so every event must reach it one cycle after it
+  // happens. Most events come from a register that follows the port or the stage, and arrive
+  // that way. These arrive in their own cycle and are registered here: the decision outputs,
+  // the error event, the tracker pool's level, and the outbound flits, which come straight from
+  // the output registers. CYCLE is constant and needs neither. The trigger engine takes the
+  // events as they come and lines them up itself.
   localparam [`GHA_EVT_NUM-1:0] LATE_EVENTS = (1 << `GHA_EVT_RECALL) | (1 << `GHA_EVT_CHAIN_APPEND) |
-      (1 << `GHA_EVT_HANDOFF) | (1 << `GHA_EVT_ERROR) | (1 << `GHA_EVT_STASH_DROP);
+      (1 << `GHA_EVT_HANDOFF) | (1 << `GHA_EVT_SNP_SENT) | (1 << `GHA_EVT_FWD) | (1 << `GHA_EVT_RSP_SENT) |
+      (1 << `GHA_EVT_DAT_SENT) | (1 << `GHA_EVT_COMP_STALE) | (1 << `GHA_EVT_ERROR) | (1 << `GHA_EVT_TRK_FULL) |
+      (1 << `GHA_EVT_STASH_SNP) | (1 << `GHA_EVT_STASH_DROP);
   reg [`GHA_EVT_NUM-1:0] late_events_reg;
 
   always @(posedge clk) begin
