@@ -220,11 +220,11 @@ T's CompData is a second request of the entry at the deferred message pick (``eg
 
 T's CompAck is taken when the entry waits for it, that is after its CompData has left, and ``ack_src`` is T. Any other CompAck is checked as before and logged as UNEXPECTED_RSP.
 
-The FINAL of a live stash is raised by the tracker, not by an answer. It is due once T has answered (its CompAck after a pull, or its decline), every own snoop answer and its data, the WrData, the last R beat and the B of the memory write are in, and T's entry has been written. The due bits are registered and picked round robin. A picked FINAL enters the handoff and finalize op queue through its head register in its pick cycle when no answer raises an op on the response port, and otherwise waits in a hold register for such a cycle. The set of the picked FINAL comes from a decoded select and enters the head's set register last, so the answer-raised path keeps its timing. When the last R beat is the last thing a stash waits for, its FINAL falls due in that beat's own cycle. The raise on the last SnpResp is masked for a live stash. A stash tracker never expects a CompAck of its own, so it never hands off, and its successor is woken at its free.
+The FINAL of a live stash is raised by the tracker, not by an answer. It is due once T has answered (its CompAck after a pull, or its decline), every own snoop answer and its data, the WrData, the last R beat and the B of the memory write are in, and T's entry has been written. The due bits are registered and picked round robin. A picked FINAL enters the handoff and finalize op queue through its head register in its pick cycle when the response port carries no answer. Otherwise it waits one cycle in a hold register and goes in during the next cycle whatever the port carries then. If the port is busy again, the queue takes the held op as a lead push from the hold register into its tail slot, and the answer's op, if the answer raises one, goes into the slot behind it. An empty head takes the held op, and an answer's op that is not granted at once then queues behind it. The set of the picked FINAL comes from a decoded select and enters the head's set register last, so the answer-raised path keeps its timing. When the last R beat is the last thing a stash waits for, its FINAL falls due in that beat's own cycle. The raise on the last SnpResp is masked for a live stash. A stash tracker never expects a CompAck of its own, so it never hands off, and its successor is woken at its free.
 
 Two shortcuts serve the CompData latency. T's CompData request takes the WrData report in its own cycle, and it skips the deferred message's select register when that stage is empty, going straight to the output register. Egress sends the first beat's read to the data buffer in the job's arrival cycle when its CompData queue is empty (section Egress). With them the first beat leaves 5 cycles after a pull that comes last: the snoop unit's answer register, the request register, the output register, the data buffer read and the beat register. A partial write whose last R beat comes last takes up to 5 cycles more, for the data buffer's merge and report of that beat. The target of 4 cycles is missed, and the verification page lists it as a known issue.
 
-Note that no bound is proved on how long a stash FINAL waits for a cycle without an answer on the response port. Under heavy snoop traffic it could wait for a long time. The tracker unit testbench fails a FINAL that stays due for more than 16 cycles without an answer on the port. Counting every cycle from due to raise, the longest wait of a unit run was between 11 and 24 cycles before the pick-cycle entry, and 6 cycles in the CI unit run of the recall testbench after it. This is listed as a known issue.
+A picked FINAL is therefore in the op queue, or in its head, at most one cycle after its pick, however busy the response port is, and from there it waits for issue like any other op. Answers to other lines can no longer keep a stash's line closed. The bound checker asserts that the hold never lasts two cycles (``a_stash_hold_once``) and that the queue has room for both pushes (``a_stash_spill_room``), and the chain harness proves the first in its proof tasks (``a_stash_hold_bound``). The tracker unit testbench counts every cycle from due to queued and fails a FINAL that waits more than 16.
 
 While a stash is live, ``req_live`` names T as well as the requester, so step 4 of T's domain exit waits for the stash to end.
 
@@ -232,6 +232,8 @@ Snoop unit
 ~~~~~~~~~~
 
 A stash snoop from the decision goes out ahead of every job flit on a bypass of its own, and takes the shared snoop credits. A stash snoop that cannot leave at once (no credit) or that waits for its job (``ss_after_job`` set, sent after that job's last answer) is kept. T and the opcode are kept in flops, and the line in a store of its own indexed by tracker, so a recall's job from the same decision never overwrites it. Kept stash snoops are picked round robin in two levels, first a group of eight trackers and then the place in the group. They go ahead of job flits that are in progress or queued, but yield to a job that bypasses an idle engine, so a stash never delays the first snoop of a handed-off successor.
+
+A stash snoop carries no ``fwd_id``, ``fwd_txn_id`` or ``ack_to_req``. The job's requester and ``txn_id`` are put into those fields only for SnpFwdShared, SnpFwdUnique and a SnpInv with ``ack_to_req``, so a SnpCleanInv, a SnpCleanShared, a SnpInv answered to the home and the snoops of a recall leave them at 0. The snoop checker asserts this for every flit.
 
 T's answer is awaited from the cycle after the stash flit. A SnpResp without data or a SnpRespPull from T to that tracker is the stash answer. It is not counted against the tracker's job and does not take part in the handoff trigger. A SnpRespPull in any other case, or a SnpResp with data to a stash snoop, is logged as UNEXPECTED_RSP.
 
@@ -265,7 +267,7 @@ Events
 =====  =============  ===============================================================================================================
 Event  Name           Source
 =====  =============  ===============================================================================================================
-26     STASH_SNP      the snoop flit register with a stash opcode, in the cycle of the flit
+26     STASH_SNP      the snoop flit register with a stash opcode, registered in the top for the counters like SNP_SENT
 27     STASH_PULL     a SnpRespPull on the response port, registered in the snoop unit like SNP_RESP
 28     STASH_DECLINE  a SnpResp from T that answers its stash snoop, registered in the snoop unit like SNP_RESP
 29     STASH_DROP     the decision at S5, registered in the top for the counters like RECALL
@@ -417,7 +419,7 @@ START and STOP each launch a marker into a five-stage shift register that reache
 Budgets
 -------
 
-Cycle time. The target is 480 MHz on ASAP7 at the slow corner (2,083 ps), which holds about 12 logic levels or two fast 32-bit adds. Synthesis builds a written ``+`` as small as its estimate allows, though, and a ripple chain of 32 full adders takes most of the cycle, so a wide add that has to be fast is written out as a carry tree (the ALU's sum, see Atomic execution in the data buffer). The widest jobs are split across stages: the address compare against every tracker at S2 with its reduction at S3, the syndromes and correction at S3 on the RAM outputs, and tag match with victim choice at S4. The 48-bit event counters are built as two 24-bit halves with a registered carry. Each counter registers the event it selects and shows its count plus that registered event, and each half keeps its successor in flops beside it, so the shown value is a choice between registers and a read sees every event up to the cycle before its access phase. The events that come from decision logic (RECALL, CHAIN_APPEND, HANDOFF and ERROR) get one flop in ``gha_top`` before the counters, so that the counters take them in the same cycle relation as the port events.
+Cycle time. The target is 480 MHz on ASAP7 at the slow corner (2,083 ps), which holds about 12 logic levels or two fast 32-bit adds. Synthesis builds a written ``+`` as small as its estimate allows, though, and a ripple chain of 32 full adders takes most of the cycle, so a wide add that has to be fast is written out as a carry tree (the ALU's sum, see Atomic execution in the data buffer). The widest jobs are split across stages: the address compare against every tracker at S2 with its reduction at S3, the syndromes and correction at S3 on the RAM outputs, and tag match with victim choice at S4. The 48-bit event counters are built as two 24-bit halves with a registered carry. Each counter registers the event it selects and shows its count plus that registered event, and each half keeps its successor in flops beside it, so the shown value is a choice between registers and a read sees every event up to the cycle before its access phase. A counter adds an event one cycle after it happens. The inbound port events, the AXI events and the pipeline's own events already come out of a register a cycle late. The events that arrive in their own cycle get one flop in ``gha_top`` before the counters: the decision outputs (RECALL, CHAIN_APPEND, HANDOFF and STASH_DROP), ERROR, TRK_FULL, and the outbound flit events (SNP_SENT, FWD, RSP_SENT, DAT_SENT, COMP_STALE and STASH_SNP), which come straight from the output registers. The trigger engine takes the event vector without that flop and lines the events up itself.
 
 Ideal-clock paths. The ideal-clock figure of ``make synth-large`` times the netlist as synthesis leaves it, with every wide net unbuffered, so many of its failing paths only need the buffers that layout adds. To tell these from paths whose logic is too deep, we count every stage that drives 16 loads or more at 100 ps (about one cell and one level of buffers) and the stage behind it at no more than 60 ps. A path that still misses the period is logic depth, and the others are limited by wide nets. The table lists every path that fails the ideal-clock figure in ``make synth-large`` on the RTL with the one-prefix close pick, nine in all. A row gathers the failing endpoints in one unit that start from one register group or port, and gives the figures of its worst endpoint. The cells and wide nets were read from that endpoint's path in the synthesized netlist, and ``make synth-paths-large`` writes the rows from the last ``make synth-large``.
 
