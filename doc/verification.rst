@@ -368,7 +368,7 @@ Case                        Build  What fails
 
 ``stash_decline_full_set`` failed until its check waited for the stash's final entry write, which follows the recall's FILL two cycles after the moment it used to read the entry; the specification gives that write no bound when T's entry needed a recall. ``stash_order_exit`` failed until the exit walk checker counted a SnpRespPull as an answer to a snoop of the exiting requester.
 
-The same file lists weaknesses without a failing case. The victim recall behind a stash is forced onto the stash's way with WI_WAY_DISABLE in ``stash_order_recall``, so the victim choice among busy ways with a live stash is not exercised. A stash's FINAL op enters the tracker's op queue only in a cycle with no answer on the response port, and no bound on that wait is proved. The tracker unit testbench fails a stash FINAL that waits more than 16 such cycles. A held stash R beat holds the R channel for every slot, and no case measures how long. A SnpResp with data from T leaves its stash waiting for T's answer, and ``stash_unexpected`` sends that answer 100 cycles later, so no case shows a T that never answers again. The tracker unit testbench's recall run carries no stashes, because with them its minimum of recalls on shared trackers failed on CI's seed under Verilator.
+The same file lists weaknesses without a failing case. The victim recall behind a stash is forced onto the stash's way with WI_WAY_DISABLE in ``stash_order_recall``, so the victim choice among busy ways with a live stash is not exercised. A held stash R beat holds the R channel for every slot, and no case measures how long. A SnpResp with data from T leaves its stash waiting for T's answer, and ``stash_unexpected`` sends that answer 100 cycles later, so no case shows a T that never answers again. The tracker unit testbench's recall run carries no stashes, because with them its minimum of recalls on shared trackers failed on CI's seed under Verilator.
 
 The other figures of ``make figures`` on the same RTL moved a little from those of release 1.1, which we put down to a CompData leaving one cycle earlier when the egress queue is empty (not traced): the R channel with full caches 99.96% (was 99.98%) and with a full filter 99.55% (99.58%) in the large build, 30.96%, 30.15% and 26.36% (31.0%, 30.0%, 26.6%) in the small build, and the hot line 15.10 handoffs (15.24) and 4.19 (4.24). Every requirement of those figures is still met, and the others are unchanged.
 
