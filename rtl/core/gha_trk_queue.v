@@ -64,10 +64,10 @@ module gha_trk_queue #(
       wire write_here = write && (lead_push ? after_tail : tail_here);
 
       always @(posedge clk) begin
-        if (lead_here) begin
-          store_reg[i] <= lead_data;
-        end else if (write_here) begin
+        if (write_here) begin
           store_reg[i] <= push_data;
+        end else if (lead_here) begin
+          store_reg[i] <= lead_data;
         end
       end
     end
