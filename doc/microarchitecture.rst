@@ -288,7 +288,7 @@ Unit run      Cells         Estimate with wires      Ideal clock
 
 Every row comes from the unit runs of ``make equiv-large`` on the final RTL (commit 6e949b9), which are ``make synth-unit`` runs with the stage record of the equivalence checker. In the release 1.1 runs the decision had 7.2 ps and 32.0 ps to spare, the tracker 17.1 ps and -49.2 ps with 80 failing endpoints, the snoop unit 207 ps and 175 ps, the data buffer 16.6 ps and 150.9 ps, and egress 584 ps and 651 ps. The decision lost its margin to the stash go and the snoop job's valid, which were reworked so that the whole build's worst paths no longer run from the decision into the snoop unit. Earlier runs on the unit branches gave the decision 4.8 ps and 3.7 ps to spare and the snoop unit 42.8 ps and 32.1 ps, before that rework.
 
-With the lead push of a held stash FINAL and the snoop unit's field gating, ``make synth-unit`` gave the tracker 208,365 cells, 19.5 ps to spare by the estimate and -70.2 ps with 13 failing endpoints by the ideal clock, and the snoop unit 16,866 cells, 24.5 ps and 87.8 ps. An earlier tracker run on nearly the same RTL (the queue's two writes in the other priority) gave 208,469 cells, 17.1 ps and -125.6 ps with 347 failing endpoints. In both runs the worst endpoints are the op source outputs fed from ``ack_trk`` and ``s2_set`` and the successor fields of the recall link, whose logic the change left alone, so we take the spread for the run-to-run noise of the ideal-clock figure. The estimate's worst path is a port-to-port path in both runs.
+With the lead push of a held stash FINAL and the snoop unit's field gating, ``make synth-unit`` gave the tracker 208,365 cells, 19.5 ps to spare by the estimate and -70.2 ps with 13 failing endpoints by the ideal clock, and the snoop unit 16,866 cells, 24.5 ps and 87.8 ps. An earlier tracker run on nearly the same RTL (the queue's two writes in the other priority) gave 208,469 cells, 17.1 ps and -125.6 ps with 347 failing endpoints. A repeat of the run on the RTL before the change gave its figures again exactly, so the spread comes from synthesis restructuring nearly the same RTL, not from the run itself. In both runs most failing endpoints are the op source outputs fed from ``ack_trk`` and ``s2_set`` and the successor fields of the recall link, whose logic the change left alone, and a few are the head's set register behind the stash pick. The estimate's worst path is a port-to-port path in both runs. The ideal-clock failures of the tracker have to be looked at again in the next ``make synth-large``.
 
 Units
 -----
