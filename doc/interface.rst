@@ -715,6 +715,7 @@ These bounds are targets for the stashing RTL, under the conditions of the laten
 - A WriteUniqueFull with a stash or a StashOnceShared on ``s_req`` in cycle t, for a line that no cache holds, drives its stash snoop on ``m_snp`` by cycle t + 6. This also holds when T's new entry needs a victim recall in a full set, because the stash snoop goes ahead of the recall's snoop, which leaves later.
 - When T's entry needs no victim recall, the first beat of the CompData to T leaves by cycle t + 4, where t is the later of the SnpRespPull on ``s_rsp`` and the last beat of the line (WrData or SnpRespData on ``s_dat``, or R on the AXI port). Every other snoop answer of the transaction must be in by cycle t, and a data credit must be available.
 - When the last of T's answer, the B and the last R beat arrives in cycle t and T's entry needed no recall, the next request of the line sends its first message by cycle t + 16.
+- Under any traffic on ``s_rsp``, the finalize op of a stash enters the queue of ops waiting to issue at most one cycle after it falls due, and then issues like the finalize op of any other transaction, so answers of other lines never keep a stash's line closed.
 - Four requesters send WriteUniqueFull with a stash to distinct lines, one request every 4 cycles in total, each naming another requester, and every target pulls at once, at the default memory latency. In the steady state the lines reach their targets at no less than 90% of the offered rate, both with a cold snoop filter and with full caches, where every stash recalls a victim. Every stashed line reaches its target once, with the written data.
 - A target that answers late delays neither the writer's Comp nor any other line.
 - The figures of the latency section do not change.
