@@ -38,6 +38,11 @@
   // owner's dirty data. Every atomic on such a line expects err DATA.
   bit atomic_poisoned_lines[line_t];
 
+  // Lines whose old value comes whole from an owner's SnpRespData, set by the
+  // tests that fail the memory read under a dirty owner. The failed read then
+  // leaves the atomic's line good.
+  bit atomic_owner_data_lines[line_t];
+
   // completions of atomics that the cache models checked
   longint stat_atomics;
 

@@ -60,6 +60,7 @@
     int bytes;
     line_data_t old_line;
     atomic_value_t new_value;
+    bit read_failed;
     a = caches[cache].atomics[txn];
     if (a.executed) return;
     a.executed = 1;
@@ -72,9 +73,10 @@
       tb_error($sformatf("%s of cache %0d (txn %0d, line %h) completes while caches hold the line: %s",
                          atomic_name(a.op, a.atop), cache, txn, a.line, states));
     end
-    a.line_bad = mem_read_err.exists(a.line) || atomic_poisoned_lines.exists(a.line);
+    read_failed = mem_read_err.exists(a.line) && !atomic_owner_data_lines.exists(a.line);
+    a.line_bad = read_failed || atomic_poisoned_lines.exists(a.line);
     a.expected_err = (a.line_bad || a.poisoned) ? `GHA_ERR_DATA : `GHA_ERR_OK;
-    if (mem_read_err.exists(a.line)) unchecked[a.line] = 1'b1;
+    if (read_failed) unchecked[a.line] = 1'b1;
     a.unknown = a.line_bad || unchecked.exists(a.line);
     if (!a.unknown) begin
       old_line = image_get(a.line);

@@ -39,6 +39,7 @@
     clear_models_state();
     atomic_log.delete();
     atomic_poisoned_lines.delete();
+    atomic_owner_data_lines.delete();
     stash_model_reset();
     last_progress = cycle;
     domain_reset();
