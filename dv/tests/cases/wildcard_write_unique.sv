@@ -1,0 +1,112 @@
+// WriteUnique of a dirty line whose way turned into a wildcard
+`include "gha_defs.vh"
+
+module gha_tb_test;
+  import gha_tb_pkg::*;
+
+  localparam int LOST_WAY = 3;
+  localparam int WRITER = 1;
+  localparam int TARGET = 0;
+  localparam int READER = 2;
+
+  int ways;
+
+  // Every way of the set gets a dirty line, way k from requester k mod N_REQ,
+  // by enabling that way alone for the fill.
+  task automatic fill_set(line_t base, output line_t lines[$]);
+    lines.delete();
+    for (int k = 0; k < ways; k++) begin
+      lines.push_back(same_set_line(base, k));
+      gha_tb.u_apb.write(REG_WI_WAY_DISABLE, ((32'h1 << ways) - 1) & ~(32'h1 << k));
+      write_line(k % cfg.n_req, lines[k]);
+      expect_state(k % cfg.n_req, lines[k], `GHA_ST_M);
+    end
+    gha_tb.u_apb.write(REG_WI_WAY_DISABLE, 0);
+  endtask
+
+  // A double-bit error in LOST_WAY, written by the row write of a read of
+  // way 0's line, so that way's line loses its entry.
+  task automatic lose_line(line_t lines[$]);
+    logic [31:0] value;
+    int set;
+    set = set_of(lines[0]);
+    sf_wildcard_sets[set] = 1'b1;
+    gha_tb.u_apb.write(REG_SF_INJECT, sf_inject_value(set, LOST_WAY, 1));
+    read_line(READER, lines[0]);
+    gha_tb.u_apb.read(REG_SF_INJECT, value);
+    expect_equal("injection applied", value[0], 0);
+  endtask
+
+  task automatic check_broadcast(string what, line_t line);
+    for (int r = 0; r < cfg.n_req; r++) begin
+      expect_equal($sformatf("%s: SnpCleanInv to requester %0d", what, r), snoops_seen(line, `GHA_SNP_CLEAN_INV, r, 0), 1);
+    end
+  endtask
+
+  task automatic check_logged(string what, int set);
+    logic [31:0] value;
+    gha_tb.u_apb.read(REG_ERR_INFO, value);
+    expect_equal({what, ": logged class"}, value[3:0], ERRC_SF_UNCORRECTABLE);
+    gha_tb.u_apb.read(REG_ERR_SET, value);
+    expect_equal({what, ": logged set"}, value[11:0], set);
+  endtask
+
+  // The lost line is written by WRITER. Memory must end with the owner's
+  // dirty line under the written bytes, after two writes: the broadcast's
+  // and the miss's own.
+  task automatic write_lost_line(string what, line_t base, bit full, bit stash);
+    line_t lines[$];
+    line_t line;
+    line_data_t dirty;
+    line_data_t written;
+    logic [63:0] strobe;
+    line_data_t expected;
+    done_record_t done;
+    int owner;
+    fill_set(base, lines);
+    lose_line(lines);
+    line = lines[LOST_WAY];
+    owner = LOST_WAY % cfg.n_req;
+    dirty = image_get(line);
+
+    clear_logs();
+    mesh.clear_port_logs();
+    gha_tb.u_apb.write(REG_ERR_STATUS, 32'h3);
+    while (!caches[WRITER].write_unique(line, full, stash, 4'(TARGET))) wait_cycles(1);
+    written = caches[WRITER].pending[line].write_data;
+    strobe = caches[WRITER].pending[line].write_strobe;
+    expected = merge_bytes(dirty, written, strobe);
+    wait_line(WRITER, line, 3000);
+    done = last_done(WRITER, line);
+    expect_equal({what, ": err"}, done.err, `GHA_ERR_OK);
+    check_broadcast(what, line);
+    expect_state(owner, line, `GHA_ST_I);
+    expect_equal({what, ": memory writes"}, writes_of(line), 2);
+    if (mem_read_line(line) !== expected) begin
+      tb_error($sformatf("%s: memory of line %h at the Comp\n  expected %h\n  seen     %h", what, line, expected,
+                         mem_read_line(line)));
+    end
+    check_logged(what, set_of(line));
+
+    // a later read sees the written line
+    wait_idle();
+    if (caches[TARGET].get_state(line) != `GHA_ST_I) evict_line(TARGET, line);
+    read_line(READER, line);
+    evict_line(READER, line);
+  endtask
+
+  task automatic run();
+    ways = (cfg.n_req > 4) ? 16 : 8;
+    quiet_mesh(4);
+    cfg.watchdog = 3000;
+    cfg.capacity = 64;
+    wait_ready();
+    caches[TARGET].pull_pct = 100;
+
+    write_lost_line("WriteUniqueFull", 42'h4_1010, 1, 0);
+    write_lost_line("WriteUniquePtl", 42'h4_1020, 0, 0);
+    write_lost_line("WriteUniqueFull with a stash", 42'h4_1030, 1, 1);
+    write_lost_line("WriteUniquePtl with a stash", 42'h4_1040, 0, 1);
+    finish_test();
+  endtask
+endmodule
