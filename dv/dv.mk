@@ -45,6 +45,11 @@ DV_SEED_stash_random_ways = 173
 DV_SEED_stash_random_throttle = 181
 DV_SEED_stash_reset_mid_flow = 193
 DV_SEED_stash_dbg_non_intrusion = 197
+DV_SEED_atomic_owner_read_error = 211
+DV_SEED_wildcard_write_unique = 223
+DV_SEED_wildcard_lost_line = 227
+DV_SEED_wildcard_full_set = 229
+DV_SEED_wildcard_full_set_mix = 233
 dv_seed = $(or $(DV_SEED_$(1)),1)
 
 # testbench defines of a test: the second home of the cycle-identity check
