@@ -51,6 +51,16 @@ module gha_tb_test;
     expect_equal({what, ": logged set"}, value[11:0], set);
   endtask
 
+  // cycle of the home's Comp to WRITER since the port logs were cleared, -1 when none
+  function automatic longint comp_cycle();
+    foreach (mesh.home_out_log[i]) begin
+      flit_t f;
+      f = mesh.home_out_log[i].flit;
+      if (f.cls == CLS_RSP && f.opcode == {1'b0, `GHA_RSP_COMP} && f.tgt == WRITER) return mesh.home_out_log[i].when;
+    end
+    return -1;
+  endfunction
+
   // The lost line is written by WRITER. Memory must end with the owner's
   // dirty line under the written bytes, after two writes: the broadcast's
   // and the miss's own.
@@ -82,6 +92,12 @@ module gha_tb_test;
     check_broadcast(what, line);
     expect_state(owner, line, `GHA_ST_I);
     expect_equal({what, ": memory writes"}, writes_of(line), 2);
+    expect_equal({what, ": B responses before the Comp"}, gha_tb.u_axi.b_seen.exists(line) ? gha_tb.u_axi.b_seen[line] : 0, 2);
+    if (!gha_tb.u_axi.line_last.exists(line) || !gha_tb.u_axi.line_last[line].write
+        || gha_tb.u_axi.line_last[line].finish >= comp_cycle()) begin
+      tb_error($sformatf("%s: Comp in cycle %0d does not follow the B of the last memory write of line %h", what,
+                         comp_cycle(), line));
+    end
     if (mem_read_line(line) !== expected) begin
       tb_error($sformatf("%s: memory of line %h at the Comp\n  expected %h\n  seen     %h", what, line, expected,
                          mem_read_line(line)));
