@@ -34,7 +34,7 @@ module gha_tb_test;
   // One atomic on an M line of the owner while both R beats fail. The
   // owner's SnpRespData is the whole old line, so the atomic must apply
   // with err OK, and memory must take the new line.
-  task automatic dirty_owner(string what, line_t line, kind_t kind, logic [1:0] resp);
+  task automatic dirty_owner(string what, line_t line, kind_t kind, logic [1:0] resp, bit slow_owner);
     logic [2:0] size;
     logic [5:0] offset;
     atomic_value_t operand;
@@ -62,7 +62,9 @@ module gha_tb_test;
     atomic_owner_data_lines[line] = 1'b1;
     clear_logs();
     clear_log();
+    if (slow_owner) mesh.cache_extra_lat[CLS_SNP][OWNER] = 60;
     atomic_line(ATOMIC_FROM, kind.op, line, offset, kind.atop, size, operand, swap_value);
+    mesh.cache_extra_lat[CLS_SNP][OWNER] = 0;
     done = last_atomic(ATOMIC_FROM, line);
     expect_equal({what, ": err"}, done.err, `GHA_ERR_OK);
     if (atomic_returns_data(kind.op)) expect_equal({what, ": old value"}, done.old_value == old_value, 1);
@@ -107,16 +109,20 @@ module gha_tb_test;
     kinds.push_back('{op: `GHA_REQ_ATOMIC_STORE, atop: `GHA_ATOP_ADD});
     kinds.push_back('{op: `GHA_REQ_ATOMIC_STORE, atop: `GHA_ATOP_SET});
 
+    // The owner answers before the R beats, or well after them, so that the
+    // failed read is in first.
     index = 0;
     foreach (kinds[k]) begin
-      line = 42'hb_2000 + index;
-      dirty_owner($sformatf("%s, SLVERR", atomic_name(kinds[k].op, kinds[k].atop)), line, kinds[k],
-                  `GHA_AXI_RESP_SLVERR);
-      index++;
-      line = 42'hb_2000 + index;
-      dirty_owner($sformatf("%s, DECERR", atomic_name(kinds[k].op, kinds[k].atop)), line, kinds[k],
-                  `GHA_AXI_RESP_DECERR);
-      index++;
+      for (int slow = 0; slow < 2; slow++) begin
+        line = 42'hb_2000 + index;
+        dirty_owner($sformatf("%s, SLVERR%s", atomic_name(kinds[k].op, kinds[k].atop), slow ? ", slow owner" : ""), line,
+                    kinds[k], `GHA_AXI_RESP_SLVERR, slow);
+        index++;
+        line = 42'hb_2000 + index;
+        dirty_owner($sformatf("%s, DECERR%s", atomic_name(kinds[k].op, kinds[k].atop), slow ? ", slow owner" : ""), line,
+                    kinds[k], `GHA_AXI_RESP_DECERR, slow);
+        index++;
+      end
     end
 
     // A run of two behind the dirty owner: the second arrives long before

@@ -13,13 +13,19 @@ module gha_tb_test;
 
   // Every way of the set gets a dirty line, way k from requester k mod N_REQ,
   // by enabling that way alone for the fill.
-  task automatic fill_set(line_t base, output line_t lines[$]);
+  // With `clean` set, the lost way's line is read instead (E).
+  task automatic fill_set(line_t base, bit clean, output line_t lines[$]);
     lines.delete();
     for (int k = 0; k < ways; k++) begin
       lines.push_back(same_set_line(base, k));
       gha_tb.u_apb.write(REG_WI_WAY_DISABLE, ((32'h1 << ways) - 1) & ~(32'h1 << k));
-      write_line(k % cfg.n_req, lines[k]);
-      expect_state(k % cfg.n_req, lines[k], `GHA_ST_M);
+      if (clean && k == LOST_WAY) begin
+        read_line(k % cfg.n_req, lines[k]);
+        expect_state(k % cfg.n_req, lines[k], `GHA_ST_E);
+      end else begin
+        write_line(k % cfg.n_req, lines[k]);
+        expect_state(k % cfg.n_req, lines[k], `GHA_ST_M);
+      end
     end
     gha_tb.u_apb.write(REG_WI_WAY_DISABLE, 0);
   endtask
@@ -62,9 +68,11 @@ module gha_tb_test;
   endfunction
 
   // The lost line is written by WRITER. Memory must end with the owner's
-  // dirty line under the written bytes, after two writes: the broadcast's
-  // and the miss's own.
-  task automatic write_lost_line(string what, line_t base, bit full, bit stash);
+  // line under the written bytes, after two writes when the owner had it
+  // dirty: the broadcast's and the miss's own. One access of a line is in
+  // flight at a time, so the last one before the Comp must be the write's
+  // own, with its B.
+  task automatic write_lost_line(string what, line_t base, bit full, bit stash, bit clean = 0);
     line_t lines[$];
     line_t line;
     line_data_t dirty;
@@ -73,7 +81,7 @@ module gha_tb_test;
     line_data_t expected;
     done_record_t done;
     int owner;
-    fill_set(base, lines);
+    fill_set(base, clean, lines);
     lose_line(lines);
     line = lines[LOST_WAY];
     owner = LOST_WAY % cfg.n_req;
@@ -91,12 +99,13 @@ module gha_tb_test;
     expect_equal({what, ": err"}, done.err, `GHA_ERR_OK);
     check_broadcast(what, line);
     expect_state(owner, line, `GHA_ST_I);
-    expect_equal({what, ": memory writes"}, writes_of(line), 2);
-    expect_equal({what, ": B responses before the Comp"}, gha_tb.u_axi.b_seen.exists(line) ? gha_tb.u_axi.b_seen[line] : 0, 2);
+    expect_equal({what, ": memory writes"}, writes_of(line), clean ? 1 : 2);
+    expect_equal({what, ": B responses before the Comp"}, gha_tb.u_axi.b_seen.exists(line) ? gha_tb.u_axi.b_seen[line] : 0,
+                 clean ? 1 : 2);
     if (!gha_tb.u_axi.line_last.exists(line) || !gha_tb.u_axi.line_last[line].write
         || gha_tb.u_axi.line_last[line].finish >= comp_cycle()) begin
-      tb_error($sformatf("%s: Comp in cycle %0d does not follow the B of the last memory write of line %h", what,
-                         comp_cycle(), line));
+      tb_error($sformatf("%s: the last memory access of line %h before the Comp in cycle %0d is no write with its B",
+                         what, line, comp_cycle()));
     end
     if (mem_read_line(line) !== expected) begin
       tb_error($sformatf("%s: memory of line %h at the Comp\n  expected %h\n  seen     %h", what, line, expected,
@@ -123,6 +132,8 @@ module gha_tb_test;
     write_lost_line("WriteUniquePtl", 42'h4_1020, 0, 0);
     write_lost_line("WriteUniqueFull with a stash", 42'h4_1030, 1, 1);
     write_lost_line("WriteUniquePtl with a stash", 42'h4_1040, 0, 1);
+    write_lost_line("WriteUniqueFull of a clean line", 42'h4_1050, 1, 0, 1);
+    write_lost_line("WriteUniquePtl of a clean line", 42'h4_1060, 0, 0, 1);
     finish_test();
   endtask
 endmodule
