@@ -169,6 +169,32 @@ module gha_tb_test;
       expect_state(0, line, `GHA_ST_I);
     end
 
+    // WriteUniques of a line that another cache holds dirty: the broadcast
+    // writes the dirty line, and the miss writes R's bytes over it
+    for (int kind = 0; kind < 2; kind++) begin
+      string what;
+      line_data_t dirty;
+      line_data_t written;
+      logic [63:0] strobe;
+      what = (kind == 0) ? "WriteUniqueFull of a dirty line" : "WriteUniquePtl of a dirty line";
+      line = line_of(50 + kind);
+      write_line(3, line);
+      dirty = image_get(line);
+      clear_logs();
+      while (!caches[2].write_unique(line, kind == 0)) wait_cycles(1);
+      written = caches[2].pending[line].write_data;
+      strobe = caches[2].pending[line].write_strobe;
+      wait_done(what, 2, line);
+      check_broadcast(what, line);
+      expect_state(3, line, `GHA_ST_I);
+      expect_equal({what, ": err"}, last_done(2, line).err, `GHA_ERR_OK);
+      expect_equal({what, ": memory writes"}, writes_of(line), 2);
+      if (mem_read_line(line) !== merge_bytes(dirty, written, strobe)) begin
+        tb_error($sformatf("%s: memory of line %h\n  expected %h\n  seen     %h", what, line,
+                           merge_bytes(dirty, written, strobe), mem_read_line(line)));
+      end
+    end
+
     // CleanShared of a dirty line, CleanInvalid of an E line
     line = line_of(41);
     clear_logs();
@@ -218,7 +244,7 @@ module gha_tb_test;
     expect_equal("other set: snoops", snoops_seen(OTHER_SET), 0);
 
     // later accesses see the last write of every line
-    for (int i = 40; i < 50; i++) begin
+    for (int i = 40; i < 52; i++) begin
       do_load(cfg.n_req - 1, line_of(i));
       wait_done("read back", cfg.n_req - 1, line_of(i));
       evict_line(cfg.n_req - 1, line_of(i));
