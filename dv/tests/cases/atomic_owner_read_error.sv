@@ -125,9 +125,9 @@ module gha_tb_test;
       end
     end
 
-    // A run of two behind the dirty owner: the second arrives long before
-    // the first can execute, so it takes the passed line and must not
-    // read memory again.
+    // In a run of two behind the dirty owner, the second arrives long before
+    // the first can execute, so it takes the passed line and must not read
+    // memory again.
     line = 42'hb_2100;
     write_line(OWNER, line);
     dirty = image_get(line);
@@ -154,8 +154,8 @@ module gha_tb_test;
     atomic_owner_data_lines.delete(line);
     read_line(READER, line);
 
-    // A clean E owner sends no data, so the failed read fails the atomic:
-    // err DATA, poisoned beat, no memory write.
+    // A clean E owner sends no data, so the failed read fails the atomic
+    // with err DATA, a poisoned beat and no memory write.
     line = 42'hb_2200;
     read_line(OWNER, line);
     expect_state(OWNER, line, `GHA_ST_E);

@@ -102,7 +102,7 @@ module gha_tb_test;
     gha_tb.u_apb.write(REG_ERR_STATUS, 32'h3);
     clear_logs();
 
-    // ReadShared: CompData from memory, granted as a miss
+    // ReadShared served from memory as a miss
     line = line_of(40);
     do_load(0, line);
     wait_done("ReadShared", 0, line);
@@ -124,8 +124,8 @@ module gha_tb_test;
     check_broadcast("ReadUnique", line);
     expect_state(1, line, `GHA_ST_M);
 
-    // Upgrade: the broadcast takes the S copy and the O copy's data, so it
-    // is served as a ReadUnique with data
+    // The broadcast takes the Upgrade's S copy and the O copy's data, so the
+    // Upgrade is served as a ReadUnique with data.
     clear_logs();
     do_store(3, upgrade_line);
     wait_done("Upgrade", 3, upgrade_line);
@@ -134,7 +134,7 @@ module gha_tb_test;
     expect_state(3, upgrade_line, `GHA_ST_M);
     expect_state(0, upgrade_line, `GHA_ST_I);
 
-    // WriteBack: its buffer answers the broadcast, and the home then has no owner
+    // the WriteBack buffer answers the broadcast, and the home then has no owner
     clear_logs();
     do_evict(1, write_back_line);
     wait_done("WriteBack", 1, write_back_line);
@@ -149,7 +149,7 @@ module gha_tb_test;
     check_broadcast("Evict", evict_line_of_set);
     expect_equal("Evict: memory writes", writes_of(evict_line_of_set), 0);
 
-    // WriteUniques with and without a stash; the stash is dropped
+    // WriteUniques with and without a dropped stash
     for (int kind = 0; kind < 4; kind++) begin
       string what;
       bit full;
@@ -169,8 +169,8 @@ module gha_tb_test;
       expect_state(0, line, `GHA_ST_I);
     end
 
-    // WriteUniques of a line that another cache holds dirty: the broadcast
-    // writes the dirty line, and the miss writes R's bytes over it
+    // WriteUniques of a line that another cache holds dirty. The broadcast
+    // writes the dirty line, and the miss writes R's bytes over it.
     for (int kind = 0; kind < 2; kind++) begin
       string what;
       line_data_t dirty;
@@ -211,7 +211,7 @@ module gha_tb_test;
     check_broadcast("CleanInvalid", line);
     expect_state(0, line, `GHA_ST_I);
 
-    // StashOnce: Comp, stash dropped
+    // StashOnces answered by Comp alone
     line = line_of(46);
     clear_logs();
     while (!caches[0].stash_once(line, 0, 4'd1)) wait_cycles(1);

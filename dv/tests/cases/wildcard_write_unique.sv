@@ -1,4 +1,4 @@
-// WriteUnique of a dirty line whose way turned into a wildcard
+// WriteUniques of a line whose way turned into a wildcard
 `include "gha_defs.vh"
 
 module gha_tb_test;
