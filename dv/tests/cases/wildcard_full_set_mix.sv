@@ -79,7 +79,11 @@ module gha_tb_test;
       5: void'(caches[cache].write_unique(line, chance(50), chance(50), target));
       6: void'(caches[cache].clean(line, chance(50)));
       7: void'(caches[cache].stash_once(line, chance(50), target));
-      default: void'(caches[cache].random_atomic(line));
+      default: begin
+        // The cache model's random atomic does not look for a pulled stash of the
+        // line, so the case keeps requester rule 8 itself.
+        if (!caches[cache].stash_on_line(line)) void'(caches[cache].random_atomic(line));
+      end
     endcase
   endfunction
 
