@@ -175,7 +175,8 @@ module gha_tb_test;
       tb_error($sformatf("%s: no CompAck from requester %0d for tracker %0d", what, ack_src, htid));
       return;
     end
-    candidate = first_of(kind == KIND_WRITE ? bees : last_beats, htid, -1, start);
+    if (kind == KIND_WRITE) candidate = first_of(bees, htid, -1, start);
+    else candidate = first_of(last_beats, htid, -1, start);
     if (candidate < 0) begin
       tb_error($sformatf("%s: no %s for tracker %0d", what, kind == KIND_WRITE ? "B" : "last R beat", htid));
       return;
