@@ -100,6 +100,10 @@ DV_SIM_LARGE_TESTS = atomic_walk_lone_slow_b atomic_walk_wildcard_run axi_error_
 	dbg_non_intrusion dbg_non_intrusion_atomics dbg_random_programs dbg_trace dom_exit_idle \
 	dom_exit_late_activity dom_exit_reset dom_exit_traffic dom_exit_two evc_clear_cycle recall_tracker_reuse \
 	recall_wake_held throughput_full_sf stash_stream stash_dbg_non_intrusion stash_drop_target
+# The exit walk beside a saturated request port runs long on the large build, where it runs in the
+# simulator like the other exit cases.
+DV_SIM_LARGE_TESTS += dom_exit_walk_share
+
 dv_sim_builds = $(or $(DV_SIM_BUILD_$(1)),$(if $(filter $(1),$(DV_SIM_LARGE_TESTS)),large),$(DV_SIM_BUILD))
 dv_cov_builds = $(filter-out $(call dv_sim_builds,$(1)),$(DV_BUILDS))
 
