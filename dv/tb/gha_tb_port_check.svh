@@ -277,10 +277,73 @@
       ar_time[id] = when;
     endfunction
 
+    function string out_name(flit_t f);
+      if (f.cls == CLS_SNP) begin
+        case (f.opcode[2:0])
+          `GHA_SNP_FWD_SHARED: return "SnpFwdShared";
+          `GHA_SNP_FWD_UNIQUE: return "SnpFwdUnique";
+          `GHA_SNP_INV: return "SnpInv";
+          `GHA_SNP_CLEAN_INV: return "SnpCleanInv";
+          `GHA_SNP_CLEAN_SHARED: return "SnpCleanShared";
+          `GHA_SNP_STASH_UNIQUE: return "SnpStashUnique";
+          `GHA_SNP_STASH_SHARED: return "SnpStashShared";
+          default: return $sformatf("snoop opcode %0d", f.opcode);
+        endcase
+      end
+      if (f.cls == CLS_RSP) begin
+        case (f.opcode[2:0])
+          `GHA_RSP_COMP: return "Comp";
+          `GHA_RSP_DBID: return "DBIDResp";
+          `GHA_RSP_COMP_STALE: return "CompStale";
+          default: return $sformatf("response opcode %0d", f.opcode);
+        endcase
+      end
+      return (f.opcode == `GHA_DAT_COMP_DATA) ? "CompData" : $sformatf("data opcode %0d", f.opcode);
+    endfunction
+
+    // A field that a message does not list must be 0 on the port. CompData
+    // and Comp list every field of their class, so only snoops, DBIDResp and
+    // CompStale are checked.
+    function void unlisted_fields(flit_t f);
+      string what;
+      what = $sformatf("%s of tracker %0d to requester %0d", out_name(f), f.htid, f.tgt);
+      case (f.cls)
+        CLS_SNP: begin
+          if (f.addr[`GHA_OFFSET_W-1:0] != '0) tb_error($sformatf("%s has address bits 5:0 at %h", what, f.addr[5:0]));
+          case (f.opcode[2:0])
+            `GHA_SNP_FWD_SHARED, `GHA_SNP_FWD_UNIQUE: begin
+              if (f.ack_to_req) tb_error($sformatf("%s carries ack_to_req 1, which it does not list", what));
+            end
+            `GHA_SNP_INV: begin
+              if (!f.ack_to_req && (f.fwd_id != 0 || f.fwd_txn != 0)) begin
+                tb_error($sformatf("%s without ack_to_req carries fwd_id %0d and fwd_txn_id 0x%h, expected 0", what,
+                                   f.fwd_id, f.fwd_txn));
+              end
+            end
+            default: begin
+              if (f.fwd_id != 0 || f.fwd_txn != 0 || f.ack_to_req) begin
+                tb_error($sformatf("%s carries fwd_id %0d, fwd_txn_id 0x%h and ack_to_req %0d, expected 0", what,
+                                   f.fwd_id, f.fwd_txn, f.ack_to_req));
+              end
+            end
+          endcase
+        end
+        CLS_RSP: begin
+          if ((f.opcode == `GHA_RSP_DBID || f.opcode == `GHA_RSP_COMP_STALE)
+              && (f.state != 0 || f.ack_cnt != 0 || f.fwd || f.err != 0)) begin
+            tb_error($sformatf("%s carries state %0d, ack_cnt %0d, fwd %0d and err %0d, expected 0", what, f.state,
+                               f.ack_cnt, f.fwd, f.err));
+          end
+        end
+        default: ;
+      endcase
+    endfunction
+
     // outbound flit of the home seen on its port in cycle `when`
     function void on_home_out(flit_t f, longint when);
       int key;
       int skey;
+      unlisted_fields(f);
       case (f.cls)
         CLS_SNP: begin
           if (f.tgt >= cfg.n_req) tb_error($sformatf("snoop to requester %0d, beyond the build", f.tgt));
