@@ -90,6 +90,17 @@
     // snoops wait here for their answer delay
     flit_t snoop_queue[$];
     longint snoop_ready[$];
+    longint snoop_arrived[$];
+
+    // A SnpResp or CompAck to the home leaves answer_delay_min to
+    // answer_delay_max cycles after the message it answers arrived, and
+    // never before the answer itself. Both 0 send it at once. Held answers
+    // keep their order, so one can wait past its own delay.
+    int answer_delay_min;
+    int answer_delay_max;
+    flit_t answer_queue[$];
+    longint answer_ready[$];
+    longint answer_base = -1;
 
     // Stash snoops are answered at once, or after stash_delay cycles for a
     // test of a late target. pull_pct replaces cfg.stash_pull_pct when set.
@@ -144,6 +155,9 @@
       stashes.delete();
       snoop_queue.delete();
       snoop_ready.delete();
+      snoop_arrived.delete();
+      answer_queue.delete();
+      answer_ready.delete();
       stash_queue.delete();
       stash_ready.delete();
       out_req.delete();
@@ -188,7 +202,7 @@
 
     function bit idle();
       return pending.num() == 0 && atomics.num() == 0 && stashes.num() == 0 && snoop_queue.size() == 0
-          && stash_queue.size() == 0 && out_req.size() == 0 && out_rsp.size() == 0 && out_dat.size() == 0;
+          && stash_queue.size() == 0 && answer_queue.size() == 0 && out_req.size() == 0 && out_rsp.size() == 0 && out_dat.size() == 0;
     endfunction
 
     // A pulled stash holds back the cache's own requests for its line until
@@ -403,6 +417,16 @@
       f.with_data = with_data;
       f.pass_dirty = pass_dirty;
       f.from_buf = from_buf;
+      if (answer_queue.size() > 0 || (answer_delay_max > 0
+          && (opcode == `GHA_RSP_SNP_RESP || opcode == `GHA_RSP_COMP_ACK))) begin
+        longint ready;
+        ready = (answer_base >= 0 ? answer_base : longint'(cycle)) + rand_range(answer_delay_min, answer_delay_max);
+        if (ready < longint'(cycle)) ready = cycle;
+        if (answer_ready.size() > 0 && answer_ready[$] > ready) ready = answer_ready[$];
+        answer_queue.push_back(f);
+        answer_ready.push_back(ready);
+        return;
+      end
       out_rsp.push_back(f);
     endfunction
 
@@ -475,6 +499,7 @@
       if (snoop_ready.size() > 0 && snoop_ready[$] > ready) ready = snoop_ready[$];
       snoop_queue.push_back(f);
       snoop_ready.push_back(ready);
+      snoop_arrived.push_back(cycle);
     endfunction
 
     function void answer_snoop(flit_t s);
@@ -1009,7 +1034,13 @@
         flit_t s;
         s = snoop_queue.pop_front();
         void'(snoop_ready.pop_front());
+        answer_base = snoop_arrived.pop_front();
         answer_snoop(s);
+        answer_base = -1;
+      end
+      while (answer_queue.size() > 0 && answer_ready[0] <= cycle) begin
+        out_rsp.push_back(answer_queue.pop_front());
+        void'(answer_ready.pop_front());
       end
     endfunction
 
