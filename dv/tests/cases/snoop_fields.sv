@@ -82,6 +82,9 @@ module gha_tb_test;
     logic [31:0] value;
     string all_kinds[$];
     ways = reg_ways();
+
+    // Raise the error limit, so that a home that fills unlisted fields still runs every step.
+    error_limit = 1000;
     quiet_mesh(4);
     cfg.capacity = 1000;
     wait_ready();
