@@ -23,6 +23,12 @@ DV_FIGURE_TESTS = latency_figure throughput_cold throughput_full throughput_full
 	atomic_hot_counter stash_latency stash_stream stash_slow_target
 DV_RANDOM_INIT_TESTS = random_init
 
+# unlisted snoop fields, stray beats of a stash target, the hot line under requester delays
+DV_FIGURE_TESTS += hot_line_delays
+DV_SEED_snoop_fields = 211
+DV_SEED_stash_stray_data = 223
+DV_SEED_hot_line_delays = 227
+
 # fixed seed of each test; tests not listed run with seed 1
 DV_SEED_random_traffic = 11
 DV_SEED_random_contention = 23
