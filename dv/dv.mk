@@ -28,6 +28,7 @@ DV_FIGURE_TESTS += hot_line_delays
 DV_SEED_snoop_fields = 211
 DV_SEED_stash_stray_data = 223
 DV_SEED_hot_line_delays = 227
+DV_SEED_write_full_wildcard = 229
 
 # fixed seed of each test; tests not listed run with seed 1
 DV_SEED_random_traffic = 11
