@@ -188,6 +188,49 @@ module gha_tb_test;
     evict_line(TARGET, line);
   endtask
 
+  // The target is the dirty owner and answers the write's own SnpCleanInv
+  // with data whose beats reach the home after the stash snoop has left.
+  // Those beats are the owner's line and must be merged, and nothing is logged.
+  task automatic own_data_late(string what, line_t line);
+    int htid;
+    line_data_t old_line;
+    line_data_t expected;
+    line_data_t seen;
+    longint stash_sent;
+    longint data_in;
+    logic [31:0] value;
+    write_line(TARGET, line);
+    caches[TARGET].pull_pct = 100;
+    mesh.home_extra_lat[CLS_DAT][TARGET] = 40;
+    wait_memory_quiet(20);
+    clear_error_log();
+    clear_logs();
+    mesh.clear_port_logs();
+    old_line = image_get(line);
+    send_stash(WRITER, line, STASH_WRITE_PTL, TARGET);
+    expected = merge_bytes(old_line, caches[WRITER].pending[line].write_data, caches[WRITER].pending[line].write_strobe);
+    snoop_tracker(line, TARGET, htid);
+    wait_stash_done(line);
+    mesh.home_extra_lat[CLS_DAT][TARGET] = 0;
+    caches[TARGET].pull_pct = -1;
+    if (htid < 0) return;
+
+    stash_sent = -1;
+    foreach (snoop_log[i]) if (snoop_log[i].line == line && is_stash_snoop(5'(snoop_log[i].opcode))) stash_sent = snoop_log[i].when;
+    data_in = inbound_cycle(CLS_DAT, `GHA_DAT_SNP_RESP_DATA, TARGET, htid, 2);
+    if (data_in < 0 || stash_sent < 0 || data_in <= stash_sent) begin
+      tb_error($sformatf("%s: the owner's last beat in cycle %0d did not follow the stash snoop of cycle %0d", what, data_in,
+                         stash_sent));
+    end
+    gha_tb.u_apb.read(REG_ERR_COUNT, value);
+    expect_equal({what, ": ERR_COUNT"}, value, 0);
+    if (!stash_line(htid, seen)) tb_error($sformatf("%s: no whole CompData to the target", what));
+    else expect_line({what, ": target's CompData"}, seen, expected);
+    expect_line({what, ": memory"}, mem_read_line(line), expected);
+    expect_stash(what, line, TARGET, `GHA_SNP_STASH_UNIQUE, 1);
+    evict_line(TARGET, line);
+  endtask
+
   task automatic run();
     line_t line;
     quiet_mesh(4);
@@ -205,6 +248,7 @@ module gha_tb_test;
       stray({"StashOnceShared, ", order}, line + 5, STASH_ONCE_SHARED, 0, after);
       line = line + 16;
     end
+    own_data_late("WriteUniquePtl over the target as dirty owner, its beats after the stash snoop", line);
     finish_test();
   endtask
 endmodule
