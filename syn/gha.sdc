@@ -35,28 +35,39 @@ set apb_inputs [get_ports -quiet {
 set apb_outputs [get_ports -quiet {s_apb_prdata s_apb_pready s_apb_pslverr irq}]
 set reset_input [get_ports -quiet rst_n]
 
+# port reference
+# Every budget counts from the clock edge at the neighbour's register, which
+# sits as far down a clock tree like ours as our own registers do. With an
+# ideal clock that edge is the clock edge itself. Once layout has built the
+# tree, it names one of our registers as port_reference, and every port delay
+# then counts from the clock's arrival at that register, at each corner.
+set port_clock [list -clock clk]
+if {[info exists port_reference]} {
+  lappend port_clock -reference_pin $port_reference
+}
+
 # mesh and unit boundary budget
 # Every port not named below gets the mesh budget: 30% of the period on the
 # far side for the neighbour's register and wire, 70% left for our logic.
 # The fastest neighbour delivers 5% into the period, and a receiver's hold
 # is covered by its own input wire. Unit runs use the same shares on their
 # inner ports.
-set_input_delay -max [expr {0.30 * $clk_period}] -clock clk $data_inputs
-set_input_delay -min [expr {0.05 * $clk_period}] -clock clk $data_inputs
-set_output_delay -max [expr {0.30 * $clk_period}] -clock clk $data_outputs
-set_output_delay -min 0 -clock clk $data_outputs
+set_input_delay -max [expr {0.30 * $clk_period}] {*}$port_clock $data_inputs
+set_input_delay -min [expr {0.05 * $clk_period}] {*}$port_clock $data_inputs
+set_output_delay -max [expr {0.30 * $clk_period}] {*}$port_clock $data_outputs
+set_output_delay -min 0 {*}$port_clock $data_outputs
 
 # memory bus
 # The AXI ports cross the system interconnect, so its side gets 40% each way.
 # The minimum delays are those of the mesh ports, restated so that every
 # group carries its own pair.
 if {[llength $axi_inputs] > 0} {
-  set_input_delay -max [expr {0.40 * $clk_period}] -clock clk $axi_inputs
-  set_input_delay -min [expr {0.05 * $clk_period}] -clock clk $axi_inputs
+  set_input_delay -max [expr {0.40 * $clk_period}] {*}$port_clock $axi_inputs
+  set_input_delay -min [expr {0.05 * $clk_period}] {*}$port_clock $axi_inputs
 }
 if {[llength $axi_outputs] > 0} {
-  set_output_delay -max [expr {0.40 * $clk_period}] -clock clk $axi_outputs
-  set_output_delay -min 0 -clock clk $axi_outputs
+  set_output_delay -max [expr {0.40 * $clk_period}] {*}$port_clock $axi_outputs
+  set_output_delay -min 0 {*}$port_clock $axi_outputs
 }
 
 # register bus and interrupt
@@ -64,12 +75,12 @@ if {[llength $axi_outputs] > 0} {
 # across the chip, so half the period goes to them. Our APB outputs are
 # registered, which leaves plenty of room.
 if {[llength $apb_inputs] > 0} {
-  set_input_delay -max [expr {0.50 * $clk_period}] -clock clk $apb_inputs
-  set_input_delay -min [expr {0.05 * $clk_period}] -clock clk $apb_inputs
+  set_input_delay -max [expr {0.50 * $clk_period}] {*}$port_clock $apb_inputs
+  set_input_delay -min [expr {0.05 * $clk_period}] {*}$port_clock $apb_inputs
 }
 if {[llength $apb_outputs] > 0} {
-  set_output_delay -max [expr {0.50 * $clk_period}] -clock clk $apb_outputs
-  set_output_delay -min 0 -clock clk $apb_outputs
+  set_output_delay -max [expr {0.50 * $clk_period}] {*}$port_clock $apb_outputs
+  set_output_delay -min 0 {*}$port_clock $apb_outputs
 }
 
 # reset
@@ -77,8 +88,8 @@ if {[llength $apb_outputs] > 0} {
 # false path. It comes from a synchronizer register near the block and gets
 # 20% of the period, which leaves the rest for its buffer tree.
 if {[llength $reset_input] > 0} {
-  set_input_delay -max [expr {0.20 * $clk_period}] -clock clk $reset_input
-  set_input_delay -min [expr {0.05 * $clk_period}] -clock clk $reset_input
+  set_input_delay -max [expr {0.20 * $clk_period}] {*}$port_clock $reset_input
+  set_input_delay -min [expr {0.05 * $clk_period}] {*}$port_clock $reset_input
 }
 
 # drive and load
