@@ -47,6 +47,15 @@ export POST_MACRO_PLACE_TCL = $(LAYOUT_DIR)/macro_align.tcl
 # The reset is left untimed until placement has buffered it, and gets its
 # budget at the start of clock tree synthesis.
 export PRE_CTS_TCL = $(LAYOUT_DIR)/reset_budget.tcl
+
+# Once the tree is built, the port delays count from a register at its mean
+# insertion delay. The hook sets that up and then runs the step's repair, which
+# is skipped here so that it does not pad the inputs for hold against an ideal
+# edge first.
+export SKIP_CTS_REPAIR_TIMING = 1
+export POST_CTS_TCL = $(LAYOUT_DIR)/port_reference.tcl
+
+# checks and figures
 export POST_DETAIL_ROUTE_TCL = $(LAYOUT_DIR)/route_check.tcl
 export POST_FINAL_REPORT_TCL = $(LAYOUT_DIR)/corner_report.tcl
 
