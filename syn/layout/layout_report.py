@@ -14,6 +14,12 @@ CORNER_FIGURES = [
     "hold worst slack BC",
     "setup worst slack BC",
     "hold worst slack WC",
+    "APB ports",
+    "input setup worst slack WC",
+    "input hold worst slack BC",
+    "output setup worst slack WC",
+    "output hold worst slack BC",
+    "clocked registers",
     "cells",
     "macros",
     "cell area",
@@ -22,6 +28,26 @@ CORNER_FIGURES = [
     "die area",
     "utilization",
 ]
+
+# lines that only a block with APB ports or with registers has
+APB_FIGURES = ["APB setup worst slack WC", "APB hold worst slack BC"]
+REFERENCE_FIGURES = [
+    "reference arrival WC",
+    "reference arrival BC",
+    "mean arrival WC",
+    "mean arrival BC",
+]
+
+# setup and hold at both corners, each of which fails the run when negative
+SLACK_CHECKS = [
+    ("setup worst slack WC", "setup fails at WC"),
+    ("hold worst slack BC", "hold fails at BC"),
+    ("setup worst slack BC", "setup fails at BC"),
+    ("hold worst slack WC", "hold fails at WC"),
+]
+
+# The timer gives a slack of about 1e30 where no path is constrained.
+NO_PATH = 1e6
 
 NUMBER = r"-?[0-9]+(?:\.[0-9]+)?"
 
@@ -40,18 +66,34 @@ def read(path):
     return path.read_text()
 
 
-def read_figures(path, names):
+def read_figures(path, names, optional=()):
     figures = {}
     for line in read(path).splitlines():
         if not line.strip():
             continue
         match = re.fullmatch(rf"(\D+?) ({NUMBER})", line.strip())
-        if not match or match.group(1) not in names:
+        if not match or match.group(1) not in list(names) + list(optional):
             fail(f"{path.name}: cannot read '{line}'")
         figures[match.group(1)] = float(match.group(2))
     for name in names:
         if name not in figures:
             fail(f"{path.name}: no line for {name}")
+    return figures
+
+
+def layout_figures(path):
+    figures = read_figures(path, CORNER_FIGURES, APB_FIGURES + REFERENCE_FIGURES)
+    needed = []
+    if figures["APB ports"] > 0:
+        needed += APB_FIGURES
+    if figures["clocked registers"] > 0:
+        needed += REFERENCE_FIGURES
+    for name in needed:
+        if name not in figures:
+            fail(f"{path.name}: no line for {name}")
+    for name, value in figures.items():
+        if "slack" in name and abs(value) >= NO_PATH:
+            fail(f"{path.name}: no constrained path for {name}")
     return figures
 
 
@@ -110,7 +152,7 @@ def main():
     # Every figure that can be read is printed, and anything that cannot be
     # read fails the report after the table.
     errors = []
-    figures = attempt(errors, lambda: read_figures(reports / "6_layout_figures.rpt", CORNER_FIGURES))
+    figures = attempt(errors, lambda: layout_figures(reports / "6_layout_figures.rpt"))
     checks = attempt(
         errors,
         lambda: read_figures(reports / "5_route_checks.rpt", ["unrouted nets", "antenna violations"]),
@@ -126,9 +168,10 @@ def main():
         errors.append(f"missing {gds}")
 
     def figure(key, unit="", digits=1):
-        if figures is None:
+        if figures is None or key not in figures:
             return "missing"
-        return f"{figures[key]:.{digits}f}{unit}"
+        sign = "+" if "worst slack" in key else ""
+        return f"{figures[key]:{sign}.{digits}f}{unit}"
 
     rows = [
         ("setup worst slack, WC", figure("setup worst slack WC", " ps")),
@@ -136,6 +179,22 @@ def main():
         ("hold worst slack, BC", figure("hold worst slack BC", " ps")),
         ("setup worst slack, BC", figure("setup worst slack BC", " ps")),
         ("hold worst slack, WC", figure("hold worst slack WC", " ps")),
+        ("input ports: setup WC, hold BC", f"{figure('input setup worst slack WC', ' ps')}, "
+         f"{figure('input hold worst slack BC', ' ps')}"),
+        ("output ports: setup WC, hold BC", f"{figure('output setup worst slack WC', ' ps')}, "
+         f"{figure('output hold worst slack BC', ' ps')}"),
+    ]
+    if figures is not None and figures["APB ports"] > 0:
+        rows.append(("APB ports: setup WC, hold BC", f"{figure('APB setup worst slack WC', ' ps')}, "
+                     f"{figure('APB hold worst slack BC', ' ps')}"))
+    if figures is not None and figures["clocked registers"] > 0:
+        rows += [
+            ("port reference arrival: WC, BC", f"{figure('reference arrival WC', ' ps')}, "
+             f"{figure('reference arrival BC', ' ps')}"),
+            ("mean register arrival: WC, BC", f"{figure('mean arrival WC', ' ps')}, "
+             f"{figure('mean arrival BC', ' ps')}"),
+        ]
+    rows += [
         ("core area", figure("core area", " um2", 0)),
         ("die area", figure("die area", " um2", 0)),
         ("cell area", figure("cell area", " um2", 0)),
@@ -159,10 +218,10 @@ def main():
         faults.append(f"{checks['unrouted nets']:.0f} unrouted nets")
     if drc:
         faults.append(f"{drc} DRC violations")
-    if figures is not None and figures["setup worst slack WC"] < 0:
-        faults.append("setup fails at WC")
-    if figures is not None and figures["hold worst slack BC"] < 0:
-        faults.append("hold fails at BC")
+    if figures is not None:
+        for key, fault in SLACK_CHECKS:
+            if figures[key] < 0:
+                faults.append(fault)
     for fault in faults:
         print(f"  FAIL: {fault}")
     for error in errors:
