@@ -97,6 +97,14 @@ def layout_figures(path):
     return figures
 
 
+def port_delays(path):
+    # (port delay lines, those that count from the port reference) of the final constraints
+    lines = [line for line in read(path).splitlines() if re.match(r"set_(input|output)_delay ", line)]
+    if not lines:
+        fail(f"{path.name}: no port delays")
+    return len(lines), sum(1 for line in lines if " -reference_pin " in line)
+
+
 def drc_count(path):
     # every violation opens with its type line, and an empty file is a clean route
     text = read(path)
@@ -158,6 +166,7 @@ def main():
         lambda: read_figures(reports / "5_route_checks.rpt", ["unrouted nets", "antenna violations"]),
     )
     drc = attempt(errors, lambda: drc_count(reports / "5_route_drc.rpt"))
+    delays = attempt(errors, lambda: port_delays(results / "6_final.sdc"))
     run = attempt(errors, lambda: run_time_and_memory(logs))
     if run:
         for step in ("5_2_route", "6_report"):
@@ -189,6 +198,7 @@ def main():
                      f"{figure('APB hold worst slack BC', ' ps')}"))
     if figures is not None and figures["clocked registers"] > 0:
         rows += [
+            ("port delays from the port reference", "missing" if delays is None else f"{delays[1]} of {delays[0]}"),
             ("port reference arrival: WC, BC", f"{figure('reference arrival WC', ' ps')}, "
              f"{figure('reference arrival BC', ' ps')}"),
             ("mean register arrival: WC, BC", f"{figure('mean arrival WC', ' ps')}, "
@@ -218,6 +228,8 @@ def main():
         faults.append(f"{checks['unrouted nets']:.0f} unrouted nets")
     if drc:
         faults.append(f"{drc} DRC violations")
+    if figures is not None and delays is not None and figures["clocked registers"] > 0 and delays[1] < delays[0]:
+        faults.append(f"{delays[0] - delays[1]} port delays count from the ideal clock edge")
     if figures is not None:
         for key, fault in SLACK_CHECKS:
             if figures[key] < 0:
