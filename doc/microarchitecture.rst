@@ -460,7 +460,7 @@ Data path. The data buffer takes one R beat and sends one mesh beat every cycle 
 Layout
 ------
 
-``make pnr`` takes each build from its synthesis netlist to GDS with the OpenROAD flow scripts on their ASAP7 platform. It first runs the synthesis target of the build at 2,083 ps, then floorplan, macro placement, placement, clock tree, global and detailed route, fill and the final report, with four threads, in ``$(BUILD_DIR)/pnr-small`` and then ``$(BUILD_DIR)/pnr-large`` (``make pnr-small`` and ``make pnr-large`` run one build, ``make pnr-unit UNIT=gha_sf`` one unit). The settings are in ``syn/layout/config.mk``. The constraints in ``syn/layout/gha_layout.sdc`` read the synthesis constraints, so layout times every port with the same minimum and maximum delays as synthesis.
+``make pnr`` takes each build from its synthesis netlist to GDS with the OpenROAD flow scripts on their ASAP7 platform. It first runs the synthesis target of the build at 2,083 ps, then floorplan, macro placement, placement, clock tree, global and detailed route, fill and the final report, with four threads, in ``$(BUILD_DIR)/pnr-small`` and then ``$(BUILD_DIR)/pnr-large`` (``make pnr-small`` and ``make pnr-large`` run one build, ``make pnr-unit UNIT=gha_sf`` one unit). The settings are in ``syn/layout/config.mk``. The constraints in ``syn/layout/gha_layout.sdc`` read the synthesis constraints, so layout times every port with the same minimum and maximum delays as synthesis, counted from the clock as described below.
 
 ==========================  ====================================  ======================================================================================
 Setting                     Value                                 Why
@@ -471,12 +471,28 @@ placement density           0.60                                  the platform's
 macro halo                  2 um                                  keeps the rows off the macro edges without wide channels
 RAM macros                  the masters found in the netlist      the PDK has no GDS of them, so the merge keeps them as empty cells
 reset                       untimed until clock tree synthesis    see below
+port delays                 from a register at the mean arrival   see below
 macro pin columns           midway between M5 tracks              see below
 ==========================  ====================================  ======================================================================================
 
 The reset reaches every register from one port, and until placement buffers it, it is a single net with some 30,000 loads in the small build. Timed at that point, it would steer the floorplan's and placement's repair toward a net that they are not meant to build yet. The layout constraints therefore leave its input delay out, and a hook (``syn/layout/reset_budget.tcl``) reads the synthesis constraints again at the start of clock tree synthesis. From there on the reset has its synthesis budget, and the clock tree step's repair, global route and the final report time it like any other input.
 
-Two more hooks write the figures that the flow does not report by corner. After detailed route, ``syn/layout/route_check.tcl`` counts the unrouted signal nets and the antenna violations, and after the final report ``syn/layout/corner_report.tcl`` writes setup and hold slack for each corner, cell and macro counts and areas. ``syn/layout/layout_report.py`` reads these and the router's DRC report, adds the run time and the peak memory from the step logs, and prints the summary into ``summary.txt`` of the build's folder. The target fails when the flow fails, when a report or one of its lines is missing or cannot be read, when a net is unrouted or a DRC violation remains, or when setup at WC or hold at BC is negative.
+Each port budget of the synthesis constraints is the share of the period taken outside the block, counted from the clock edge at the neighbour's register. In the tiled part of the chip that register sits as far down a clock tree like ours as our own registers do, so layout counts the insertion delay of the tree on both sides of every port. The delays, in shares of 2,083 ps, are:
+
+=================================  ================  ===============  ================  ===============
+Ports                              Input, maximum    Input, minimum   Output, maximum   Output, minimum
+=================================  ================  ===============  ================  ===============
+mesh (every port not named below)  30% (624.9 ps)    5% (104.2 ps)    30% (624.9 ps)    0
+AXI4 master                        40% (833.2 ps)    5% (104.2 ps)    40% (833.2 ps)    0
+APB4 slave and ``irq``             50% (1,041.5 ps)  5% (104.2 ps)    50% (1,041.5 ps)  0
+``rst_n``                          20% (416.6 ps)    5% (104.2 ps)    none              none
+=================================  ================  ===============  ================  ===============
+
+Until the clock tree is built the clock is ideal, and every delay counts from the clock edge itself, as in synthesis. Right after the tree is built, a hook (``syn/layout/port_reference.tcl``) takes the slow-corner arrival of the clock at every register and RAM clock pin and picks the register whose arrival is nearest the mean. It reads the synthesis constraints again with that register as ``port_reference``, and from then on every input and output delay counts from the clock's arrival at that register (``-reference_pin``), at each corner with that corner's tree. The hook then runs the repair of the clock tree step, which the config takes out of the step itself so that it cannot pad the inputs for hold against the ideal edge first. The register stays the reference to the end of the flow, and its name is written to ``4_port_reference.rpt`` in the build's reports.
+
+For example, an APB input of the small build launches at the reference's arrival plus 1,041.5 ps at WC, and its capturing register sees its own arrival one period later. Its hold check at BC starts from the reference's BC arrival plus 104.2 ps. We use a register rather than one latency on a virtual clock because the tree's delay at BC is little more than half of that at WC (a mean arrival of 184.6 ps against 335.6 ps in the small build), and one latency would be wrong by the difference at one of the corners. A unit without a clock port has no tree and no registers, so its ports keep the ideal edge through the virtual clock.
+
+Two more hooks write the figures that the flow does not report by corner. After detailed route, ``syn/layout/route_check.tcl`` counts the unrouted signal nets and the antenna violations, and after the final report ``syn/layout/corner_report.tcl`` writes setup and hold slack for each corner, the worst setup slack at WC and hold slack at BC of the input, output and APB port paths, the clock's arrival at the port reference and its mean over all clock pins at both corners, and the cell and macro counts and areas. ``syn/layout/layout_report.py`` reads these and the router's DRC report, adds the run time and the peak memory from the step logs, and prints the summary into ``summary.txt`` of the build's folder. The target fails when the flow fails, when a report or one of its lines is missing or cannot be read, when a slack figure has no constrained path behind it, when a port delay of the final constraints does not count from the port reference in a block with clocked registers, when a net is unrouted or a DRC violation remains, or when setup or hold is negative at WC or at BC.
 
 The routed netlist of the small build, which the equivalence and gate-level checks read, is written to ``$(BUILD_DIR)/pnr-small/results/asap7/small/base/6_final.v``. The same folder holds the GDS (``6_final.gds``), the DEF, the SDC and the extracted parasitics (``6_final.spef``).
 
@@ -523,4 +539,4 @@ peak memory of a step  1.7 GB                               1.6 GB              
 
 The large build in that table was laid out on the RTL before the tracker, decision and ingress parts of far atomics. On the final RTL, with the same settings, ``make pnr-large`` routed with 0 DRC violations, +99.6 ps of setup slack at WC and +14.9 ps of hold slack at BC (516,986 cells, 89 macros, 62.1% utilization, 23.9 min), and ``make pnr-small`` with 0 violations, +216.4 ps and +16.6 ps (180,741 cells, 38 macros, 52.1%, 6.8 min).
 
-The hold repair of the clock tree step inserts many buffers (6,377 and 5,589 in the small build before and after the changes, 35,245 in the large one), mostly on paths from input ports. Their minimum delay of 5% of the period is measured from the ideal clock at the port, while the capturing registers see the full insertion delay of the tree.
+With the ports counted from the port reference, the repair of the clock tree step finds no hold violation in either build, and the repair after global route pads only the few endpoints that the routed clock leaves short of hold or close to it, so the layouts hold a few hundred hold buffers where they held over ten thousand when every port counted from the ideal edge. The worst setup path of the large build is then a mesh input (``s_rsp_src`` into the tracker chains' ``hf_head_set_reg``), and the worst APB path passes with a wide margin. The figures of both builds are in the README (Timing and layout). The reference is picked with the tree's placement estimate, so after routing it can sit some 20 ps off the mean (below it at both corners in the large build), which moves the port slacks by as much.
