@@ -284,16 +284,27 @@ between two M5 tracks, and blocks V4 just inside its pin edge. Without it the ro
 hundred spacing violations and shorts at the pins of the register files, which is what kept the large
 build from closing before. Timing is read after extraction of the routed wires.
 
-| Figure | Small build (`make pnr-small`) | Large build (`make pnr-large`) | Large build, one-prefix close pick (`make pnr-large`, RTL of ccd33f7) | Small build, stash flows (`make pnr-small`, RTL of 6e949b9) | Large build, stash flows (`make pnr-large`, RTL of 6e949b9) |
-|---|---|---|---|---|---|
-| setup worst slack, WC | +261.4 ps | +8.0 ps | -12.6 ps | +282.8 ps | +5.5 ps |
-| setup total negative slack, WC | 0 | 0 | -41.3 ps (5 endpoints) | 0 | 0 |
-| hold worst slack, BC | +10.4 ps | +10.8 ps | +14.2 ps | +9.9 ps | +9.3 ps |
-| core area, utilization | 104,714 um2, 52.2% | 419,624 um2, 62.1% | 420,324 um2, 62.5% | 108,433 um2, 52.2% | 429,193 um2, 62.4% |
-| cells, macros | 182,070, 38 | 510,990, 89 | 531,760, 89 | 195,957, 38 | 572,004, 90 |
-| DRC violations after detailed route | 0 | 0 | 0 | 0 | 0 |
-| antenna violations, unrouted nets | 0, 0 | 0, 0 | 0, 0 | 0, 0 | 0, 0 |
-| run time, peak memory of a step | 11.4 min (two threads), 3.0 GB | 30.0 min (three threads), 7.4 GB | 41.7 min (three threads), 7.3 GB | 7.0 min (four threads), 3.2 GB | 24.8 min (three threads), 8.2 GB |
+| Figure | Small build (`make pnr-small`) | Large build (`make pnr-large`) | Large build, one-prefix close pick (`make pnr-large`, RTL of ccd33f7) | Small build, stash flows (`make pnr-small`, RTL of 6e949b9) | Large build, stash flows (`make pnr-large`, RTL of 6e949b9) | Small build, stash flows, ports from the port reference (`make pnr-small`) | Large build, stash flows, ports from the port reference (`make pnr-large`) |
+|---|---|---|---|---|---|---|---|
+| setup worst slack, WC | +261.4 ps | +8.0 ps | -12.6 ps | +282.8 ps | +5.5 ps | +193.8 ps | +175.5 ps |
+| setup total negative slack, WC | 0 | 0 | -41.3 ps (5 endpoints) | 0 | 0 | 0 | 0 |
+| hold worst slack, BC | +10.4 ps | +10.8 ps | +14.2 ps | +9.9 ps | +9.3 ps | +12.1 ps | +15.2 ps |
+| setup worst slack, BC | not recorded | not recorded | not recorded | +714.2 ps | +577.5 ps | +699.9 ps | +703.4 ps |
+| hold worst slack, WC | not recorded | not recorded | not recorded | +47.3 ps | +31.4 ps | +46.3 ps | +48.0 ps |
+| port paths, setup at WC: input, output, APB | not recorded | not recorded | not recorded | +282.8, +416.1, +288.1 ps | +5.5, +169.6, +118.0 ps | +208.1, +411.3, +343.8 ps | +175.5, +274.6, +353.5 ps |
+| port paths, hold at BC: input, output, APB | not recorded | not recorded | not recorded | +49.3, +249.0, +90.5 ps | +48.9, +401.3, +67.0 ps | +95.0, +46.8, +46.8 ps | +52.0, +74.1, +80.5 ps |
+| hold buffers | not recorded | 36,897 | 53,759 | 10,484 | 37,497 | 195 | 634 |
+| core area, utilization | 104,714 um2, 52.2% | 419,624 um2, 62.1% | 420,324 um2, 62.5% | 108,433 um2, 52.2% | 429,193 um2, 62.4% | 108,433 um2, 51.3% | 429,193 um2, 61.7% |
+| cells, macros | 182,070, 38 | 510,990, 89 | 531,760, 89 | 195,957, 38 | 572,004, 90 | 185,503, 38 | 536,529, 90 |
+| DRC violations after detailed route | 0 | 0 | 0 | 0 | 0 | 0 | 0 |
+| antenna violations, unrouted nets | 0, 0 | 0, 0 | 0, 0 | 0, 0 | 0, 0 | 0, 0 | 0, 0 |
+| run time, peak memory of a step | 11.4 min (two threads), 3.0 GB | 30.0 min (three threads), 7.4 GB | 41.7 min (three threads), 7.3 GB | 7.0 min (four threads), 3.2 GB | 24.8 min (three threads), 8.2 GB | 3.0 min (three threads), 3.1 GB | 22.5 min (three threads), 8.0 GB |
+
+In the last two columns every port counts from the clock's arrival at a register at the clock tree's
+mean insertion delay (microarchitecture page, Layout), where the earlier columns count from the ideal
+clock edge. Setup at BC, hold at WC, the port paths and the hold buffers of the two stash-flow columns
+before them come from a second run of each layout with the earlier constraints, which repeated the
+slack, size and DRC figures of its column exactly.
 
 The run times were measured while other jobs shared the machine. On the RTL with the stash flows
 both builds were laid out again and close: the small build with +282.8 ps of setup slack and the
