@@ -394,6 +394,56 @@ The faults below are deliberate test bugs, each applied to a copy of the tree in
      - ``stash_ctrl``, small
      - The stash snoop count of each of the eight requests with STASH_CTRL.EN 0, 8 errors in all
 
+Fault cases
+-----------
+
+The cases below each drive one fault that was found in the RTL of commit 3e74d30 and mended since, and each failed on that RTL in the simulator on the builds named. They were written from the interface specification alone. The port checker also holds every field that a message does not list at 0 (section Fields of each message) and a snoop's address bits 5:0 at 0, so every case checks the snoop fields from now on. On the old RTL that check failed ``random_traffic``, ``random_stash``, ``wb_cross_snoops``, ``clean_outcomes``, ``write_unique_outcomes``, ``ecc_uncorrectable``, ``random_recall`` and ``dom_exit_traffic`` on both builds.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Case
+     - Drives and checks
+     - On the old RTL
+   * - ``wildcard_write_unique``
+     - WriteUniqueFull and WriteUniquePtl, with and without a stash, of a dirty line that lost its entry to a wildcard way: two memory writes, the Comp after the last B, memory with the writer's bytes over the owner's line, and a later read of it
+     - both builds: one memory write, the writer's data lost
+   * - ``write_full_wildcard``
+     - the same writes with the memory image and T's CompData checked byte by byte, and with stray beats from T
+     - both builds, all five forms: the writer's line never reaches memory
+   * - ``wildcard_lost_line``
+     - WriteBack, Evict, CleanInvalid, CleanShared, ReadShared, ReadUnique and AtomicLoad of a line lost to a wildcard way, with their broadcast, CompStale and memory
+     - passes, and guards the requests beside the two cases above
+   * - ``wildcard_full_set``
+     - every request kind in a set whose every way is a wildcard (ReadShared, ReadUnique, Upgrade, WriteBack, Evict, both WriteUniques with and without a stash, the clean requests, both StashOnce and atomics), then a line of another set and read-backs of every line
+     - both builds: the ReadShared is never answered (cycle watchdog)
+   * - ``wildcard_full_set_mix``
+     - the same set with concurrent requests, lines of another set beside them, and 4,000 cycles of random requests over both sets
+     - both builds: cycle watchdog
+   * - ``atomic_owner_read_error``
+     - every atomic kind on a line that another cache holds dirty, with both R beats SLVERR or DECERR and the owner answering before or after them: err OK, the old value, one write of the new line, AXI_READ logged, a run of two, and a clean E owner as a control
+     - both builds: err DATA on an atomic that was applied
+   * - ``stash_stray_data``
+     - a stash target that answers its stash snoop with a SnpResp with data and two beats, before and after the awaited owner data, WrData or memory read, for both writes and both StashOnce, and the target's own dirty beats that follow the stash snoop
+     - both builds: the target's bytes merged into memory and its CompData, no UNEXPECTED_DAT logged
+   * - ``snoop_fields``
+     - every snoop kind once (both forwards, SnpInv with acks to the requester and to the home, SnpCleanInv, SnpCleanShared, both stash snoops, victim and walk recalls, forced and wildcard broadcasts) under the field check
+     - both builds: SnpCleanInv with the job's ``fwd_id`` and ``fwd_txn_id``
+   * - ``stash_reopen_load``
+     - a finished stash (WriteUniqueFull with a stash, or StashOnceShared) and a ReadUnique control on fresh lines, a ReadShared of each line waiting behind it, and the response port over 95% busy with other lines. The stash's line must reopen, worst and mean, within twice the control's figure plus N_TRK + 3W + 1 (section Latency, W the recall wakes counted by an event counter), and within 16 cycles on a quiet mesh
+     - both builds: up to 6,606 cycles against a bound of 201 (large) and 153 against 85 (small)
+   * - ``dom_exit_walk_share``
+     - an exit that finds nothing, with no traffic and then beside a saturated request port, each from DomainExit to the fall of ``dom_ack``. The loaded exit may take at most four times the idle one of the same run
+     - large build: 25,818 cycles, 5.03 times the idle 5,133. The small build passes (3.14 times) and runs under Verilator in CI
+   * - ``evc_outbound_cycle``
+     - 128 CLEAR and FREEZE pairs under random traffic with stashes, every port event in every counter, each count against the port log from the CLEAR's cycle to the cycle before the FREEZE
+     - both builds: the six outbound events counted a cycle late
+   * - ``hot_line_delays``
+     - 16 ReadUnique to one line under random snoop answer delays (1 to 7 cycles), FwdData delays (1 to 6) and CompAck delays (1 to 7), at mesh trips of 0 and 4 cycles, unheld and Modified, against the mean single handoff measured under the same delays. It asserts the requirement of 16 single handoffs on the large build, and reports the small build's figures
+     - fails on the old and the new RTL alike (known issue)
+
+With the mends every case passes on both builds in the simulator, except ``hot_line_delays`` on the large build, whose figures are in the README's results and known issues.
+
 Equivalence and gate-level simulation
 -------------------------------------
 
