@@ -444,6 +444,8 @@ The cases below each drive one fault that was found in the RTL of commit 3e74d30
 
 With the mends every case passes on both builds in the simulator, except ``hot_line_delays`` on the large build, whose figures are in the README's results and known issues.
 
+The cover points of a stash whose target's new entry waits for a retry (``c_stash_entry_retry`` and ``c_stash_live_retry``) were reached only by chance in the random stash runs under Verilator, and after the repairs changed their timing no run reached them. ``stash_entry_retry`` now reaches both on purpose. It fills one set with clean lines, takes every way with slow victim recalls, and sends two WriteUniqueFull with a stash and two StashOnceShared of new lines of the set. Each stash must wait for a retry (counted by the debug unit on the issue lane), be offered to its target, be pulled with E, and read back from another requester.
+
 Equivalence and gate-level simulation
 -------------------------------------
 

@@ -61,7 +61,7 @@ on the verification page (section Run time).
 | Runs in CI | Simulator | Verilator with coverage |
 |---|---|---|
 | top-level cases, and every new case | small build | large build |
-| the cases listed in `DV_SIM_LARGE_TESTS` in `dv/dv.mk` (20 cases: the longer ones, the three with the second home, and `stash_drop_target`, whose target above N_REQ exists only in the small build) | large build | small build |
+| the cases listed in `DV_SIM_LARGE_TESTS` in `dv/dv.mk` (21 cases: the longer ones, the three with the second home, `stash_drop_target`, whose target above N_REQ exists only in the small build, and `dom_exit_walk_share`, whose large-build run is long) | large build | small build |
 | unit testbenches | seeds 2 and 3, the register block's long carry run and the debug unit's own testbench (`make test-unit-rest`) | seed 1 of every build and variant |
 
 The test summary of CI (`ci-summary`) counts the results of both tools, names the tool of each
@@ -150,45 +150,45 @@ tools that run each step and their versions are listed in `tools/README.rst`.
 
 ## Measured results
 
-Figures come from the tests of `make figures` (top-level testbench in the simulator, fixed seeds), run
-on the release 1.1 RTL together with `dom_exit_idle` and the two non-intrusion tests. Every release 1.0
-figure is unchanged with far atomics in the RTL.
+Figures come from the tests of `make figures` (top-level testbench in the simulator, fixed seeds) on
+the current RTL (commit aa8676a), together with `dom_exit_idle` and the two non-intrusion tests. The
+release 1.1 figures are given where they differ.
 
 | Figure | Requirement | Large build | Small build |
 |---|---|---|---|
 | request port to snoop, no contention | at most 6 cycles | 6 cycles | 6 cycles |
 | request port to AR, no contention | at most 6 cycles | 6 cycles | 6 cycles |
-| R channel busy, read misses every 2 cycles, 150-cycle memory, cold filter | at least 90% | 100% | 31.0% (24 reads in flight) |
-| the same with full caches (32 lines a cache, filter not full) | reported | 99.98% | 30.0% |
-| the same with full caches and a full snoop filter (every miss recalls a victim) | reported | 99.58% | 26.6% |
-| 16 ReadUnique to one line (4 in the small build), 4-cycle memory, worst latency in single handoffs | at most 16 | 15.24 (single handoff 21 cycles) | 4.24 |
+| R channel busy, read misses every 2 cycles, 150-cycle memory, cold filter | at least 90% | 100% | 30.96% (24 reads in flight; release 1.1 31.0%) |
+| the same with full caches (32 lines a cache, filter not full) | reported | 99.96% (release 1.1 99.98%) | 30.15% (30.0%) |
+| the same with full caches and a full snoop filter (every miss recalls a victim) | reported | 99.55% (99.58%) | 26.36% (26.6%) |
+| 16 ReadUnique to one line (4 in the small build), 4-cycle memory, quiet mesh, worst latency in single handoffs | at most 16 | 15.10 (single handoff 21 cycles; release 1.1 15.24) | 4.19 (4.24) |
 | the same with the line Modified in one cache, the others asking at once, default memory | at most 16 | 13.76 (single handoff 21 cycles) | 2.81 |
+| the two figures above with random snoop answer delays (1 to 7 cycles), FwdData delays (1 to 6) and CompAck delays (1 to 7), no mesh trip, against the mean single handoff under the same delays | at most 16 | 19.43 and 16.15 (single handoff 13.12 cycles), MISSED | 5.58 and 3.20 |
+| the same with 4-cycle mesh trips | at most 16 | 17.35 and 16.63 (single handoff 23.62 cycles), MISSED | 4.74 and 3.33 |
 | trace trigger-to-stop latency, measured from the trigger sample's cycle | fixed and documented (6 cycles) | 6 cycles | 6 cycles |
 | DomainExit to the fall of dom_ack, no traffic, no line held | reported | 5,133 cycles | 1,293 cycles |
+| the same beside a saturated request port (`dom_exit_walk_share`, in the same run) | at most 4 times the idle exit | 3.20 times | 2.80 times |
 | uncontended atomic, request port to AR or first snoop | at most 6 cycles | 6 cycles | 6 cycles |
 | 16 AtomicLoad ADD to one line at once (4 in the small build): memory reads and writes of the run | one each | 1 and 1 | 1 and 1 |
 | the same: worst cycles between atomics once the first has executed | at most 8 | 3 | 3 |
 
-On the RTL with the one-prefix close pick (ccd33f7), the cases `latency_figure`, `throughput_cold`,
-`throughput_full`, `throughput_full_sf`, `hot_line`, `hot_line_modified` and `atomic_hot_counter` were
-run on both builds by their result targets and gave every figure of the table above unchanged, since
-the close happens in the same cycle as before. A whole `make figures` then gave the same figures again,
-and a whole `make test-top` passed all 286 results on that RTL, and the handoff checker counted
-the same 111,227 handoffs watched, 63,644 met and none late as on the release RTL.
-
-`make figures` on the RTL with the stash flows (6e949b9) moved some of the figures above a little,
-which we put down to a CompData leaving one cycle earlier when the egress queue is empty (not
-traced): the R channel with full caches 99.96% and with a full filter 99.55% in the large build,
-30.96%, 30.15% and 26.36% in the small build, and the hot line 15.10 handoffs (large) and 4.19
-(small). Every requirement is still met, and the other figures of the table are unchanged. The stash
-figures are in the section on cache stashing below.
+The hot-line figures on a quiet mesh come from `hot_line` and `hot_line_modified`, which use fixed
+4-cycle trips, a 1-cycle snoop delay and a CompAck sent at once. Under the requirements' random snoop
+delays with requesters that take a few cycles to send CompAck (`hot_line_delays`), the large build
+misses the target. A handoff inside a chain waits for the previous requester's delay from its data to
+its CompAck, the CompAck's trip and up to 5 cycles in the home, where a lone request costs its own trip
+and 6 cycles, so a CompAck delay of more than about one cycle uses up the margin of each handoff. No
+request was overtaken in any of these runs. The small build's four requesters have no target of their
+own. The R-channel and hot-line figures moved slightly with the stash flows (commit 6e949b9), which we
+put down to a CompData leaving one cycle earlier when the egress queue is empty (not traced), and did
+not move again with the later repairs.
 
 `atomic_hot_counter` also checks that the old values are distinct, follow the arrival order and that the
 line ends with the sum. The test `dbg_non_intrusion` runs random traffic into two homes, one with the
 trigger engine armed and a capture running and one whose debug unit is never accessed, and finds every
-functional port identical in every cycle (21,942 cycles in the large build, 20,946 in the small one);
-`dbg_non_intrusion_atomics` does the same with atomics in the traffic (21,970 and 20,868 cycles). The
-small build's R-channel figures are bounded by its 24 reads in flight against a 150-cycle memory.
+functional port identical in every cycle; `dbg_non_intrusion_atomics` and `stash_dbg_non_intrusion` do
+the same with atomics and with stashes in the traffic. The small build's R-channel figures are bounded
+by its 24 reads in flight against a 150-cycle memory.
 
 ## Verification
 
