@@ -221,6 +221,7 @@ fan-out nets, and it moves by a hundred picoseconds or more between runs of near
 | `make synth-large`, one-prefix close pick (RTL of ccd33f7) | +6.9 ps | -184.5 ps, 1,418 | 415,570 | 78,285 | the same |
 | `make synth-large`, stash flows, first run (RTL of 34510b4) | +1.0 ps | -432.4 ps, 6,483 | 457,096 | 83,905 | the same, and 1 more register file for the snoop unit's held stash lines |
 | `make synth-large`, stash flows after one repair (RTL of e7dab5a) | +9.9 ps | -269.1 ps, 2,657 | 455,760 | 83,899 | the same as the first run |
+| `make synth-large`, current RTL (aa8676a) | +0.8 ps | -331.2 ps, 6,740 | 459,080 | 84,303 | the same |
 
 With far atomics the worst path by the estimate was the ALU's 64-bit add, which synthesis built as a
 ripple chain some 36 cells deep, and by the ideal clock it missed by 73.2 ps. The ALU's sum is now a
@@ -254,81 +255,71 @@ failing endpoints and 78,052 cells.
 | gha_regs | +28.4 ps | +89.6 ps, 0 | 2,095 |
 | gha_dbg | +10.1 ps | +74.3 ps, 0 | 18,591 |
 
-The unit runs of `make equiv-large` on the RTL with the stash flows (6e949b9) gave:
+The unit runs of `make equiv-large` on the current RTL (aa8676a) gave the figures below, with the
+stash-flow RTL (6e949b9) in brackets where they differ.
 
 | Unit | Estimate | Ideal clock: worst, failing endpoints | Cells |
 |---|---|---|---|
 | gha_ingress | +20.0 ps | -43.3 ps, 102 | 53,837 |
-| gha_sf | +42.7 ps | -18.6 ps, 3 | 24,816 |
-| gha_trk | +24.2 ps | +17.1 ps, 0 | 208,478 |
-| gha_dec | +0.2 ps | -12.2 ps, 2 | 1,671 |
-| gha_snp | +23.3 ps | +40.4 ps, 0 | 16,858 |
+| gha_sf | +50.8 ps (+42.7) | +3.8 ps, 0 (-18.6 ps, 3) | 24,661 |
+| gha_trk | +30.4 ps (+24.2) | -172.3 ps, 1,973 (+17.1 ps, 0) | 213,284 |
+| gha_dec | +3.2 ps (+0.2) | -2.7 ps, 9 (-12.2 ps, 2) | 1,678 |
+| gha_snp | +24.5 ps (+23.3) | +87.8 ps, 0 (+40.4 ps) | 16,866 |
 | gha_bie | +84.7 ps | +223.7 ps, 0 | 11,052 |
 | gha_bie_walk | +724.7 ps | +651.7 ps, 0 | 1,875 |
-| gha_dbuf | +0.9 ps | +102.5 ps, 0 | 81,380 |
+| gha_dbuf | +3.8 ps (+0.9) | +56.2 ps, 0 (+102.5 ps) | 81,554 |
 | gha_axi | +48.1 ps | +52.6 ps, 0 | 15,109 |
 | gha_egr | +548.9 ps | +521.8 ps, 0 | 16,037 |
 | gha_evc | +417.2 ps | +470.3 ps, 0 | 7,377 |
 | gha_regs | +10.1 ps | +77.0 ps, 0 | 2,089 |
 | gha_dbg | +9.6 ps | +75.0 ps, 0 | 18,635 |
 
-The decision unit's margin by the estimate is down to 0.2 ps, and its ideal-clock figure fails by
-12.2 ps on 2 endpoints, after the repair of the stash go and the snoop job's valid that took the whole
-build's worst path off the decision.
+Every unit meets the estimate. By the ideal clock the tracker now fails on 1,973 endpoints, most of
+them fed from `ack_trk`, `s2_set` and the recall link through unbuffered nets that the repairs did not
+change, and synthesis gave figures from +17.1 ps to -172.3 ps on nearly the same tracker RTL during
+the repairs. Layout, which buffers those nets, closes both builds with margin.
 
 `make pnr-small` and `make pnr-large` lay each build out whole with the OpenROAD flow scripts on ASAP7,
 from the synthesis netlist, at 2,083 ps with WC (slow) and BC (fast) corners; `make pnr-unit UNIT=...`
 lays out one unit from the same config and SDC. The microarchitecture page gives the settings. A hook
 after macro placement moves every RAM macro by less than half a track, so that its M4 pin column sits
 between two M5 tracks, and blocks V4 just inside its pin edge. Without it the router left several
-hundred spacing violations and shorts at the pins of the register files, which is what kept the large
-build from closing before. Timing is read after extraction of the routed wires.
+hundred spacing violations and shorts at the pins of the register files. Timing is read after
+extraction of the routed wires. From the clock tree on, every port delay of `syn/gha.sdc` counts from
+the clock's arrival at a reference register that sits at the tree's mean insertion delay, so the
+neighbour's register is timed as if it hung on a tree like ours, at both corners. The report fails a
+layout on negative setup or hold slack at either corner, on a missing figure, and on a port delay that
+does not count from the reference.
 
-| Figure | Small build (`make pnr-small`) | Large build (`make pnr-large`) | Large build, one-prefix close pick (`make pnr-large`, RTL of ccd33f7) | Small build, stash flows (`make pnr-small`, RTL of 6e949b9) | Large build, stash flows (`make pnr-large`, RTL of 6e949b9) | Small build, stash flows, ports from the port reference (`make pnr-small`) | Large build, stash flows, ports from the port reference (`make pnr-large`) |
-|---|---|---|---|---|---|---|---|
-| setup worst slack, WC | +261.4 ps | +8.0 ps | -12.6 ps | +282.8 ps | +5.5 ps | +193.8 ps | +175.5 ps |
-| setup total negative slack, WC | 0 | 0 | -41.3 ps (5 endpoints) | 0 | 0 | 0 | 0 |
-| hold worst slack, BC | +10.4 ps | +10.8 ps | +14.2 ps | +9.9 ps | +9.3 ps | +12.1 ps | +15.2 ps |
-| setup worst slack, BC | not recorded | not recorded | not recorded | +714.2 ps | +577.5 ps | +699.9 ps | +703.4 ps |
-| hold worst slack, WC | not recorded | not recorded | not recorded | +47.3 ps | +31.4 ps | +46.3 ps | +48.0 ps |
-| port paths, setup at WC: input, output, APB | not recorded | not recorded | not recorded | +282.8, +416.1, +288.1 ps | +5.5, +169.6, +118.0 ps | +208.1, +411.3, +343.8 ps | +175.5, +274.6, +353.5 ps |
-| port paths, hold at BC: input, output, APB | not recorded | not recorded | not recorded | +49.3, +249.0, +90.5 ps | +48.9, +401.3, +67.0 ps | +95.0, +46.8, +46.8 ps | +52.0, +74.1, +80.5 ps |
-| hold buffers | not recorded | 36,897 | 53,759 | 10,484 | 37,497 | 195 | 634 |
-| core area, utilization | 104,714 um2, 52.2% | 419,624 um2, 62.1% | 420,324 um2, 62.5% | 108,433 um2, 52.2% | 429,193 um2, 62.4% | 108,433 um2, 51.3% | 429,193 um2, 61.7% |
-| cells, macros | 182,070, 38 | 510,990, 89 | 531,760, 89 | 195,957, 38 | 572,004, 90 | 185,503, 38 | 536,529, 90 |
-| DRC violations after detailed route | 0 | 0 | 0 | 0 | 0 | 0 | 0 |
-| antenna violations, unrouted nets | 0, 0 | 0, 0 | 0, 0 | 0, 0 | 0, 0 | 0, 0 | 0, 0 |
-| run time, peak memory of a step | 11.4 min (two threads), 3.0 GB | 30.0 min (three threads), 7.4 GB | 41.7 min (three threads), 7.3 GB | 7.0 min (four threads), 3.2 GB | 24.8 min (three threads), 8.2 GB | 3.0 min (three threads), 3.1 GB | 22.5 min (three threads), 8.0 GB |
+| Figure | Small build (`make pnr-small`) | Large build (`make pnr-large`) | Small build, ports from the ideal edge (RTL of 6e949b9) | Large build, ports from the ideal edge (RTL of 6e949b9) |
+|---|---|---|---|---|
+| setup worst slack, WC | +269.1 ps | +216.9 ps | +282.8 ps | +5.5 ps |
+| setup total negative slack, WC | 0 | 0 | 0 | 0 |
+| hold worst slack, BC | +17.1 ps | +15.8 ps | +9.9 ps | +9.3 ps |
+| setup worst slack, BC | +733.5 ps | +689.1 ps | +714.2 ps | +577.5 ps |
+| hold worst slack, WC | +43.0 ps | +48.4 ps | +47.3 ps | +31.4 ps |
+| port paths, setup at WC: input, output, APB | +318.8, +507.9, +422.5 ps | +222.6, +378.5, +320.9 ps | +282.8, +416.1, +288.1 ps | +5.5, +169.6, +118.0 ps |
+| port paths, hold at BC: input, output, APB | +70.5, +58.5, +59.2 ps | +54.2, +62.7, +87.7 ps | +49.3, +249.0, +90.5 ps | +48.9, +401.3, +67.0 ps |
+| reference and mean register clock arrival, WC and BC | 353.7 and 356.4 ps, 199.3 and 201.2 ps | 616.5 and 615.4 ps, 341.9 and 350.1 ps | none | none |
+| hold buffers inserted | 480 | 1,062 | 10,484 | 37,497 |
+| core area, utilization | 108,771 um2, 51.4% | 429,971 um2, 61.7% | 108,433 um2, 52.2% | 429,193 um2, 62.4% |
+| cells, macros | 188,994, 38 | 540,764, 90 | 195,957, 38 | 572,004, 90 |
+| DRC violations after detailed route | 0 | 0 | 0 | 0 |
+| antenna violations, unrouted nets | 0, 0 | 0, 0 | 0, 0 | 0, 0 |
+| run time, peak memory of a step | 10.7 min (two threads), 3.2 GB | 22.7 min (four threads), 7.9 GB | 7.0 min (four threads), 3.2 GB | 24.8 min (three threads), 8.2 GB |
 
-In the last two columns every port counts from the clock's arrival at a register at the clock tree's
-mean insertion delay (microarchitecture page, Layout), where the earlier columns count from the ideal
-clock edge. Setup at BC, hold at WC, the port paths and the hold buffers of the two stash-flow columns
-before them come from a second run of each layout with the earlier constraints, which repeated the
-slack, size and DRC figures of its column exactly.
+The first two columns are the layouts of the current RTL (commit aa8676a). The last two are the
+layouts of the stash-flow RTL with the earlier constraints, which timed every port from the ideal
+clock edge. An input then launched at the ideal edge while its capturing register sat some 350 ps
+(small) to 570 ps (large) down the tree at WC, so setup was credited that delay beyond the budget and
+the minimum delays made the hold repair insert tens of thousands of buffers, through which the large
+build's worst path ran. Setup at BC, hold at WC, the port paths and the hold buffers of those two
+columns come from a second run of each layout with the earlier constraints, which repeated the slack,
+size and DRC figures of the first exactly. The run times were measured while other jobs shared the
+machine.
 
-The run times were measured while other jobs shared the machine. On the RTL with the stash flows
-both builds were laid out again and close: the small build with +282.8 ps of setup slack and the
-large one with +5.5 ps, with hold met at BC in both and no DRC violation. Their routed small netlist
-is the one of the equivalence and gate-level rows below. On the RTL before release 1.1's
-last changes the large build closed with +99.6 ps of setup slack and the small one with +216.4 ps,
-so the large build's margin now is small.
-
-With the one-prefix close pick the large build misses setup at WC by 12.6 ps. The five failing
-endpoints are APB register paths of the debug unit and the register block (`u_dbg.u_regs` comparator
-and branch settings, the trace read pointer, and `u_regs.prdata_reg`), which start at the APB port
-with half the period gone and reach registers some 500 ps down the clock tree through chains of hold
-buffers (36 on the worst path). The close pick's own registers pass with +263 ps (`close_above_reg`)
-and +460 ps (the one-hot pick) in the same layout. The release 1.1 netlist, laid out again in the
-same way, gave +8.0 ps once more, so the flow repeats itself and the difference comes from the new
-netlist. It shows in the hold repair after global routing, which found 1,513 endpoints with hold
-violations where the release layout found 720, and inserted 25,712 hold buffers where the release
-layout inserted 998, most of them after hold was already met. The whole layout holds 53,759 hold
-buffers against 36,897. A copy of the RTL without the kept prefix levels, laid out the same way, missed
-by 30.4 ps (-505.3 ps in total) on the same kind of APB path into `u_dbg.u_regs`, after a repair
-that inserted 22,422 hold buffers. The small build was not laid out again.
-
-Both builds are laid out whole on the release 1.1 RTL, and the large build is closed whole, not by
-units. The unit layouts below are older and were not run again.
+Both builds are laid out whole, and the large build is closed whole, not by units. The unit layouts
+below are older and were not run again.
 Before the hook, the large build's whole layout ended with 1,116 violations with a 2 um macro halo and
 718 with a 5 um halo, and `make pnr-unit` of the data buffer with 731. The three units past 40,000
 cells were also laid out alone:
@@ -354,6 +345,9 @@ cycle after reset.
 | each of the 13 units of the large build, and the top's glue | synthesized, RTL with the stash flows (6e949b9) | all 14 proved (`make equiv-large`), gha_trk in 239 s and the others in 1 to 87 s |
 | the small build whole | routed by `make pnr-small`, RTL with the stash flows (6e949b9) | proved in 161 s (`make equiv-small` with `EQ_SMALL_NETLIST` on the routed netlist) |
 | `smoke` and `random_traffic` (seed 11, 20,796 cycles) from all X | routed small build, RTL with the stash flows (6e949b9) | both pass, every control output known after reset (`make gls` with `GLS_NETLIST` on the routed netlist) |
+| each of the 13 units of the large build, and the top's glue | synthesized, current RTL (aa8676a) | all 14 proved (`make equiv-large`), gha_trk in 189 s, gha_dbuf in 120 s and the others in 2 to 26 s |
+| the small build whole | routed by `make pnr-small`, current RTL (aa8676a) | proved in 135 s (`make equiv-small` with `EQ_SMALL_NETLIST` on the routed netlist and `EQ_SMALL_STAGES` on the stages of a synthesis run that gave the same netlist byte for byte) |
+| `smoke` and `random_traffic` (seed 11, 20,796 cycles) from all X | routed small build, current RTL (aa8676a) | both pass, every control output known after reset (`make gls` with `GLS_NETLIST` on the routed netlist) |
 
 ## After release 1.1: cache stashing
 
@@ -390,7 +384,7 @@ and debug non-intrusion with stashes (verification page, section Cache stashing)
 every flow row, the target's new entry with its recall and retry, each drop reason, the pull and the
 decline.
 
-Figures of stashing, from the stash cases of `make figures` (simulator, seed 1, RTL of 6e949b9),
+Figures of stashing, from the stash cases of `make figures` (simulator, seed 1, current RTL aa8676a),
 against the targets of the interface specification (Cache stashing, Latency targets):
 
 | Figure | Target | Large build | Small build |
@@ -400,10 +394,13 @@ against the targets of the interface specification (Cache stashing, Latency targ
 | later of the pull and the line's last beat to the first CompData beat to T, no recall | at most 4 cycles | 10 (missed) | 10 (missed) |
 | the same when T's entry needed a victim recall | reported | 16 | 16 |
 | last of T's answer, B and last R beat to the next request's first message, no recall | at most 16 cycles | 16 | 16 |
-| four writers, one WriteUniqueFull with a stash every 4 cycles, each naming another requester, every target pulling: lines delivered against the offered rate, cold filter and full filter | at least 90% | 100.04% and 100.04% | 100.00% and 99.96% |
+| four writers, one WriteUniqueFull with a stash every 4 cycles, each naming another requester, every target pulling: lines delivered against the offered rate, cold filter and full filter | at least 90% | 100.00% and 100.08% (RTL of 6e949b9: 100.04% and 100.04%) | 100.00% and 99.96% |
 | writer's Comp latency with slow targets against prompt ones, and another line's read beside them | equal | 70 and 70, 37 and 37 cycles | 70 and 70, 37 and 37 cycles |
 
-The CompData figure is the worst of the four kinds of stash (`stash_latency`): 5 cycles when the pull
+A stash's final op enters the queue of ops waiting to issue at most one cycle after it falls due,
+whatever the response port carries (asserted by the chain checker and proved in the chain harness),
+and `stash_reopen_load` checks that a finished stash's line reopens as fast as a ReadUnique's under a
+response port that is busy in over 95% of cycles. The CompData figure is the worst of the four kinds of stash (`stash_latency`): 5 cycles when the pull
 comes last, 6 for a StashOnce whose last R beat comes last, 7 for a WriteUniqueFull whose last WrData
 beat comes last, and 10 for a WriteUniquePtl whose last R beat comes last. Two attempts took it from
 12 to 10; the cycles that are left are listed in the known issues. "Full filter" in the stream case
@@ -412,79 +409,65 @@ raised after the fill so that targets can pull.
 
 ## Known issues
 
-None of these corrupts data, none hangs the home while the requesters keep the protocol, and no
-feature of release 1.1 is missing.
+None of these corrupts data, and none hangs the home while the requesters keep the protocol. No feature
+of release 1.1 is missing. Cache stashing is built, but not closed, so the README names no release 1.2.
 
-- Cache stashing is built but not closed, so the README names no release 1.2. The first CompData beat
-  to T leaves up to 10 cycles after the later of the pull and the line's last beat, against the target
-  of 4 (`stash_latency`, listed in `dv/known_issues.txt`, with `stash_latency_flows`, which measures the
-  same bound at up to 7 cycles on its own mix). Two attempts took the figure from 12 to 10. What is left
-  is the snoop unit's answer register, the tracker's request register, the deferred message's output
-  register, the data buffer read and the beat register (5 cycles when the pull comes last), and for a
-  partial write the data buffer's report of the merged R beat (up to 5 more). On the final RTL `make pnr-small`,
-  `make equiv`, `make gls` and the unit synthesis runs of `make equiv-large` passed (Timing and layout),
-  and `make pnr-large` closed (+5.5 ps setup at WC, +9.3 ps hold at BC, 0 DRC). No two-core CI run was made. The decision unit's unit synthesis
-  fails its ideal-clock figure by 12.2 ps on 2 endpoints.
-- The release figures did not all stay unchanged with the stash flows: `make figures` moved the R
-  channel with full caches and with a full filter, and the hot line, by a few hundredths (Measured
-  results). Every requirement of those figures is still met.
-- A stash's FINAL op enters the tracker's op queue only in a cycle in which no answer on the response
-  port raises an op, and no bound on that wait is proved. The tracker unit testbench fails a FINAL that
-  waits more than 16 such cycles; the longest seen was 6 cycles in the CI unit runs.
-- A SnpResp with data from T to its stash snoop is dropped as unexpected, as the specification says, but
-  the stash stays awaited, so a target that never answers again holds the tracker until reset. Its data
-  beats are dropped as unexpected only when the tracker expects no snoop data of its own job at the same
-  time; otherwise the data buffer would take them. Neither is exercised by a case.
+- The hot-line target is missed under random snoop and CompAck delays. With 16 requesters the worst
+  ReadUnique takes 16.15 to 19.43 single-handoff latencies measured under the same delays
+  (`hot_line_delays`, listed in `dv/known_issues.txt` for the large build), against the target of 16,
+  while the quiet-mesh figures of `hot_line` and `hot_line_modified` meet it (Measured results). Each
+  handoff inside a chain carries the previous requester's CompAck delay, which the home cannot take
+  off the serial path, because it releases the line only on CompAck.
+- The first CompData beat of a stash to T leaves up to 10 cycles after the later of the pull and the
+  line's last beat, against the target of 4 (`stash_latency`, listed in `dv/known_issues.txt`, with
+  `stash_latency_flows`, which measures the same bound at up to 7 cycles on its own mix). Two attempts
+  took the figure from 12 to 10. What is left is the snoop unit's answer register, the tracker's request
+  register, the deferred message's output register, the data buffer read and the beat register
+  (5 cycles when the pull comes last), and for a partial write the data buffer's report of the merged
+  R beat (up to 5 more).
+- No CI run of the stash flows has been held to two cores.
+- The release figures moved by a few hundredths with the stash flows (Measured results). Every
+  requirement of those figures is still met.
+- A SnpResp with data from T to its stash snoop is dropped as unexpected and its beats are dropped and
+  logged, as the specification says, but the stash stays awaited, so a target that never answers again
+  holds the tracker until reset.
 - A held R beat of a partial write with a stash holds the R channel for every slot behind it, and no
   proof bounds how long it stays held. The victim recall behind a live stash is forced onto the stash's
   way in `stash_order_recall`, so the victim choice among busy ways with a live stash is not exercised.
+- If the one way that a waiting miss has reserved turns into a wildcard before the miss's entry is
+  written, the write replaces the wildcard, although a wildcard is to stay until the next reset sweep.
+  No case reaches it.
+- The cache model's random atomic does not check for a stash that the cache has pulled and not yet
+  completed on the same line, so it can break requester rule 8. `wildcard_full_set_mix` skips an atomic
+  in that case, and the port checker reports the break in any other case.
 - The tracker unit testbench's recall run carries no stashes. With stashes in its mix its minimum of
   recalls on shared trackers failed on CI's seed under Verilator and on some other seeds, because the
   stashes thin out the recalls that spill into the shared pool.
-- Timing by the ideal-clock figure is not met. `make synth-large` on the RTL with the stash flows
-  (6e949b9 holds the same RTL as e7dab5a, where it was run) meets 2,083 ps by the estimate (+9.9 ps) but
-  fails by the ideal-clock figure (-269.1 ps, 2,657 endpoints), against -184.5 ps and 1,418 endpoints
-  on the one-prefix close pick before stashing, a figure that moves by a hundred picoseconds or more
-  between runs of nearly the same RTL. One repair of the decision-to-snoop-unit paths took the first
-  run of the stash RTL from -432.4 ps and 6,483 endpoints to these figures; the worst group is now the
-  data buffer's poison flags from its merge slot, which the repair did not touch. The rest of this item
-  describes the run on the one-prefix close pick.
-  Of the nine failing paths listed on the microarchitecture page (Budgets), eight miss through
-  unbuffered wide nets. The tracker chains' close pick, before it the one path too deep in logic alone
-  (40 cells, -136.1 ps), no longer fails. The one logic-depth path left is the ALU's 64-bit sum, at
-  -5.6 ps and one endpoint, which did not fail on the same data buffer RTL in the release 1.1 run.
-  `make synth-unit` also fails the ideal-clock figure in gha_ingress, gha_sf and gha_trk (table above,
-  release 1.1 RTL, not rerun).
-- The place of a recall made during a run of atomics is proved but has no simulation check. The place
-  check of the chain harness (`make formal-gha_trk_chain.place`) now passes and is part of `make formal`
-  (89 s at a load average near 9, 226 s at one between 20 and 30). Its induction step used to fail on a
-  state that the design cannot reach, an atomic counted as handed off without having passed its line,
-  and the harness now holds as an invariant, proved in the same task, that an atomic hands off only by
-  a pass. The chain checker sees no execute pick, so in simulation nothing checks where such a recall
-  goes, and only `atomic_walk_wildcard_run` reaches one.
-- The design can exceed the plain close bound of N_TRK cycles. With the design's recall timing in the
-  close harness, a tracker is picked to close 8 cycles after it became ready at 8 trackers
-  (`make formal-gha_trk_close.timed`) and 32 cycles after at 32 trackers
-  (`make formal-gha_trk_close.sched32`), when requests become ready one a cycle in the order of the close
-  pick. The interface specification (section Latency) therefore bounds the close by N_TRK cycles with
-  the cycles of held recall wakes counted out, and bounds those cycles by the held wakes (at most two
-  cycles more than the wakes a stop holds). Both are proved at 32 and 128 trackers and asserted in
-  simulation by the chain checker (`a_close_bound_run`, `a_hold_push`), and the plain bound is no
-  longer asserted. The number of recall wakes that can be held while one tracker waits is not bounded
-  by a proof.
-- The large build's layout missed setup at WC on the RTL with the one-prefix close pick (-12.6 ps,
-  5 endpoints, `make pnr-large`), where the release RTL closed with +8.0 ps. The RTL with the stash
-  flows closes again (+5.5 ps, `make pnr-large` on 6e949b9), with its margin small; the rest of this
-  item describes the run on the one-prefix close pick. Every failing endpoint is
-  an APB register path of the debug unit or the register block that reaches a register about 500 ps
-  down the clock tree through a chain of hold buffers. The close pick's own paths pass with +263 ps.
-  Those APB paths are not changed by the close pick. The release netlist still closes (+8.0 ps on a
-  second run), and with the new netlist the hold repair after global routing inserted 25,712 hold
-  buffers against 998. Neither the paths nor the layout settings have been changed.
+- Timing by the ideal-clock figure is not met. `make synth-large` on the current RTL meets 2,083 ps by
+  the estimate (+0.8 ps) but fails by the ideal-clock figure (-331.2 ps, 6,740 endpoints), against
+  +9.9 ps and -269.1 ps on 2,657 endpoints on the first stash RTL (e7dab5a), a figure that moves by a
+  hundred picoseconds or more between runs of nearly the same RTL. The worst ideal-clock group runs
+  from the snoop filter's S5 hit register into egress and the tracker entries through unbuffered wide
+  nets. `make synth-unit` fails the ideal-clock figure in gha_ingress (-43.3 ps), gha_trk (-172.3 ps,
+  1,973 endpoints, most of them fed from `ack_trk`, `s2_set` and the recall link through unbuffered
+  nets) and gha_dec (-2.7 ps, 9 endpoints), while every unit meets the estimate. Layout, which buffers
+  those nets, closes both builds with margin (Timing and layout).
+- Layout times every port from a reference register that the clock-tree step picks nearest the mean
+  clock arrival by its placement estimate. After routing it sits 1.1 ps above the mean at WC and 8.2 ps
+  below it at BC in the large build (2.7 and 1.9 ps below in the small one), so the port slacks move
+  by that much against a reference at the exact mean.
+- The place of a recall made during a run of atomics is proved but has no simulation check
+  (`make formal-gha_trk_chain.place` is part of `make formal`). The chain checker sees no execute pick,
+  so in simulation nothing checks where such a recall goes, and only `atomic_walk_wildcard_run` reaches
+  one.
+- The design can exceed the plain close bound of N_TRK cycles. The interface specification (section
+  Latency) therefore bounds the close by N_TRK cycles with the cycles of held recall wakes counted out,
+  and bounds those cycles by the held wakes. Both are proved at 32 and 128 trackers and asserted in
+  simulation by the chain checker (`a_close_bound_run`, `a_hold_push`). The number of recall wakes that
+  can be held while one tracker waits is not bounded by a proof.
 - The five-cycle handoff budget is not proved. `make formal-gha_handoff.prove` checked every trace of up
   to 20 cycles from reset before its 600 s limit, too short for a successor's snoop. The budget is
-  checked in simulation by `gha_handoff_checker` in every top-level case of both builds, under the
-  conditions of the interface specification (section Latency).
+  checked in simulation by `gha_handoff_checker` in every top-level case of both builds.
 - The data buffer's execute proof covers two slots, so runs of two members, fields of one and two
   bytes and no poison, and it has no simulation twin. The chain, close and execute proofs come within
   100 s of their 600 s limit on a heavily loaded machine.
