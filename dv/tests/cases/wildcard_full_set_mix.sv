@@ -52,21 +52,7 @@ module gha_tb_test;
     end
   endfunction
 
-  task automatic wildcard_every_way();
-    logic [31:0] value;
-    line_t line;
-    int reader;
-    sf_wildcard_sets[set] = 1'b1;
-    for (int w = 0; w < ways; w++) begin
-      line = line_of(10 + w);
-      reader = w % cfg.n_req;
-      gha_tb.u_apb.write(REG_SF_INJECT, sf_inject_value(set, w, 1));
-      read_line(reader, line);
-      gha_tb.u_apb.read(REG_SF_INJECT, value);
-      expect_equal($sformatf("injection into way %0d applied", w), value[0], 0);
-      evict_line(reader, line);
-    end
-  endtask
+  `include "gha_tb_wildcard_set.svh"
 
   // one random request of a cache for a line, when the cache can take it
   function automatic void random_request(int cache, line_t line);
