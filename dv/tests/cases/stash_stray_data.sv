@@ -29,32 +29,6 @@ module gha_tb_test;
     if (htid < 0) tb_error($sformatf("no stash snoop of line %h to requester %0d", line, tgt));
   endtask
 
-  // cycle of the last inbound flit of a class, opcode, source and tracker, -1 when fewer than `count` came
-  function automatic longint inbound_cycle(logic [1:0] cls, int opcode, int source, int htid, int count);
-    int seen;
-    longint when;
-    seen = 0;
-    when = -1;
-    foreach (mesh.home_in_log[i]) begin
-      flit_t f;
-      f = mesh.home_in_log[i].flit;
-      if (f.cls != cls || f.opcode != opcode || f.src != source || f.htid != htid) continue;
-      seen++;
-      when = mesh.home_in_log[i].when;
-    end
-    return seen >= count ? when : -1;
-  endfunction
-
-  task automatic wait_inbound(logic [1:0] cls, int opcode, int source, int htid, int count, string what);
-    int waited;
-    waited = 0;
-    while (inbound_cycle(cls, opcode, source, htid, count) < 0 && waited < 2000) begin
-      wait_cycles(1);
-      waited++;
-    end
-    if (inbound_cycle(cls, opcode, source, htid, count) < 0) tb_error($sformatf("%s never reached the home", what));
-  endtask
-
   // the line that the home sent to the target as the stash's CompData
   function automatic bit stash_line(int htid, output line_data_t value);
     logic [1:0] beats;
@@ -130,28 +104,7 @@ module gha_tb_test;
       else wait_cycles(60);
     end
 
-    // the target's SnpResp with data
-    f = rogue_response(`GHA_RSP_SNP_RESP, TARGET, htid);
-    f.with_data = 1'b1;
-    f.pass_dirty = 1'b1;
-    mesh.rogue[CLS_RSP].push_back(f);
-    wait_inbound(CLS_RSP, `GHA_RSP_SNP_RESP, TARGET, htid, 1, {what, ": SnpResp with data"});
-    wait_cycles(2);
-    expect_logged({what, ": SnpResp with data"}, ERRC_UNEXPECTED_RSP, TARGET);
-    clear_error_log();
-
-    // and its two beats
-    for (int b = 0; b < 2; b++) begin
-      f = '0;
-      f.cls = CLS_DAT;
-      f.opcode = {2'b0, `GHA_DAT_SNP_RESP_DATA};
-      f.src = 4'(TARGET);
-      f.htid = 7'(htid);
-      f.beat = b[0];
-      f.data = {32{STRAY}};
-      mesh.rogue[CLS_DAT].push_back(f);
-    end
-    wait_inbound(CLS_DAT, `GHA_DAT_SNP_RESP_DATA, TARGET, htid, 2, {what, ": stray beats"});
+    send_stray_answer(what, TARGET, htid, STRAY);
     stray_in = inbound_cycle(CLS_DAT, `GHA_DAT_SNP_RESP_DATA, TARGET, htid, 2);
     wait_cycles(2);
     expect_logged({what, ": stray beats"}, ERRC_UNEXPECTED_DAT, TARGET);

@@ -14,27 +14,6 @@ module gha_tb_test;
 
   localparam logic [7:0] STRAY = 8'h9A;
 
-  function automatic int inbound_count(logic [1:0] cls, int opcode, int source, int htid);
-    int seen;
-    seen = 0;
-    foreach (mesh.home_in_log[i]) begin
-      flit_t f;
-      f = mesh.home_in_log[i].flit;
-      if (f.cls == cls && f.opcode == opcode && f.src == source && f.htid == htid) seen++;
-    end
-    return seen;
-  endfunction
-
-  task automatic wait_inbound(logic [1:0] cls, int opcode, int source, int htid, int count, string what);
-    int waited;
-    waited = 0;
-    while (inbound_count(cls, opcode, source, htid) < count && waited < 2000) begin
-      wait_cycles(1);
-      waited++;
-    end
-    if (inbound_count(cls, opcode, source, htid) < count) tb_error($sformatf("%s never reached the home", what));
-  endtask
-
   function automatic void expect_line(string what, line_data_t seen, line_data_t expected);
     for (int b = 0; b < 64; b++) begin
       if (seen[b*8+:8] !== expected[b*8+:8]) begin
@@ -80,25 +59,7 @@ module gha_tb_test;
       end else begin
         wait_inbound(CLS_DAT, `GHA_DAT_SNP_RESP_DATA, OWNER, htid, 2, {what, ": owner's SnpRespData"});
         clear_error_log();
-        f = rogue_response(`GHA_RSP_SNP_RESP, TARGET, htid);
-        f.with_data = 1'b1;
-        f.pass_dirty = 1'b1;
-        mesh.rogue[CLS_RSP].push_back(f);
-        wait_inbound(CLS_RSP, `GHA_RSP_SNP_RESP, TARGET, htid, 1, {what, ": SnpResp with data"});
-        wait_cycles(2);
-        expect_logged({what, ": SnpResp with data"}, ERRC_UNEXPECTED_RSP, TARGET);
-        clear_error_log();
-        for (int b = 0; b < 2; b++) begin
-          f = '0;
-          f.cls = CLS_DAT;
-          f.opcode = {2'b0, `GHA_DAT_SNP_RESP_DATA};
-          f.src = 4'(TARGET);
-          f.htid = 7'(htid);
-          f.beat = b[0];
-          f.data = {32{STRAY}};
-          mesh.rogue[CLS_DAT].push_back(f);
-        end
-        wait_inbound(CLS_DAT, `GHA_DAT_SNP_RESP_DATA, TARGET, htid, 2, {what, ": stray beats"});
+        send_stray_answer(what, TARGET, htid, STRAY);
         wait_cycles(2);
         expect_logged({what, ": stray beats"}, ERRC_UNEXPECTED_DAT, TARGET);
         gha_tb.u_apb.read(REG_ERR_COUNT, value);
