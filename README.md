@@ -89,12 +89,15 @@ in 41.6 minutes with 7,615 s of CPU time (verification page, section Run time).
 | two cores (`taskset -c 6,7`), while the other six cores ran other jobs for most of its time | 1f68e4e | 36.1 min (2,165 s), proofs 6.7 min | passed |
 | eight cores, nothing else running | 5c03868 | 11.2 min (670 s), proofs about 2 min | passed |
 | eight cores, with the layouts of both builds, the equivalence runs and `make figures` running beside it for most of its time | 6e949b9 (stash flows) | 22.3 min (1,339 s) | failed at one stage: the mutant runner refused M96, whose line text the stash pick holds twice; every other stage passed |
+| eight cores, with the layouts of both builds, the equivalence runs and `make figures` running beside it for most of its time | aa8676a (current RTL) | 25.9 min (1,551 s) | failed at two stages: the mutant runner refused M107, whose moved line's text the register's reset holds nearby, and the coverage report missed the two cover points of a stash entry's retry; every other stage passed |
+| eight cores, with the large build's layout running beside it for its first 6 minutes | 5577fe1 (current RTL, M107 named, `stash_entry_retry` added) | 20.5 min (1,232 s) | passed |
 
 Both of the first two runs made the 23 proofs, the 82 mutant rows, lint, the design read-in check,
 306 top-level results and 16 unit runs with coverage, and the unit runs of `make test-unit-rest`, and
 all of them passed. The run of 6e949b9 made 25 proofs, 104 mutant rows, 378 top-level results and
 the same unit runs. M96 now names its line, and `make mutants` then passed in full on the RTL of
-that run (see Verification). No CI run of the stash flows was held to two cores. The commit of the eight-core run differs from that of the two-core run in documents only. A
+that run (see Verification). The run of 5577fe1 made 25 proofs, 104 mutant rows, 403 top-level results and the same
+unit runs, and all of them passed, with the 5 known issues of `dv/known_issues.txt`. No CI run of the stash flows was held to two cores. The commit of the eight-core run differs from that of the two-core run in documents only. A
 `make ci` of 5c03868 on eight cores, measured part by part, used 5,306 s of CPU time, with three
 more proofs, six more cases and one more unit testbench than the run of f9f197b.
 
@@ -167,7 +170,7 @@ release 1.1 figures are given where they differ.
 | the same with 4-cycle mesh trips | at most 16 | 17.35 and 16.63 (single handoff 23.62 cycles), MISSED | 4.74 and 3.33 |
 | trace trigger-to-stop latency, measured from the trigger sample's cycle | fixed and documented (6 cycles) | 6 cycles | 6 cycles |
 | DomainExit to the fall of dom_ack, no traffic, no line held | reported | 5,133 cycles | 1,293 cycles |
-| the same beside a saturated request port (`dom_exit_walk_share`, in the same run) | at most 4 times the idle exit | 3.20 times | 2.80 times |
+| the same beside a saturated request port, against the idle exit of the same run (`dom_exit_walk_share` in CI: large build in the simulator, small under Verilator) | at most 4 times the idle exit | 3.20 times | 2.79 times |
 | uncontended atomic, request port to AR or first snoop | at most 6 cycles | 6 cycles | 6 cycles |
 | 16 AtomicLoad ADD to one line at once (4 in the small build): memory reads and writes of the run | one each | 1 and 1 | 1 and 1 |
 | the same: worst cycles between atomics once the first has executed | at most 8 | 3 | 3 |
@@ -194,11 +197,11 @@ by its 24 reads in flight against a 150-cycle memory.
 
 | Check | Make target | Result |
 |---|---|---|
-| unit and top-level tests, both builds, with assertions on (in CI each run is made once, in the simulator or under Verilator, see Running the checks) | `make ci` (`make test` runs every case in the simulator) | the eight-core CI run of 6e949b9: 378 top-level results passed and none failed, with 4 known issues (`stash_latency` and `stash_latency_flows` on both builds, `dv/known_issues.txt`), and every unit run passed |
-| line and branch coverage and the cover points under Verilator, each case on its coverage build with every seed, and seed 1 of every unit testbench | `make coverage` | the same CI run: lines 99.8% (532 of 533) and branches 99.8% (1,246 of 1,248) over all runs, large build 99.8% and 99.4%, small build (the 20 cases it runs under Verilator) 97.2% and 98.0%, unit testbenches 99.5% and 99.4%, and all 141 cover points hit, the 24 of stashing included |
-| proofs, all unbounded (k-induction or PDR) | `make formal` | 25 proofs: those of release 1.1 (FIFO at two depths, ingress order, credits, offers and throttle, the filter's issue rules, the data buffer merge and execute path, the atomic ALU, the tracker chains' order, exactly-once start, progress and place with the stash FINAL as a source of its own, the close and hold bounds at 32 and 128 trackers) and the data buffer's merge of a partial write with a stash (one byte, `gha_dbuf.stash0` and `stash1`); all 25 passed in the same CI run |
+| unit and top-level tests, both builds, with assertions on (in CI each run is made once, in the simulator or under Verilator, see Running the checks) | `make ci` (`make test` runs every case in the simulator) | the eight-core CI run of 5577fe1: 403 top-level results passed and none failed, with 5 known issues (`stash_latency` and `stash_latency_flows` on both builds and `hot_line_delays` on the large build, `dv/known_issues.txt`), and every unit run passed |
+| line and branch coverage and the cover points under Verilator, each case on its coverage build with every seed, and seed 1 of every unit testbench | `make coverage` | the same CI run: lines 99.8% (539 of 540) and branches 99.8% (1,264 of 1,266) over all runs, large build 99.8% and 99.4%, small build (the 21 cases it runs under Verilator) 97.2% and 98.1%, unit testbenches 99.7% and 99.0%, and all 141 cover points hit |
+| proofs, all unbounded (k-induction or PDR) | `make formal` | 25 proofs: FIFO at two depths, ingress order, credits, offers and throttle, the filter's issue rules with the exit walk's turn, the data buffer merge and execute path and its merge of a partial write with a stash, the atomic ALU, the tracker chains' order, exactly-once start, progress and place with the stash FINAL as a source of its own and its one-cycle hold, and the close and hold bounds at 32 and 128 trackers; all 25 passed in the same CI run |
 | handoff budget, five cycles from the last answer to the successor's snoop or AR, every top-level case of both builds | `make test-top` | the checker runs in every top-level run of both tools in CI and passed in the run above; the counts of the release 1.1 RTL (111,227 handoffs watched, none late in 284 results) were not taken again |
-| one-line RTL faults | `make mutants` | 104 rows in every unit (82 before, 22 drawn on the stash lines): in the same CI run 98 killed, 4 equivalent (proved in both builds), 1 waived (M43), and M96 refused because its line's text now occurs twice; M96 names its line since, and `make mutants` on the same RTL then gave 99 killed, 4 equivalent and 1 waived, with no row failed or gone; M72, M73 and M110 follow their lines or tests as the mutation page says |
+| one-line RTL faults | `make mutants` | 104 rows in every unit: in the same CI run 99 killed, 4 equivalent (proved in both builds), 1 waived (M43), none failed or gone; M96 and M107 name their moved lines, and M72, M73 and M110 follow their lines or tests as the mutation page says |
 
 The proofs, the mutants and the coverage figures are described in the formal, mutation and
 verification pages of `doc/`. The Murphi models (`make model`, outside CI) and what they found are on
