@@ -91,6 +91,7 @@ in 41.6 minutes with 7,615 s of CPU time (verification page, section Run time).
 | eight cores, with the layouts of both builds, the equivalence runs and `make figures` running beside it for most of its time | 6e949b9 (stash flows) | 22.3 min (1,339 s) | failed at one stage: the mutant runner refused M96, whose line text the stash pick holds twice; every other stage passed |
 | eight cores, with the layouts of both builds, the equivalence runs and `make figures` running beside it for most of its time | aa8676a (current RTL) | 25.9 min (1,551 s) | failed at two stages: the mutant runner refused M107, whose moved line's text the register's reset holds nearby, and the coverage report missed the two cover points of a stash entry's retry; every other stage passed |
 | eight cores, with the large build's layout running beside it for its first 6 minutes | 5577fe1 (current RTL, M107 named, `stash_entry_retry` added) | 20.5 min (1,232 s) | passed |
+| six cores (`taskset -c 2-7`), while a two-core run used the other two | fa6a33a (the same RTL, with the testbench's shared includes) | 22.0 min (1,322 s) | passed, with the same counts as the run of 5577fe1 |
 
 Both of the first two runs made the 23 proofs, the 82 mutant rows, lint, the design read-in check,
 306 top-level results and 16 unit runs with coverage, and the unit runs of `make test-unit-rest`, and
