@@ -627,7 +627,7 @@ The home sends the CompData to T once T has pulled, every snoop answer of the tr
 Dropped stashes
 ~~~~~~~~~~~~~~~
 
-The home drops a stash in its decision in the cases below. A write stash whose line misses every good way of a set with a wildcard is decided, stash included, when it is served as a miss after the broadcast. It then sends no stash snoop, sets no bit for T and reads no memory for the stash, and it serves the request by its own row as if it carried no stash, so a StashOnce gets its Comp and nothing else. The drop itself never sets ``err``. STASH_DROP counts every drop.
+The home drops a stash in its decision in the cases below. It then sends no stash snoop, sets no bit for T and reads no memory for the stash, and it serves the request by its own row as if it carried no stash, so a StashOnce gets its Comp and nothing else. The drop itself never sets ``err``. STASH_DROP counts every drop. A write stash whose line misses every good way of a set with a wildcard is decided, stash included, when it is served as a miss after the broadcast.
 
 =========================================================  ============
 Condition in the decision                                  Logged as
@@ -637,6 +637,7 @@ T is not online, or its DomainExit has been accepted       not logged
 T is at or above N_REQ                                     STASH_TARGET
 STASH_CTRL.EN is 0                                         not logged
 a StashOnce finds an owner, T's bit set or a wildcard set  not logged
+a write stash in a set whose every way is a wildcard       not logged
 =========================================================  ============
 
 A target at or above N_REQ is logged even when another condition would also drop the stash. It can occur only in the small build, because ``stash_tgt`` is 4 bits wide and the large build has 16 requesters.
