@@ -92,13 +92,16 @@ in 41.6 minutes with 7,615 s of CPU time (verification page, section Run time).
 | eight cores, with the layouts of both builds, the equivalence runs and `make figures` running beside it for most of its time | aa8676a (current RTL) | 25.9 min (1,551 s) | failed at two stages: the mutant runner refused M107, whose moved line's text the register's reset holds nearby, and the coverage report missed the two cover points of a stash entry's retry; every other stage passed |
 | eight cores, with the large build's layout running beside it for its first 6 minutes | 5577fe1 (current RTL, M107 named, `stash_entry_retry` added) | 20.5 min (1,232 s) | passed |
 | six cores (`taskset -c 2-7`), while a two-core run used the other two | fa6a33a (the same RTL, with the testbench's shared includes) | 22.0 min (1,322 s) | passed, with the same counts as the run of 5577fe1 |
+| two cores (`taskset -c 0,1`), nothing else running | c69f004 (the tree of fa6a33a with documents changed) | 47.9 min (2,874 s), proofs 6.3 min from the start | passed, with the same counts as the run of 5577fe1 |
 
 Both of the first two runs made the 23 proofs, the 82 mutant rows, lint, the design read-in check,
 306 top-level results and 16 unit runs with coverage, and the unit runs of `make test-unit-rest`, and
-all of them passed. The run of 6e949b9 made 25 proofs, 104 mutant rows, 378 top-level results and
+all of them passed. Their commits differ in documents only. The run of 6e949b9 made 25 proofs, 104 mutant rows, 378 top-level results and
 the same unit runs. M96 now names its line, and `make mutants` then passed in full on the RTL of
 that run (see Verification). The run of 5577fe1 made 25 proofs, 104 mutant rows, 403 top-level results and the same
-unit runs, and all of them passed, with the 5 known issues of `dv/known_issues.txt`. No CI run of the stash flows was held to two cores. The commit of the eight-core run differs from that of the two-core run in documents only. A
+unit runs, and all of them passed, with the 5 known issues of `dv/known_issues.txt`. The two-core run
+of c69f004 made the same proofs, mutant rows, results and unit runs with the same counts, 2,874 s of
+wall time against the limit of two hours and the aim of 90 minutes. A
 `make ci` of 5c03868 on eight cores, measured part by part, used 5,306 s of CPU time, with three
 more proofs, six more cases and one more unit testbench than the run of f9f197b.
 
@@ -429,7 +432,6 @@ of release 1.1 is missing. Cache stashing is built, but not closed, so the READM
   register, the deferred message's output register, the data buffer read and the beat register
   (5 cycles when the pull comes last), and for a partial write the data buffer's report of the merged
   R beat (up to 5 more).
-- No CI run of the stash flows has been held to two cores.
 - The release figures moved by a few hundredths with the stash flows (Measured results). Every
   requirement of those figures is still met.
 - A SnpResp with data from T to its stash snoop is dropped as unexpected and its beats are dropped and
