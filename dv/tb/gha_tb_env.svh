@@ -406,6 +406,14 @@
     return count;
   endfunction
 
+  // a wildcard broadcast: `requests` SnpCleanInv of the line, with acks to home, to every requester
+  function automatic void check_broadcast(string what, line_t line, int requests = 1);
+    for (int r = 0; r < cfg.n_req; r++) begin
+      expect_equal($sformatf("%s: SnpCleanInv to requester %0d", what, r), snoops_seen(line, `GHA_SNP_CLEAN_INV, r, 0),
+                   requests);
+    end
+  endfunction
+
   function automatic int reads_of(line_t line);
     return axi_reads.exists(line) ? axi_reads[line] : 0;
   endfunction

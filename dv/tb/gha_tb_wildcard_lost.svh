@@ -33,12 +33,6 @@ task automatic lose_line(line_t lines[$]);
   expect_equal("injection applied", value[0], 0);
 endtask
 
-task automatic check_broadcast(string what, line_t line);
-  for (int r = 0; r < cfg.n_req; r++) begin
-    expect_equal($sformatf("%s: SnpCleanInv to requester %0d", what, r), snoops_seen(line, `GHA_SNP_CLEAN_INV, r, 0), 1);
-  end
-endtask
-
 task automatic check_logged(string what, int set);
   logic [31:0] value;
   gha_tb.u_apb.read(REG_ERR_INFO, value);

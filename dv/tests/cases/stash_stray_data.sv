@@ -70,7 +70,6 @@ module gha_tb_test;
     longint stray_in;
     longint awaited_in;
     logic [31:0] value;
-    flit_t f;
     write = (kind == STASH_WRITE_FULL || kind == STASH_WRITE_PTL);
     owner_data = dirty_owner && kind == STASH_WRITE_PTL;
     if (dirty_owner) write_line(OWNER, line);

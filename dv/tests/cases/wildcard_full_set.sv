@@ -41,12 +41,6 @@ module gha_tb_test;
     return count;
   endfunction
 
-  function automatic void check_broadcast(string what, line_t line);
-    for (int r = 0; r < cfg.n_req; r++) begin
-      expect_equal($sformatf("%s: SnpCleanInv to requester %0d", what, r), snoops_seen(line, `GHA_SNP_CLEAN_INV, r, 0), 1);
-    end
-  endfunction
-
   function automatic void check_memory(string what, line_t line);
     if (mem_read_line(line) !== image_get(line)) begin
       tb_error($sformatf("%s: memory of line %h\n  expected %h\n  seen     %h", what, line, image_get(line),

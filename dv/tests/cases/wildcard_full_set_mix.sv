@@ -44,14 +44,6 @@ module gha_tb_test;
     return count;
   endfunction
 
-  // one broadcast for each request of the line
-  function automatic void check_broadcast(string what, line_t line, int requests);
-    for (int r = 0; r < cfg.n_req; r++) begin
-      expect_equal($sformatf("%s: SnpCleanInv to requester %0d", what, r), snoops_seen(line, `GHA_SNP_CLEAN_INV, r, 0),
-                   requests);
-    end
-  endfunction
-
   `include "gha_tb_wildcard_set.svh"
 
   // one random request of a cache for a line, when the cache can take it
