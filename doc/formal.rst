@@ -125,7 +125,7 @@ Far atomics add a third way for a waiting member to start, the passed line. Ever
 
 The head writes its final entry before it is picked, and that write removes the line from the snoop filter, so no victim recall of the line is made until the run has ended. One recall can still come. The exit walk rebuilds a line from a wildcard way and recalls it while a run of that line executes, and the chain links that recall behind the first live member or, when the run leaves none, behind the line's tail (see the microarchitecture page). The harness makes recalls of a line at any time, during a run too, and the order, once and lost checks apply to them as to any other. A recall that is linked behind the head before its pick is allowed. It then becomes the head's successor, and since a recall is no atomic, no pass follows. For example, atomics A0, A1 and A2 of one line wait in that order, with a ReadShared R behind them. A0 passes its line to A1 and A1 to A2. A0's free wakes nobody, A1 closes after A0 and A2 after A1, and A2's free wakes R. Had a recall been linked behind A0 before its pick, A0 would have passed nothing, and its free would have woken the recall. A recall made after A0's pick links behind R, the tail, and is woken by R's free.
 
-Stashes add a source of FINAL ops that is no answer. A decision may mark its tracker as a stash (``decide_stash``), which then waits for a FINAL of its own, expects no CompAck and is no atomic. The harness raises the stash's FINAL on the unit's stash port (``stash_raise`` and ``stash_raise_trk``) at any time while the tracker is a decided stash that waits for its FINAL, has no snoop answer pending and has raised nothing yet. The unit enters the raise at once when no answer is on the response port. Otherwise it keeps the raise in its hold register for one cycle and enters it in the next cycle, whatever the port carries then, as the queue's lead push or into an empty head register ahead of the answer's op. ``a_stash_hold_bound`` requires that the hold register never holds a raise for two cycles in a row, and the place count of the link invariant makes sure that the raise is not lost on the way. The model sets the tracker's op wait when the hold register takes the raise, and the link invariant that counts a waiting tracker's places in the op queue, its head register and S2 to S5 counts the hold register as one more. Two assertions cover the stash in the order, once, progress and place tasks. ``a_stash`` requires that a stash tracker is busy, expects no CompAck and is no atomic, and that the hold register holds only a stash that waits for its FINAL with its op wait set. ``a_stash_no_handoff`` requires that no HANDOFF op is granted for a stash. The reach task covers a stash FINAL granted (``c_stash_final``) and a held FINAL pushed while the head register is full (``c_stash_final_queued``). It also covers a held raise going in beside an answer's raise behind a queued op (``c_stash_spill_queued``) and into an empty head (``c_stash_spill_head``). The close harness ties the stash port off. With this source in the harness, the order, once, progress and place tasks (``make formal-gha_trk_chain.<task>``) and the close tasks n32 and hold32 passed. Those runs are not the ones timed in the table above, and no run of the reach task with the two stash covers is recorded.
+Stashes add a source of FINAL ops that is no answer. A decision may mark its tracker as a stash (``decide_stash``), which then waits for a FINAL of its own, expects no CompAck and is no atomic. The harness raises the stash's FINAL on the unit's stash port (``stash_raise`` and ``stash_raise_trk``) at any time while the tracker is a decided stash that waits for its FINAL, has no snoop answer pending and has raised nothing yet. The unit enters the raise at once when no answer is on the response port. Otherwise it keeps the raise in its hold register for one cycle and enters it in the next cycle, whatever the port carries then, as the queue's lead push or into an empty head register ahead of the answer's op. ``a_stash_hold_bound`` requires that the hold register never holds a raise for two cycles in a row, and the place count of the link invariant makes sure that the raise is not lost on the way. The model sets the tracker's op wait when the hold register takes the raise, and the link invariant that counts a waiting tracker's places in the op queue, its head register and S2 to S5 counts the hold register as one more. Two more assertions cover the stash in the order, once, progress and place tasks. ``a_stash`` requires that a stash tracker is busy, expects no CompAck and is no atomic, and that the hold register holds only a stash that waits for its FINAL with its op wait set. ``a_stash_no_handoff`` requires that no HANDOFF op is granted for a stash. The reach task has covers for a stash FINAL granted (``c_stash_final``) and a held FINAL pushed while the head register is full (``c_stash_final_queued``). It also has covers for a held raise going in beside an answer's raise behind a queued op (``c_stash_spill_queued``) and into an empty head (``c_stash_spill_head``). The close harness ties the stash port off. With this source in the harness, the order, once, progress and place tasks (``make formal-gha_trk_chain.<task>``) and the close tasks n32 and hold32 passed. Those runs are not the ones timed in the table above. A run of the reach task on the current RTL (``make formal-gha_trk_chain.reach``, outside ``make formal``) stopped at its limit of 1,800 s while it searched step 17 of its depth of 24. It had reached 14 of its 15 covers, ``c_stash_final``, ``c_stash_final_queued`` and ``c_stash_spill_head`` among them (all three at step 8), and not ``c_stash_spill_queued``, so no proof trace shows a held raise going in beside an answer's raise behind a queued op.
 
 The place task (``make formal-gha_trk_chain.place``) checks the rule of the interface specification (section Runs of atomics) that a recall made after the first member has given up the line's entry goes behind the line's last request. While a member of the recall's line that was picked for execution or holds a passed line has not been picked to close, the recall must be linked behind the youngest member of the line (``a_run_recall_tail``). A member that is closing has ended its part of the run, and the member behind it is then the line's live head. It runs with the invariants of the order and once tasks and one of its own: an atomic hands off only by passing its line. An atomic is decided without a CompAck wait, and the unit makes a handoff op only for a tracker that expects a CompAck, so an atomic's handoff or finalize op is always a finalize. The invariant is checked in the place task alone, so the order, once and progress tasks are as they were. With it the place task closes at depth 3 and is part of ``make formal`` (see Findings for the state that it rules out).
 

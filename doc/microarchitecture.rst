@@ -566,4 +566,4 @@ peak memory of a step  1.7 GB                               1.6 GB              
 
 The large build in that table was laid out on the RTL before the tracker, decision and ingress parts of far atomics. On the final RTL, with the same settings, ``make pnr-large`` routed with 0 DRC violations, +99.6 ps of setup slack at WC and +14.9 ps of hold slack at BC (516,986 cells, 89 macros, 62.1% utilization, 23.9 min), and ``make pnr-small`` with 0 violations, +216.4 ps and +16.6 ps (180,741 cells, 38 macros, 52.1%, 6.8 min).
 
-With the ports counted from the port reference, the repair of the clock tree step finds no hold violation in either build, and the repair after global route pads only the few endpoints that the routed clock leaves short of hold or close to it, so the layouts hold some hundreds to a thousand hold buffers (480 small, 1,062 large on the current RTL) where they held over ten thousand when every port counted from the ideal edge. The worst setup path of the large build is then an internal path, with every port path passing by more than 200 ps at WC. The figures of both builds are in the README (Timing and layout). The reference is picked with the tree's placement estimate, so after routing it can sit up to some 20 ps off the mean, which moves the port slacks by as much.
+With the ports counted from the port reference, the repair of the clock tree step finds no hold violation in either build, and the repair after global route pads only the few endpoints that the routed clock leaves short of hold or close to it, so the layouts hold some hundreds to a thousand hold buffers (480 by ``make pnr-small`` and 1,062 by ``make pnr-large`` on the current RTL) where they held over ten thousand when every port counted from the ideal edge. The worst setup path of the large build is then an internal path, with every port path passing by more than 200 ps at WC. The figures of both builds are in the README (Timing and layout). The reference is picked with the tree's placement estimate, so after routing it can sit up to some 20 ps off the mean, which moves the port slacks by as much.
