@@ -93,6 +93,7 @@ in 41.6 minutes with 7,615 s of CPU time (verification page, section Run time).
 | eight cores, with the large build's layout running beside it for its first 6 minutes | 5577fe1 (current RTL, M107 named, `stash_entry_retry` added) | 20.5 min (1,232 s) | passed |
 | six cores (`taskset -c 2-7`), while a two-core run used the other two | fa6a33a (the same RTL, with the testbench's shared includes) | 22.0 min (1,322 s) | passed, with the same counts as the run of 5577fe1 |
 | two cores (`taskset -c 0,1`), nothing else running | c69f004 (the tree of fa6a33a with documents changed) | 47.9 min (2,874 s), proofs 6.3 min from the start | passed, with the same counts as the run of 5577fe1 |
+| eight cores, nothing else running | cc2430f (the same RTL, one shared wildcard broadcast check in the testbench) | 19.3 min (1,155 s) | passed, with the same counts as the run of 5577fe1 |
 
 Both of the first two runs made the 23 proofs, the 82 mutant rows, lint, the design read-in check,
 306 top-level results and 16 unit runs with coverage, and the unit runs of `make test-unit-rest`, and
